@@ -1,0 +1,50 @@
+# Crestone-LMAC build and test
+
+BUILD_DIR ?= build
+BUILDS    := large small
+SMALL_large := 0
+SMALL_small := 1
+JOBS      ?= $(shell nproc)
+PYTHON    ?= python3
+
+export TMPDIR ?= /tmp
+
+.PHONY: all lint test elab model synth unit top pytest mutants clean
+
+all: lint test elab
+
+# Verilator -Wall and slang on each shipped build
+lint:
+	@for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  verilator --lint-only -Wall rtl/lint.vlt -F rtl/clm_lmac.f --top-module clm_lmac \
+	    -GSMALL_BUILD=$$( [ $$b = small ] && echo 1 || echo 0 ) || exit 1; \
+	  echo "lint: slang $$b"; \
+	  slang -q -F rtl/clm_lmac.f --top clm_lmac -G SMALL_BUILD=$$( [ $$b = small ] && echo 1 || echo 0 ) || exit 1; \
+	done
+	@echo "lint: clean"
+
+# Unit, model and top-level tests
+test:
+	@mkdir -p $(BUILD_DIR)
+	@dv/scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
+
+# One test by name, for example make test-one T=clm_fifo
+test-one:
+	@dv/scripts/run_one.sh $(BUILD_DIR) $(T)
+
+# Yosys reads each build and checks for latches, loops and drivers
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@for b in $(BUILDS); do \
+	  echo "elab: yosys $$b"; \
+	  SMALL=$$( [ $$b = small ] && echo 1 || echo 0 ) yosys -q -l $(BUILD_DIR)/elab/$$b.log -c syn/elab.tcl || exit 1; \
+	done
+	@echo "elab: clean"
+
+# Murphi models of the block-ack exchange and the reorder pipeline
+model:
+	@model/run.sh $(BUILD_DIR)/model
+
+clean:
+	rm -rf $(BUILD_DIR)

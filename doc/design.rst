@@ -1,0 +1,134 @@
+Crestone-LMAC design guide
+==========================
+
+The block is built from eleven units around one package, ``clm_pkg``, which
+holds the build sizes and every type that crosses a unit boundary. This guide
+gives the connections between the units. The ports of the whole block are
+specified in ``interface.rst``.
+
+Naming
+------
+
+A signal is named ``source_destination_meaning``, with the units abbreviated
+as below. A registered copy of a pipeline value carries the stage as a suffix
+(``_s1``, ``_s2``). A transfer uses ``_valid`` and ``_ready`` where the
+receiver can refuse it. A request without ``_ready`` must be taken in the cycle
+it is offered.
+
+======================  ===========  =========================================
+unit                    short name   module
+======================  ===========  =========================================
+air time                ``at``       ``clm_airtime``
+transmit aggregator     ``agg``      ``clm_tx_agg``
+receive deaggregator    ``dag``      ``clm_rx_deagg``
+response generator      ``rsp``      ``clm_resp``
+transmit scoreboard     ``tba``      ``clm_tx_ba``
+receive reorder         ``ror``      ``clm_rx_reorder``
+channel access          ``ca``       ``clm_chan_access``
+crypto                  ``cry``      ``clm_crypto``
+host DMA                ``dma``      ``clm_dma``
+staging                 ``stg``      ``clm_stage``
+registers               ``reg``      ``clm_regs``
+======================  ===========  =========================================
+
+Unit connections
+----------------
+
+Every connection is listed once. The type column names a ``clm_pkg`` type.
+
+Configuration and tables
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+=================================  =============  ===========================================
+signal                             type           meaning
+=================================  =============  ===========================================
+``reg_all_cfg``                    ``cfg_t``      global configuration, held steady between writes
+``reg_<unit>_tbl_wr_valid/ready``  ``tbl_wr_t``   whole table entry for the owning unit
+``reg_<unit>_tbl_rd_valid/ready``  index          entry read request
+``<unit>_reg_tbl_rd_valid``        128 bits       entry read data, in request order
+``reg_ca_tsf_wr_valid``            64 bits        TSF write
+``ca_all_tsf``                     64 bits        TSF in microseconds
+``reg_dma_doorbell_valid``         ring, index    producer index written by the host
+``<unit>_reg_event``               bit vector     interrupt and counter events, one cycle each
+=================================  =============  ===========================================
+
+The station table goes to ``agg`` (peer limits and rate) and to ``dag``
+(address match). The transmit session table goes to ``tba`` and ``agg``, the
+receive session table to ``ror`` and to ``dag`` (its station and TID map), and
+the ring table to ``dma``. A unit takes a table write only between two uses of
+that entry and holds ``ready`` low until then.
+
+Air time
+^^^^^^^^
+
+Each client (``rsp``, ``ca``, ``agg``, highest priority first) has its own
+port ``<client>_at_req_valid``, ``<client>_at_req`` (``at_req_t``) and
+``at_<client>_req_ready``. Results come back on ``at_<client>_rsp_valid`` and
+``at_<client>_rsp`` (``at_rsp_t``) in request order, with the request's tag,
+at most 40 cycles after the request is taken.
+
+Transmit
+^^^^^^^^
+
+=========================================  ==================  ==============================================
+signal                                     type                meaning
+=========================================  ==================  ==============================================
+``dma_ca_qevent_valid``                    ``queue_event_t``   a queue gained or lost descriptors
+``tba_ca_qevent_valid``                    ``queue_event_t``   a session gained or lost retries or a due BlockAckReq
+``ca_agg_plan_req_valid/ready``            ``plan_req_t``      build the head plan of a category
+``agg_ca_plan_valid[4]``                   level               head plan ready and its first MPDU staged
+``agg_ca_plan_info[4]``                    ``plan_info_t``     summary of each head plan
+``agg_ca_plan_empty_valid``                ``ac_e``            the request found nothing to send
+``ca_agg_start_valid``                     ``plan_start_t``    start the head plan of a category
+``ca_agg_ctrl_valid/ready``                ``ctrl_frame_t``    RTS or BlockAckReq to send
+``rsp_agg_ctrl_valid/ready``               ``ctrl_frame_t``    response to send, before anything else
+``agg_ca_txend_valid``                     ``tx_end_t``        a PPDU has left the air
+``agg_tba_plan_req_valid/ready``           session             retries and window room of a session
+``tba_agg_retry_valid/ready``              SN, ``mpdu_rec_t``  failed MPDUs in SN order, then a last beat
+``tba_agg_room``                           next SN, count      window room after the retries
+``agg_tba_new_valid``                      SN, ``mpdu_rec_t``  record of a newly planned MPDU
+``agg_tba_event_valid``                    ``tba_event_t``     MPDU sent, late or failed to fetch
+``ca_tba_event_valid``                     ``tba_event_t``     ACK or block ack merged, or response timeout
+``tba_agg_merge_valid``                    session             a merge for the session, rebuild its plan
+``tba_dma_cpl_valid/ready``                ``tx_cpl_req_t``    acked or dropped MPDU to complete
+``agg_dma_desc_req_valid/ready``           ``desc_req_t``      descriptor burst read
+``dma_agg_desc_valid/ready``               ``desc_rsp_t``      descriptors in request order
+``agg_dma_data_req_valid/ready``           ``data_req_t``      buffer read into the landing FIFO
+``dma_agg_data_valid/ready``               ``data_rsp_t``      buffer data in request order
+``agg_stg_alloc_valid/ready``              ``ac_e``            take one 256-octet block for a category
+``stg_agg_alloc_block``                    block number        the block taken, with the ready
+``agg_stg_wr_valid``                       address, 64 bits    builder write, may wait one cycle for the framer
+``stg_agg_wr_ready``                       level               the write is taken
+``agg_stg_rd_valid``                       ``stg_tx_addr_t``   framer read, always taken
+``stg_agg_rd_valid``                       ``stg_rd_t``        read data, fixed latency
+``agg_stg_free_valid``                     block number        return a block to its category
+=========================================  ==================  ==============================================
+
+Receive and respond
+^^^^^^^^^^^^^^^^^^^
+
+=========================================  ==================  ==============================================
+signal                                     type                meaning
+=========================================  ==================  ==============================================
+``dag_stg_rsv_valid``                      length              reserve an entry at a delimiter
+``stg_dag_rsv_ok``                         level               room for the longest MPDU of the peer
+``dag_stg_wr_valid``                       64 bits             next word of the open entry
+``dag_stg_close_valid``                    ``rx_stage_hdr_t``  close the open entry, committed or skipped
+``dma_dag_buf_avail``                      level               a host receive buffer is free
+``dag_dma_buf_take``                       pulse               one buffer reserved at a delimiter
+``dag_dma_buf_return``                     pulse               a reserved buffer given back
+``dag_ror_req_valid``                      ``ror_req_t``       offer, commit or BlockAckReq
+``ror_dag_answer_valid``                   ``ror_answer_e``    answer, in request order, fixed latency
+``rsp_ror_ba_req_valid``                   session             block-ack bitmap read at receive end
+``ror_rsp_ba_valid``                       SSN, bitmap         the bitmap
+``dag_rsp_rxend_valid``                    ``rx_end_info_t``   receive end summary
+``dag_rsp_nav_valid``                      ``nav_update_t``    Duration of a frame addressed elsewhere
+``rsp_ca_nav_busy``                        level               NAV is not zero
+``rsp_ca_resp_busy``                       level               a response is pending or on air
+``dag_ca_rx_busy``                         level               a PPDU is being received
+``dag_ca_rxend_valid``                     error bit           receive end, error starts EIFS
+``dag_ca_ctrl_valid``                      ``rx_ctrl_t``       CTS, ACK or block ack for this block
+``stg_dma_rx_valid/ready``                 header and data     drain of committed entries
+``dma_ror_result_valid``                   ``ror_result_t``    drain result of a session MPDU
+``ror_dma_release_valid/ready``            ``rx_cpl_t``        in-order release to the completion ring
+=========================================  ==================  ==============================================

@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# Build and run one test: a unit bench (dv/unit/NAME), a model test (py_NAME)
+# or a top-level test (top_BUILD_NAME). Prints one PASS or FAIL line.
+set -u
+build=$1
+name=$2
+out=$build/$name
+mkdir -p "$out"
+
+finish() {
+  echo "$1 $name${2:+ ($2)}"
+  [ "$1" = PASS ]
+}
+
+# Run a Python model test
+if [[ $name == py_* ]]; then
+  if python3 "dv/model/test_${name#py_}.py" >"$out/run.log" 2>&1 && grep -q '^PASS' "$out/run.log"; then
+    finish PASS
+  else
+    finish FAIL "see $out/run.log"
+  fi
+  exit
+fi
+
+# Run a top-level test on a shared build of its configuration
+if [[ $name == top_* ]]; then
+  rest=${name#top_}
+  cfg=${rest%%_*}
+  test=${rest#*_}
+  seed=$(awk -v t="$test" '$1 == t {print $2}' dv/top/tests.list)
+  bin=$build/top_build_$cfg/obj/sim
+  if [ ! -x "$bin" ]; then
+    finish FAIL "no top build for $cfg"
+    exit
+  fi
+  "$bin" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +test="$test" +out="$out" \
+    >"$out/run.log" 2>&1
+  rc=$?
+  if [ -f "dv/top/check_$test.py" ] && [ $rc -eq 0 ]; then
+    python3 "dv/top/check_$test.py" "$out" >>"$out/run.log" 2>&1 || rc=1
+  fi
+  if [ $rc -eq 0 ] && grep -q '^PASS' "$out/run.log"; then finish PASS; else finish FAIL "see $out/run.log"; fi
+  exit
+fi
+
+# Build the top level of one configuration
+if [[ $name == top_build_* ]]; then
+  cfg=${name#top_build_}
+  small=0
+  [ "$cfg" = small ] && small=1
+  if verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique \
+      -f dv/top/tb.f --top-module tb_top -GSMALL_BUILD=$small -Mdir "$out/obj" -o sim \
+      >"$out/build.log" 2>&1; then
+    finish PASS
+  else
+    finish FAIL "see $out/build.log"
+  fi
+  exit
+fi
+
+# Build and run a unit bench
+dir=dv/unit/$name
+if [ ! -f "$dir/tb.f" ]; then
+  finish FAIL "no $dir/tb.f"
+  exit
+fi
+if [ -f "$dir/gen.py" ] && ! python3 "$dir/gen.py" "$out" >"$out/gen.log" 2>&1; then
+  finish FAIL "vector generator, see $out/gen.log"
+  exit
+fi
+if ! verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique \
+    -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$out/obj" -o sim >"$out/build.log" 2>&1; then
+  finish FAIL "build, see $out/build.log"
+  exit
+fi
+"$out/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 +out="$out" >"$out/run.log" 2>&1
+rc=$?
+if [ -f "$dir/check.py" ] && [ $rc -eq 0 ]; then
+  python3 "$dir/check.py" "$out" >>"$out/run.log" 2>&1 || rc=1
+fi
+if [ $rc -eq 0 ] && grep -q '^PASS' "$out/run.log"; then finish PASS; else finish FAIL "see $out/run.log"; fi

@@ -1,0 +1,3 @@
+-F pkg/pkg.f
+-F lib/lib.f
+-F top/top.f
