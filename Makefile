@@ -48,3 +48,7 @@ model:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Synthesis and timing of the full-size design on ASAP7
+synth:
+	@syn/synth.sh $(BUILD_DIR)/synth large

@@ -343,10 +343,10 @@ package clm_pkg;
     KIND_MGMT     = 2'd2
   } frame_kind_e;
 
-  // Transmit descriptor, 32 octets, little-endian fields from bit 0
+  // Transmit descriptor, 32 octets, octet 0 in bits 7:0
   typedef struct packed {
     logic [31:0]           cookie;
-    logic [15:0]           reserved3;
+    logic [31:0]           reserved3;
     logic [47:0]           sa;
     logic [15:0]           reserved2;
     logic [47:0]           da;
@@ -378,16 +378,16 @@ package clm_pkg;
 
   // Transmit completion, 16 octets
   typedef struct packed {
-    logic [31:0]    tsf_low;
-    logic [15:0]    reserved1;
+    logic [31:0]     tsf_low;
+    logic [15:0]     reserved1;
+    logic [15:0]     msdus;
+    logic            phase;
+    logic [1:0]      reserved0;
+    logic [8:0]      ring;
+    logic [3:0]      retries;
+    tx_status_e      status;
     logic [SN_W-1:0] sn;
-    logic [3:0]     retries;
-    logic [8:0]     ring;
-    logic [2:0]     reserved0;
-    tx_status_e     status;
-    logic [15:0]    msdus;     // descriptors consumed
-    logic           phase;
-    logic [31:0]    cookie;
+    logic [31:0]     cookie;
   } tx_cpl_t;
 
   typedef enum logic [3:0] {
@@ -403,19 +403,32 @@ package clm_pkg;
 
   // Receive completion, 16 octets
   typedef struct packed {
-    logic [31:0]      tsf_low;
-    logic signed [7:0] rssi;
-    phy_rate_t        rate;
-    logic [2:0]       reserved1;
-    logic [SN_W-1:0]  sn;
-    logic [TID_W-1:0] tid;
-    logic [STA_W-1:0] station;
-    logic             in_session;
-    logic             phase;
-    rx_status_e       status;
+    logic [31:0]           tsf_low;
+    logic [7:0]            reserved3;
+    logic signed [7:0]     rssi;
+    logic [1:0]            reserved2;
+    phy_rate_t             rate;
+    logic [SN_W-1:0]       sn;
+    logic [TID_W-1:0]      tid;
+    logic                  reserved1;
+    logic [STA_W-1:0]      station;
+    logic                  phase;
+    logic [1:0]            reserved0;
+    logic                  in_session;
+    rx_status_e            status;
+    logic [1:0]            reserved;
     logic [MPDU_LEN_W-1:0] length;
-    logic [15:0]      buf_index;
+    logic [15:0]           buf_index;
   } rx_cpl_t;
+
+  // Receive buffer ring entry, 16 octets, written by the host
+  typedef struct packed {
+    logic [63:0]           reserved1;
+    logic [15:0]           reserved0;
+    logic [15:0]           buf_index;
+    logic [31:0]           addr_high;   // bits 39:32 used
+    logic [31:0]           addr_low;
+  } rx_buf_entry_t;
 
   // ---------------------------------------------------------------------
   // Transmit path
@@ -676,7 +689,7 @@ package clm_pkg;
     logic [SN_W-1:0]       sn;
     logic                  protected_frame;
     logic signed [7:0]     rssi;
-    logic [5:0]            reserved;
+    logic [7:0]            reserved;
   } rx_stage_hdr_t;
 
   // Reorder engine requests
@@ -707,5 +720,45 @@ package clm_pkg;
     logic        rts;
     logic        cf_end;
   } nav_update_t;
+
+  // ---------------------------------------------------------------------
+  // Host DMA
+  // ---------------------------------------------------------------------
+
+  // Ring numbers: transmit queues first, then the three host rings
+  localparam int unsigned RING_W = 9;
+  localparam int unsigned RING_INDEX_W = 16;
+  localparam logic [RING_W-1:0] RING_TX_CPL = 9'd260;
+  localparam logic [RING_W-1:0] RING_RX_BUF = 9'd261;
+  localparam logic [RING_W-1:0] RING_RX_CPL = 9'd262;
+
+  // Ring table read data
+  typedef struct packed {
+    logic [30:0]             reserved1;
+    logic                    halted;
+    logic [RING_INDEX_W-1:0] hw_index;
+    logic [RING_INDEX_W-1:0] host_index;
+    logic [18:0]             reserved0;
+    ring_entry_t             ring;
+  } dma_ring_rd_t;
+
+  // Event bits of dma_reg_event
+  localparam int unsigned DMA_EV_W = 7;
+  localparam int unsigned DMA_EV_TX_CPL = 0;       // transmit completion written
+  localparam int unsigned DMA_EV_RX_CPL = 1;       // receive completion written
+  localparam int unsigned DMA_EV_DESC_ERR = 2;     // descriptor read error, ring halted
+  localparam int unsigned DMA_EV_CPL_WR_ERR = 3;   // completion write error
+  localparam int unsigned DMA_EV_TX_DATA_ERR = 4;  // buffer read error
+  localparam int unsigned DMA_EV_RX_DATA_ERR = 5;  // receive data write error
+  localparam int unsigned DMA_EV_RX_RING_ERR = 6;  // buffer ring read error, ring halted
+
+  // BlockAckReq due, from the transmit scoreboard to channel access
+  typedef struct packed {
+    ac_e              ac;
+    queue_t           txq;
+    logic [STA_W-1:0] station;
+    logic [TID_W-1:0] tid;
+    logic [SN_W-1:0]  ssn;
+  } bar_req_t;
 
 endpackage

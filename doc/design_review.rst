@@ -1,0 +1,181 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and had only the requirements and the plan. They worked concrete cases through
+it and reported the faults they could show. A second reading of the plan and
+the requirements added the cases marked R. Every fix below is part of the
+architecture and the interface specification. The last column names the test
+or run that covers the case, and says so where that test does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR-1
+     - A plan holds PNs under key generation 3 while the host rekeys the same
+       key ID. The old PNs go out under the new key, so the peer's replay
+       counter jumps and nonces repeat. Held receive MPDUs of the old key are
+       released after the rekey.
+     - serious
+     - The PN is taken when an MPDU is first built and recorded with its key
+       slot and generation. A staged MPDU never on air is rebuilt with a fresh
+       PN, one already on air is dropped with key-replaced status. Reorder
+       slots keep the generation and an older one is released as dropped.
+     - not built yet (crypto)
+   * - DR-2
+     - A BlockAckReq moves SSN to 120 while the head waits at pending SN 111.
+       SN 175 is committed to staging, then refused for slot 47, and the drain
+       still writes it, so SN 111 is lost or the buffer leaks.
+     - serious
+     - A session MPDU is classified by the reorder engine, and only a good FCS
+       with a store answer commits. Any other MPDU is skipped by the drain
+       without taking a host buffer.
+     - ``clm_rx_reorder`` unit test, slot conflict and duplicate cases
+   * - DR-3
+     - The window straddles 4,095 and SN 4,070 fails. After the hole timeout
+       its resend lands in an empty slot one lap late.
+     - serious
+     - Each slot keeps its 12-bit SN and a hole timeout moves WinStartR up to
+       the head, so a flushed SN is never acknowledged later.
+     - ``clm_rx_reorder`` unit test, wrap case
+   * - DR-4
+     - With fewer host buffers than one window and a hole, staging fills and
+       the drain waits for a buffer behind the hole, which deadlocks.
+     - serious
+     - A host buffer is reserved at the delimiter together with staging space.
+       Without one the MPDU is dropped and not acknowledged.
+     - ``clm_rx_deagg`` unit test, no-buffer case
+   * - DR-5
+     - The timeout sweep ranks above session setup, so a session written while
+       the block is idle is never applied.
+     - serious
+     - Session setup ranks above drain results and release steps, and the
+       sweep takes idle cycles only.
+     - ``clm_rx_reorder`` unit test, setup under traffic, and the reorder
+       pipeline model
+   * - DR-6
+     - A management frame on a category ring has no owner for its ACK, retry,
+       SN or completion, so its ring stops once full.
+     - serious
+     - Each category ring has a single-MPDU entry in the transmit scoreboard,
+       with ACK merge, retry, SN counters and group completion at transmit end.
+     - ``clm_tx_ba`` unit test, category-ring cases
+   * - DR-7
+     - The last MPDU's scoreboard update lands after the receive end, so the
+       block ack omits it.
+     - serious
+     - The block-ack read is an event in the reorder pipeline issued at
+       receive end, ordered after every earlier update.
+     - ``clm_resp`` and ``clm_rx_reorder`` unit tests
+   * - DR-8
+     - A continuation plan built before a block ack goes out without the
+       MPDU that the block ack reports missing.
+     - serious
+     - A plan that has not started is rebuilt with the failed MPDUs first
+       when a merge lands for its session.
+     - ``clm_tx_agg`` unit test, rebuild case
+   * - DR-9
+     - A TXOP-limited exchange with RTS runs past the limit, because the trim
+       ignores RTS, CTS and the response.
+     - minor
+     - The trim uses the TXOP less SIFS and the response, and less RTS, CTS
+       and two SIFS when RTS is needed.
+     - ``clm_tx_agg`` unit test, trim cases
+   * - DR-10
+     - In the small build the builder's writes starve the framer's reads in
+       the one transmit bank, and the PHY underruns.
+     - serious
+     - Framer reads come first and banks are interleaved by word.
+     - ``clm_stage`` unit test, and the transmit-underrun assertion of the
+       framer
+   * - DR-11
+     - Fetch starts at the grant, so a non-HT frame is late and a VHT first
+       MPDU that is always late stalls the window.
+     - serious
+     - Planned MPDUs are fetched before the grant into a block pool with a
+       reserve per category, and a category contends only when its first MPDU,
+       or the whole non-HT PSDU, is staged.
+     - ``clm_tx_agg`` unit test, late MPDU case
+   * - DR-12
+     - The scrub writes back an old word over a newer write.
+     - serious
+     - The scrub writes in the cycle after its read and drops the write if
+       another write reached the word in between.
+     - ``clm_stage`` unit test, scrub collision case
+   * - DR-13
+     - After a reset in mid-traffic, stale read data and the rest of a cut
+       write burst reach the new traffic.
+     - serious
+     - ``rst_n`` is applied with the interconnect's reset, as the
+       specification says. The host-memory model drops transactions in flight
+       on reset.
+     - ``clm_dma`` unit test, reset in mid-traffic
+   * - DR-14
+     - Transmit data held on R by slow crypto stalls descriptor and ring reads
+       on other IDs.
+     - minor
+     - Transmit data lands in a FIFO ahead of crypto, and a read is issued only
+       with its space reserved.
+     - ``clm_dma`` assertion that RREADY is high whenever RVALID is
+   * - DR-15
+     - Three reads per small MSDU tolerate only 2 µs of host latency.
+     - minor
+     - Descriptors are read in bursts of up to eight, and the specification
+       states the latency tolerated.
+     - ``clm_dma`` unit test, burst reads
+   * - DR-16
+     - The first scrub pass after reset logs false errors on words never
+       written.
+     - minor
+     - The reset sweep writes valid codewords into staging.
+     - ``clm_stage`` unit test, scrub after reset
+   * - DR-17
+     - An uncorrectable word under a group frame forces a bad FCS that nobody
+       retries or reports.
+     - minor
+     - The group frame is completed as dropped with an ECC status.
+     - not built yet (group completion in the scoreboard)
+   * - R-1
+     - A corrupted SN offered before its FCS moves the receive window, and a
+       store answer can go stale behind a hole timeout before the FCS commits.
+     - serious
+     - The offer is a read-only prediction. At a good FCS a commit event
+       classifies the SN again and only then moves the window, takes the slot
+       and sets the bitmap bit.
+     - ``clm_rx_reorder`` unit test, bad-FCS and stale-answer cases
+   * - R-2
+     - A retry needs staging room that later MPDUs of its own plan hold, and
+       they are freed only by sending, so the category never contends again.
+     - serious
+     - When a plan's first MPDU lacks room, staged copies are freed from the
+       end of that category's plan until it fits. They keep SN and PN and are
+       fetched again.
+     - ``clm_tx_agg`` unit test, eviction case
+   * - R-3
+     - After a key change, MPDUs rebuilt for never-sent lower SNs take PNs
+       above later SNs, and the receiver drops the later ones as replays.
+     - serious
+     - After a key write no MPDU of a session takes a new PN until every
+       never-sent MPDU with a lower SN has taken its PN under the new key.
+     - not built yet (crypto)
+   * - R-4
+     - Group frames under one key built in one category order but sent in
+       another arrive with PNs out of order, and the receiver drops the older.
+     - serious
+     - Group replay counters are kept per slot and TID, and protected group
+       frames without a TID go through one category ring only.
+     - not built yet (crypto)
+   * - R-5
+     - A first MPDU longer than the TXOP limit is trimmed to an empty plan for
+       ever, and a category with a long TXOP limit can exceed the PPDU limit.
+     - serious
+     - The PPDU limit always applies. A first MPDU may exceed the TXOP limit
+       when sent alone, and one that exceeds the PPDU limit is dropped with
+       ``TXS_TOO_LONG``.
+     - ``clm_tx_agg`` unit test, trim cases

@@ -1,0 +1,516 @@
+Crestone-LMAC interface specification
+=====================================
+
+Crestone-LMAC is the lower MAC of an 802.11ac radio. It connects to a baseband
+PHY on one side and to host memory and a register bus on the other, and runs on
+one 320 MHz clock (``clk``) with one active-low asynchronous reset
+(``rst_n``). Every port is synchronous to ``clk``. Air times are counted in
+clock cycles: a microsecond is 320 cycles, a long-GI symbol 1,280, a short-GI
+symbol 1,152, a slot 2,880 and SIFS 5,120.
+
+This document specifies what you see at the ports and registers. It is the
+reference for the testbench and the reference model. Where the design and this
+document disagree, this document decides.
+
+Builds
+------
+
+One top module, ``clm_lmac``, is built in two configurations selected by the
+parameter ``SMALL_BUILD``.
+
+==============================  ===================  =================
+item                            large (``0``)        small (``1``)
+==============================  ===================  =================
+spatial streams                 4                    2
+channel widths                  20, 40, 80, 160,     20, 40, 80 MHz
+                                80+80 MHz
+stations                        128                  8
+block-ack sessions, each way    256                  16
+transmit staging                64 KB                16 KB
+receive staging                 128 KB               32 KB
+peak PHY rate                   3,466.7 Mb/s         866.7 Mb/s
+==============================  ===================  =================
+
+A request outside the build (for example a station index of 8 in the small
+build, or a 160 MHz rate) is ignored and counted as a configuration error.
+
+Ports
+-----
+
+=============================  =====  ================  ==========================================
+port                           dir    type              meaning
+=============================  =====  ================  ==========================================
+``clk``                        in     1                 320 MHz clock
+``rst_n``                      in     1                 asynchronous reset, active low
+``mac_phy_txstart_valid``      out    1                 transmit start request
+``mac_phy_txvector``           out    ``txvector_t``    TXVECTOR, held with the request
+``phy_mac_txstart_ready``      in     1                 the PHY takes the request
+``mac_phy_tx_valid``           out    1                 transmit data beat valid
+``mac_phy_tx_data``            out    64                octets of the PSDU, first octet in bits 7:0
+``mac_phy_tx_last``            out    1                 last beat of the PSDU
+``phy_mac_tx_ready``           in     1                 the PHY takes the beat
+``phy_mac_txend``              in     1                 one-cycle pulse, the PPDU has left the air
+``phy_mac_rxstart``            in     1                 one-cycle pulse, a PPDU header was decoded
+``phy_mac_rxvector``           in     ``rxvector_t``    RXVECTOR, valid with ``phy_mac_rxstart``
+``phy_mac_rx_valid``           in     1                 receive data beat valid
+``phy_mac_rx_data``            in     64                octets of the PSDU, first octet in bits 7:0
+``mac_phy_rx_ready``           out    1                 high outside reset
+``phy_mac_rxend``              in     1                 one-cycle pulse, end of the reception
+``phy_mac_rxend_error``        in     ``rxend_error_e`` reason, valid with ``phy_mac_rxend``
+``phy_mac_cca_busy``           in     1                 primary channel busy
+``mac_mem_*``, ``mem_mac_*``   \      AXI4              host memory manager, see `Host memory`_
+``host_reg_*``, ``reg_host_*`` \      AXI4-Lite         registers, see `Registers`_
+``mac_host_irq``               out    1                 interrupt, level, active high
+=============================  =====  ================  ==========================================
+
+The packed types are defined in ``clm_pkg``. A 48-bit MAC address field holds
+its first octet on air in bits 7:0.
+
+PHY transmit
+------------
+
+TXVECTOR
+^^^^^^^^
+
+===============  =====  ===============================================================
+field            bits   meaning
+===============  =====  ===============================================================
+``rate``         65:52  ``phy_rate_t``: format, MCS or non-HT rate, streams, width, GI, coding
+``apep_length``  51:32  A-MPDU length before EOF padding, VHT only
+``psdu_length``  31:9   PSDU octets, EOF padding included
+``sifs_start``   8      start the PPDU SIFS after the last receive end
+``tx_power``     7:0    transmit power index, passed through from the station table
+===============  =====  ===============================================================
+
+============  =====  ===============================================================
+``rate``      bits   meaning
+============  =====  ===============================================================
+``format``    13:12  0 non-HT, 2 VHT
+``mcs``       11:8   VHT-MCS 0 to 9, or the non-HT rate 0 to 7 (6, 9, 12, 18, 24, 36, 48, 54 Mb/s)
+``nss_m1``    7:5    spatial streams less one
+``bw``        4:2    0 20 MHz, 1 40 MHz, 2 80 MHz, 3 160 MHz, 4 80+80 MHz
+``sgi``       1      short guard interval
+``ldpc``      0      LDPC coding, else BCC
+============  =====  ===============================================================
+
+For a non-HT PPDU only ``format`` and ``mcs`` are used. Non-HT PPDUs are sent
+at 20 MHz.
+
+Start handshake
+^^^^^^^^^^^^^^^
+
+The block raises ``mac_phy_txstart_valid`` with the TXVECTOR and holds both
+until ``phy_mac_txstart_ready``. With ``sifs_start`` clear the PHY starts the
+preamble in the cycle after it takes the request. With ``sifs_start`` set the
+preamble starts exactly 5,120 cycles after the last ``phy_mac_rxend``. The PHY
+needs such a request at least 4,480 cycles before the preamble, so the block
+issues every response within 640 cycles of the receive end. A request with
+``sifs_start`` set that arrives later is an error of the block.
+
+The block never raises a request with ``sifs_start`` clear while
+``phy_mac_cca_busy`` is high or its NAV is not zero, except that a transmit
+start inside its own TXOP, SIFS after the response that ends the previous
+exchange, is also flagged ``sifs_start``.
+
+Data
+^^^^
+
+After the request is taken the PHY pulls the PSDU in beats of 8 octets by
+raising ``phy_mac_tx_ready``, usually in bursts of one OFDM symbol. The PSDU has
+``ceil(psdu_length / 8)`` beats. The last one carries ``mac_phy_tx_last`` and
+holds the remaining 1 to 8 octets from bit 0, with the rest of the beat zero.
+From the first beat of a PSDU to its last, ``mac_phy_tx_valid`` must be high in
+every cycle in which ``phy_mac_tx_ready`` is high. A cycle that breaks this is
+an underrun, and the PHY model fails the test.
+
+``phy_mac_txend`` is pulsed when the last symbol of the PPDU has left the air,
+which is the PPDU time after the preamble start. The block starts no other
+PPDU before it.
+
+PSDU contents
+^^^^^^^^^^^^^
+
+A non-HT PPDU carries one MPDU without a delimiter. A VHT PPDU carries an
+A-MPDU, even for one MPDU. Each A-MPDU subframe is a 4-octet delimiter, the
+MPDU and 0 to 3 octets of padding to a 4-octet boundary. The VHT delimiter has
+EOF in bit 0, bit 1 reserved (zero), the MPDU length in bits 15:2, the CRC-8 of
+bits 15:0 in bits 23:16 and the signature 0x4E in bits 31:24. The last
+subframe of the A-MPDU is padded like the others. EOF padding follows the last
+subframe up to ``psdu_length``: zero-length delimiters with EOF set, and then 0
+to 3 octets of zeros. A VHT single MPDU has EOF set in its own delimiter.
+
+An MPDU that is not whole in staging when its turn comes, or whose buffer read
+failed, is replaced by zero-length delimiters with EOF clear for the whole
+length of its subframe. The declared PSDU length therefore always holds.
+
+Control frames are sent as non-HT PPDUs. Their lengths are 14 octets (ACK,
+CTS), 20 (RTS), 24 (BlockAckReq) and 32 (compressed block ack).
+
+PHY receive
+-----------
+
+``phy_mac_rxstart`` is pulsed once per PPDU with the RXVECTOR. The RXVECTOR
+holds ``rate`` (as in the TXVECTOR, bits 44:31), ``psdu_length`` (bits 30:8)
+and ``rssi`` (bits 7:0, signed dBm). The PHY then delivers the PSDU in beats of
+8 octets on ``phy_mac_rx_valid`` and ``phy_mac_rx_data``, at most one beat per
+cycle, with the last beat carrying 1 to 8 octets from bit 0. The PHY never
+waits for ``mac_phy_rx_ready``, which the block holds high outside reset and
+the reset sweep.
+
+``phy_mac_rxend`` is pulsed once per PPDU, no earlier than the cycle after the
+last beat. A reception that fails in mid-PSDU ends early with
+``phy_mac_rxend`` and a nonzero ``phy_mac_rxend_error``.
+
+======================  =====  ==============================================
+``phy_mac_rxend_error`` code   meaning
+======================  =====  ==============================================
+``RXEND_OK``            0      the whole PSDU was delivered
+``RXEND_FORMAT_ERR``    1      format violation
+``RXEND_CARRIER_LOST``  2      carrier lost in mid-PSDU
+``RXEND_UNSUPPORTED``   3      unsupported rate
+``RXEND_DECODE_ERR``    4      decoding error
+======================  =====  ==============================================
+
+Any code but ``RXEND_OK`` makes the reception erroneous. The MPDU in progress
+is dropped and counted, and channel access uses EIFS in place of AIFS before
+its next backoff.
+
+``phy_mac_cca_busy`` is the PHY's primary-channel busy indication. The block
+treats the medium as busy while it is high, while a reception is in progress,
+while the block transmits, and while its NAV is not zero.
+
+Receive processing
+^^^^^^^^^^^^^^^^^^
+
+A delimiter is good when its CRC-8 and signature match and its length fits
+both the peer's maximum MPDU and the rest of the PSDU. After a bad delimiter
+the block examines every later 4-octet boundary and accepts a candidate only
+when the header behind it has protocol version 0, an aggregatable type and an
+RA that this block accepts. A signature octet inside a payload therefore never
+hides the next intact delimiter.
+
+An MPDU is accepted when its FCS is good and its RA is the own address, or a
+group address while group reception is enabled. Frames with another RA are
+dropped after their Duration has updated the NAV. Space in receive staging and
+one host receive buffer are reserved at each delimiter. Without either the
+MPDU is dropped, not acknowledged and counted.
+
+Responses
+---------
+
+At each receive end the block decides one response:
+
+================================================  =========================
+received                                          response
+================================================  =========================
+single MPDU to the own address, normal ack        ACK
+RTS to the own address, NAV zero                  CTS
+RTS to the own address, NAV not zero              none
+A-MPDU with one good MPDU soliciting a block ack  compressed block ack
+BlockAckReq to the own address                    compressed block ack
+anything else                                     none
+================================================  =========================
+
+The response is a non-HT PPDU at the non-HT reference rate of the received
+PPDU, lowered to the highest basic rate not above it, or to the lowest basic
+rate if none is. For VHT the reference rate follows the modulation and coding
+of the MCS: 6 Mb/s for MCS 0, 12 for MCS 1, 18 for MCS 2, 24 for MCS 3, 36 for
+MCS 4, 48 for MCS 5, and 54 for MCS 6 to 9. Its Duration is the received
+Duration less SIFS and the response's own air time, in whole microseconds
+rounded up, and never negative. ``mac_phy_txstart_valid`` for the response
+rises within 640 cycles of ``phy_mac_rxend``, with ``sifs_start`` set.
+
+The block-ack bitmap reflects every MPDU of the solicitation whose FCS was
+good and that was stored or found to be a duplicate, including an MPDU that
+ends one cycle before the receive end.
+
+The NAV is set from the Duration of a good frame whose RA is not the own
+address, when that value is longer than the NAV left. It counts down in
+microseconds. A CF-End resets it, and so does the RTS rule: when an RTS set
+the NAV and no reception starts within 2 x SIFS + CTS time + 2 slots of its
+end, the NAV is reset.
+
+Host memory
+-----------
+
+The block is an AXI4 manager with a 40-bit address and 128-bit data. Every
+burst is INCR, of full 16-octet beats, at most 256 octets long, and never
+crosses a 4 KB boundary. Each client has its own ID, and the host must answer
+each ID in order. At most 32 reads are outstanding in all.
+
+======  ======  ========================================
+ID      dir     client
+======  ======  ========================================
+0       read    descriptor reads
+1       read    transmit buffer data
+2       read    receive buffer ring reads
+0       write   receive data
+1       write   transmit completions
+2       write   receive completions
+======  ======  ========================================
+
+A read is issued only when its data has space reserved inside the block, so
+``mac_mem_r_ready`` is high whenever ``mem_mac_r_valid`` is. ``mac_mem_b_ready``
+is always high outside reset. Write data of a burst follows its address in
+order.
+
+The peak PHY rate of each build is held with 64-octet MSDUs when the host
+answers reads within 4 µs (1,280 cycles).
+
+``rst_n`` must be applied together with the reset of the host interconnect,
+because AXI4 has no way to abandon transactions in flight.
+
+Rings
+^^^^^
+
+Every ring is a power-of-two array of fixed-size entries in host memory,
+described by a ring table entry (base address and size). Indices are 16-bit
+counters that wrap at 65,536. An index names the slot ``index mod size``.
+
+Transmit rings hold descriptors. There are four category rings (AC_BK,
+AC_BE, AC_VI, AC_VO, ring numbers 0 to 3), for frames outside any block-ack
+session, and one ring per transmit session (ring number 4 plus the session).
+The host writes descriptors and then the ring's producer index. A descriptor
+slot belongs to the block from the producer index until the completion of its
+MPDU is written. The consumer index of a transmit ring, read from its
+register, advances past a slot once the completions of its MPDU and of every
+earlier slot of that ring are written.
+
+The transmit completion ring and the receive completion ring are written by
+the block. Each entry carries a phase bit, which the block writes as 1 in the
+first pass through the ring after reset and inverts on every pass. The host
+consumes entries while their phase matches the pass it expects, then writes
+the ring's consumer index. The block never overwrites an entry the host has
+not consumed. It waits instead.
+
+The receive buffer ring holds free host buffers. The host writes entries and
+the ring's producer index. Each buffer receives one MPDU, so the host sets
+the receive buffer size no smaller than the largest MPDU it allows.
+
+Transmit descriptor
+^^^^^^^^^^^^^^^^^^^
+
+A descriptor is 32 octets and names one buffer. An MSDU is a chain of
+consecutive descriptors of one ring, the first with ``first`` set and the last
+with ``last`` set. The first descriptor carries the addressing and flags for
+the whole MSDU. The MSDU body starts at its LLC header, and the block builds the
+802.11 header. For a management frame the buffer holds the frame body.
+
+=================  ========  ==========================================================
+field              bits      meaning
+=================  ========  ==========================================================
+``first``          1         first descriptor of an MSDU
+``last``           2         last descriptor of an MSDU
+``kind``           4:3       0 QoS data, 1 data without QoS, 2 management
+``group``          5         group-addressed frame, completed at its transmit end
+``no_ack``         6         no-ack policy
+``ht_control``     7         add an HT Control field
+``buf_addr``       47:8      buffer address
+``buf_len``        63:48     buffer length in octets, 1 to 2,304
+``station``        71:65     peer station index
+``tid``            75:72     TID of QoS data
+``mgmt_subtype``   79:76     subtype of a management frame
+``da``             127:80    destination address
+``sa``             191:144   source address, for A-MSDU subframes
+``cookie``         255:224   returned in the completion
+=================  ========  ==========================================================
+
+Other bits are reserved and must be zero. Octet ``k`` of the descriptor in
+memory is bits ``8k+7:8k``.
+
+Transmit completion
+^^^^^^^^^^^^^^^^^^^
+
+One completion of 16 octets is written per MPDU when it is acknowledged or
+dropped, in the order MPDUs resolve.
+
+=============  ========  ===============================================
+field          bits      meaning
+=============  ========  ===============================================
+``cookie``     31:0      cookie of the MPDU's first descriptor
+``sn``         43:32     sequence number
+``status``     47:44     ``tx_status_e``, below
+``retries``    51:48     transmissions less one, saturating at 15
+``ring``       60:52     transmit ring number
+``phase``      63        ring pass
+``msdus``      79:64     descriptors of the MPDU
+``tsf_low``    127:96    TSF bits 31:0 at completion
+=============  ========  ===============================================
+
+=====================  =====  =============================================
+status                 code   meaning
+=====================  =====  =============================================
+``TXS_OK``             0      acknowledged
+``TXS_RETRY_LIMIT``    1      dropped at the retry limit
+``TXS_LIFETIME``       2      dropped past its lifetime
+``TXS_FETCH_ERROR``    3      buffer read answered SLVERR or DECERR
+``TXS_KEY_REPLACED``   4      key replaced after the MPDU was on air
+``TXS_ECC``            5      group frame sent with an uncorrectable word
+``TXS_TOO_LONG``       6      exceeds the PPDU limit alone
+``TXS_GROUP_SENT``     7      group frame sent, no acknowledgement expected
+=====================  =====  =============================================
+
+Receive buffer entry
+^^^^^^^^^^^^^^^^^^^^
+
+=============  ========  ===============================================
+field          bits      meaning
+=============  ========  ===============================================
+``addr_low``   31:0      buffer address bits 31:0, 16-octet aligned
+``addr_high``  63:32     buffer address bits 39:32 in bits 7:0
+``buf_index``  79:64     the host's name for the buffer
+=============  ========  ===============================================
+
+Receive completion
+^^^^^^^^^^^^^^^^^^
+
+One completion of 16 octets is written per MPDU. MPDUs of a receive session
+are completed in sequence order after reordering, others as they drain.
+
+==============  ========  ===============================================
+field           bits      meaning
+==============  ========  ===============================================
+``buf_index``   15:0      buffer holding the MPDU, from its ring entry
+``length``      29:16     MPDU octets written, MAC header to the last body octet
+``status``      35:32     ``rx_status_e``, below
+``in_session``  36        the MPDU belongs to a receive session
+``phase``       39        ring pass
+``station``     46:40     transmitting station, when known
+``tid``         51:48     TID
+``sn``          63:52     sequence number
+``rate``        77:64     ``phy_rate_t`` of the PPDU
+``rssi``        87:80     signed dBm
+``tsf_low``     127:96    TSF bits 31:0 at the receive start
+==============  ========  ===============================================
+
+A completion with a status other than ``RXS_OK`` returns its buffer. For
+``RXS_FLUSHED`` and ``RXS_REPLAY`` no data is valid.
+
+=================  =====  =============================================
+status             code   meaning
+=================  =====  =============================================
+``RXS_OK``         0      delivered
+``RXS_WRITE_ERR``  1      the data write was answered SLVERR or DECERR
+``RXS_MIC``        2      MIC failure
+``RXS_REPLAY``     3      replayed PN
+``RXS_ECC``        4      uncorrectable staging word
+``RXS_FLUSHED``    5      reported missing, the window moved past it
+``RXS_KEY_OLD``    6      decrypted under a replaced key
+``RXS_TOO_LONG``   7      longer than the receive buffer
+=================  =====  =============================================
+
+Tables
+------
+
+The host writes and reads whole table entries through the table-access window
+of the register map. An entry is 128 bits, with the fields below from bit 0
+and the rest zero. A unit applies a write between two uses of the entry, never
+in the middle of one.
+
+Station table (``TBL_STATION``, index 0 to stations less one):
+
+=================  ========  ===============================================
+field              bits      meaning
+=================  ========  ===============================================
+``qos``            0         the peer uses QoS data
+``rate``           14:1      ``phy_rate_t`` for data to the peer
+``amsdu_ok``       15        the peer accepts A-MSDUs
+``max_ampdu_exp``  18:16     A-MPDU limit 2^(13+exp) less 1 octets
+``max_mpdu``       20:19     0 3,895, 1 7,991, 2 11,454 octets
+``aid``            32:21     association ID
+``addr``           80:33     the peer's MAC address
+``valid``          81        entry in use
+=================  ========  ===============================================
+
+Transmit and receive session tables (``TBL_TX_SESS``, ``TBL_RX_SESS``, index 0
+to sessions less one):
+
+===================  ========  ===============================================
+field                bits      meaning
+===================  ========  ===============================================
+``lifetime_us``      15:0      transmit MPDU lifetime, 0 for none
+``hole_timeout_us``  15:0      receive hole timeout
+``ssn``              27:16     starting sequence number
+``win_size``         34:28     window, 1 to 64
+``tid``              38:35     TID
+``station``          45:39     peer station index
+``valid``            46        session in use
+===================  ========  ===============================================
+
+Writing an entry with ``valid`` set starts the session at ``ssn``. Writing it
+with ``valid`` clear ends it. Transmit MPDUs still held are then completed as
+dropped with ``TXS_RETRY_LIMIT``, and receive MPDUs held for reordering are
+released in order, with holes reported as ``RXS_FLUSHED``.
+
+Ring table (``TBL_RING``): the index is the ring number, 0 to 3 for category
+rings, 4 to 4 + sessions less one for session rings, then 260 (large) or 20
+(small) for the transmit completion ring, the next for the receive buffer
+ring, and the next for the receive completion ring.
+
+=============  ========  ===============================================
+field          bits      meaning
+=============  ========  ===============================================
+``size_exp``   3:0       2^size_exp entries, 4 to 15
+``base``       43:4      base address, aligned to the ring's size in octets
+``valid``      44        ring enabled
+=============  ========  ===============================================
+
+A ring must be disabled (``valid`` clear) before its base or size is changed,
+and its indices restart at zero when it is enabled.
+
+.. include:: registers.rst
+
+Where requests meet
+-------------------
+
+==========================================================  ==========================================================
+case                                                        outcome
+==========================================================  ==========================================================
+hardware sets an interrupt status bit as the host clears it  the bit stays set
+counter increment and host read in one cycle                the read returns the old value and the increment is kept
+TSF tick and host TSF write in one cycle                    the written value is kept and counts from the next microsecond
+table write to an entry in use                              applied after the current use, the window's busy bit stays set until then
+doorbell while the ring's descriptors are being read        the new producer index is taken, the read goes on
+response due while a transmit start is waiting              the response goes first, the start waits
+two categories reach zero backoff in one slot               the higher category transmits, the others double CW and draw again
+block ack for a session whose next plan has not started     the plan is rebuilt with the failed MPDUs first
+block ack for a session whose plan is on air                merged, the plan goes on unchanged
+BlockAckReq and MPDUs of one session in one PPDU            applied in the order they were received
+host buffer ring empty at a delimiter                       the MPDU is dropped, not acknowledged, and counted
+completion ring full                                        the block waits for the host, receive buffers run out first
+==========================================================  ==========================================================
+
+Reset
+-----
+
+There is one clock domain and one reset, so a reset restarts the whole block.
+While ``rst_n`` is low and during the sweep that follows it, no port accepts a
+transfer. ``reg_host_aw_ready``, ``reg_host_w_ready``, ``reg_host_ar_ready`` and
+``mac_phy_rx_ready`` are low, and ``mac_mem_aw_valid``, ``mac_mem_w_valid``,
+``mac_mem_ar_valid`` and ``mac_phy_txstart_valid`` are low. The sweep writes
+every staging word with a valid codeword and clears every table. It ends at
+most 20,000 cycles after ``rst_n`` rises, and an access waiting at the register
+port is then taken. After reset every table entry is invalid, every ring is
+disabled and every register holds its reset value.
+
+Errors
+------
+
+==========================================  ==============================================================
+event                                       outcome at the ports
+==========================================  ==============================================================
+bad delimiter CRC, signature or length      resynchronization, counted
+bad FCS                                     no bitmap bit, no buffer used, counted
+PHY error or receive end in mid-MPDU        the MPDU is dropped and counted
+no staging space or host buffer             the MPDU is dropped, not acknowledged, counted
+duplicate, old SN, slot still held          duplicate acknowledged, none stored, refusal not acknowledged
+receive data write SLVERR or DECERR         completion with ``RXS_WRITE_ERR``, other queues go on
+transmit data read SLVERR or DECERR         zero-length delimiters, completion with ``TXS_FETCH_ERROR``
+descriptor read SLVERR or DECERR            that ring halts with status and interrupt, others go on
+completion write error                      error status and interrupt
+host data late                              zero-length delimiters, the MPDU is retried
+CTS or block-ack timeout                    retry counted, CW doubled, BlockAckReq due after a block-ack timeout
+retry limit or lifetime                     completion with ``TXS_RETRY_LIMIT`` or ``TXS_LIFETIME``, BlockAckReq due
+uncorrectable transmit staging word         FCS forced bad and the MPDU retried, group frame completed with ``TXS_ECC``
+uncorrectable receive staging word          completion with ``RXS_ECC``
+==========================================  ==============================================================

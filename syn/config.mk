@@ -1,0 +1,24 @@
+# OpenROAD flow settings for clm_lmac on ASAP7
+
+export PLATFORM          = asap7
+export DESIGN_NAME       = clm_lmac
+export DESIGN_NICKNAME   = clm_lmac_$(BUILD)
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS        = -noabc
+export SYNTH_HIERARCHICAL = 1
+export VERILOG_FILES     = $(shell $(REPO)/syn/flist.sh $(REPO)/rtl/clm_lmac.f)
+export VERILOG_TOP_PARAMS = SMALL_BUILD $(SMALL)
+export SDC_FILE          = $(REPO)/syn/constraint.sdc
+export ADDER_MAP_FILE    =
+
+# SRAM macros behind clm_ram_sp and clm_ram_1r1w
+export ADDITIONAL_LEFS   = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef) \
+                                  $(wildcard $(PLATFORM_DIR)/lef/fakeregfile*.lef))
+export ADDITIONAL_LIBS   = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib) \
+                                  $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
+export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export CORNER            = WC
+export CORNERS           = WC BC
+export GDS_ALLOW_EMPTY   = fake.*
+export MACRO_PLACE_HALO  = 2 2
