@@ -7,7 +7,7 @@ jobs=$2
 mkdir -p "$build"
 
 # Collect test names
-units=$(ls -d dv/unit/*/ 2>/dev/null | xargs -r -n1 basename)
+units=$(ls dv/unit/*/tb.f 2>/dev/null | xargs -r -n1 dirname | xargs -r -n1 basename)
 pys=$(ls dv/model/test_*.py 2>/dev/null | sed 's|dv/model/test_\(.*\)\.py|py_\1|')
 tops=""
 if [ -f dv/top/tests.list ]; then

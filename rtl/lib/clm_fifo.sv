@@ -1,0 +1,62 @@
+// Synchronous FIFO
+
+module clm_fifo #(
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 4
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_valid,
+    output logic                   in_ready,
+    input  logic [      WIDTH-1:0] in_data,
+    output logic                   out_valid,
+    input  logic                   out_ready,
+    output logic [      WIDTH-1:0] out_data,
+    output logic [$clog2(DEPTH):0] count
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned COUNT_W = $clog2(DEPTH) + 1;
+
+  logic [WIDTH-1:0] storage_q[DEPTH];
+  logic [PTR_W-1:0] write_ptr_q;
+  logic [PTR_W-1:0] read_ptr_q;
+  logic [COUNT_W-1:0] count_q;
+  logic push;
+  logic pop;
+
+  // Handshakes
+  assign in_ready = (count_q != COUNT_W'(DEPTH));
+  assign out_valid = (count_q != '0);
+  assign push = in_valid && in_ready;
+  assign pop = out_valid && out_ready;
+  assign out_data = storage_q[read_ptr_q];
+  assign count = count_q;
+
+  // Store pushed words
+  always_ff @(posedge clk) begin
+    if (push) begin
+      storage_q[write_ptr_q] <= in_data;
+    end
+  end
+
+  // Advance pointers and count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= (DEPTH > 1) ? write_ptr_q + 1'b1 : '0;
+      end
+      if (pop) begin
+        read_ptr_q <= (DEPTH > 1) ? read_ptr_q + 1'b1 : '0;
+      end
+      if (push != pop) begin
+        count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+      end
+    end
+  end
+
+endmodule
