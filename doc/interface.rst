@@ -443,9 +443,9 @@ dropped with ``TXS_RETRY_LIMIT``, and receive MPDUs held for reordering are
 released in order, with holes reported as ``RXS_FLUSHED``.
 
 Ring table (``TBL_RING``): the index is the ring number, 0 to 3 for category
-rings, 4 to 4 + sessions less one for session rings, then 260 (large) or 20
-(small) for the transmit completion ring, the next for the receive buffer
-ring, and the next for the receive completion ring.
+rings, 4 to 4 + sessions less one for session rings, 260 for the transmit
+completion ring, 261 for the receive buffer ring and 262 for the receive
+completion ring. The numbers are the same in both builds.
 
 =============  ========  ===============================================
 field          bits      meaning

@@ -761,4 +761,95 @@ package clm_pkg;
     logic [SN_W-1:0]  ssn;
   } bar_req_t;
 
+  // Event bits of dag_reg_event
+  localparam int unsigned DAG_EV_W = 8;
+  localparam int unsigned DAG_EV_BAD_DELIM = 0;  // delimiter failed, resync started
+  localparam int unsigned DAG_EV_BAD_FCS = 1;    // MPDU with a bad FCS
+  localparam int unsigned DAG_EV_CUT = 2;        // MPDU cut by receive end or PHY error
+  localparam int unsigned DAG_EV_NO_SPACE = 3;   // no staging space or host buffer
+  localparam int unsigned DAG_EV_DUPLICATE = 4;  // duplicate or old MPDU, not stored
+  localparam int unsigned DAG_EV_REFUSED = 5;    // reorder slot still held
+  localparam int unsigned DAG_EV_STORED = 6;     // MPDU committed to staging
+  localparam int unsigned DAG_EV_PHY_ERROR = 7;  // receive end with an error code
+
+  // Event bits of rsp_reg_event
+  localparam int unsigned RSP_EV_W = 4;
+  localparam int unsigned RSP_EV_ACK = 0;        // ACK started
+  localparam int unsigned RSP_EV_CTS = 1;        // CTS started
+  localparam int unsigned RSP_EV_BA = 2;         // block ack started
+  localparam int unsigned RSP_EV_CTS_NAV = 3;    // CTS withheld, NAV busy
+
+  // Transmit aggregator and scoreboard exchange at planning
+  typedef struct packed {
+    logic            last;     // end of the retries, no MPDU in this beat
+    logic [SN_W-1:0] sn;
+    mpdu_rec_t       rec;
+  } tba_retry_t;
+
+  typedef struct packed {
+    logic [SN_W-1:0] next_sn;  // first new SN
+    logic [WIN_W:0]  count;    // new SNs allowed inside the window
+  } tba_room_t;
+
+  typedef struct packed {
+    queue_t          txq;
+    logic [SN_W-1:0] sn;
+    mpdu_rec_t       rec;
+  } tba_new_t;
+
+  // Event bits of tba_reg_event, cry_reg_event and stg_reg_event
+  localparam int unsigned TBA_REG_EV_W = 2;
+  localparam int unsigned TBA_REG_EV_RETRY = 0;      // MPDU failed and counted a retry
+  localparam int unsigned TBA_REG_EV_DROP = 1;       // MPDU dropped at the retry limit or lifetime
+  localparam int unsigned CRY_REG_EV_W = 1;
+  localparam int unsigned CRY_REG_EV_MIC_FAIL = 0;   // received MPDU failed its MIC
+  localparam int unsigned STG_REG_EV_W = 1;
+  localparam int unsigned STG_REG_EV_ECC_UNCORR = 0; // uncorrectable staging word read
+
+  // Staging error log record
+  localparam int unsigned STG_RX_WORD_W = 14;   // 128 KB of 64-bit words
+
+  typedef struct packed {
+    logic                     rx;             // receive buffer, else transmit
+    logic                     scrub;          // found by the scrub, else by a port read
+    logic [STG_RX_WORD_W-1:0] word;           // word address in its buffer
+    logic [13:0]              syndrome;       // 13:7 for data 63:32, 6:0 for data 31:0
+    logic                     uncorrectable;
+    logic                     written;        // corrected in place by the scrub
+  } stg_err_log_t;
+
+  // Transmit scoreboard window entry and session word
+  typedef enum logic [2:0] {
+    ENTRY_IDLE     = 3'd0,
+    ENTRY_QUEUED   = 3'd1,
+    ENTRY_INFLIGHT = 3'd2,
+    ENTRY_FAILED   = 3'd3,
+    ENTRY_ACKED    = 3'd4,
+    ENTRY_DROPPED  = 3'd5
+  } tba_entry_state_e;
+
+  typedef struct packed {
+    tba_entry_state_e state;
+    logic [3:0]       retries;
+  } tba_entry_t;
+
+  typedef struct packed {
+    logic                         valid;
+    logic [STA_W-1:0]             station;
+    logic [TID_W-1:0]             tid;
+    logic [WIN_W:0]               win_size;
+    logic [SN_W-1:0]              ssn;
+    logic [SN_W-1:0]              next_sn;
+    logic                         bar_due;
+    logic                         bar_queued;
+    logic [15:0]                  flight_since;
+    tba_entry_t [WIN_SIZE-1:0]    entries;
+  } tba_sess_word_t;
+
+  // Key state of a received MPDU, carried through reordering for the replay check
+  typedef struct packed {
+    logic [47:0] pn;
+    logic [3:0]  key_gen;
+  } ror_key_t;
+
 endpackage

@@ -1,0 +1,1 @@
+"""Crestone-LMAC transaction-level reference model"""

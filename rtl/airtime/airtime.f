@@ -1,0 +1,3 @@
+clm_airtime_rate.sv
+clm_airtime_div.sv
+clm_airtime.sv
