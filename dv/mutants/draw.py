@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Draw mutant lines of one unit with shuf and append them to the table."""
+"""Draw mutant lines of one unit with shuf and append them to the table.
+
+Usage: draw.py UNIT COUNT SEED TEST [control|data|any]. TEST "auto" names the
+test after the mutated file.
+"""
 import pathlib
 import re
 import subprocess
@@ -28,7 +32,7 @@ OPERATORS = [
     ("!", ""),
     ("~", ""),
 ]
-CONTROL = re.compile(r"\b(if|case|state|valid|ready|enable|_en|grant|busy|full|empty)\b|valid|ready|state")
+CONTROL = re.compile(r"\b(if|case|default)\b|valid|ready|state|enable|grant|busy|full|empty|push|pop|_req|hit|take|done|start|last|count")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|localparam|parameter|typedef|`|logic\s+\w+\s*;)")
 
 
@@ -48,13 +52,15 @@ def mutate(text):
 
 def main():
     unit, count, seed, test = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+    wanted = sys.argv[5] if len(sys.argv) > 5 else "any"
     files = sorted(pathlib.Path(f"rtl/{unit}").glob("*.sv"))
     candidates = []
     for path in files:
         for number, text in enumerate(path.read_text().splitlines(), 1):
             if SKIP.match(text) or not text.strip():
                 continue
-            if mutate(text):
+            kind = "control" if CONTROL.search(text) else "data"
+            if mutate(text) and wanted in ("any", kind):
                 candidates.append(f"{path}:{number}")
     print(f"draw: {unit} has {len(candidates)} candidate lines")
     source = pathlib.Path(f"/tmp/mutant_seed_{seed}")
@@ -73,7 +79,8 @@ def main():
             text = pathlib.Path(path).read_text().splitlines()[int(number) - 1]
             old_op, new_text = mutate(text)
             kind = "control" if CONTROL.search(text) else "data"
-            table.write(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{text.strip()}\t{new_text.strip()}\t{test}\n")
+            target = pathlib.Path(path).stem if test == "auto" else test
+            table.write(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{text.strip()}\t{new_text.strip()}\t{target}\n")
             print(f"draw: M{next_id:02d} {path}:{number} {kind}")
             next_id += 1
 
