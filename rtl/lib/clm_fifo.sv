@@ -48,10 +48,10 @@ module clm_fifo #(
       count_q <= '0;
     end else begin
       if (push) begin
-        write_ptr_q <= (DEPTH > 1) ? write_ptr_q + 1'b1 : '0;
+        write_ptr_q <= (write_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
       end
       if (pop) begin
-        read_ptr_q <= (DEPTH > 1) ? read_ptr_q + 1'b1 : '0;
+        read_ptr_q <= (read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
       end
       if (push != pop) begin
         count_q <= push ? count_q + 1'b1 : count_q - 1'b1;

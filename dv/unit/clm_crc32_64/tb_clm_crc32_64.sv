@@ -12,6 +12,11 @@ module tb_clm_crc32_64;
 
   always #5 clk = ~clk;
 
+  // Draw true once in a number of tries
+  function automatic bit one_in(input int unsigned tries);
+    return $urandom_range(tries - 1) == 0;
+  endfunction
+
   logic        in_valid;
   logic        in_start;
   logic [ 7:0] in_mask;
@@ -77,6 +82,7 @@ module tb_clm_crc32_64;
     logic [7:0] masks[$];
     logic [63:0] words[$];
     int cut_at;
+    bit idle;
 
     in_valid = 1'b0;
     in_start = 1'b0;
@@ -110,13 +116,13 @@ module tb_clm_crc32_64;
       // Cut one long frame with a reset, then send it again from the first cycle after
       cut_at = (f == RESET_FRAME) ? count / 2 : count;
       for (int i = 0; i < count; i++) begin
-        while ((f % 3 != 0) && ($urandom_range(
-            3
-        ) == 0)) begin
+        idle = (f % 3 != 0) && one_in(4);
+        while (idle) begin
           in_valid <= 1'b0;
           in_mask  <= 8'($urandom);
           in_data  <= {$urandom, $urandom};
           @(posedge clk);
+          idle = one_in(4);
         end
         if (i == cut_at) begin
           in_valid <= 1'b0;

@@ -13,7 +13,7 @@ module tb_clm_fifo;
 
   always #5 clk = ~clk;
 
-  // Deep and single-entry instances share one stimulus style
+  // Deep, single-entry and three-entry instances share one stimulus style
   logic             deep_in_valid;
   logic             deep_in_ready;
   logic [WIDTH-1:0] deep_in_data;
@@ -29,6 +29,14 @@ module tb_clm_fifo;
   logic             one_out_ready;
   logic [WIDTH-1:0] one_out_data;
   logic [      0:0] one_count;
+
+  logic             odd_in_valid;
+  logic             odd_in_ready;
+  logic [WIDTH-1:0] odd_in_data;
+  logic             odd_out_valid;
+  logic             odd_out_ready;
+  logic [WIDTH-1:0] odd_out_data;
+  logic [      2:0] odd_count;
 
   clm_fifo #(
       .WIDTH(WIDTH),
@@ -60,8 +68,25 @@ module tb_clm_fifo;
       .count(one_count)
   );
 
+  clm_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(3)
+  ) u_odd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(odd_in_valid),
+      .in_ready(odd_in_ready),
+      .in_data(odd_in_data),
+      .out_valid(odd_out_valid),
+      .out_ready(odd_out_ready),
+      .out_data(odd_out_data),
+      .count(odd_count)
+  );
+
   logic [WIDTH-1:0] deep_model[$];
   logic [WIDTH-1:0] one_model[$];
+  logic [WIDTH-1:0] odd_model[$];
+  int unsigned odd_pops = 0;
   int unsigned deep_pops = 0;
   int unsigned one_pops = 0;
   int unsigned push_bias = 50;
@@ -74,6 +99,9 @@ module tb_clm_fifo;
     one_in_valid <= $urandom_range(1);
     one_in_data <= WIDTH'($urandom);
     one_out_ready <= $urandom_range(1);
+    odd_in_valid <= ($urandom_range(99) < push_bias);
+    odd_in_data <= WIDTH'($urandom);
+    odd_out_ready <= ($urandom_range(99) < 100 - push_bias);
   endtask
 
   // Compare against the queues at each edge
@@ -114,6 +142,21 @@ module tb_clm_fifo;
       if (one_in_valid && one_in_ready) begin
         one_model.push_back(one_in_data);
       end
+      if (odd_count != 3'(odd_model.size())) begin
+        errors++;
+        $display("error: three-entry count %0d, model %0d", odd_count, odd_model.size());
+      end
+      if (odd_out_valid && odd_out_ready) begin
+        if (odd_out_data != odd_model[0]) begin
+          errors++;
+          $display("error: three-entry data %h, model %h", odd_out_data, odd_model[0]);
+        end
+        void'(odd_model.pop_front());
+        odd_pops++;
+      end
+      if (odd_in_valid && odd_in_ready) begin
+        odd_model.push_back(odd_in_data);
+      end
     end
   end
 
@@ -122,6 +165,9 @@ module tb_clm_fifo;
     deep_out_ready = 1'b0;
     one_in_valid = 1'b0;
     one_out_ready = 1'b0;
+    odd_in_valid = 1'b0;
+    odd_out_ready = 1'b0;
+    odd_in_data = '0;
     deep_in_data = '0;
     one_in_data = '0;
     repeat (3) @(posedge clk);
@@ -143,6 +189,7 @@ module tb_clm_fifo;
         rst_n = 1'b0;
         deep_model.delete();
         one_model.delete();
+        odd_model.delete();
         @(posedge clk);
         @(negedge clk);
         rst_n = 1'b1;
@@ -150,11 +197,12 @@ module tb_clm_fifo;
       end
     end
 
-    if (errors != 0 || deep_pops < 1000 || one_pops < 1000) begin
+    if (errors != 0 || deep_pops < 1000 || one_pops < 1000 || odd_pops < 1000) begin
       $display("FAIL tb_clm_fifo: %0d errors", errors);
       $fatal(1);
     end
-    $display("PASS tb_clm_fifo: %0d deep and %0d single pops", deep_pops, one_pops);
+    $display("PASS tb_clm_fifo: %0d deep, %0d single and %0d three-entry pops", deep_pops,
+             one_pops, odd_pops);
     $finish;
   end
 
