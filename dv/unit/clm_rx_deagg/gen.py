@@ -1,0 +1,406 @@
+#!/usr/bin/env python3
+"""Write receive deaggregator stimuli and expected results."""
+
+import json
+import os
+import random
+import struct
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
+
+import baseq  # noqa: E402
+import frames as fr  # noqa: E402
+
+OWN = "02:00:00:00:00:01"
+OTHER = "02:00:00:00:00:77"
+STATIONS = {1: "02:00:00:00:00:11", 2: "02:00:00:00:00:12", 5: "02:00:00:00:00:15",
+            6: "02:00:00:00:00:16"}
+# Largest MPDU of each station, as max_mpdu_e (0: 3,895, 1: 7,991, 2: 11,454 octets)
+STATION_MAX = {1: 2, 2: 2, 5: 2, 6: 0}
+MAX_MPDU_OCTETS = [3895, 7991, 11454]
+SESSIONS = {0: (1, 0, 100), 3: (2, 5, 4000)}
+
+FMT_NON_HT = 0
+FMT_VHT = 2
+RXEND_OK = 0
+RXEND_CARRIER_LOST = 2
+RXEND_DECODE_ERR = 4
+
+RXF = {"data": 0, "qos": 1, "mgmt": 2, "rts": 3, "cts": 4, "ack": 5, "ba": 6, "bar": 7,
+       "cf_end": 8, "other": 9}
+ANSWER_CODE = {baseq.STORE: 0, baseq.DUPLICATE: 1, baseq.OLD: 2, baseq.REFUSE: 3}
+REQ_OFFER, REQ_COMMIT, REQ_BAR = 0, 1, 2
+NON_QOS_TID = 15
+
+
+def frame_kind(hdr):
+    if hdr.ftype == 2:
+        return "qos" if hdr.subtype & 8 else "data"
+    if hdr.ftype == 0:
+        return "mgmt"
+    if hdr.ftype == 1:
+        return {11: "rts", 12: "cts", 13: "ack", 9: "ba", 8: "bar", 14: "cf_end",
+                15: "cf_end"}.get(hdr.subtype, "other")
+    return "other"
+
+
+class Reference:
+    """Expected behaviour of the deaggregator, from the frame rules."""
+
+    def __init__(self):
+        self.accept_group = False
+        self.sta_by_addr = {fr.mac(a): i for i, a in STATIONS.items()}
+        self.sess_by_key = {(s, t): i for i, (s, t, _) in SESSIONS.items()}
+        self.recipients = {i: baseq.Recipient(ssn) for i, (_, _, ssn) in SESSIONS.items()}
+        self.dup_cache = {}
+        self.drained = {0}
+        self.exp = {k: [] for k in ("rsv", "req", "close", "data", "ctrl", "nav", "rxend",
+                                    "req_per_ppdu")}
+        self.events = {k: 0 for k in ("bad_delim", "bad_fcs", "cut", "no_space", "duplicate",
+                                      "refused", "stored", "phy_error")}
+        self.answers = []
+
+    def mpdu(self, data, complete, staged, single, summary):
+        length = len(data)
+        self.exp["rsv"].append(length) if staged else None
+        if not staged:
+            self.events["no_space"] += 1
+        good = complete and fr.fcs_ok(data)
+        if not complete:
+            self.events["cut"] += 1
+        elif not good:
+            self.events["bad_fcs"] += 1
+        hdr = fr.parse_header(data)
+        kind = frame_kind(hdr)
+        to_us = hdr.ra == fr.mac(OWN)
+        group = fr.is_group(hdr.ra)
+        station = self.sta_by_addr.get(hdr.ta) if kind not in ("cts", "ack") else None
+        tid = hdr.tid if kind in ("qos", "ba", "bar") else NON_QOS_TID
+        qos = kind == "qos"
+        session = None
+        if station is not None and (qos or kind == "bar"):
+            session = self.sess_by_key.get((station, tid))
+        sc = struct.unpack("<H", data[22:24])[0] if len(data) >= 24 else 0
+        storable = kind in ("data", "qos", "mgmt") and (to_us or (group and self.accept_group))
+        commit = good and storable and to_us and qos and session is not None
+        bar = good and to_us and kind == "bar" and session is not None
+        plain = good and storable and not commit
+        if qos and to_us and session is not None and len(data) > 24:
+            self.exp["req"].append([REQ_OFFER, session, hdr.sn])
+        answer = None
+        if commit:
+            self.exp["req"].append([REQ_COMMIT, session, hdr.sn])
+            answer = self.recipients[session].commit(hdr.sn)
+            self.answers.append(ANSWER_CODE[answer])
+            if answer == baseq.STORE and session in self.drained:
+                self.recipients[session].drain_result(hdr.sn)
+        if bar:
+            self.exp["req"].append([REQ_BAR, session, hdr.sn])
+            self.recipients[session].block_ack_req(hdr.sn)
+        duplicate = False
+        if plain and to_us and station is not None:
+            key = (station, tid)
+            duplicate = hdr.retry and self.dup_cache.get(key) == sc
+            if not duplicate:
+                self.dup_cache[key] = sc
+        store = staged and ((commit and answer == baseq.STORE) or (plain and not duplicate))
+        if (plain and duplicate) or (commit and answer in (baseq.DUPLICATE, baseq.OLD)):
+            self.events["duplicate"] += 1
+        if commit and answer == baseq.REFUSE:
+            self.events["refused"] += 1
+        if store:
+            self.events["stored"] += 1
+        if staged:
+            close = {"skip": int(not store), "length": length}
+            if store:
+                close.update(in_session=int(commit), session=session if commit else None,
+                             station=station, tid=tid, sn=hdr.sn)
+                self.exp["data"].append(data.hex())
+            self.exp["close"].append(close)
+        if good and to_us and kind in ("cts", "ack", "ba"):
+            ctrl = {"frame": RXF[kind], "ta": fr.mac_int(hdr.ta) if hdr.ta else 0}
+            if kind == "ba":
+                ctrl.update(tid=hdr.tid, ssn=hdr.sn, bitmap=fr.block_ack_fields(data)[4])
+            self.exp["ctrl"].append(ctrl)
+        if good and ((not to_us and hdr.duration < 0x8000) or kind == "cf_end"):
+            self.exp["nav"].append([hdr.duration if hdr.duration < 0x8000 else 0,
+                                    int(kind == "rts"), int(kind == "cf_end")])
+        # Receive-end summary
+        if good:
+            summary["any_good"] = 1
+            acked = staged and ((commit and answer != baseq.REFUSE) or plain)
+            if to_us and single and hdr.ack_policy == 0 and acked:
+                summary.update(ack=1, duration=hdr.duration, ta=fr.mac_int(hdr.ta))
+            if commit and not single and hdr.ack_policy == 0:
+                summary.update(ba=1, duration=hdr.duration, ta=fr.mac_int(hdr.ta), sess_hit=1,
+                               session=session, tid=tid)
+            if to_us and kind == "rts":
+                summary.update(rts=1, duration=hdr.duration, ta=fr.mac_int(hdr.ta))
+            if bar:
+                summary.update(bar=1, duration=hdr.duration, ta=fr.mac_int(hdr.ta), sess_hit=1,
+                               session=session, tid=tid, bar_ssn=hdr.sn)
+
+
+def bad_delimiters_seen(psdu, received, max_mpdu):
+    """Bad delimiters that start a resync within the received octets."""
+    count = 0
+    pos = 0
+    hunting = False
+    while pos + 4 <= min(len(psdu), received):
+        (word,) = struct.unpack("<I", psdu[pos:pos + 4])
+        length = fr.delimiter_length(word)
+        good = (fr.delimiter_good(word) and length <= max_mpdu
+                and length <= len(psdu) - pos - 4)
+        if good and hunting and length:
+            good = fr.peek_header_sane(psdu[pos + 4:pos + 14], [OWN])
+        if not good:
+            count += 0 if hunting else 1
+            hunting = True
+            pos += 4
+        elif length == 0:
+            pos += 4
+        else:
+            hunting = False
+            pos += 4 + length + (-length % 4)
+    return count
+
+
+class Writer:
+    def __init__(self, ref, rng):
+        self.ref = ref
+        self.rng = rng
+        self.lines = []
+        self.name = ""
+
+    def emit(self, *words):
+        self.lines.append(" ".join(str(w) for w in words))
+
+    def ppdu(self, name, fmt, psdu, cut_beats=None, error=RXEND_OK, space=(1, 1), gaps=True,
+             first_after_reset=False, max_mpdu=11454):
+        """Drive one PPDU and add its expected results."""
+        requests = len(self.ref.exp["req"])
+        self.emit("NOTE", name)
+        if not first_after_reset:
+            self.emit("SPACE", *space)
+        self.emit("RXSTART", fmt, len(psdu))
+        beats, _ = fr.pack_beats(psdu)
+        delivered = len(beats) if cut_beats is None else cut_beats
+        for beat in beats[:delivered]:
+            if gaps and self.rng.random() < 0.2:
+                self.emit("GAP", self.rng.randint(1, 3))
+            self.emit("BEAT", f"{beat:016x}")
+        self.emit("RXEND", error)
+        self.emit("IDLE", 60)
+        received = min(len(psdu), delivered * 8)
+        staged = space[0] and space[1]
+        summary = {"vht": int(fmt == FMT_VHT), "any_good": 0, "ack": 0, "ba": 0, "rts": 0,
+                   "bar": 0, "sess_hit": 0}
+        if fmt == FMT_NON_HT:
+            mpdus = [(0, len(psdu), True)]
+        else:
+            parsed = fr.parse_psdu(psdu, max_mpdu=max_mpdu, own_addrs=[OWN])
+            self.ref.events["bad_delim"] += bad_delimiters_seen(psdu, received, max_mpdu)
+            mpdus = [(p.offset + 4, p.length, p.eof) for p in parsed.mpdus]
+        for start, length, eof in mpdus:
+            complete = start + length <= received
+            if start > received:
+                # The scan never reached this delimiter
+                continue
+            self.ref.mpdu(psdu[start:start + length], complete, staged, eof, summary)
+        if error != RXEND_OK:
+            self.ref.events["phy_error"] += 1
+        summary["error"] = int(error != RXEND_OK or not summary["any_good"])
+        self.ref.exp["rxend"].append(summary)
+        self.ref.exp["req_per_ppdu"].append(len(self.ref.exp["req"]) - requests)
+
+    def reset_in_ppdu(self, name, fmt, psdu, beats):
+        """Start a PPDU and reset the block after a few beats."""
+        self.emit("NOTE", name)
+        self.emit("SPACE", 1, 1)
+        self.emit("RXSTART", fmt, len(psdu))
+        for beat in fr.pack_beats(psdu)[0][:beats]:
+            self.emit("BEAT", f"{beat:016x}")
+        self.emit("RESET")
+        self.ref.dup_cache = {}
+        self.ref.sta_by_addr = {}
+        self.ref.sess_by_key = {}
+
+    def tables(self):
+        """Write the station and session tables."""
+        for idx, addr in STATIONS.items():
+            self.emit("STA", idx, 1, f"{fr.mac_int(addr):012x}", STATION_MAX[idx])
+        for idx, (sta, tid, _) in SESSIONS.items():
+            self.emit("SESS", idx, 1, sta, tid)
+        self.ref.sta_by_addr = {fr.mac(a): i for i, a in STATIONS.items()}
+        self.ref.sess_by_key = {(st, t): i for i, (st, t, _) in SESSIONS.items()}
+
+
+def qos_mpdu(sta, sn, tid=0, size=100, ack_policy=0, retry=False, ra=OWN, body=None,
+             duration=44):
+    hdr = fr.qos_data_header(ra, STATIONS.get(sta, sta), OWN, sn, tid, duration=duration,
+                             ack_policy=ack_policy, retry=retry)
+    if body is None:
+        body = bytes((sn * 7 + i) & 0xFF for i in range(size))
+    return fr.mpdu(hdr, body)
+
+
+def data_mpdu(sta, sn, size=60, retry=False, ra=OWN, duration=44):
+    ta = STATIONS.get(sta, sta)
+    hdr = fr.data_header(ra, ta, OWN, sn, duration=duration, retry=retry)
+    return fr.mpdu(hdr, bytes((sn + i) & 0xFF for i in range(size)))
+
+
+def corrupt(data, index):
+    data = bytearray(data)
+    data[index] ^= 0x5A
+    return bytes(data)
+
+
+def main():
+    out = sys.argv[1]
+    os.makedirs(out, exist_ok=True)
+    rng = random.Random(7)
+    ref = Reference()
+    w = Writer(ref, rng)
+
+    # Configure address, stations and sessions
+    w.emit("CFG", f"{fr.mac_int(OWN):012x}", 0)
+    w.tables()
+
+    # Plain A-MPDU in one session
+    mp = [qos_mpdu(1, 100 + i, size=60 + 13 * i) for i in range(4)]
+    w.ppdu("ampdu_good", FMT_VHT, fr.vht_psdu(mp, len(fr.ampdu(mp)) + 11))
+
+    # Bad FCS and a bad delimiter with resync
+    mp = [qos_mpdu(1, 104 + i, size=80 + i) for i in range(5)]
+    mp[1] = corrupt(mp[1], 40)
+    body = bytearray(fr.ampdu(mp))
+    off = len(fr.ampdu_subframe(mp[0])) + len(fr.ampdu_subframe(mp[1]))
+    body[off + 2] ^= 0x01
+    w.ppdu("bad_fcs_bad_delim", FMT_VHT, bytes(body))
+
+    # A delimiter and a signature inside a payload ahead of a resync
+    fake = fr.delimiter(40) + bytes(8) + fr.delimiter(16)
+    payload = bytes(16) + fake + bytes(20) + bytes([0x4E] * 8)
+    mp = [qos_mpdu(1, 110, body=bytes(2) + payload), qos_mpdu(1, 111, size=50),
+          qos_mpdu(1, 112, size=70)]
+    body = bytearray(fr.ampdu(mp))
+    body[0] ^= 0x80
+    w.ppdu("signature_in_payload", FMT_VHT, bytes(body))
+
+    # Zero-length delimiters between MPDUs and EOF padding
+    mp = [qos_mpdu(1, 113 + i, size=41 + i) for i in range(3)]
+    body = (fr.ampdu_subframe(mp[0]) + fr.ZERO_DELIMITER * 3 + fr.ampdu_subframe(mp[1])
+            + fr.ZERO_DELIMITER + fr.ampdu_subframe(mp[2]))
+    body += fr.eof_pad(len(body), len(body) + 4 * 5 + 3)
+    w.ppdu("zero_and_eof", FMT_VHT, body)
+
+    # PHY error in mid-MPDU
+    mp = [qos_mpdu(1, 116 + i, size=200) for i in range(3)]
+    psdu = fr.vht_psdu(mp)
+    w.ppdu("phy_error_mid", FMT_VHT, psdu, cut_beats=(len(fr.ampdu_subframe(mp[0])) + 120) // 8,
+           error=RXEND_DECODE_ERR)
+
+    # Staging full, then no host buffer
+    mp = [qos_mpdu(1, 119 + i, size=64) for i in range(2)]
+    w.ppdu("staging_full", FMT_VHT, fr.vht_psdu(mp), space=(0, 1))
+    mp = [qos_mpdu(1, 121 + i, size=64) for i in range(2)]
+    w.ppdu("no_host_buffer", FMT_VHT, fr.vht_psdu(mp), space=(1, 0))
+
+    # Non-HT frames addressed elsewhere and control frames
+    w.ppdu("data_elsewhere", FMT_NON_HT, data_mpdu(5, 7, ra=OTHER, duration=300))
+    w.ppdu("rts_to_us", FMT_NON_HT, fr.rts(OWN, STATIONS[2], 500))
+    w.ppdu("rts_elsewhere", FMT_NON_HT, fr.rts(OTHER, STATIONS[2], 600))
+    w.ppdu("cts_to_us", FMT_NON_HT, fr.cts(OWN, 200))
+    w.ppdu("ack_to_us", FMT_NON_HT, fr.ack(OWN))
+    w.ppdu("ba_to_us", FMT_NON_HT, fr.block_ack(OWN, STATIONS[2], 5, 3000,
+                                                 0xF0F0_1234_8765_00FF))
+    w.ppdu("bar_to_us", FMT_NON_HT, fr.block_ack_req(OWN, STATIONS[2], 5, 4010, duration=60))
+    w.ppdu("cf_end", FMT_NON_HT, fr.cf_end(fr.BROADCAST, OWN))
+
+    # Group frames with and without acceptance
+    w.ppdu("group_refused", FMT_NON_HT, data_mpdu(5, 9, ra=fr.BROADCAST, duration=0))
+    w.emit("CFG", f"{fr.mac_int(OWN):012x}", 1)
+    ref.accept_group = True
+    w.ppdu("group_accepted", FMT_NON_HT, data_mpdu(5, 10, ra=fr.BROADCAST, duration=0))
+
+    # Duplicates outside sessions
+    w.ppdu("single_data", FMT_NON_HT, data_mpdu(5, 20))
+    w.ppdu("single_data_retry", FMT_NON_HT, data_mpdu(5, 20, retry=True))
+    w.ppdu("single_data_next", FMT_NON_HT, data_mpdu(5, 21, retry=True))
+    w.ppdu("qos_no_session", FMT_NON_HT, qos_mpdu(5, 30, tid=6))
+    w.ppdu("qos_no_session_retry", FMT_NON_HT, qos_mpdu(5, 30, tid=6, retry=True))
+
+    # Reorder answers other than store
+    mp = [qos_mpdu(1, 120), qos_mpdu(1, 124), qos_mpdu(1, 124, retry=True)]
+    w.ppdu("duplicate_and_old", FMT_VHT, fr.vht_psdu(mp))
+    mp = [qos_mpdu(2, 4020 + i, tid=5, size=30) for i in (0, 64)]
+    w.ppdu("slot_conflict", FMT_VHT, fr.vht_psdu(mp))
+
+    # Peer limit: once a good MPDU names a 3,895-octet peer, a later longer delimiter is bad
+    mp = [qos_mpdu(6, 50, tid=2, size=1000), qos_mpdu(6, 51, tid=2, size=200),
+          qos_mpdu(6, 52, tid=2, size=3900), qos_mpdu(6, 53, tid=2, size=200)]
+    w.ppdu("peer_limit", FMT_VHT, fr.vht_psdu(mp), max_mpdu=MAX_MPDU_OCTETS[STATION_MAX[6]])
+
+    # VHT single MPDU with EOF set
+    w.ppdu("vht_single", FMT_VHT, fr.vht_psdu([qos_mpdu(1, 125)]) + fr.EOF_DELIMITER * 2)
+
+    # Last MPDU ending right at receive end, short MPDUs back to back
+    mp = [qos_mpdu(2, (4090 + i) % 4096, tid=5, size=0) for i in range(8)]
+    w.ppdu("short_tail", FMT_VHT, fr.vht_psdu(mp), gaps=False)
+
+    # Random A-MPDUs with corruption, zero-length delimiters and cuts
+    sn = 130
+    for n in range(40):
+        count = rng.randint(1, 10)
+        mp = []
+        for _ in range(count):
+            mp.append(qos_mpdu(1, sn % 4096, size=rng.randint(0, 1500)))
+            sn += 1
+        if rng.random() < 0.5:
+            i = rng.randrange(count)
+            mp[i] = corrupt(mp[i], rng.randrange(len(mp[i])))
+        body = b""
+        for m in mp:
+            body += fr.ZERO_DELIMITER * (rng.random() < 0.2) * rng.randint(1, 3)
+            body += fr.ampdu_subframe(m)
+        body = bytearray(body)
+        if count > 1 and rng.random() < 0.5:
+            i = rng.randrange(1, count)
+            off = body.find(fr.delimiter(len(mp[i])), 4)
+            if off > 0:
+                body[off + rng.randrange(4)] ^= 1 << rng.randrange(8)
+        psdu = bytes(body) + fr.eof_pad(0, 4 * rng.randint(0, 4) + rng.randint(0, 3))
+        cut = None
+        error = RXEND_OK
+        if rng.random() < 0.1:
+            cut = rng.randint(1, (len(psdu) + 7) // 8)
+            error = RXEND_CARRIER_LOST
+        space = (1, 1) if rng.random() < 0.9 else (rng.randint(0, 1), 0)
+        w.ppdu(f"random_{n}", FMT_VHT, psdu, cut_beats=cut, error=error, space=space)
+
+    # Reset in mid-PPDU, a PPDU in the first cycle after it, then traffic again
+    mp = [qos_mpdu(1, sn + i, size=200) for i in range(3)]
+    w.reset_in_ppdu("reset_mid_ppdu", FMT_VHT, fr.vht_psdu(mp), beats=4)
+    w.ppdu("first_after_reset", FMT_NON_HT, fr.rts(OWN, STATIONS[2], 700), first_after_reset=True)
+    w.ppdu("data_before_tables", FMT_NON_HT, data_mpdu(5, 40))
+    w.tables()
+    mp = [qos_mpdu(1, sn + i, size=90) for i in range(3)]
+    w.ppdu("ampdu_after_reset", FMT_VHT, fr.vht_psdu(mp))
+    w.ppdu("single_after_reset", FMT_NON_HT, data_mpdu(5, 40, retry=True))
+
+    w.lines = [f"ANS {a}" for a in ref.answers] + w.lines
+    w.emit("DONE")
+    with open(os.path.join(out, "stimulus.txt"), "w") as f:
+        f.write("\n".join(w.lines) + "\n")
+    expected = dict(ref.exp)
+    expected["events"] = ref.events
+    with open(os.path.join(out, "expected.json"), "w") as f:
+        json.dump(expected, f, indent=1)
+    print(f"gen: {len(ref.exp['rxend'])} PPDUs, {len(ref.exp['close'])} staged MPDUs, "
+          f"{len(ref.answers)} commits")
+
+
+if __name__ == "__main__":
+    main()

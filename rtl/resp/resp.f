@@ -1,0 +1,2 @@
+clm_resp_nav.sv
+clm_resp.sv

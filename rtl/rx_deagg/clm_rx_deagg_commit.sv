@@ -1,0 +1,457 @@
+// Receive commit, staging and receive-end summary
+
+module clm_rx_deagg_commit
+  import clm_pkg::*;
+  import clm_rx_deagg_pkg::*;
+#(
+    parameter int unsigned STATIONS = 128,
+    parameter int unsigned ROR_LATENCY = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cfg_accept_group,
+
+    input dag_word_t scan_parse_word,
+    input rxvector_t scan_all_rxvector,
+    input logic      scan_all_busy,
+
+    input logic         parse_offer_valid,
+    input ror_req_t     parse_offer,
+    input logic         parse_commit_valid,
+    input logic         parse_commit_ppdu_end,
+    input rxend_error_e parse_commit_error,
+    input dag_mpdu_t    parse_commit_mpdu,
+
+    output logic        dag_ror_req_valid,
+    output ror_req_t    dag_ror_req,
+    input  logic        ror_dag_answer_valid,
+    input  ror_answer_e ror_dag_answer,
+
+    output logic                 dag_stg_wr_valid,
+    output logic          [63:0] dag_stg_wr_data,
+    output logic                 dag_stg_close_valid,
+    output rx_stage_hdr_t        dag_stg_close_hdr,
+    output logic                 dag_dma_buf_return,
+
+    output logic         dag_ca_ctrl_valid,
+    output rx_ctrl_t     dag_ca_ctrl,
+    output logic         dag_rsp_nav_valid,
+    output nav_update_t  dag_rsp_nav,
+    output logic         dag_rsp_rxend_valid,
+    output rx_end_info_t dag_rsp_rxend,
+    output logic         dag_ca_rxend_valid,
+    output logic         dag_ca_rxend_error,
+    output logic         dag_ca_rx_busy,
+
+    output logic commit_event_bad_fcs,
+    output logic commit_event_cut,
+    output logic commit_event_duplicate,
+    output logic commit_event_refused,
+    output logic commit_event_stored
+);
+
+  localparam int unsigned DELAY = ROR_LATENCY + 6;
+  localparam int unsigned DECISION_DEPTH = 16;
+  localparam int unsigned DUP_DEPTH = STATIONS * (1 << TID_W);
+  localparam int unsigned DUP_INDEX_W = $clog2(DUP_DEPTH);
+
+  // MPDU or PPDU end waiting for its reorder answer
+  typedef struct packed {
+    logic         mpdu;
+    logic         ppdu_end;
+    rxend_error_e error;
+    logic         good;
+    logic         commit;
+    logic         bar;
+    logic         plain;
+    logic         duplicate;
+    dag_mpdu_t    info;
+  } pending_t;
+
+  typedef struct packed {
+    logic          staged;
+    rx_stage_hdr_t hdr;
+  } decision_t;
+
+  dag_mpdu_t                                mpdu;
+  logic                                     good;
+  logic                                     to_us;
+  logic                                     storable;
+  logic                                     need_commit;
+  logic                                     need_bar;
+  logic                                     plain;
+  logic                                     dup_lookup;
+  logic          [         DUP_INDEX_W-1:0] dup_index;
+
+  logic                                     req_valid_q;
+  ror_req_t                                 req_q;
+
+  pending_t                                 pending_q      [ROR_LATENCY+1];
+  pending_t                                 pending_e0;
+  pending_t                                 done;
+
+  logic          [           DUP_DEPTH-1:0] dup_valid_q;
+  logic          [                    15:0] dup_rd_data;
+  logic                                     dup_hit;
+  logic                                     dup_write;
+  logic          [         DUP_INDEX_W-1:0] dup_wr_index;
+
+  logic                                     answer_acked;
+  logic                                     store;
+  logic                                     acked;
+  decision_t                                decision;
+  decision_t                                decision_head;
+  logic                                     decision_push;
+  logic                                     decision_pop;
+  logic                                     decision_ready;
+  logic                                     decision_valid;
+  logic          [$clog2(DECISION_DEPTH):0] decision_count;
+
+  dag_word_t                                delay_q        [        DELAY];
+  dag_word_t                                stage_word;
+
+  logic                                     wr_valid_q;
+  logic          [                    63:0] wr_data_q;
+  logic                                     close_valid_q;
+  rx_stage_hdr_t                            close_hdr_q;
+  logic                                     buf_return_q;
+
+  logic                                     ctrl_valid_q;
+  rx_ctrl_t                                 ctrl_q;
+  logic                                     nav_valid_q;
+  nav_update_t                              nav_q;
+
+  rx_end_info_t                             summary_q;
+  rx_end_info_t                             summary_next;
+  logic                                     any_good_q;
+  logic                                     any_good_next;
+  logic                                     rxend_valid_q;
+  rx_end_info_t                             rxend_q;
+  logic                                     end_busy_q;
+
+  logic                                     bad_fcs_q;
+  logic                                     cut_q;
+  logic                                     duplicate_q;
+  logic                                     refused_q;
+  logic                                     stored_q;
+
+  // Classify the MPDU at its end
+  assign mpdu = parse_commit_mpdu;
+  assign good = parse_commit_valid && mpdu.fcs_ok && !mpdu.cut;
+  assign to_us = mpdu.hdr.to_us;
+  assign storable = ((mpdu.hdr.frame == RXF_DATA) || (mpdu.hdr.frame == RXF_QOS_DATA) ||
+                     (mpdu.hdr.frame == RXF_MGMT)) &&
+                    (to_us || (mpdu.hdr.group && cfg_accept_group));
+  assign need_commit = good && storable && to_us && mpdu.qos && mpdu.hdr.sess_hit;
+  assign need_bar = good && to_us && (mpdu.hdr.frame == RXF_BAR) && mpdu.hdr.sess_hit;
+  assign plain = good && storable && !need_commit;
+  assign dup_lookup = plain && to_us && mpdu.hdr.sta_hit;
+  assign dup_index = DUP_INDEX_W'({mpdu.hdr.station, mpdu.hdr.tid});
+
+  // Send commit and BlockAckReq requests, offers in between
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+      req_q <= '0;
+    end else begin
+      req_valid_q <= need_commit || need_bar;
+      if (need_commit || need_bar) begin
+        req_q.kind <= need_bar ? ROR_REQ_BAR : ROR_REQ_COMMIT;
+        req_q.session <= mpdu.hdr.session;
+        req_q.sn <= mpdu.hdr.sn;
+      end
+    end
+  end
+
+  assign dag_ror_req_valid = req_valid_q || parse_offer_valid;
+  assign dag_ror_req = req_valid_q ? req_q : parse_offer;
+
+  // Look up the duplicate cache of frames outside sessions. The write lands
+  // one cycle after the read, and the next read is at least two cycles later,
+  // so the RAM never sees a read and a write of one word together.
+  clm_ram_1r1w #(
+      .WIDTH(16),
+      .DEPTH(DUP_DEPTH)
+  ) u_dup_cache (
+      .clk    (clk),
+      .rd_en  (dup_lookup),
+      .rd_addr(dup_index),
+      .rd_data(dup_rd_data),
+      .wr_en  (dup_write),
+      .wr_addr(dup_wr_index),
+      .wr_data({pending_q[0].info.hdr.sn, pending_q[0].info.fragment})
+  );
+
+  assign dup_wr_index = DUP_INDEX_W'({pending_q[0].info.hdr.station, pending_q[0].info.hdr.tid});
+  assign dup_hit = pending_q[0].plain && pending_q[0].info.hdr.to_us &&
+                   pending_q[0].info.hdr.sta_hit && pending_q[0].info.hdr.retry &&
+                   dup_valid_q[dup_wr_index] &&
+                   (dup_rd_data == {pending_q[0].info.hdr.sn, pending_q[0].info.fragment});
+  assign dup_write = pending_q[0].plain && pending_q[0].info.hdr.to_us &&
+                     pending_q[0].info.hdr.sta_hit && !dup_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dup_valid_q <= '0;
+    end else begin
+      if (dup_write) begin
+        dup_valid_q[dup_wr_index] <= 1'b1;
+      end
+    end
+  end
+
+  // Hold each end until its answer is due
+  always_comb begin
+    pending_e0 = '0;
+    pending_e0.mpdu = parse_commit_valid;
+    pending_e0.ppdu_end = parse_commit_ppdu_end;
+    pending_e0.error = parse_commit_error;
+    pending_e0.good = good;
+    pending_e0.commit = need_commit;
+    pending_e0.bar = need_bar;
+    pending_e0.plain = plain;
+    pending_e0.info = mpdu;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s <= ROR_LATENCY; s++) begin
+        pending_q[s] <= '0;
+      end
+    end else begin
+      pending_q[0] <= pending_e0;
+      for (int s = 1; s <= ROR_LATENCY; s++) begin
+        pending_q[s] <= pending_q[s-1];
+      end
+      pending_q[1].duplicate <= dup_hit;
+    end
+  end
+
+  assign done = pending_q[ROR_LATENCY];
+
+  // Decide whether the staged MPDU is kept
+  assign answer_acked = ror_dag_answer_valid && (ror_dag_answer != ROR_REFUSE);
+  assign store = done.info.staged &&
+                 ((done.commit && ror_dag_answer_valid && (ror_dag_answer == ROR_STORE)) ||
+                  (done.plain && !done.duplicate));
+  assign acked = done.info.staged && ((done.commit && answer_acked) || done.plain);
+
+  always_comb begin
+    decision = '0;
+    decision.staged = done.info.staged;
+    decision.hdr.length = done.info.length;
+    decision.hdr.skip = !store;
+    decision.hdr.in_session = done.commit;
+    decision.hdr.session = done.info.hdr.session;
+    decision.hdr.station = done.info.hdr.station;
+    decision.hdr.tid = done.info.hdr.tid;
+    decision.hdr.sn = done.info.hdr.sn;
+    decision.hdr.protected_frame = done.info.hdr.protected_frame;
+    decision.hdr.rssi = scan_all_rxvector.rssi;
+  end
+
+  assign decision_push = done.mpdu;
+
+  clm_fifo #(
+      .WIDTH($bits(decision_t)),
+      .DEPTH(DECISION_DEPTH)
+  ) u_decisions (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (decision_push),
+      .in_ready (decision_ready),
+      .in_data  (decision),
+      .out_valid(decision_valid),
+      .out_ready(decision_pop),
+      .out_data (decision_head),
+      .count    (decision_count)
+  );
+
+  // Delay the words so each close follows its answer. The delay covers the
+  // lookup stages and the reorder latency, so one entry is open at a time.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < DELAY; s++) begin
+        delay_q[s] <= '0;
+      end
+    end else begin
+      delay_q[0] <= scan_parse_word;
+      for (int s = 1; s < DELAY; s++) begin
+        delay_q[s] <= delay_q[s-1];
+      end
+    end
+  end
+
+  assign stage_word   = delay_q[DELAY-1];
+  assign decision_pop = stage_word.valid && stage_word.last;
+
+  // Write staged words and close the entry with its last word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+      close_valid_q <= 1'b0;
+      buf_return_q <= 1'b0;
+    end else begin
+      wr_valid_q <= stage_word.valid && stage_word.staged && !stage_word.cut;
+      close_valid_q <= decision_pop && decision_head.staged;
+      buf_return_q <= decision_pop && decision_head.staged && decision_head.hdr.skip;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_word.valid) begin
+      wr_data_q <= stage_word.data;
+    end
+    if (decision_pop) begin
+      close_hdr_q <= decision_head.hdr;
+    end
+  end
+
+  assign dag_stg_wr_valid = wr_valid_q;
+  assign dag_stg_wr_data = wr_data_q;
+  assign dag_stg_close_valid = close_valid_q;
+  assign dag_stg_close_hdr = close_hdr_q;
+  assign dag_dma_buf_return = buf_return_q;
+
+  // Pass control frames and foreign Durations on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_valid_q <= 1'b0;
+      ctrl_q <= '0;
+      nav_valid_q <= 1'b0;
+      nav_q <= '0;
+    end else begin
+      ctrl_valid_q <= good && to_us &&
+                      ((mpdu.hdr.frame == RXF_CTS) || (mpdu.hdr.frame == RXF_ACK) ||
+                       (mpdu.hdr.frame == RXF_BA));
+      if (good) begin
+        ctrl_q.frame <= mpdu.hdr.frame;
+        ctrl_q.ta <= mpdu.hdr.ta;
+        ctrl_q.sta_hit <= mpdu.hdr.sta_hit;
+        ctrl_q.station <= mpdu.hdr.station;
+        ctrl_q.tid <= mpdu.hdr.tid;
+        ctrl_q.ssn <= mpdu.hdr.sn;
+        ctrl_q.bitmap <= mpdu.bitmap;
+      end
+      nav_valid_q <= good && ((!to_us && !mpdu.hdr.duration[15]) || (mpdu.hdr.frame == RXF_CF_END));
+      if (good) begin
+        nav_q.duration_us <= mpdu.hdr.duration[15] ? 16'h0 : mpdu.hdr.duration;
+        nav_q.rts <= (mpdu.hdr.frame == RXF_RTS);
+        nav_q.cf_end <= (mpdu.hdr.frame == RXF_CF_END);
+      end
+    end
+  end
+
+  assign dag_ca_ctrl_valid = ctrl_valid_q;
+  assign dag_ca_ctrl = ctrl_q;
+  assign dag_rsp_nav_valid = nav_valid_q;
+  assign dag_rsp_nav = nav_q;
+
+  // Collect the receive-end summary
+  always_comb begin
+    summary_next  = summary_q;
+    any_good_next = any_good_q;
+    if (done.mpdu && done.good) begin
+      any_good_next = 1'b1;
+      if (done.info.hdr.to_us && done.info.single && (done.info.hdr.ack_policy == 2'b00) &&
+          acked) begin
+        summary_next.ack_needed = 1'b1;
+        summary_next.duration = done.info.hdr.duration;
+        summary_next.ta = done.info.hdr.ta;
+      end
+      if (done.commit && !done.info.single && (done.info.hdr.ack_policy == 2'b00)) begin
+        summary_next.ba_needed = 1'b1;
+        summary_next.duration = done.info.hdr.duration;
+        summary_next.ta = done.info.hdr.ta;
+        summary_next.sess_hit = 1'b1;
+        summary_next.session = done.info.hdr.session;
+        summary_next.tid = done.info.hdr.tid;
+      end
+      if (done.info.hdr.to_us && (done.info.hdr.frame == RXF_RTS)) begin
+        summary_next.rts_to_us = 1'b1;
+        summary_next.duration = done.info.hdr.duration;
+        summary_next.ta = done.info.hdr.ta;
+      end
+      if (done.bar) begin
+        summary_next.bar_to_us = 1'b1;
+        summary_next.duration = done.info.hdr.duration;
+        summary_next.ta = done.info.hdr.ta;
+        summary_next.sess_hit = 1'b1;
+        summary_next.session = done.info.hdr.session;
+        summary_next.tid = done.info.hdr.tid;
+        summary_next.bar_ssn = done.info.hdr.sn;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summary_q <= '0;
+      any_good_q <= 1'b0;
+      rxend_valid_q <= 1'b0;
+      rxend_q <= '0;
+    end else begin
+      rxend_valid_q <= done.ppdu_end;
+      if (done.ppdu_end) begin
+        summary_q <= '0;
+        any_good_q <= 1'b0;
+        rxend_q <= summary_next;
+        rxend_q.rxvector <= scan_all_rxvector;
+        rxend_q.vht <= (scan_all_rxvector.rate.format == FMT_VHT);
+        rxend_q.any_good <= any_good_next;
+        rxend_q.error <= (done.error != RXEND_OK) || !any_good_next;
+      end else begin
+        summary_q  <= summary_next;
+        any_good_q <= any_good_next;
+      end
+    end
+  end
+
+  assign dag_rsp_rxend_valid = rxend_valid_q;
+  assign dag_rsp_rxend = rxend_q;
+  assign dag_ca_rxend_valid = rxend_valid_q;
+  assign dag_ca_rxend_error = rxend_q.error;
+
+  // Stay busy from receive start until the summary leaves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_busy_q <= 1'b0;
+    end else begin
+      if (scan_parse_word.ppdu_end) begin
+        end_busy_q <= 1'b1;
+      end else if (rxend_valid_q) begin
+        end_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign dag_ca_rx_busy = scan_all_busy || end_busy_q;
+
+  // Count MPDU outcomes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_fcs_q <= 1'b0;
+      cut_q <= 1'b0;
+      duplicate_q <= 1'b0;
+      refused_q <= 1'b0;
+      stored_q <= 1'b0;
+    end else begin
+      bad_fcs_q <= done.mpdu && !done.info.cut && !done.info.fcs_ok;
+      cut_q <= done.mpdu && done.info.cut;
+      duplicate_q <= done.mpdu && ((done.plain && done.duplicate) ||
+                                   (done.commit && ror_dag_answer_valid &&
+                                    ((ror_dag_answer == ROR_DUPLICATE) ||
+                                     (ror_dag_answer == ROR_OLD))));
+      refused_q <= done.mpdu && done.commit && ror_dag_answer_valid &&
+                   (ror_dag_answer == ROR_REFUSE);
+      stored_q <= done.mpdu && store;
+    end
+  end
+
+  assign commit_event_bad_fcs = bad_fcs_q;
+  assign commit_event_cut = cut_q;
+  assign commit_event_duplicate = duplicate_q;
+  assign commit_event_refused = refused_q;
+  assign commit_event_stored = stored_q;
+
+endmodule
