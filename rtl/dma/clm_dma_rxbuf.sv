@@ -1,0 +1,159 @@
+// Host DMA receive buffer ring
+
+module clm_dma_rxbuf
+  import clm_pkg::*;
+#(
+    parameter int unsigned FREE_DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ring set-up and doorbell
+    input  logic                            top_rxbuf_setup_valid,
+    input  ring_entry_t                     top_rxbuf_setup,
+    input  logic                            top_rxbuf_doorbell_valid,
+    input  logic         [RING_INDEX_W-1:0] top_rxbuf_doorbell_index,
+    output dma_ring_rd_t                    rxbuf_top_state,
+
+    // Read address toward the AXI port
+    output logic                  rxbuf_axi_ar_valid,
+    input  logic                  axi_rxbuf_ar_ready,
+    output logic [AXI_ADDR_W-1:0] rxbuf_axi_ar_addr,
+    output logic [           7:0] rxbuf_axi_ar_len,
+
+    // Read data of this client
+    input logic   axi_rxbuf_r_valid,
+    input axi_r_t axi_rxbuf_r,
+
+    // Buffer count toward the deaggregator
+    output logic dma_dag_buf_avail,
+    input  logic dag_dma_buf_take,
+    input  logic dag_dma_buf_return,
+
+    // Free buffers toward the drain
+    output logic                  rxbuf_drain_valid,
+    input  logic                  drain_rxbuf_ready,
+    output logic [AXI_ADDR_W-1:0] rxbuf_drain_addr,
+    output logic [          15:0] rxbuf_drain_index,
+
+    // Error event
+    output logic rxbuf_top_error
+);
+
+  localparam int unsigned COUNT_W = $clog2(FREE_DEPTH) + 1;
+  localparam int unsigned ENTRY_W = AXI_ADDR_W + 16;
+
+  ring_entry_t                      ring_q;
+  logic                             halted_q;
+  logic          [RING_INDEX_W-1:0] producer_q;
+  logic          [RING_INDEX_W-1:0] fetch_q;
+  logic          [RING_INDEX_W-1:0] consumer_q;
+  logic          [RING_INDEX_W-1:0] avail;
+  logic          [             4:0] to_boundary;
+  logic          [             4:0] burst_count;
+  logic          [RING_INDEX_W-1:0] mask;
+  logic                             burst_take;
+
+  logic          [     COUNT_W-1:0] used_q;
+  logic          [     COUNT_W-1:0] free_q;
+  rx_buf_entry_t                    landed;
+  logic                             land_ok;
+  logic                             land_bad;
+  logic                             fifo_in_ready;
+  logic                             pop;
+  logic          [     ENTRY_W-1:0] fifo_out;
+  logic          [     COUNT_W-1:0] fifo_count;
+
+  // Ring state
+  assign mask = RING_INDEX_W'((32'd1 << ring_q.size_exp) - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q <= '0;
+      halted_q <= 1'b0;
+      producer_q <= '0;
+      fetch_q <= '0;
+      consumer_q <= '0;
+    end else begin
+      if (top_rxbuf_setup_valid) begin
+        ring_q <= top_rxbuf_setup;
+        halted_q <= 1'b0;
+        producer_q <= '0;
+        fetch_q <= '0;
+        consumer_q <= '0;
+      end else begin
+        if (top_rxbuf_doorbell_valid) begin
+          producer_q <= top_rxbuf_doorbell_index;
+        end
+        if (burst_take) begin
+          fetch_q <= fetch_q + RING_INDEX_W'(burst_count);
+        end
+        if (land_bad) begin
+          halted_q <= 1'b1;
+        end
+        if (pop) begin
+          consumer_q <= consumer_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rxbuf_top_state = '0;
+    rxbuf_top_state.ring = ring_q;
+    rxbuf_top_state.host_index = producer_q;
+    rxbuf_top_state.hw_index = consumer_q;
+    rxbuf_top_state.halted = halted_q;
+  end
+
+  // Read up to 16 entries, never past a 256-octet boundary or the ring end
+  assign avail = producer_q - fetch_q;
+  assign to_boundary = 5'd16 - 5'(fetch_q[3:0]);
+  assign burst_count = (avail < RING_INDEX_W'(to_boundary)) ? 5'(avail) : to_boundary;
+
+  assign rxbuf_axi_ar_valid = ring_q.valid && !halted_q && (avail != '0)
+                              && (32'(burst_count) <= FREE_DEPTH - 32'(used_q));
+  assign rxbuf_axi_ar_addr = ring_q.base + {(AXI_ADDR_W - 4)'(fetch_q & mask), 4'd0};
+  assign rxbuf_axi_ar_len = 8'(burst_count - 5'd1);
+  assign burst_take = rxbuf_axi_ar_valid && axi_rxbuf_ar_ready;
+
+  // Keep good entries, drop failed ones and halt the ring
+  assign landed = rx_buf_entry_t'(axi_rxbuf_r.data);
+  assign land_ok = axi_rxbuf_r_valid && (axi_rxbuf_r.resp == AXI_RESP_OKAY);
+  assign land_bad = axi_rxbuf_r_valid && (axi_rxbuf_r.resp != AXI_RESP_OKAY);
+
+  clm_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(FREE_DEPTH)
+  ) u_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(land_ok),
+      .in_ready(fifo_in_ready),
+      .in_data({landed.addr_high[7:0], landed.addr_low[31:4], 4'd0, landed.buf_index}),
+      .out_valid(rxbuf_drain_valid),
+      .out_ready(drain_rxbuf_ready),
+      .out_data(fifo_out),
+      .count(fifo_count)
+  );
+
+  assign rxbuf_drain_addr = fifo_out[ENTRY_W-1:16];
+  assign rxbuf_drain_index = fifo_out[15:0];
+  assign pop = rxbuf_drain_valid && drain_rxbuf_ready;
+
+  // Count reserved slots and buffers free for the deaggregator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q <= '0;
+      free_q <= '0;
+      rxbuf_top_error <= 1'b0;
+    end else begin
+      used_q <= used_q + (burst_take ? COUNT_W'(burst_count) : '0) - COUNT_W'(pop) - COUNT_W'(land_bad);
+      free_q <= free_q + COUNT_W'(land_ok) + COUNT_W'(dag_dma_buf_return) - COUNT_W'(dag_dma_buf_take);
+      rxbuf_top_error <= land_bad && !halted_q;
+    end
+  end
+
+  assign dma_dag_buf_avail = (free_q != '0);
+
+endmodule
