@@ -1,0 +1,112 @@
+// Transmit scoreboard checker
+
+module clm_tx_ba_chk
+  import clm_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      ca_tba_event_valid,
+    input logic                      ca_in_ready,
+    input logic                      agg_tba_event_valid,
+    input logic                      agg_in_ready,
+    input logic                      agg_tba_new_valid,
+    input logic                      new_in_ready,
+    input logic                      cpl_push,
+    input logic           [     3:0] cpl_count,
+    input logic                      bar_push,
+    input logic                      bar_in_ready,
+    input logic                      write_valid,
+    input tba_sess_word_t            write_word,
+    input logic                      tba_dma_cpl_valid,
+    input tx_cpl_req_t               tba_dma_cpl,
+    input logic                      dma_tba_cpl_ready,
+    input logic                      tba_agg_retry_valid,
+    input logic           [SN_W-1:0] tba_agg_retry_sn,
+    input logic                      tba_agg_retry_last,
+    input logic                      agg_tba_retry_ready,
+    input logic                      tba_ca_bar_valid,
+    input bar_req_t                  tba_ca_bar,
+    input logic                      ca_tba_bar_ready
+);
+
+  logic [SN_W-1:0] used;
+
+  assign used = write_word.next_sn - write_word.ssn;
+
+  // Never drop an event that arrives without a ready
+  p_ca_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ca_tba_event_valid |-> ca_in_ready);
+
+  p_agg_room :
+  assert property (@(posedge clk) disable iff (!rst_n) agg_tba_event_valid |-> agg_in_ready);
+
+  p_new_room :
+  assert property (@(posedge clk) disable iff (!rst_n) agg_tba_new_valid |-> new_in_ready);
+
+  p_cpl_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> cpl_count < 4'd4);
+
+  p_bar_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bar_push |-> bar_in_ready);
+
+  // Keep every written window inside its size
+  p_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_word.valid |-> (used <= SN_W'(write_word.win_size)));
+
+  p_window_edges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_word.valid |->
+      (write_word.entries[write_word.ssn[WIN_W-1:0]].state != ENTRY_ACKED) &&
+      (write_word.entries[write_word.ssn[WIN_W-1:0]].state != ENTRY_DROPPED));
+
+  // Hold offers until taken
+  p_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tba_dma_cpl_valid && !dma_tba_cpl_ready |=> tba_dma_cpl_valid && $stable(
+      tba_dma_cpl
+  ));
+
+  p_retry_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tba_agg_retry_valid && !agg_tba_retry_ready |=>
+      tba_agg_retry_valid && $stable(
+      tba_agg_retry_sn
+  ) && $stable(
+      tba_agg_retry_last
+  ));
+
+  p_bar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tba_ca_bar_valid && !ca_tba_bar_ready |=> tba_ca_bar_valid && $stable(
+      tba_ca_bar
+  ));
+
+endmodule
+
+bind clm_tx_ba clm_tx_ba_chk u_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ca_tba_event_valid (ca_tba_event_valid),
+    .ca_in_ready        (ca_in_ready),
+    .agg_tba_event_valid(agg_tba_event_valid),
+    .agg_in_ready       (agg_in_ready),
+    .agg_tba_new_valid  (agg_tba_new_valid),
+    .new_in_ready       (new_in_ready),
+    .cpl_push           ((ok_mask_s3_q | drop_mask_s3_q) != '0),
+    .cpl_count          (4'(cpl_count)),
+    .bar_push           (bar_push_s3_q),
+    .bar_in_ready       (bar_in_ready),
+    .write_valid        (s3_q.valid),
+    .write_word         (word_s3_q),
+    .tba_dma_cpl_valid  (tba_dma_cpl_valid),
+    .tba_dma_cpl        (tba_dma_cpl),
+    .dma_tba_cpl_ready  (dma_tba_cpl_ready),
+    .tba_agg_retry_valid(tba_agg_retry_valid),
+    .tba_agg_retry_sn   (tba_agg_retry_sn),
+    .tba_agg_retry_last (tba_agg_retry_last),
+    .agg_tba_retry_ready(agg_tba_retry_ready),
+    .tba_ca_bar_valid   (tba_ca_bar_valid),
+    .tba_ca_bar         (tba_ca_bar),
+    .ca_tba_bar_ready   (ca_tba_bar_ready)
+);

@@ -1,0 +1,1001 @@
+// Channel access unit test
+
+module tb_clm_chan_access;
+  import clm_pkg::*;
+
+  localparam int unsigned SESSIONS = 16;
+  localparam int unsigned QUEUES = AC_NUM + SESSIONS;
+  localparam longint unsigned WATCHDOG = 120_000_000;
+  localparam int unsigned PLAN_DELAY = 40;
+  localparam int unsigned AT_DELAY = 12;
+  localparam int unsigned QUIET_CYC = 10 * CYC_PER_US;
+  localparam int unsigned CTS_US = 44;
+  localparam int unsigned ACK_US = 44;
+  localparam int unsigned BA_US = 68;
+  localparam int unsigned RTS_US = 52;
+  localparam int unsigned BAR_US = 56;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL tb_clm_chan_access: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  // Device ports
+  cfg_t                      cfg;
+  logic                      tsf_wr_valid;
+  logic         [      63:0] tsf_wr;
+  logic         [      63:0] tsf;
+  logic                      cca_busy;
+  logic                      nav_busy;
+  logic                      resp_busy;
+  logic                      rx_busy;
+  logic                      rxend_valid;
+  logic                      rxend_error;
+  logic                      ctrl_valid;
+  rx_ctrl_t                  ctrl;
+  logic                      dma_qevent_valid;
+  queue_event_t              dma_qevent;
+  logic                      tba_qevent_valid;
+  queue_event_t              tba_qevent;
+  logic                      bar_valid;
+  bar_req_t                  bar;
+  logic                      bar_ready;
+  logic                      plan_req_valid;
+  plan_req_t                 plan_req;
+  logic                      plan_req_ready;
+  logic         [AC_NUM-1:0] plan_valid;
+  plan_info_t   [AC_NUM-1:0] plan_info;
+  logic                      plan_empty_valid;
+  ac_e                       plan_empty;
+  logic                      start_valid;
+  plan_start_t               start;
+  logic                      ca_ctrl_valid;
+  ctrl_frame_t               ca_ctrl;
+  logic                      ca_ctrl_ready;
+  logic                      txend_valid;
+  tx_end_t                   txend;
+  logic                      sent_valid;
+  tba_event_t                sent;
+  logic                      at_req_valid;
+  at_req_t                   at_req;
+  logic                      at_req_ready;
+  logic                      at_rsp_valid;
+  at_rsp_t                   at_rsp;
+  logic                      event_valid;
+  tba_event_t                tba_event;
+
+  clm_chan_access #(
+      .SMALL_BUILD(1'b1)
+  ) u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .reg_all_cfg            (cfg),
+      .reg_ca_tsf_wr_valid    (tsf_wr_valid),
+      .reg_ca_tsf_wr          (tsf_wr),
+      .ca_all_tsf             (tsf),
+      .phy_mac_cca_busy       (cca_busy),
+      .rsp_ca_nav_busy        (nav_busy),
+      .rsp_ca_resp_busy       (resp_busy),
+      .dag_ca_rx_busy         (rx_busy),
+      .dag_ca_rxend_valid     (rxend_valid),
+      .dag_ca_rxend_error     (rxend_error),
+      .dag_ca_ctrl_valid      (ctrl_valid),
+      .dag_ca_ctrl            (ctrl),
+      .dma_ca_qevent_valid    (dma_qevent_valid),
+      .dma_ca_qevent          (dma_qevent),
+      .tba_ca_qevent_valid    (tba_qevent_valid),
+      .tba_ca_qevent          (tba_qevent),
+      .tba_ca_bar_valid       (bar_valid),
+      .tba_ca_bar             (bar),
+      .ca_tba_bar_ready       (bar_ready),
+      .ca_agg_plan_req_valid  (plan_req_valid),
+      .ca_agg_plan_req        (plan_req),
+      .agg_ca_plan_req_ready  (plan_req_ready),
+      .agg_ca_plan_valid      (plan_valid),
+      .agg_ca_plan_info       (plan_info),
+      .agg_ca_plan_empty_valid(plan_empty_valid),
+      .agg_ca_plan_empty      (plan_empty),
+      .ca_agg_start_valid     (start_valid),
+      .ca_agg_start           (start),
+      .ca_agg_ctrl_valid      (ca_ctrl_valid),
+      .ca_agg_ctrl            (ca_ctrl),
+      .agg_ca_ctrl_ready      (ca_ctrl_ready),
+      .agg_ca_txend_valid     (txend_valid),
+      .agg_ca_txend           (txend),
+      .agg_tba_event_valid    (sent_valid),
+      .agg_tba_event          (sent),
+      .ca_at_req_valid        (at_req_valid),
+      .ca_at_req              (at_req),
+      .at_ca_req_ready        (at_req_ready),
+      .at_ca_rsp_valid        (at_rsp_valid),
+      .at_ca_rsp              (at_rsp),
+      .ca_tba_event_valid     (event_valid),
+      .ca_tba_event           (tba_event)
+  );
+
+  // ------------------------------------------------------------------
+  // Reference rules
+  // ------------------------------------------------------------------
+
+  // Air time of a PSDU in the testbench's own PHY
+  function automatic int unsigned ppdu_of(input int unsigned length);
+    return 20 * CYC_PER_US + 4 * length;
+  endfunction
+
+  function automatic int unsigned aifs_of(input int unsigned aifsn);
+    return SIFS_CYC + aifsn * SLOT_CYC;
+  endfunction
+
+  function automatic int unsigned ceil_us(input longint unsigned cycles);
+    return int'((cycles + CYC_PER_US - 1) / CYC_PER_US);
+  endfunction
+
+  // Queue numbering
+  function automatic int unsigned qindex(input queue_t txq);
+    return txq.is_session ? AC_NUM + int'(txq.session) : int'(txq.session[1:0]);
+  endfunction
+
+  function automatic queue_t qof(input int unsigned index);
+    queue_t txq;
+    txq.is_session = (index >= AC_NUM);
+    txq.session = txq.is_session ? SESS_W'(index - AC_NUM) : SESS_W'(index);
+    return txq;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Planner model
+  // ------------------------------------------------------------------
+
+  int unsigned plans_left    [QUEUES];
+  int unsigned plan_length   [QUEUES];
+  bit          plan_ba       [QUEUES];
+  bit          plan_ack      [QUEUES];
+  int unsigned plan_countdown[AC_NUM];
+  int unsigned plan_queue    [AC_NUM];
+  bit          plan_busy     [AC_NUM];
+  plan_req_t   last_req      [AC_NUM];
+  int unsigned sn_next = 100;
+
+  function automatic int unsigned duration_of(input int unsigned q);
+    return plan_ba[q] ? 16 + BA_US : plan_ack[q] ? 16 + ACK_US : 0;
+  endfunction
+
+  always @(posedge clk) begin
+    plan_empty_valid <= 1'b0;
+    if (!rst_n) begin
+      plan_valid <= '0;
+      plan_busy = '{default: 0};
+    end else begin
+      if (plan_req_valid && plan_req_ready) begin
+        reqs.push_back(plan_req);
+        req_cycles.push_back(cycle);
+        plan_busy[plan_req.ac] = 1'b1;
+        plan_countdown[plan_req.ac] = PLAN_DELAY;
+        plan_queue[plan_req.ac] = qindex(plan_req.txq);
+        last_req[plan_req.ac] = plan_req;
+      end
+      for (int c = 0; c < AC_NUM; c++) begin
+        if (start_valid && start.ac == ac_e'(c)) begin
+          plan_valid[c] <= 1'b0;
+        end
+        if (plan_busy[c]) begin
+          if (plan_countdown[c] != 0) begin
+            plan_countdown[c]--;
+          end else begin
+            int unsigned q;
+            q = plan_queue[c];
+            plan_busy[c] = 1'b0;
+            if (plans_left[q] == 0) begin
+              plan_empty_valid <= 1'b1;
+              plan_empty <= ac_e'(c);
+            end else begin
+              plan_info_t info;
+              info = '0;
+              info.txq = qof(q);
+              info.txvector.rate.format = FMT_VHT;
+              info.txvector.psdu_length = PSDU_LEN_W'(plan_length[q]);
+              info.duration_us = 16'(duration_of(q));
+              info.ppdu_cycles = CYC_W'(ppdu_of(plan_length[q]));
+              info.needs_ba = plan_ba[q];
+              info.needs_ack = plan_ack[q];
+              info.mpdus = plan_ba[q] ? 7'd8 : 7'd1;
+              plan_info[c]  <= info;
+              plan_valid[c] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign plan_req_ready = 1'b1;
+
+  // ------------------------------------------------------------------
+  // Air-time model
+  // ------------------------------------------------------------------
+
+  at_req_t         at_queue[$];
+  longint unsigned at_due  [$];
+
+  always @(posedge clk) begin
+    at_rsp_valid <= 1'b0;
+    if (!rst_n) begin
+      at_queue.delete();
+      at_due.delete();
+    end else begin
+      if (at_req_valid && at_req_ready) begin
+        at_queue.push_back(at_req);
+        at_due.push_back(cycle + AT_DELAY);
+      end
+      if (at_due.size() != 0 && at_due[0] <= cycle) begin
+        at_req_t r;
+        at_rsp_t rsp;
+        r = at_queue.pop_front();
+        void'(at_due.pop_front());
+        rsp = '0;
+        rsp.tag = r.tag;
+        rsp.ppdu_cycles = CYC_W'(ppdu_of(int'(r.length)));
+        if (r.op == AT_OP_DUR_ADD) begin
+          rsp.duration_us = 16'(ceil_us(longint'(r.cycles) + CTS_US * CYC_PER_US));
+        end
+        at_rsp <= rsp;
+        at_rsp_valid <= 1'b1;
+      end
+    end
+  end
+
+  assign at_req_ready = 1'b1;
+
+  // ------------------------------------------------------------------
+  // Medium, PHY and peer model
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     ac;
+    int unsigned     queue;
+    bit              sifs;
+    bit              rts;
+    int unsigned     length;
+  } start_rec_t;
+
+  start_rec_t      starts             [     $];
+  longint unsigned idle_since;
+  bit              respond = 1'b1;
+  int unsigned     respond_period = 0;
+  bit              phy_busy = 1'b0;
+  longint unsigned last_reply = 0;
+  longint unsigned txop_start = 0;
+  plan_req_t       reqs               [     $];
+  longint unsigned req_cycles         [     $];
+  bit              cts_respond = 1'b1;
+  int unsigned     ctrl_sent = 0;
+  ctrl_frame_t     last_ctrl;
+  tba_event_t      events             [     $];
+  bit              quiet_after = 1'b1;
+  longint unsigned airtime            [QUEUES];
+
+  task automatic tick();
+    @(posedge clk);
+  endtask
+
+  task automatic wait_cycles(input longint unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Receive a control response from the peer after SIFS
+  task automatic peer_reply(input rx_frame_e frame, input int unsigned us,
+                            input logic [SN_W-1:0] ssn, input logic [63:0] bitmap);
+    wait_cycles(SIFS_CYC);
+    rx_busy <= 1'b1;
+    wait_cycles(us * CYC_PER_US);
+    rx_busy <= 1'b0;
+    ctrl_valid <= 1'b1;
+    ctrl.frame <= frame;
+    ctrl.ssn <= ssn;
+    ctrl.bitmap <= bitmap;
+    rxend_valid <= 1'b1;
+    rxend_error <= 1'b0;
+    last_reply = cycle + 1;
+    tick();
+    ctrl_valid  <= 1'b0;
+    rxend_valid <= 1'b0;
+  endtask
+
+  // Hold CCA busy, then release it and note when the medium went idle
+  task automatic medium_quiet(input longint unsigned n);
+    cca_busy <= 1'b1;
+    wait_cycles(n);
+    cca_busy <= 1'b0;
+    idle_since = cycle + 1;
+    tick();
+  endtask
+
+  // Send one PPDU of a plan and play the peer's answer
+  task automatic play_ppdu(output bit answered);
+    int unsigned q;
+    int unsigned len;
+    start_rec_t  rec;
+    ac_e         ac;
+    ac = start.ac;
+    q = qindex(plan_info[ac].txq);
+    len = int'(plan_info[ac].txvector.psdu_length);
+    rec.cycle = cycle;
+    rec.ac = ac;
+    rec.queue = q;
+    rec.sifs = start.sifs_start;
+    rec.rts = start.with_rts;
+    rec.length = len;
+    if (!rec.sifs) begin
+      txop_start = rec.cycle;
+    end
+    starts.push_back(rec);
+    airtime[q] += ppdu_of(len);
+    if (plans_left[q] != 0) begin
+      plans_left[q]--;
+    end
+    tick();
+    if (plan_ack[q]) begin
+      sent_valid <= 1'b1;
+      sent.kind  <= TBA_EV_SENT;
+      sent.txq   <= qof(q);
+      sent.ssn   <= SN_W'(sn_next);
+    end
+    tick();
+    sent_valid <= 1'b0;
+    wait_cycles(ppdu_of(len) - 2);
+    txend_valid <= 1'b1;
+    txend.ac <= ac;
+    txend.ctrl <= 1'b0;
+    txend.aborted <= 1'b0;
+    tick();
+    txend_valid <= 1'b0;
+    if (plans_left[q] == 0) begin
+      dma_qevent_valid <= 1'b1;
+      dma_qevent.txq <= qof(q);
+      dma_qevent.ac <= ac;
+      dma_qevent.has_work <= 1'b0;
+      tick();
+      dma_qevent_valid <= 1'b0;
+    end
+    answered = 1'b0;
+    if (respond && (plan_ba[q] || plan_ack[q]) && ((respond_period == 0) ||
+        ((starts.size() - 1) % respond_period == respond_period - 1))) begin
+      if (plan_ba[q]) begin
+        peer_reply(RXF_BA, BA_US, SN_W'(sn_next), 64'hFF);
+      end else begin
+        peer_reply(RXF_ACK, ACK_US, '0, '0);
+      end
+      answered = 1'b1;
+    end
+    sn_next++;
+  endtask
+
+  // Send an RTS or BlockAckReq and play the answer
+  task automatic play_ctrl(output bit answered);
+    ctrl_frame_t frame;
+    frame = ca_ctrl;
+    last_ctrl = frame;
+    ctrl_sent++;
+    tick();
+    wait_cycles(((frame.kind == CTRL_RTS) ? RTS_US : BAR_US) * CYC_PER_US - 1);
+    txend_valid <= 1'b1;
+    txend.ctrl <= 1'b1;
+    txend.ctrl_kind <= frame.kind;
+    txend.aborted <= 1'b0;
+    tick();
+    txend_valid <= 1'b0;
+    answered = 1'b0;
+    if (frame.kind == CTRL_RTS && cts_respond) begin
+      peer_reply(RXF_CTS, CTS_US, '0, '0);
+      answered = 1'b1;
+    end else if (frame.kind == CTRL_BAR && respond) begin
+      peer_reply(RXF_BA, BA_US, frame.ssn, 64'h1);
+      answered = 1'b1;
+    end
+  endtask
+
+  // Serve every frame the device starts
+  task automatic phy_loop();
+    forever begin
+      bit answered;
+      bit follow;
+      tick();
+      if (start_valid || (ca_ctrl_valid && ca_ctrl_ready)) begin
+        phy_busy = 1'b1;
+        follow   = 1'b1;
+        while (follow) begin
+          if (start_valid) begin
+            play_ppdu(answered);
+          end else begin
+            play_ctrl(answered);
+          end
+          // A SIFS continuation or the plan after a CTS starts at once
+          follow = 1'b0;
+          for (int i = 0; i < 3 && !follow; i++) begin
+            if (start_valid || (ca_ctrl_valid && ca_ctrl_ready)) begin
+              follow = 1'b1;
+            end else begin
+              tick();
+            end
+          end
+          if (!follow && !answered) begin
+            wait_cycles(2 * CYC_PER_US);
+          end
+        end
+        if (quiet_after) begin
+          medium_quiet(answered ? QUIET_CYC : QUIET_CYC + 150 * CYC_PER_US);
+        end
+        phy_busy = 1'b0;
+      end
+    end
+  endtask
+
+  // Collect scoreboard events
+  always @(posedge clk) begin
+    if (rst_n && event_valid) begin
+      events.push_back(tba_event);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Stimulus helpers
+  // ------------------------------------------------------------------
+
+  function automatic cfg_t base_cfg();
+    cfg_t c;
+    c = '0;
+    c.own_addr = 48'h02_00_00_00_00_01;
+    c.basic_rates = 8'b0001_0101;
+    c.tx_enable = 1'b1;
+    c.rts_threshold = 16'hFFFF;
+    c.short_retry_limit = 8'd7;
+    c.long_retry_limit = 8'd4;
+    c.ack_timeout_us = 16'd50;
+    c.ba_timeout_us = 16'd100;
+    c.eifs_us = 16'd100;
+    c.drr_quantum_us = 16'd300;
+    for (int a = 0; a < AC_NUM; a++) begin
+      c.edca[a].aifsn = 4'd2;
+      c.edca[a].cwmin_exp = 4'd0;
+      c.edca[a].cwmax_exp = 4'd0;
+      c.edca[a].txop_limit_us = 16'd0;
+    end
+    return c;
+  endfunction
+
+  task automatic reset_all();
+    rst_n <= 1'b0;
+    tsf_wr_valid <= 1'b0;
+    tsf_wr <= '0;
+    cca_busy <= 1'b1;
+    nav_busy <= 1'b0;
+    resp_busy <= 1'b0;
+    rx_busy <= 1'b0;
+    rxend_valid <= 1'b0;
+    rxend_error <= 1'b0;
+    ctrl_valid <= 1'b0;
+    ctrl <= '0;
+    dma_qevent_valid <= 1'b0;
+    dma_qevent <= '0;
+    tba_qevent_valid <= 1'b0;
+    tba_qevent <= '0;
+    bar_valid <= 1'b0;
+    bar <= '0;
+    ca_ctrl_ready <= 1'b1;
+    txend_valid <= 1'b0;
+    txend <= '0;
+    sent_valid <= 1'b0;
+    sent <= '0;
+    for (int q = 0; q < QUEUES; q++) begin
+      plans_left[q] = 0;
+      plan_length[q] = 1000;
+      plan_ba[q] = 1'b1;
+      plan_ack[q] = 1'b0;
+      airtime[q] = 0;
+    end
+    starts.delete();
+    events.delete();
+    reqs.delete();
+    req_cycles.delete();
+    respond_period = 0;
+    ctrl_sent = 0;
+    respond = 1'b1;
+    cts_respond = 1'b1;
+    quiet_after = 1'b1;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    tick();
+  endtask
+
+  // Give a queue plans and tell channel access
+  task automatic add_work(input int unsigned q, input ac_e ac, input int unsigned count);
+    plans_left[q] += count;
+    dma_qevent_valid <= 1'b1;
+    dma_qevent.txq <= qof(q);
+    dma_qevent.ac <= ac;
+    dma_qevent.has_work <= 1'b1;
+    dma_qevent.station <= STA_W'(q);
+    tick();
+    dma_qevent_valid <= 1'b0;
+  endtask
+
+  task automatic wait_starts(input int unsigned n, input longint unsigned limit);
+    longint unsigned deadline;
+    deadline = cycle + limit;
+    while (starts.size() < n && cycle < deadline) begin
+      tick();
+    end
+    if (starts.size() < n) begin
+      $display("ERROR: %0d of %0d starts by cycle %0d", starts.size(), n, cycle);
+      errors++;
+    end
+  endtask
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      $display("ERROR at cycle %0d: %s", cycle, what);
+      errors++;
+    end
+  endtask
+
+  // Slots of backoff behind a contention start, or -1 if off the slot grid
+  function automatic int backoff_slots(input longint unsigned at, input int unsigned aifs);
+    longint signed delta;
+    delta = longint'(at) - longint'(idle_since) - longint'(aifs) - 1;
+    if (delta < 0 || (delta % SLOT_CYC) != 0) begin
+      return -1;
+    end
+    return int'(delta / SLOT_CYC);
+  endfunction
+
+
+  // Wait deadline the PHY model has finished every exchange
+  task automatic wait_phy_idle();
+    while (phy_busy) begin
+      tick();
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------
+
+  task automatic test_tsf();
+    logic [63:0] base;
+    $display("test tsf: write and count across the 32-bit carry");
+    base = 64'h0000_0001_FFFF_FFFE;
+    tsf_wr_valid <= 1'b1;
+    tsf_wr <= base;
+    tick();
+    tsf_wr_valid <= 1'b0;
+    tick();
+    @(negedge clk);
+    check(tsf == base, $sformatf("tsf after write %h", tsf));
+    repeat (638) @(posedge clk);
+    @(negedge clk);
+    check(tsf == base + 1, $sformatf("tsf after 1 us %h", tsf));
+    repeat (320) @(posedge clk);
+    @(negedge clk);
+    check(tsf == base + 2, $sformatf("tsf after 2 us %h", tsf));
+    repeat (320 * 5) @(posedge clk);
+    @(negedge clk);
+    check(tsf == base + 7, $sformatf("tsf after 7 us %h", tsf));
+  endtask
+
+  task automatic test_aifs();
+    int unsigned aifs;
+    $display("test aifs: start after AIFS of idle medium, then EIFS after an error");
+    cfg = base_cfg();
+    cfg.edca[AC_BE].aifsn = 4'd3;
+    reset_all();
+    aifs = aifs_of(3);
+    add_work(1, AC_BE, 2);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(1, 2 * aifs);
+    check(starts[0].cycle == idle_since + aifs + 1, $sformatf(
+          "start at %0d, idle at %0d, AIFS %0d", starts[0].cycle, idle_since, aifs));
+    check(!starts[0].sifs && !starts[0].rts && starts[0].ac == AC_BE, "first start flags");
+    wait_phy_idle();
+
+    // An erroneous reception makes the next wait EIFS
+    cca_busy <= 1'b1;
+    wait_cycles(100);
+    rxend_valid <= 1'b1;
+    rxend_error <= 1'b1;
+    tick();
+    rxend_valid <= 1'b0;
+    rxend_error <= 1'b0;
+    medium_quiet(100);
+    wait_starts(2, 200_000);
+    check(starts[1].cycle == idle_since + 100 * CYC_PER_US + 1, $sformatf(
+          "EIFS start at %0d, idle at %0d", starts[1].cycle, idle_since));
+    $display("  AIFS %0d cycles, EIFS start %0d cycles after idle", aifs,
+             starts[1].cycle - idle_since);
+    wait_phy_idle();
+  endtask
+
+  task automatic test_cw();
+    int unsigned aifs;
+    int          slots;
+    int          max_slots[5];
+    int unsigned timeouts;
+    int unsigned bitmaps;
+    $display("test cw: doubling after timeouts, reset after success");
+    cfg = base_cfg();
+    cfg.edca[AC_BE].cwmax_exp = 4'd3;
+    cfg.short_retry_limit = 8'd15;
+    cfg.long_retry_limit = 8'd15;
+    reset_all();
+    aifs = aifs_of(2);
+    respond_period = 5;
+    max_slots = '{default: -1};
+    add_work(1, AC_BE, 1000);
+    wait_cycles(200);
+    medium_quiet(1);
+    for (int n = 0; n < 120; n++) begin
+      int unsigned stage;
+      int unsigned cw;
+      wait_starts(n + 1, 2_000_000);
+      if (starts.size() < n + 1) break;
+      stage = n % 5;
+      cw = (stage >= 3) ? 7 : (1 << stage) - 1;
+      if (n != 0) begin
+        slots = backoff_slots(starts[n].cycle, aifs);
+        check(slots >= 0 && slots <= int'(cw), $sformatf(
+              "attempt %0d: %0d slots with CW %0d", n, slots, cw));
+        if (slots > max_slots[stage]) max_slots[stage] = slots;
+      end
+      while (phy_busy || starts.size() < n + 1) tick();
+      if (n % 24 == 23) $display("  %0d attempts", n + 1);
+    end
+    wait_phy_idle();
+    check(max_slots[0] == 0, "backoff after success drawn from CWmin");
+    check(max_slots[1] == 1, $sformatf("largest backoff at CW 1 was %0d", max_slots[1]));
+    check(max_slots[2] == 3, $sformatf("largest backoff at CW 3 was %0d", max_slots[2]));
+    check(max_slots[3] == 7, $sformatf("largest backoff at CW 7 was %0d", max_slots[3]));
+    check(max_slots[4] == 7, $sformatf("largest backoff at CWmax was %0d", max_slots[4]));
+    timeouts = 0;
+    bitmaps  = 0;
+    foreach (events[i]) begin
+      if (events[i].kind == TBA_EV_TIMEOUT) timeouts++;
+      if (events[i].kind == TBA_EV_BITMAP) bitmaps++;
+      check(events[i].txq == qof(1), "event queue");
+    end
+    check(timeouts == 96 && bitmaps == 24, $sformatf(
+          "%0d timeouts and %0d bitmaps", timeouts, bitmaps));
+    $display("  largest backoff per stage %0d %0d %0d %0d %0d", max_slots[0], max_slots[1],
+             max_slots[2], max_slots[3], max_slots[4]);
+  endtask
+
+  task automatic test_collision();
+    int unsigned aifs;
+    int          slots;
+    bit          seen  [2];
+    $display("test collision: VI wins, BE doubles its window");
+    cfg = base_cfg();
+    cfg.edca[AC_BE].cwmax_exp = 4'd4;
+    reset_all();
+    aifs = aifs_of(2);
+    quiet_after = 1'b1;
+    seen = '{default: 0};
+    for (int round = 0; round < 16; round++) begin
+      int unsigned first;
+      wait_phy_idle();
+      cca_busy <= 1'b1;
+      first = starts.size();
+      add_work(1, AC_BE, 1);
+      add_work(2, AC_VI, 1);
+      wait_cycles(300);
+      medium_quiet(1);
+      wait_starts(first + 1, 100_000);
+      check(starts[first].ac == AC_VI, "VI wins the internal collision");
+      check(starts[first].cycle == idle_since + aifs + 1, "VI starts after AIFS");
+      while (phy_busy) tick();
+      wait_starts(first + 2, 500_000);
+      check(starts[first+1].ac == AC_BE, "BE goes next");
+      slots = backoff_slots(starts[first+1].cycle, aifs);
+      check(slots == 0 || slots == 1, $sformatf("BE backoff %0d slots after collision", slots));
+      if (slots == 0 || slots == 1) seen[slots] = 1'b1;
+    end
+    wait_phy_idle();
+    check(seen[0] && seen[1], "BE backoff covers 0 and 1 after the collision");
+  endtask
+
+  task automatic test_txop();
+    int unsigned limit;
+    int unsigned need;
+    int unsigned sifs_starts;
+    $display("test txop: continuation within the TXOP limit");
+    cfg = base_cfg();
+    cfg.edca[AC_VI].txop_limit_us = 16'd500;
+    reset_all();
+    limit = 500 * CYC_PER_US;
+    plan_length[2] = 8000;
+    need = ppdu_of(8000) + SIFS_CYC + (16 + BA_US) * CYC_PER_US;
+    add_work(2, AC_VI, 6);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(6, 3_000_000);
+    wait_phy_idle();
+    sifs_starts = 0;
+    for (int n = 0; n < starts.size(); n++) begin
+      longint unsigned used;
+      if (starts[n].sifs) begin
+        sifs_starts++;
+        used = starts[n].cycle - txop_start_of(n);
+        check(need <= limit - int'(used), $sformatf(
+              "continuation %0d does not fit: used %0d", n, used));
+      end else if (n != 0) begin
+        used = reply_before(n) + 1 - txop_start_of(n - 1);
+        check(need > limit - int'(used), $sformatf("start %0d should have continued", n));
+      end
+    end
+    check(sifs_starts == 3, $sformatf("%0d continuations, expected 3", sifs_starts));
+
+    // A request inside a TXOP carries the time left after the exchange in flight
+    foreach (reqs[i]) begin
+      if (reqs[i].continuation) begin
+        int k;
+        longint signed left;
+        k = -1;
+        foreach (starts[n]) if (starts[n].cycle < req_cycles[i]) k = n;
+        left = longint'(limit) - longint'(starts[k].cycle - txop_start_of(k)) - longint'(need);
+        if (left < 0) left = 0;
+        check(reqs[i].budget_cycles == CYC_W'(left), $sformatf(
+              "continuation budget %0d, expected %0d", reqs[i].budget_cycles, left));
+      end
+    end
+    $display("  %0d starts, %0d by continuation", starts.size(), sifs_starts);
+  endtask
+
+  function automatic longint unsigned txop_start_of(input int n);
+    for (int k = n; k >= 0; k--) begin
+      if (!starts[k].sifs) return starts[k].cycle;
+    end
+    return 0;
+  endfunction
+
+  function automatic longint unsigned reply_before(input int n);
+    return starts[n-1].cycle + ppdu_of(starts[n-1].length) + SIFS_CYC + BA_US * CYC_PER_US;
+  endfunction
+
+  task automatic test_rts();
+    int unsigned timeouts;
+    $display("test rts: RTS above the threshold, CTS timeout");
+    cfg = base_cfg();
+    cfg.rts_threshold = 16'd4000;
+    reset_all();
+    plan_length[1] = 6000;
+    add_work(1, AC_BE, 1);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(1, 200_000);
+    check(starts[0].rts && starts[0].sifs, "plan after CTS starts at SIFS with RTS");
+    check(starts[0].cycle <= last_reply + 1, "plan starts right after the CTS");
+    check(ctrl_sent == 1 && last_ctrl.kind == CTRL_RTS, "one RTS sent");
+    check(last_ctrl.txvector.rate.format == FMT_NON_HT && last_ctrl.txvector.rate.mcs == 4'(RATE_6),
+          "RTS at the lowest basic rate");
+    check(last_ctrl.txvector.psdu_length == PSDU_LEN_W'(RTS_LEN), "RTS length");
+    check(last_ctrl.duration_us == 16'(ceil_us(2 * SIFS_CYC + ppdu_of(6000) + CTS_US * CYC_PER_US
+          ) + 16 + BA_US), $sformatf("RTS duration %0d", last_ctrl.duration_us));
+    check(last_ctrl.ta == cfg.own_addr, "RTS TA");
+    wait_phy_idle();
+
+    // Below the threshold there is no RTS
+    plan_length[1] = 3000;
+    add_work(1, AC_BE, 1);
+    wait_starts(2, 200_000);
+    check(!starts[1].rts && !starts[1].sifs, "short PSDU starts without RTS");
+    check(ctrl_sent == 1, "no RTS for a short PSDU");
+    wait_phy_idle();
+
+    // A missing CTS counts a failure and the RTS is sent again
+    plan_length[1] = 6000;
+    cts_respond = 1'b0;
+    add_work(1, AC_BE, 1);
+    while (ctrl_sent < 3) tick();
+    wait_phy_idle();
+    cts_respond = 1'b1;
+    wait_starts(3, 2_000_000);
+    wait_phy_idle();
+    timeouts = 0;
+    foreach (events[i]) if (events[i].kind == TBA_EV_TIMEOUT) timeouts++;
+    check(timeouts == 2, $sformatf("%0d CTS timeouts reported", timeouts));
+    check(starts[2].rts, "plan sent after a later CTS");
+  endtask
+
+  task automatic test_ack_bar();
+    bar_req_t   b;
+    tba_event_t ev;
+    $display("test ack and bar: ACK as a one-bit bitmap, BlockAckReq");
+    cfg = base_cfg();
+    reset_all();
+    plan_ba[0] = 1'b0;
+    plan_ack[0] = 1'b1;
+    plan_length[0] = 300;
+    add_work(0, AC_BK, 1);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(1, 200_000);
+    wait_phy_idle();
+    check(events.size() == 1, "one event after the ACK");
+    if (events.size() == 1) begin
+      ev = events[0];
+      check(
+          ev.kind == TBA_EV_BITMAP && ev.bitmap == 64'h1 && ev.ssn == SN_W'(sn_next - 1) &&
+            ev.txq == qof(
+          0), "ACK merges as one bit at the MPDU's SN");
+    end
+
+    // A BlockAckReq due on a session
+    b = '0;
+    b.ac = AC_VO;
+    b.txq = qof(AC_NUM + 3);
+    b.station = 7'd9;
+    b.tid = 4'd6;
+    b.ssn = 12'd4090;
+    bar_valid <= 1'b1;
+    bar <= b;
+    tick();
+    while (!bar_ready) tick();
+    bar_valid <= 1'b0;
+    while (ctrl_sent < 1) tick();
+    wait_phy_idle();
+    check(
+        last_ctrl.kind == CTRL_BAR && last_ctrl.ssn == 12'd4090 && last_ctrl.tid == 4'd6 &&
+          last_ctrl.ra[STA_W-1:0] == 7'd9,
+        "BlockAckReq fields");
+    check(last_ctrl.duration_us == 16'(16 + BA_US), "BlockAckReq duration");
+    check(events.size() == 2, "event after the block ack");
+    if (events.size() == 2) begin
+      check(events[1].kind == TBA_EV_BITMAP && events[1].txq == b.txq && events[1].ssn == 12'd4090,
+            "block ack after BlockAckReq forwarded");
+    end
+  endtask
+
+  task automatic test_drr();
+    longint signed diff;
+    int unsigned   quantum;
+    $display("test drr: two stations sharing AC_BE");
+    cfg = base_cfg();
+    reset_all();
+    quantum = 300 * CYC_PER_US;
+    plan_length[AC_NUM+0] = 10000;
+    plan_length[AC_NUM+1] = 2000;
+    add_work(AC_NUM + 0, AC_BE, 1000);
+    add_work(AC_NUM + 1, AC_BE, 1000);
+    wait_cycles(200);
+    medium_quiet(1);
+    for (int n = 1; n <= 8; n++) begin
+      wait_starts(n * 10, 10_000_000);
+      diff = longint'(airtime[AC_NUM]) - longint'(airtime[AC_NUM+1]);
+      $display("  %0d starts: air time %0d and %0d cycles", n * 10, airtime[AC_NUM],
+               airtime[AC_NUM+1]);
+      check((diff < 0 ? -diff : diff) <= quantum + ppdu_of(10000), $sformatf(
+            "air time apart by %0d cycles", diff));
+    end
+    wait_phy_idle();
+  endtask
+
+  // Toggle CCA and NAV at random while traffic runs
+  bit chaos = 1'b0;
+  int unsigned chaos_seed = 7;
+
+  task automatic chaos_loop();
+    forever begin
+      tick();
+      if (chaos) begin
+        int unsigned r;
+        r = $urandom(chaos_seed) % 100;
+        chaos_seed = chaos_seed + 1;
+        if (!phy_busy) begin
+          cca_busy <= (r < 40);
+          nav_busy <= (r >= 90);
+        end
+        wait_cycles(1 + $urandom % 3000);
+      end
+    end
+  endtask
+
+  task automatic test_busy();
+    int unsigned n_ctrl;
+    $display("test busy: no start while CCA or NAV is busy");
+    cfg = base_cfg();
+    cfg.rts_threshold = 16'd4000;
+    cfg.edca[AC_VI].txop_limit_us = 16'd1000;
+    for (int a = 0; a < AC_NUM; a++) cfg.edca[a].cwmax_exp = 4'd4;
+    reset_all();
+    quiet_after = 1'b0;
+    plan_length[1] = 5000;
+    plan_length[2] = 1500;
+    plan_length[3] = 800;
+    plan_ack[3] = 1'b1;
+    plan_ba[3] = 1'b0;
+    add_work(1, AC_BE, 12);
+    add_work(2, AC_VI, 12);
+    add_work(3, AC_VO, 12);
+    cca_busy <= 1'b0;
+    chaos = 1'b1;
+    wait_starts(36, 20_000_000);
+    chaos = 1'b0;
+    wait_phy_idle();
+    n_ctrl = ctrl_sent;
+    $display("  %0d starts and %0d RTS under random CCA and NAV", starts.size(), n_ctrl);
+  endtask
+
+  // Reset in the middle of an exchange, then traffic in the first cycle after it
+  task automatic test_reset();
+    int unsigned aifs;
+    int unsigned first;
+    $display("test reset: reset during a PPDU, queue event in the first cycle after it");
+    cfg = base_cfg();
+    reset_all();
+    aifs = aifs_of(2);
+    plan_length[1] = 20000;
+    add_work(1, AC_BE, 3);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(1, 100_000);
+    wait_cycles(1000);
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    plans_left[1] = 0;
+    add_work(2, AC_VI, 1);
+    first = starts.size();
+    wait_phy_idle();
+    wait_starts(first + 1, 200_000);
+    check(starts[first].ac == AC_VI, "only the queue added after reset contends");
+    check(starts[first].cycle == idle_since + aifs + 1, $sformatf(
+          "start %0d cycles after idle, AIFS %0d", starts[first].cycle - idle_since, aifs));
+    wait_phy_idle();
+  endtask
+
+  // Check the medium at every start the device makes
+  always @(posedge clk) begin
+    if (rst_n && start_valid && !start.sifs_start) begin
+      check(!cca_busy && !nav_busy, "contention start while CCA or NAV busy");
+    end
+    if (rst_n && ca_ctrl_valid && ca_ctrl_ready) begin
+      check(!cca_busy && !nav_busy, "RTS or BlockAckReq while CCA or NAV busy");
+    end
+  end
+
+  initial begin
+    cfg = base_cfg();
+    reset_all();
+    fork
+      phy_loop();
+      chaos_loop();
+    join_none
+    test_tsf();
+    test_aifs();
+    test_cw();
+    test_collision();
+    test_txop();
+    test_rts();
+    test_ack_bar();
+    test_drr();
+    test_busy();
+    test_reset();
+    if (errors != 0) begin
+      $display("FAIL tb_clm_chan_access: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS tb_clm_chan_access");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,850 @@
+// Transmit scoreboard unit test
+
+module tb_clm_tx_ba;
+  import clm_pkg::*;
+
+  localparam int unsigned SESSIONS = 16;
+  localparam int unsigned QUEUES = AC_NUM + SESSIONS;
+  localparam longint unsigned WATCHDOG = 4_000_000;
+
+  typedef enum int {
+    M_IDLE,
+    M_QUEUED,
+    M_INFLIGHT,
+    M_FAILED,
+    M_ACKED,
+    M_DROPPED
+  } model_state_e;
+
+  typedef struct {
+    int unsigned sn;
+    tx_status_e  status;
+    int unsigned retries;
+  } cpl_exp_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  longint unsigned tsf_us = 1000;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL tb_clm_tx_ba: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  // Count microseconds of the TSF
+  always @(posedge clk) begin
+    if (cycle % CYC_PER_US == 0) tsf_us <= tsf_us + 1;
+  end
+
+  // Device ports
+  cfg_t                    cfg;
+  logic                    tbl_valid;
+  tbl_wr_t                 tbl;
+  logic                    tbl_ready;
+  logic                    new_valid;
+  queue_t                  new_txq;
+  logic         [SN_W-1:0] new_sn;
+  mpdu_rec_t               new_rec;
+  logic                    plan_valid;
+  queue_t                  plan_txq;
+  logic                    plan_ready;
+  logic                    retry_valid;
+  logic         [SN_W-1:0] retry_sn;
+  mpdu_rec_t               retry_rec;
+  logic                    retry_last;
+  logic                    retry_ready;
+  logic         [SN_W-1:0] room_sn;
+  logic         [ WIN_W:0] room_count;
+  logic                    merge_valid;
+  queue_t                  merge;
+  logic                    agg_valid;
+  tba_event_t              agg_event;
+  logic                    ca_valid;
+  tba_event_t              ca_event;
+  logic                    qevent_valid;
+  queue_event_t            qevent;
+  logic                    bar_valid;
+  bar_req_t                bar;
+  logic                    bar_ready;
+  logic                    cpl_valid;
+  tx_cpl_req_t             cpl;
+  logic                    cpl_ready;
+
+  clm_tx_ba #(
+      .SMALL_BUILD(1'b1)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .reg_all_cfg           (cfg),
+      .ca_all_tsf            (64'(tsf_us)),
+      .reg_tba_tbl_wr_valid  (tbl_valid),
+      .reg_tba_tbl_wr        (tbl),
+      .tba_reg_tbl_wr_ready  (tbl_ready),
+      .agg_tba_new_valid     (new_valid),
+      .agg_tba_new_txq       (new_txq),
+      .agg_tba_new_sn        (new_sn),
+      .agg_tba_new_rec       (new_rec),
+      .agg_tba_plan_req_valid(plan_valid),
+      .agg_tba_plan_req      (plan_txq),
+      .tba_agg_plan_req_ready(plan_ready),
+      .tba_agg_retry_valid   (retry_valid),
+      .tba_agg_retry_sn      (retry_sn),
+      .tba_agg_retry_rec     (retry_rec),
+      .tba_agg_retry_last    (retry_last),
+      .agg_tba_retry_ready   (retry_ready),
+      .tba_agg_room_sn       (room_sn),
+      .tba_agg_room_count    (room_count),
+      .tba_agg_merge_valid   (merge_valid),
+      .tba_agg_merge         (merge),
+      .agg_tba_event_valid   (agg_valid),
+      .agg_tba_event         (agg_event),
+      .ca_tba_event_valid    (ca_valid),
+      .ca_tba_event          (ca_event),
+      .tba_ca_qevent_valid   (qevent_valid),
+      .tba_ca_qevent         (qevent),
+      .tba_ca_bar_valid      (bar_valid),
+      .tba_ca_bar            (bar),
+      .ca_tba_bar_ready      (bar_ready),
+      .tba_dma_cpl_valid     (cpl_valid),
+      .tba_dma_cpl           (cpl),
+      .dma_tba_cpl_ready     (cpl_ready)
+  );
+
+  // ------------------------------------------------------------------
+  // Reference model of the originator, kept per absolute SN
+  // ------------------------------------------------------------------
+
+  bit           m_valid      [QUEUES];
+  int unsigned  m_win        [QUEUES];
+  int unsigned  m_ssn        [QUEUES];
+  int unsigned  m_next       [QUEUES];
+  bit           m_bar_due    [QUEUES];
+  model_state_e m_state      [QUEUES] [SN_MOD];
+  int unsigned  m_retries    [QUEUES] [SN_MOD];
+  int unsigned  m_expiry     [QUEUES] [SN_MOD];
+  bit           m_expires    [QUEUES] [SN_MOD];
+  cpl_exp_t     m_cpl        [QUEUES] [     $];
+  int unsigned  m_bar        [     $];
+  int unsigned  m_bar_ssn    [     $];
+  int unsigned  cpl_seen = 0;
+  int unsigned  plan_retries [     $];
+
+  function automatic int unsigned mod_sn(input int value);
+    return unsigned'(value) % SN_MOD;
+  endfunction
+
+  function automatic bit is_ring(input int unsigned q);
+    return q < AC_NUM;
+  endfunction
+
+  function automatic int unsigned limit_of(input int unsigned q);
+    int unsigned limit;
+    limit = is_ring(q) ? cfg.short_retry_limit : cfg.long_retry_limit;
+    if (limit == 0) limit = 1;
+    if (limit > 15) limit = 15;
+    return limit;
+  endfunction
+
+  function automatic bit in_window(input int unsigned q, input int unsigned sn);
+    return mod_sn(sn - m_ssn[q]) < mod_sn(m_next[q] - m_ssn[q]);
+  endfunction
+
+  function automatic void model_reset();
+    for (int q = 0; q < QUEUES; q++) begin
+      m_valid[q] = is_ring(q);
+      m_win[q] = 1;
+      m_ssn[q] = 0;
+      m_next[q] = 0;
+      m_bar_due[q] = 0;
+      m_cpl[q].delete();
+      for (int s = 0; s < SN_MOD; s++) begin
+        m_state[q][s]   = M_IDLE;
+        m_retries[q][s] = 0;
+      end
+    end
+    m_bar.delete();
+    m_bar_ssn.delete();
+  endfunction
+
+  // Count one failure, dropping at the limit
+  function automatic void model_fail(input int unsigned q, input int unsigned sn);
+    if (m_retries[q][sn] < 15) m_retries[q][sn]++;
+    m_state[q][sn] = (m_retries[q][sn] >= limit_of(q)) ? M_DROPPED : M_FAILED;
+  endfunction
+
+  // Report resolved MPDUs in SN order, then move the window
+  function automatic void model_finish(input int unsigned q, input model_state_e prior[SN_MOD],
+                                       input tx_status_e ok_status, input tx_status_e drop_status,
+                                       input bit was_due);
+    int unsigned sn;
+    bit passed_drop;
+    for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
+      sn = mod_sn(m_ssn[q] + k);
+      if (!(prior[sn] inside {M_ACKED, M_DROPPED}) && m_state[q][sn] inside {M_ACKED, M_DROPPED}) begin
+        cpl_exp_t e;
+        e.sn = sn;
+        e.status = (m_state[q][sn] == M_ACKED) ? ok_status : drop_status;
+        e.retries = m_retries[q][sn];
+        m_cpl[q].push_back(e);
+      end
+    end
+    passed_drop = 0;
+    while (m_ssn[q] != m_next[q] && m_state[q][m_ssn[q]] inside {M_ACKED, M_DROPPED}) begin
+      if (m_state[q][m_ssn[q]] == M_DROPPED) passed_drop = 1;
+      m_state[q][m_ssn[q]] = M_IDLE;
+      m_retries[q][m_ssn[q]] = 0;
+      m_ssn[q] = mod_sn(m_ssn[q] + 1);
+    end
+    if (!is_ring(q) && passed_drop) m_bar_due[q] = 1;
+    if (!is_ring(q) && m_bar_due[q] && !was_due) begin
+      m_bar.push_back(q);
+      m_bar_ssn.push_back(m_ssn[q]);
+    end
+  endfunction
+
+  function automatic void model_new(input int unsigned q, input int unsigned sn);
+    if (is_ring(q)) begin
+      m_ssn[q]  = sn;
+      m_next[q] = mod_sn(sn + 1);
+    end else begin
+      m_next[q] = mod_sn(sn + 1);
+    end
+    m_state[q][sn]   = M_QUEUED;
+    m_retries[q][sn] = 0;
+  endfunction
+
+  function automatic void model_single(input int unsigned q, input tba_event_e kind,
+                                       input int unsigned sn, input tx_status_e status);
+    model_state_e prior[SN_MOD];
+    bit was_due;
+    prior   = m_state[q];
+    was_due = m_bar_due[q];
+    if (in_window(q, sn) && m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED}) begin
+      case (kind)
+        TBA_EV_SENT: m_state[q][sn] = M_INFLIGHT;
+        TBA_EV_LATE: model_fail(q, sn);
+        default: m_state[q][sn] = M_DROPPED;
+      endcase
+    end
+    model_finish(q, prior, TXS_OK, (kind == TBA_EV_ERROR) ? status : TXS_RETRY_LIMIT, was_due);
+  endfunction
+
+  // Merge a block ack or ACK
+  function automatic void model_bitmap(input int unsigned q, input int unsigned ba,
+                                       input logic [63:0] bitmap, input tx_status_e status);
+    model_state_e prior[SN_MOD];
+    bit ahead;
+    bit was_due;
+    prior   = m_state[q];
+    was_due = m_bar_due[q];
+    ahead   = (mod_sn(ba - m_ssn[q]) >= 1) && (mod_sn(ba - m_ssn[q]) < 2048);
+    for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
+      int unsigned sn;
+      int unsigned d;
+      bit below;
+      sn = mod_sn(m_ssn[q] + k);
+      d = mod_sn(sn - ba);
+      below = ahead && (bitmap != 64'h1) && (mod_sn(ba - sn) >= 1) && (mod_sn(ba - sn) < 2048);
+      if (d < 64 && bitmap[d] && m_state[q][sn] inside {M_INFLIGHT, M_FAILED}) begin
+        m_state[q][sn] = M_ACKED;
+      end else if (below && m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED}) begin
+        m_state[q][sn] = M_DROPPED;
+      end else if (m_state[q][sn] == M_INFLIGHT) begin
+        model_fail(q, sn);
+      end
+    end
+    if (!is_ring(q)) m_bar_due[q] = 0;
+    model_finish(q, prior, (status == TXS_GROUP_SENT) ? TXS_GROUP_SENT : TXS_OK, TXS_RETRY_LIMIT,
+                 1'b0);
+  endfunction
+
+  // Age out every MPDU in flight
+  function automatic void model_timeout(input int unsigned q);
+    model_state_e prior[SN_MOD];
+    bit any;
+    bit was_due;
+    prior = m_state[q];
+    was_due = m_bar_due[q];
+    any = 0;
+    for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
+      int unsigned sn;
+      sn = mod_sn(m_ssn[q] + k);
+      if (m_state[q][sn] == M_INFLIGHT) begin
+        any = 1;
+        model_fail(q, sn);
+      end
+    end
+    if (!is_ring(q) && any) m_bar_due[q] = 1;
+    // A BlockAckReq that got no block ack is sent again
+    if (!is_ring(q) && !any && m_bar_due[q]) was_due = 0;
+    model_finish(q, prior, TXS_OK, TXS_RETRY_LIMIT, was_due);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Drivers
+  // ------------------------------------------------------------------
+
+  task automatic tick();
+    @(posedge clk);
+  endtask
+
+  // Drive at the falling edge so each pulse lasts exactly one cycle
+  task automatic drive_begin();
+    @(negedge clk);
+    new_valid = 1'b0;
+    agg_valid = 1'b0;
+    ca_valid  = 1'b0;
+  endtask
+
+  task automatic release_inputs();
+    drive_begin();
+  endtask
+
+  function automatic queue_t qof(input int unsigned index);
+    queue_t txq;
+    txq.is_session = (index >= AC_NUM);
+    txq.session = txq.is_session ? SESS_W'(index - AC_NUM) : SESS_W'(index);
+    return txq;
+  endfunction
+
+  function automatic int unsigned qindex(input queue_t txq);
+    return txq.is_session ? AC_NUM + int'(txq.session) : int'(txq.session[1:0]);
+  endfunction
+
+  function automatic logic [15:0] desc_of(input int unsigned q, input int unsigned sn);
+    return {q[3:0], sn[11:0]};
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      $display("ERROR at cycle %0d: %s", cycle, what);
+      errors++;
+    end
+  endtask
+
+  task automatic setup(input int unsigned s, input int unsigned ssn, input int unsigned win);
+    tx_sess_entry_t e;
+    e = '0;
+    e.valid = 1'b1;
+    e.station = STA_W'(s + 1);
+    e.tid = 4'(s % 8);
+    e.win_size = 7'(win);
+    e.ssn = SN_W'(ssn);
+    drive_begin();
+    tbl_valid = 1'b1;
+    tbl.table_id = TBL_TX_SESS;
+    tbl.index = TBL_INDEX_W'(s);
+    tbl.data = TBL_DATA_W'(e);
+    tick();
+    while (!tbl_ready) tick();
+    @(negedge clk);
+    tbl_valid = 1'b0;
+    m_valid[AC_NUM+s] = 1;
+    m_win[AC_NUM+s] = win;
+    m_ssn[AC_NUM+s] = ssn;
+    m_next[AC_NUM+s] = ssn;
+    m_bar_due[AC_NUM+s] = 0;
+  endtask
+
+  task automatic send_new(input int unsigned q, input int unsigned sn, input int lifetime);
+    mpdu_rec_t r;
+    r = '0;
+    r.desc_index = desc_of(q, sn);
+    r.msdus = 6'(sn % 7 + 1);
+    r.mpdu_len = 14'(100 + sn);
+    r.expiry_us = 16'(tsf_us + lifetime);
+    r.no_expiry = (lifetime < 0);
+    m_expiry[q][sn] = int'(tsf_us) + lifetime;
+    m_expires[q][sn] = (lifetime >= 0);
+    drive_begin();
+    new_valid = 1'b1;
+    new_txq = qof(q);
+    new_sn = SN_W'(sn);
+    new_rec = r;
+    model_new(q, sn);
+  endtask
+
+  task automatic send_agg(input int unsigned q, input tba_event_e kind, input int unsigned sn,
+                          input tx_status_e status);
+    drive_begin();
+    agg_valid = 1'b1;
+    agg_event = '0;
+    agg_event.kind = kind;
+    agg_event.txq = qof(q);
+    agg_event.ssn = SN_W'(sn);
+    agg_event.status = status;
+    model_single(q, kind, sn, status);
+  endtask
+
+  task automatic send_bitmap(input int unsigned q, input int unsigned ba, input logic [63:0] bitmap,
+                             input tx_status_e status);
+    drive_begin();
+    ca_valid = 1'b1;
+    ca_event = '0;
+    ca_event.kind = TBA_EV_BITMAP;
+    ca_event.txq = qof(q);
+    ca_event.ssn = SN_W'(ba);
+    ca_event.bitmap = bitmap;
+    ca_event.status = status;
+    model_bitmap(q, ba, bitmap, status);
+  endtask
+
+  task automatic send_timeout(input int unsigned q);
+    drive_begin();
+    ca_valid = 1'b1;
+    ca_event = '0;
+    ca_event.kind = TBA_EV_TIMEOUT;
+    ca_event.txq = qof(q);
+    model_timeout(q);
+  endtask
+
+  // Wait until every expected completion has arrived
+  task automatic settle();
+    int unsigned pending;
+    longint unsigned deadline;
+    release_inputs();
+    deadline = cycle + 20000;
+    do begin
+      tick();
+      pending = 0;
+      for (int q = 0; q < QUEUES; q++) pending += m_cpl[q].size();
+    end while (pending != 0 && cycle < deadline);
+    check(pending == 0, $sformatf("%0d completions missing", pending));
+    repeat (16) tick();
+  endtask
+
+  // Compare completions with the model
+  bit random_ready = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_valid && cpl_ready) begin
+      int unsigned q;
+      q = qindex(cpl.txq);
+      cpl_seen++;
+      if (m_cpl[q].size() == 0) begin
+        check(0, $sformatf("unexpected completion q %0d sn %0d", q, cpl.cpl.sn));
+      end else begin
+        cpl_exp_t e;
+        e = m_cpl[q].pop_front();
+        check(
+            int'(cpl.cpl.sn) == e.sn && cpl.cpl.status == e.status &&
+              int'(cpl.cpl.retries) == e.retries && cpl.desc_index == desc_of(
+            q, e.sn) && int'(cpl.cpl.ring) == q, $sformatf(
+            "completion q %0d: sn %0d status %0d retries %0d, expected %0d %0d %0d",
+            q,
+            cpl.cpl.sn,
+            cpl.cpl.status,
+            cpl.cpl.retries,
+            e.sn,
+            e.status,
+            e.retries
+            ));
+      end
+    end
+    cpl_ready <= random_ready ? ($urandom % 10 < 7) : 1'b1;
+  end
+
+  // Compare BlockAckReqs with the model
+  int unsigned bar_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && bar_valid && bar_ready) begin
+      bar_seen++;
+      if (m_bar.size() == 0) begin
+        check(0, $sformatf("unexpected BlockAckReq q %0d", qindex(bar.txq)));
+      end else begin
+        int unsigned q;
+        int unsigned ssn;
+        q   = m_bar.pop_front();
+        ssn = m_bar_ssn.pop_front();
+        check(qindex(bar.txq) == q && int'(bar.ssn) == ssn, $sformatf(
+              "BlockAckReq q %0d ssn %0d, expected %0d %0d", qindex(bar.txq), bar.ssn, q, ssn));
+      end
+    end
+  end
+
+  // Ask for a plan and compare the retry stream and room with the model
+  task automatic plan(input int unsigned q, output int unsigned room, output int unsigned next_sn);
+    int unsigned exp_sn[$];
+    int unsigned got;
+    int unsigned exp_room;
+    int unsigned exp_next;
+    int unsigned base;
+    int unsigned used;
+    bit due;
+
+    // Take the room before any lifetime drop moves the window
+    due = m_bar_due[q];
+    if (!m_valid[q] || due) begin
+      exp_room = 0;
+    end else if (is_ring(q)) begin
+      exp_room = (m_ssn[q] == m_next[q]) ? 1 : 0;
+    end else begin
+      exp_room = m_win[q] - mod_sn(m_next[q] - m_ssn[q]);
+    end
+    exp_next = m_next[q];
+    base = m_ssn[q];
+    used = mod_sn(m_next[q] - m_ssn[q]);
+    for (int k = 0; k < used; k++) begin
+      int unsigned sn;
+      sn = mod_sn(base + k);
+      if (m_state[q][sn] == M_FAILED && !due) begin
+        if (m_expires[q][sn] && longint'(m_expiry[q][sn]) <= longint'(tsf_us)) begin
+          model_state_e prior[SN_MOD];
+          prior = m_state[q];
+          m_state[q][sn] = M_DROPPED;
+          model_finish(q, prior, TXS_OK, TXS_LIFETIME, m_bar_due[q]);
+        end else begin
+          exp_sn.push_back(sn);
+        end
+      end
+    end
+    drive_begin();
+    plan_valid = 1'b1;
+    plan_txq   = qof(q);
+    tick();
+    while (!plan_ready) tick();
+    @(negedge clk);
+    plan_valid = 1'b0;
+    got = 0;
+    forever begin
+      tick();
+      if (retry_valid && retry_ready) begin
+        if (retry_last) break;
+        check(
+            got < exp_sn.size() && int'(retry_sn) == exp_sn[got] && retry_rec.desc_index == desc_of(
+            q, retry_sn), $sformatf("retry %0d of q %0d: sn %0d", got, q, retry_sn));
+        got++;
+      end
+    end
+    check(got == exp_sn.size(), $sformatf("q %0d: %0d retries, expected %0d", q, got, exp_sn.size()
+          ));
+    check(int'(room_count) == exp_room, $sformatf(
+          "q %0d: room %0d, expected %0d", q, room_count, exp_room));
+    if (!is_ring(q)) begin
+      check(int'(room_sn) == exp_next, $sformatf(
+            "q %0d: room SN %0d, expected %0d", q, room_sn, exp_next));
+    end
+    room = exp_room;
+    next_sn = exp_next;
+    // The retried MPDUs of this plan, for the exchange that follows
+    plan_retries = exp_sn;
+  endtask
+
+
+  assign retry_ready = 1'b1;
+  assign bar_ready   = 1'b1;
+
+  task automatic reset_all();
+    @(negedge clk);
+    rst_n = 1'b0;
+    tbl_valid = 1'b0;
+    tbl = '0;
+    new_valid = 1'b0;
+    new_txq = '0;
+    new_sn = '0;
+    new_rec = '0;
+    plan_valid = 1'b0;
+    plan_txq = '0;
+    agg_valid = 1'b0;
+    agg_event = '0;
+    ca_valid = 1'b0;
+    ca_event = '0;
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_us(input int unsigned n);
+    release_inputs();
+    repeat (n * CYC_PER_US) tick();
+  endtask
+
+  function automatic logic [63:0] bits_except(input int unsigned count, input int unsigned a,
+                                              input int unsigned b, input int unsigned c);
+    logic [63:0] bits;
+    bits = (count >= 64) ? '1 : ((64'h1 << count) - 1);
+    bits[a] = 1'b0;
+    bits[b] = 1'b0;
+    bits[c] = 1'b0;
+    return bits;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------
+
+  task automatic test_wrap();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test wrap: window across SN 4,095, retries in SN order, retry limit");
+    q = AC_NUM + 0;
+    setup(0, 4060, 64);
+    plan(q, room, next_sn);
+    check(room == 64 && next_sn == 4060, "fresh session room");
+    for (int k = 0; k < 40; k++) send_new(q, mod_sn(4060 + k), -1);
+    for (int k = 0; k < 40; k++) send_agg(q, TBA_EV_SENT, mod_sn(4060 + k), TXS_OK);
+    send_bitmap(q, 4060, bits_except(40, 10, 35, 38), TXS_OK);
+    settle();
+    plan(q, room, next_sn);
+    check(
+        plan_retries.size() == 3 && plan_retries[0] == 4070 && plan_retries[1] == 4095 &&
+          plan_retries[2] == 2,
+        "retries 4070, 4095 and 2 in SN order");
+    check(room == 34, $sformatf("room %0d after the wrap", room));
+
+    // Reach the retry limit: the window moves and a BlockAckReq is due
+    foreach (plan_retries[i]) send_agg(q, TBA_EV_SENT, plan_retries[i], TXS_OK);
+    send_timeout(q);
+    settle();
+    check(m_ssn[q] == 4 && m_bar_due[q], "window moved to 4 with a BlockAckReq due");
+    check(bar_seen == 1, $sformatf("%0d BlockAckReqs", bar_seen));
+    plan(q, room, next_sn);
+    check(room == 0 && plan_retries.size() == 0, "nothing planned while a BlockAckReq is due");
+    send_bitmap(q, 4, 64'h0, TXS_OK);
+    settle();
+  endtask
+
+  task automatic test_lost_ba();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test lost block ack: timeout, BlockAckReq, then its block ack");
+    q = AC_NUM + 0;
+    plan(q, room, next_sn);
+    for (int k = 0; k < 6; k++) send_new(q, mod_sn(next_sn + k), -1);
+    for (int k = 0; k < 6; k++) send_agg(q, TBA_EV_SENT, mod_sn(next_sn + k), TXS_OK);
+    send_timeout(q);
+    settle();
+    check(bar_seen == 2, "BlockAckReq after the lost block ack");
+    send_bitmap(q, next_sn, 64'h3F, TXS_OK);
+    settle();
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 0 && room == 64, "all acknowledged by the later block ack");
+  endtask
+
+  task automatic test_back_to_back();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test back to back: merges on one session in consecutive cycles");
+    q = AC_NUM + 1;
+    setup(1, 100, 32);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 16; k++) send_new(q, 100 + k, -1);
+    for (int k = 0; k < 16; k++) send_agg(q, TBA_EV_SENT, 100 + k, TXS_OK);
+    send_bitmap(q, 100, 64'h1F, TXS_OK);
+    send_bitmap(q, 100, 64'hFFE0, TXS_OK);
+    send_timeout(q);
+    settle();
+    plan(q, room, next_sn);
+    for (int k = 0; k < 8; k++) send_new(q, next_sn + k, -1);
+    for (int k = 0; k < 8; k++) begin
+      send_agg(q, (k == 3) ? TBA_EV_LATE : TBA_EV_SENT, next_sn + k, TXS_OK);
+    end
+    send_agg(q, TBA_EV_ERROR, next_sn + 5, TXS_FETCH_ERROR);
+    send_bitmap(q, next_sn, 64'h3, TXS_OK);
+    send_bitmap(q, next_sn + 2, 64'h1, TXS_OK);
+    settle();
+    plan(q, room, next_sn);
+  endtask
+
+  task automatic test_rings();
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test rings: ACK, retries to the limit, group frame");
+    plan(1, room, next_sn);
+    check(room == 1, "ring has room for one frame");
+    send_new(1, 77, -1);
+    send_agg(1, TBA_EV_SENT, 77, TXS_OK);
+    send_bitmap(1, 77, 64'h1, TXS_OK);
+    settle();
+    send_new(2, 5, -1);
+    for (int n = 0; n < int'(cfg.short_retry_limit); n++) begin
+      plan(2, room, next_sn);
+      send_agg(2, TBA_EV_SENT, 5, TXS_OK);
+      send_timeout(2);
+      settle();
+    end
+    plan(2, room, next_sn);
+    check(room == 1 && plan_retries.size() == 0, "ring frame dropped at the retry limit");
+    send_new(3, 9, -1);
+    send_agg(3, TBA_EV_SENT, 9, TXS_OK);
+    send_bitmap(3, 9, 64'h1, TXS_GROUP_SENT);
+    settle();
+  endtask
+
+  task automatic test_lifetime();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test lifetime: expired retries dropped at the plan");
+    q = AC_NUM + 2;
+    setup(2, 0, 16);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 6; k++) send_new(q, k, (k % 2 == 0) ? 5 : -1);
+    for (int k = 0; k < 6; k++) send_agg(q, TBA_EV_SENT, k, TXS_OK);
+    send_bitmap(q, 0, 64'h0, TXS_OK);
+    settle();
+    wait_us(20);
+    plan(q, room, next_sn);
+    settle();
+    check(plan_retries.size() == 3, "odd SNs retried, even SNs dropped");
+    send_bitmap(q, m_ssn[q], 64'h0, TXS_OK);
+    settle();
+  endtask
+
+  task automatic test_bar_timeout();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned bars;
+    $display("test bar timeout: in flight without a block ack");
+    q = AC_NUM + 3;
+    setup(3, 500, 8);
+    cfg.bar_timeout_us = 16'd20;
+    plan(q, room, next_sn);
+    for (int k = 0; k < 4; k++) send_new(q, 500 + k, -1);
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 500 + k, TXS_OK);
+    bars = bar_seen;
+    model_timeout(q);
+    wait_us(40);
+    settle();
+    cfg.bar_timeout_us = 16'd0;
+    check(bar_seen == bars + 1, "BlockAckReq after the in-flight timeout");
+    send_bitmap(q, 500, 64'hF, TXS_OK);
+    settle();
+  endtask
+
+  // Random exchanges on fixed seeds
+  int unsigned rng;
+
+  function automatic int unsigned rand_below(input int unsigned n);
+    rng = rng * 1103515245 + 12345;
+    return (rng >> 8) % n;
+  endfunction
+
+  int unsigned random_queues[6] = '{1, 2, AC_NUM + 8, AC_NUM + 9, AC_NUM + 10, AC_NUM + 11};
+
+  task automatic random_setup();
+    for (int s = 8; s < 12; s++) begin
+      setup(s, rand_below(SN_MOD), 8 + rand_below(57));
+    end
+  endtask
+
+  task automatic test_random(input int unsigned seed, input int unsigned exchanges,
+                             input int reset_at);
+    $display("test random: seed %0d, %0d exchanges", seed, exchanges);
+    rng = seed;
+    random_ready = 1'b1;
+    random_setup();
+    for (int n = 0; n < int'(exchanges); n++) begin
+      int unsigned q;
+      int unsigned room;
+      int unsigned next_sn;
+      int unsigned count;
+      int unsigned sent[$];
+      int unsigned outcome;
+      if (n % 250 == 0 && n != 0) begin
+        $display("  %0d exchanges, %0d completions, %0d BlockAckReqs, %0d errors", n, cpl_seen,
+                 bar_seen, errors);
+      end
+      q = random_queues[rand_below(6)];
+      if (m_bar_due[q]) begin
+        logic [63:0] bits;
+        bits = '0;
+        for (int d = 0; d < 64; d++) begin
+          if (m_state[q][mod_sn(m_ssn[q]+d)] == M_FAILED && rand_below(10) < 6) bits[d] = 1'b1;
+        end
+        send_bitmap(q, m_ssn[q], bits, TXS_OK);
+        settle();
+        continue;
+      end
+      plan(q, room, next_sn);
+      count = (room < 8) ? room : 8;
+      count = rand_below(count + 1);
+      if (is_ring(q) && room == 1 && m_ssn[q] == m_next[q]) begin
+        next_sn = rand_below(SN_MOD);
+        count   = 1;
+      end
+      sent = plan_retries;
+      for (int k = 0; k < int'(count); k++) begin
+        send_new(q, mod_sn(next_sn + k), -1);
+        sent.push_back(mod_sn(next_sn + k));
+      end
+      foreach (sent[i]) begin
+        int unsigned r;
+        r = rand_below(100);
+        send_agg(q, (r < 8) ? TBA_EV_LATE : (r < 10) ? TBA_EV_ERROR : TBA_EV_SENT, sent[i],
+                 TXS_FETCH_ERROR);
+      end
+
+      // Reset in the middle of an exchange, then set up again at once
+      if (n == reset_at) begin
+        $display("  reset in mid-traffic after %0d exchanges", n);
+        reset_all();
+        random_setup();
+        continue;
+      end
+
+      outcome = rand_below(100);
+      if (outcome < 15 || sent.size() == 0) begin
+        send_timeout(q);
+      end else if (is_ring(q)) begin
+        send_bitmap(q, sent[0], 64'h1, TXS_OK);
+      end else begin
+        int unsigned base;
+        logic [63:0] bits;
+        base = m_ssn[q];
+        if (outcome < 25) base = mod_sn(base + 1 + rand_below(3));
+        else if (outcome < 33) base = mod_sn(base - 1 - rand_below(3));
+        bits = '0;
+        for (int d = 0; d < 64; d++) begin
+          int unsigned sn;
+          sn = mod_sn(base + d);
+          if (m_state[q][sn] == M_INFLIGHT && rand_below(10) < 8) bits[d] = 1'b1;
+          if (rand_below(20) == 0) bits[d] = 1'b1;
+        end
+        send_bitmap(q, base, bits, TXS_OK);
+        if (rand_below(4) == 0) send_bitmap(q, base, bits | 64'h3, TXS_OK);
+      end
+      settle();
+    end
+    $display("  %0d exchanges, %0d completions, %0d BlockAckReqs, %0d errors", exchanges, cpl_seen,
+             bar_seen, errors);
+    random_ready = 1'b0;
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.short_retry_limit = 8'd4;
+    cfg.long_retry_limit = 8'd2;
+    reset_all();
+    tick();
+    test_wrap();
+    test_lost_ba();
+    cfg.long_retry_limit = 8'd4;
+    test_back_to_back();
+    test_rings();
+    test_lifetime();
+    test_bar_timeout();
+    test_random(1, 1000, 500);
+    test_random(2, 1000, -1);
+    test_random(3, 1000, 250);
+    if (errors != 0) begin
+      $display("FAIL tb_clm_tx_ba: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS tb_clm_tx_ba: %0d completions, %0d BlockAckReqs", cpl_seen, bar_seen);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+clm_ca_tsf.sv
+clm_ca_backoff.sv
+clm_ca_drr.sv
+clm_chan_access.sv

@@ -1,0 +1,698 @@
+// Channel access
+
+module clm_chan_access
+  import clm_pkg::*;
+#(
+    parameter bit SMALL_BUILD = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t reg_all_cfg,
+
+    // TSF
+    input  logic        reg_ca_tsf_wr_valid,
+    input  logic [63:0] reg_ca_tsf_wr,
+    output logic [63:0] ca_all_tsf,
+
+    // Medium state
+    input logic     phy_mac_cca_busy,
+    input logic     rsp_ca_nav_busy,
+    input logic     rsp_ca_resp_busy,
+    input logic     dag_ca_rx_busy,
+    input logic     dag_ca_rxend_valid,
+    input logic     dag_ca_rxend_error,
+    input logic     dag_ca_ctrl_valid,
+    input rx_ctrl_t dag_ca_ctrl,
+
+    // Queue activity and BlockAckReq
+    input  logic         dma_ca_qevent_valid,
+    input  queue_event_t dma_ca_qevent,
+    input  logic         tba_ca_qevent_valid,
+    input  queue_event_t tba_ca_qevent,
+    input  logic         tba_ca_bar_valid,
+    input  bar_req_t     tba_ca_bar,
+    output logic         ca_tba_bar_ready,
+
+    // Plans
+    output logic                     ca_agg_plan_req_valid,
+    output plan_req_t                ca_agg_plan_req,
+    input  logic                     agg_ca_plan_req_ready,
+    input  logic        [AC_NUM-1:0] agg_ca_plan_valid,
+    input  plan_info_t  [AC_NUM-1:0] agg_ca_plan_info,
+    input  logic                     agg_ca_plan_empty_valid,
+    input  ac_e                      agg_ca_plan_empty,
+    output logic                     ca_agg_start_valid,
+    output plan_start_t              ca_agg_start,
+    output logic                     ca_agg_ctrl_valid,
+    output ctrl_frame_t              ca_agg_ctrl,
+    input  logic                     agg_ca_ctrl_ready,
+    input  logic                     agg_ca_txend_valid,
+    input  tx_end_t                  agg_ca_txend,
+    input  logic                     agg_tba_event_valid,
+    input  tba_event_t               agg_tba_event,
+
+    // Air time
+    output logic    ca_at_req_valid,
+    output at_req_t ca_at_req,
+    input  logic    at_ca_req_ready,
+    input  logic    at_ca_rsp_valid,
+    input  at_rsp_t at_ca_rsp,
+
+    // Transmit scoreboard
+    output logic       ca_tba_event_valid,
+    output tba_event_t ca_tba_event
+);
+
+  localparam int unsigned TIME_W = 26;
+  localparam int unsigned GRACE_CYC = 64;
+  localparam logic [CYC_W-1:0] CYC_MAX = '1;
+  localparam logic [CYC_W-1:0] PPDU_MAX_CYC = CYC_W'(PPDU_MAX_US * CYC_PER_US);
+  localparam int unsigned SIFS_US = SIFS_CYC / CYC_PER_US;
+
+  // Compressed block-ack times in microseconds per non-HT rate
+  localparam logic [7:0] BA_US[8] = '{68, 52, 44, 36, 32, 28, 28, 28};
+
+  typedef enum logic [3:0] {
+    ST_CONTEND,
+    ST_WIN,
+    ST_RTS_DURATION,
+    ST_RTS_SEND,
+    ST_RTS_TX,
+    ST_WAIT_CTS,
+    ST_DATA_TX,
+    ST_WAIT_RESP,
+    ST_BAR_SEND,
+    ST_BAR_TX,
+    ST_WAIT_BAR,
+    ST_NEXT,
+    ST_END
+  } state_e;
+
+  state_e                                   state_q;
+  ac_e                                      xac_q;
+  logic        [TIME_W-1:0]                 txop_left_q;
+  logic                                     txop_on_q;
+  logic                                     started_q;
+  logic        [ CYC_W-1:0]                 next_budget_q;
+  logic        [TIME_W-1:0]                 timer_q;
+  logic                                     rx_busy_q;
+  queue_t                                   x_txq_q;
+  logic                                     x_needs_ack_q;
+  logic                                     x_needs_ba_q;
+  logic                                     x_long_q;
+  logic        [  SN_W-1:0]                 ack_sn_q;
+  ctrl_frame_t                              ctrl_q;
+
+  // Per-category state
+  logic        [AC_NUM-1:0]                 bar_pending_q;
+  bar_req_t    [AC_NUM-1:0]                 bar_q;
+  logic        [AC_NUM-1:0]                 hold_q;
+  logic        [AC_NUM-1:0]                 charge_want_q;
+  phy_rate_t   [AC_NUM-1:0]                 charge_rate_q;
+  logic        [AC_NUM-1:0][PSDU_LEN_W-1:0] charge_length_q;
+  logic        [AC_NUM-1:0][    TIME_W-1:0] plan_need_q;
+  logic        [AC_NUM-1:0]                 plan_valid_q;
+  logic        [AC_NUM-1:0][    TIME_W-1:0] txop_cycles_q;
+  logic        [AC_NUM-1:0][     CYC_W-1:0] full_budget_q;
+  logic        [AC_NUM-1:0][     CYC_W-1:0] budget_cycles;
+  logic        [AC_NUM-1:0]                 budget_continuation;
+
+  // Air-time requests
+  logic                                     rts_want_q;
+  logic                                     at_valid_q;
+  at_req_t                                  at_req_q;
+  logic                                     at_load;
+
+  // Exchange decode
+  logic                                     medium_free;
+  logic                                     medium_idle;
+  logic        [AC_NUM-1:0]                 contend;
+  logic                                     win_valid;
+  ac_e                                      win_ac;
+  logic        [AC_NUM-1:0]                 collision;
+  logic        [AC_NUM-1:0]                 cw_fail;
+  logic        [AC_NUM-1:0]                 cw_fail_long;
+  logic        [AC_NUM-1:0]                 cw_success;
+  logic        [AC_NUM-1:0]                 draw;
+  plan_info_t                               xplan;
+  logic                                     xplan_valid;
+  logic                                     use_rts;
+  logic                                     start_now;
+  logic                                     start_sifs;
+  logic                                     start_rts;
+  logic                                     timer_load;
+  logic        [      15:0]                 timer_load_us;
+  logic                                     timer_expired;
+  logic                                     resp_match;
+  logic                                     cts_match;
+  logic                                     ba_match;
+  logic                                     fail_now;
+  logic                                     fail_long;
+  logic                                     success_now;
+  logic                                     event_valid;
+  tba_event_t                               event_next;
+  logic                                     event_valid_q;
+  tba_event_t                               event_q;
+  nonht_rate_e                              control_rate;
+  logic                                     rts_duration_valid;
+  logic                                     charge_valid;
+  ac_e                                      charge_ac;
+  ac_e                                      charge_pick;
+  logic        [       1:0]                 append_overflow;
+  state_e                                   state_next;
+  logic                                     unused_fields;
+  logic                                     running_q;
+
+  // Keep the TSF
+  clm_ca_tsf u_tsf (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .reg_ca_tsf_wr_valid(reg_ca_tsf_wr_valid),
+      .reg_ca_tsf_wr      (reg_ca_tsf_wr),
+      .ca_all_tsf         (ca_all_tsf)
+  );
+
+  // Decode the medium
+  assign medium_free = !phy_mac_cca_busy && !rsp_ca_nav_busy && !rsp_ca_resp_busy &&
+      !dag_ca_rx_busy;
+  assign medium_idle = medium_free && (state_q == ST_CONTEND);
+  assign contend = (agg_ca_plan_valid | bar_pending_q) & {AC_NUM{reg_all_cfg.tx_enable}};
+
+  // Pick the lowest basic rate for RTS and BlockAckReq
+  always_comb begin
+    control_rate = RATE_6;
+    for (int r = 7; r >= 0; r--) begin
+      if (reg_all_cfg.basic_rates[r]) begin
+        control_rate = nonht_rate_e'(r);
+      end
+    end
+  end
+
+  clm_ca_backoff u_backoff (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .edca             (reg_all_cfg.edca),
+      .eifs_us          (reg_all_cfg.eifs_us),
+      .short_retry_limit(reg_all_cfg.short_retry_limit),
+      .long_retry_limit (reg_all_cfg.long_retry_limit),
+      .medium_idle      (medium_idle),
+      .contend          (contend),
+      .rxend_valid      (dag_ca_rxend_valid),
+      .rxend_error      (dag_ca_rxend_error),
+      .cw_fail          (cw_fail),
+      .cw_fail_long     (cw_fail_long),
+      .cw_success       (cw_success),
+      .draw             (draw),
+      .win_valid        (win_valid),
+      .win_ac           (win_ac),
+      .collision        (collision)
+  );
+
+  // Precompute plan and TXOP times per category
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_need_q   <= '0;
+      plan_valid_q  <= '0;
+      txop_cycles_q <= '0;
+      full_budget_q <= '0;
+    end else begin
+      plan_valid_q <= agg_ca_plan_valid;
+      for (int c = 0; c < AC_NUM; c++) begin
+        logic [15:0] limit_us;
+        plan_need_q[c] <= TIME_W'(agg_ca_plan_info[c].ppdu_cycles) + TIME_W'(SIFS_CYC) +
+            TIME_W'({agg_ca_plan_info[c].duration_us, 8'd0}) +
+            TIME_W'({agg_ca_plan_info[c].duration_us, 6'd0});
+        limit_us = reg_all_cfg.edca[c].txop_limit_us;
+        txop_cycles_q[c] <= TIME_W'({limit_us, 8'd0}) + TIME_W'({limit_us, 6'd0});
+        if (limit_us == '0) begin
+          full_budget_q[c] <= PPDU_MAX_CYC;
+        end else if (txop_cycles_q[c] > TIME_W'(CYC_MAX)) begin
+          full_budget_q[c] <= CYC_MAX;
+        end else begin
+          full_budget_q[c] <= CYC_W'(txop_cycles_q[c]);
+        end
+      end
+    end
+  end
+
+  // Give the next plan of the TXOP the time left after this exchange
+  always_comb begin
+    for (int c = 0; c < AC_NUM; c++) begin
+      budget_continuation[c] = txop_on_q && started_q && (xac_q == ac_e'(c)) &&
+          (state_q != ST_CONTEND) && (state_q != ST_END);
+      budget_cycles[c] = budget_continuation[c] ? next_budget_q : full_budget_q[c];
+    end
+  end
+
+  clm_ca_drr #(
+      .SMALL_BUILD(SMALL_BUILD)
+  ) u_drr (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .drr_quantum_us         (reg_all_cfg.drr_quantum_us),
+      .dma_ca_qevent_valid    (dma_ca_qevent_valid),
+      .dma_ca_qevent          (dma_ca_qevent),
+      .tba_ca_qevent_valid    (tba_ca_qevent_valid),
+      .tba_ca_qevent          (tba_ca_qevent),
+      .ca_agg_plan_req_valid  (ca_agg_plan_req_valid),
+      .ca_agg_plan_req        (ca_agg_plan_req),
+      .agg_ca_plan_req_ready  (agg_ca_plan_req_ready),
+      .agg_ca_plan_valid      (agg_ca_plan_valid),
+      .agg_ca_plan_empty_valid(agg_ca_plan_empty_valid),
+      .agg_ca_plan_empty      (agg_ca_plan_empty),
+      .budget_cycles          (budget_cycles),
+      .budget_continuation    (budget_continuation),
+      .hold                   (hold_q),
+      .charge_valid           (charge_valid),
+      .charge_ac              (charge_ac),
+      .charge_cycles          (at_ca_rsp.ppdu_cycles),
+      .append_overflow        (append_overflow)
+  );
+
+  // Select the plan of the exchange
+  assign xplan = agg_ca_plan_info[xac_q];
+  assign xplan_valid = agg_ca_plan_valid[xac_q];
+  assign use_rts = xplan.needs_rts ||
+      (xplan.txvector.psdu_length > PSDU_LEN_W'(reg_all_cfg.rts_threshold));
+
+  // Match received control frames
+  assign cts_match = dag_ca_ctrl_valid && (dag_ca_ctrl.frame == RXF_CTS);
+  assign ba_match = dag_ca_ctrl_valid && (dag_ca_ctrl.frame == RXF_BA);
+  assign resp_match = dag_ca_ctrl_valid &&
+      ((x_needs_ba_q && (dag_ca_ctrl.frame == RXF_BA)) ||
+      (x_needs_ack_q && (dag_ca_ctrl.frame == RXF_ACK)));
+
+  // Run the exchange
+  always_comb begin
+    state_next = state_q;
+    start_now = 1'b0;
+    start_sifs = 1'b0;
+    start_rts = 1'b0;
+    timer_load = 1'b0;
+    timer_load_us = reg_all_cfg.ack_timeout_us;
+    fail_now = 1'b0;
+    fail_long = 1'b0;
+    success_now = 1'b0;
+    event_valid = 1'b0;
+    event_next = '0;
+    event_next.txq = x_txq_q;
+    ca_agg_ctrl_valid = 1'b0;
+
+    case (state_q)
+      ST_CONTEND: begin
+        if (win_valid) begin
+          state_next = ST_WIN;
+        end
+      end
+
+      ST_WIN: begin
+        if (bar_pending_q[xac_q]) begin
+          state_next = ST_BAR_SEND;
+        end else if (!xplan_valid) begin
+          state_next = ST_CONTEND;
+        end else if (use_rts) begin
+          state_next = ST_RTS_DURATION;
+        end else if (medium_free) begin
+          start_now  = 1'b1;
+          state_next = ST_DATA_TX;
+        end else begin
+          state_next = ST_CONTEND;
+        end
+      end
+
+      ST_RTS_DURATION: begin
+        if (rts_duration_valid) begin
+          state_next = ST_RTS_SEND;
+        end
+      end
+
+      ST_RTS_SEND, ST_BAR_SEND: begin
+        ca_agg_ctrl_valid = medium_free;
+        if (!medium_free) begin
+          state_next = ST_CONTEND;
+        end else if (agg_ca_ctrl_ready) begin
+          state_next = (state_q == ST_RTS_SEND) ? ST_RTS_TX : ST_BAR_TX;
+        end
+      end
+
+      ST_RTS_TX, ST_BAR_TX: begin
+        if (agg_ca_txend_valid && agg_ca_txend.ctrl &&
+            (agg_ca_txend.ctrl_kind == ((state_q == ST_RTS_TX) ? CTRL_RTS : CTRL_BAR))) begin
+          timer_load = 1'b1;
+          timer_load_us = (state_q == ST_RTS_TX) ? reg_all_cfg.ack_timeout_us :
+              reg_all_cfg.ba_timeout_us;
+          state_next = (state_q == ST_RTS_TX) ? ST_WAIT_CTS : ST_WAIT_BAR;
+        end
+      end
+
+      ST_WAIT_CTS: begin
+        if (cts_match) begin
+          if (xplan_valid) begin
+            start_now  = 1'b1;
+            start_sifs = 1'b1;
+            start_rts  = 1'b1;
+            state_next = ST_DATA_TX;
+          end else begin
+            state_next = ST_END;
+          end
+        end else if (timer_expired) begin
+          fail_now = 1'b1;
+          event_valid = 1'b1;
+          event_next.kind = TBA_EV_TIMEOUT;
+          event_next.txq = xplan.txq;
+          state_next = ST_END;
+        end
+      end
+
+      ST_DATA_TX: begin
+        if (agg_ca_txend_valid && !agg_ca_txend.ctrl) begin
+          if (agg_ca_txend.aborted) begin
+            fail_now = 1'b1;
+            fail_long = x_long_q;
+            event_valid = 1'b1;
+            event_next.kind = TBA_EV_TIMEOUT;
+            state_next = ST_END;
+          end else if (x_needs_ba_q || x_needs_ack_q) begin
+            timer_load = 1'b1;
+            timer_load_us = x_needs_ba_q ? reg_all_cfg.ba_timeout_us : reg_all_cfg.ack_timeout_us;
+            state_next = ST_WAIT_RESP;
+          end else begin
+            // Complete a frame that solicits no response at its transmit end
+            success_now       = 1'b1;
+            event_valid       = 1'b1;
+            event_next.kind   = TBA_EV_BITMAP;
+            event_next.ssn    = ack_sn_q;
+            event_next.bitmap = 64'h1;
+            event_next.status = TXS_GROUP_SENT;
+            state_next        = ST_NEXT;
+          end
+        end
+      end
+
+      ST_WAIT_RESP: begin
+        if (resp_match) begin
+          success_now = 1'b1;
+          event_valid = 1'b1;
+          event_next.kind = TBA_EV_BITMAP;
+          if (dag_ca_ctrl.frame == RXF_BA) begin
+            event_next.ssn = dag_ca_ctrl.ssn;
+            event_next.bitmap = dag_ca_ctrl.bitmap;
+          end else begin
+            event_next.ssn = ack_sn_q;
+            event_next.bitmap = 64'h1;
+          end
+          state_next = ST_NEXT;
+        end else if (timer_expired) begin
+          fail_now = 1'b1;
+          fail_long = x_long_q;
+          event_valid = 1'b1;
+          event_next.kind = TBA_EV_TIMEOUT;
+          state_next = ST_END;
+        end
+      end
+
+      ST_WAIT_BAR: begin
+        event_next.txq = bar_q[xac_q].txq;
+        if (ba_match) begin
+          success_now = 1'b1;
+          event_valid = 1'b1;
+          event_next.kind = TBA_EV_BITMAP;
+          event_next.ssn = dag_ca_ctrl.ssn;
+          event_next.bitmap = dag_ca_ctrl.bitmap;
+          state_next = ST_NEXT;
+        end else if (timer_expired) begin
+          fail_now = 1'b1;
+          event_valid = 1'b1;
+          event_next.kind = TBA_EV_TIMEOUT;
+          state_next = ST_END;
+        end
+      end
+
+      ST_NEXT: begin
+        if (txop_on_q && xplan_valid && plan_valid_q[xac_q] &&
+            (plan_need_q[xac_q] <= txop_left_q)) begin
+          start_now  = 1'b1;
+          start_sifs = 1'b1;
+          state_next = ST_DATA_TX;
+        end else begin
+          state_next = ST_END;
+        end
+      end
+
+      default: begin
+        state_next = ST_CONTEND;
+      end
+    endcase
+  end
+
+  // Start the head plan
+  assign ca_agg_start_valid = start_now;
+  assign ca_agg_start.ac = xac_q;
+  assign ca_agg_start.with_rts = start_rts;
+  assign ca_agg_start.sifs_start = start_sifs;
+
+  // Update the contention windows
+  always_comb begin
+    cw_fail = '0;
+    cw_fail_long = '0;
+    cw_success = '0;
+    draw = '0;
+    cw_fail[xac_q] = fail_now;
+    cw_fail_long[xac_q] = fail_long;
+    cw_success[xac_q] = success_now;
+    draw[xac_q] = (state_q == ST_END);
+  end
+
+  // Track the exchange
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= ST_CONTEND;
+      xac_q         <= AC_BK;
+      txop_left_q   <= '0;
+      txop_on_q     <= 1'b0;
+      started_q     <= 1'b0;
+      next_budget_q <= '0;
+      x_txq_q       <= '0;
+      x_needs_ack_q <= 1'b0;
+      x_needs_ba_q  <= 1'b0;
+      x_long_q      <= 1'b0;
+      ack_sn_q      <= '0;
+    end else begin
+      state_q <= state_next;
+
+      if (state_q == ST_CONTEND) begin
+        if (win_valid) begin
+          xac_q       <= win_ac;
+          txop_left_q <= txop_cycles_q[win_ac];
+          txop_on_q   <= (reg_all_cfg.edca[win_ac].txop_limit_us != '0);
+          started_q   <= 1'b0;
+        end
+      end else if (txop_left_q != '0) begin
+        txop_left_q <= txop_left_q - 1'b1;
+      end
+
+      if (start_now) begin
+        started_q     <= 1'b1;
+        x_txq_q       <= xplan.txq;
+        x_needs_ack_q <= xplan.needs_ack;
+        x_needs_ba_q  <= xplan.needs_ba;
+        x_long_q      <= (xplan.txvector.psdu_length > PSDU_LEN_W'(reg_all_cfg.rts_threshold));
+        if (txop_left_q > plan_need_q[xac_q] + TIME_W'(CYC_MAX)) begin
+          next_budget_q <= CYC_MAX;
+        end else if (txop_left_q > plan_need_q[xac_q]) begin
+          next_budget_q <= CYC_W'(txop_left_q - plan_need_q[xac_q]);
+        end else begin
+          next_budget_q <= '0;
+        end
+      end
+
+      if (agg_tba_event_valid && (agg_tba_event.kind == TBA_EV_SENT) &&
+          (state_q == ST_DATA_TX) && (agg_tba_event.txq == x_txq_q)) begin
+        ack_sn_q <= agg_tba_event.ssn;
+      end
+    end
+  end
+
+  // Time the response. The timer pauses during a reception and restarts with a short grace
+  // afterwards, because the control-frame report can trail the end of reception.
+  assign timer_expired = (timer_q == '0) && !dag_ca_rx_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_q   <= '0;
+      rx_busy_q <= 1'b0;
+    end else begin
+      rx_busy_q <= dag_ca_rx_busy;
+      if (timer_load) begin
+        timer_q <= TIME_W'({timer_load_us, 8'd0}) + TIME_W'({timer_load_us, 6'd0});
+      end else if (rx_busy_q && !dag_ca_rx_busy && (timer_q < TIME_W'(GRACE_CYC))) begin
+        timer_q <= TIME_W'(GRACE_CYC);
+      end else if (!dag_ca_rx_busy && (timer_q != '0)) begin
+        timer_q <= timer_q - 1'b1;
+      end
+    end
+  end
+
+  // Hold one BlockAckReq per category
+  assign ca_tba_bar_ready = running_q && !bar_pending_q[tba_ca_bar.ac];
+
+  // Open the ports one cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_pending_q <= '0;
+    end else begin
+      for (int c = 0; c < AC_NUM; c++) begin
+        if (tba_ca_bar_valid && ca_tba_bar_ready && (tba_ca_bar.ac == ac_e'(c))) begin
+          bar_pending_q[c] <= 1'b1;
+        end else if ((state_q == ST_WAIT_BAR) && (xac_q == ac_e'(c)) &&
+            (ba_match || timer_expired)) begin
+          bar_pending_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tba_ca_bar_valid && ca_tba_bar_ready) begin
+      bar_q[tba_ca_bar.ac] <= tba_ca_bar;
+    end
+  end
+
+  // Build RTS and BlockAckReq frames
+  assign rts_duration_valid = at_ca_rsp_valid && !at_ca_rsp.tag[AT_TAG_W-1];
+
+  always_ff @(posedge clk) begin
+    if ((state_q == ST_WIN) && bar_pending_q[xac_q]) begin
+      ctrl_q <= '0;
+      ctrl_q.kind <= CTRL_BAR;
+      ctrl_q.txvector.rate.format <= FMT_NON_HT;
+      ctrl_q.txvector.rate.mcs <= 4'(control_rate);
+      ctrl_q.txvector.rate.bw <= BW_20;
+      ctrl_q.txvector.psdu_length <= PSDU_LEN_W'(BAR_LEN);
+      ctrl_q.duration_us <= 16'(SIFS_US) + 16'(BA_US[3'(control_rate)]);
+      ctrl_q.ra <= 48'(bar_q[xac_q].station);
+      ctrl_q.ta <= reg_all_cfg.own_addr;
+      ctrl_q.tid <= bar_q[xac_q].tid;
+      ctrl_q.ssn <= bar_q[xac_q].ssn;
+    end else if ((state_q == ST_WIN) && use_rts) begin
+      ctrl_q <= '0;
+      ctrl_q.kind <= CTRL_RTS;
+      ctrl_q.txvector.rate.format <= FMT_NON_HT;
+      ctrl_q.txvector.rate.mcs <= 4'(control_rate);
+      ctrl_q.txvector.rate.bw <= xplan.txvector.rate.bw;
+      ctrl_q.txvector.psdu_length <= PSDU_LEN_W'(RTS_LEN);
+      ctrl_q.txvector.tx_power <= xplan.txvector.tx_power;
+      ctrl_q.ta <= reg_all_cfg.own_addr;
+    end else if ((state_q == ST_RTS_DURATION) && rts_duration_valid) begin
+      ctrl_q.duration_us <= at_ca_rsp.duration_us + xplan.duration_us;
+    end
+  end
+
+  assign ca_agg_ctrl = ctrl_q;
+
+  // Queue air-time requests, the RTS Duration first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rts_want_q    <= 1'b0;
+      charge_want_q <= '0;
+      hold_q        <= '0;
+    end else begin
+      if ((state_q == ST_WIN) && !bar_pending_q[xac_q] && xplan_valid && use_rts) begin
+        rts_want_q <= 1'b1;
+      end else if (at_load) begin
+        rts_want_q <= 1'b0;
+      end
+
+      for (int c = 0; c < AC_NUM; c++) begin
+        if (start_now && (xac_q == ac_e'(c))) begin
+          charge_want_q[c] <= 1'b1;
+          hold_q[c]        <= 1'b1;
+        end else begin
+          if (at_load && !rts_want_q && (charge_pick == ac_e'(c))) begin
+            charge_want_q[c] <= 1'b0;
+          end
+          if (charge_valid && (charge_ac == ac_e'(c))) begin
+            hold_q[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_now) begin
+      charge_rate_q[xac_q]   <= xplan.txvector.rate;
+      charge_length_q[xac_q] <= xplan.txvector.psdu_length;
+    end
+  end
+
+  // Charge the highest category first
+  always_comb begin
+    charge_pick = AC_BK;
+    for (int c = 0; c < AC_NUM; c++) begin
+      if (charge_want_q[c]) begin
+        charge_pick = ac_e'(c);
+      end
+    end
+  end
+
+  assign charge_valid = at_ca_rsp_valid && at_ca_rsp.tag[AT_TAG_W-1];
+  assign charge_ac = ac_e'(at_ca_rsp.tag[1:0]);
+  assign at_load = (!at_valid_q || at_ca_req_ready) && (rts_want_q || (charge_want_q != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_valid_q <= 1'b0;
+      at_req_q   <= '0;
+    end else if (!at_valid_q || at_ca_req_ready) begin
+      at_valid_q <= rts_want_q || (charge_want_q != '0);
+      if (rts_want_q) begin
+        at_req_q.op <= AT_OP_DUR_ADD;
+        at_req_q.tag <= '0;
+        at_req_q.rate <= ctrl_q.txvector.rate;
+        at_req_q.length <= PSDU_LEN_W'(CTS_LEN);
+        at_req_q.cycles <= xplan.ppdu_cycles + CYC_W'(2 * SIFS_CYC);
+      end else begin
+        at_req_q.op <= AT_OP_TIME;
+        at_req_q.tag <= {1'b1, (AT_TAG_W - 3)'(0), charge_pick};
+        at_req_q.rate <= charge_rate_q[charge_pick];
+        at_req_q.length <= charge_length_q[charge_pick];
+        at_req_q.cycles <= '0;
+      end
+    end
+  end
+
+  assign ca_at_req_valid = at_valid_q;
+  assign ca_at_req = at_req_q;
+
+  // Report merges and timeouts to the scoreboard
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q <= 1'b0;
+      event_q       <= '0;
+    end else begin
+      event_valid_q <= event_valid;
+      if (event_valid) begin
+        event_q <= event_next;
+      end
+    end
+  end
+
+  // Leave the fields used elsewhere, and the checker's taps
+  assign unused_fields = ^{reg_all_cfg, dag_ca_ctrl.ta, dag_ca_ctrl.sta_hit, dag_ca_ctrl.station,
+      dag_ca_ctrl.tid, agg_ca_txend.ac, agg_tba_event.bitmap, agg_tba_event.status,
+      at_ca_rsp.tag[AT_TAG_W-2:2], at_ca_rsp.nsym, at_ca_rsp.psdu_padded,
+      at_ca_rsp.fit_length, xplan.mpdus, collision, append_overflow};
+
+  assign ca_tba_event_valid = event_valid_q;
+  assign ca_tba_event = event_q;
+
+endmodule

@@ -1,0 +1,322 @@
+// Transmit scoreboard session word update
+
+module clm_tba_merge
+  import clm_pkg::*;
+(
+    input  tba_sess_word_t                     word_in,
+    input  logic                               is_ring,
+    input  logic                               op_setup,
+    input  logic                               op_new,
+    input  logic                               op_sent,
+    input  logic                               op_late,
+    input  logic                               op_error,
+    input  logic                               op_bitmap,
+    input  logic                               op_timeout,
+    input  logic                               op_drop,
+    input  logic                               op_sweep,
+    input  tx_sess_entry_t                     setup_entry,
+    input  logic           [    SN_W-1:0]      event_sn,
+    input  logic           [WIN_SIZE-1:0]      event_bits,
+    input  logic                               event_ack_only,
+    input  tx_status_e                         event_status,
+    input  logic           [        15:0]      tsf_us,
+    input  logic           [         7:0]      short_retry_limit,
+    input  logic           [         7:0]      long_retry_limit,
+    input  logic           [        15:0]      bar_timeout_us,
+    input  logic                               bar_room,
+    output tba_sess_word_t                     word_out,
+    output logic           [WIN_SIZE-1:0]      ok_mask,
+    output logic           [WIN_SIZE-1:0]      drop_mask,
+    output tx_status_e                         ok_status,
+    output tx_status_e                         drop_status,
+    output logic           [WIN_SIZE-1:0]      failed_mask,
+    output logic           [WIN_SIZE-1:0][3:0] retries,
+    output logic           [     WIN_W:0]      room,
+    output logic                               bar_push,
+    output logic                               has_work
+);
+
+  localparam logic [SN_W-1:0] SN_HALF = SN_W'(SN_MOD / 2);
+
+  typedef logic [WIN_SIZE-1:0] window_t;
+
+  localparam window_t ALL_ENTRIES = '1;
+
+  logic       [    SN_W-1:0] used;
+  logic       [    SN_W-1:0] event_offset;
+  logic                      event_in_window;
+  logic       [   WIN_W-1:0] event_index;
+  logic       [    SN_W-1:0] delta;
+  logic       [    SN_W-1:0] behind;
+  logic                      ahead;
+  window_t                   in_window;
+  window_t                   covered;
+  window_t                   flushed;
+  window_t                   covered_offset;
+  window_t                   flushed_offset;
+  window_t                   inflight_before;
+  window_t                   done;
+  window_t                   done_offset;
+  window_t                   passed;
+  logic       [     WIN_W:0] run;
+  logic       [         3:0] retry_limit;
+  logic                      sweep_expired;
+  logic                      age_out;
+  logic                      any_passed_drop;
+  tba_entry_t [WIN_SIZE-1:0] entries;
+  tba_entry_t [WIN_SIZE-1:0] entries_before;
+  logic                      unused_lifetime;
+
+  function automatic window_t rotate_left(input window_t value, input logic [WIN_W-1:0] amount);
+    return (value << amount) | (value >> (WIN_W'(WIN_SIZE) - amount));
+  endfunction
+
+  function automatic window_t rotate_right(input window_t value, input logic [WIN_W-1:0] amount);
+    return (value >> amount) | (value << (WIN_W'(WIN_SIZE) - amount));
+  endfunction
+
+  // Count one failure against the retry limit
+  function automatic tba_entry_t fail_entry(input logic [3:0] count, input logic [3:0] limit);
+    tba_entry_t result;
+    result.retries = (count == 4'hF) ? count : count + 4'd1;
+    result.state   = (result.retries >= limit) ? ENTRY_DROPPED : ENTRY_FAILED;
+    return result;
+  endfunction
+
+  // The planner applies the lifetime
+  assign unused_lifetime = ^setup_entry.lifetime_us;
+
+  // Locate the window and the event in it
+  assign used = word_in.next_sn - word_in.ssn;
+  assign event_offset = event_sn - word_in.ssn;
+  assign event_in_window = (event_offset < used);
+  assign event_index = event_sn[WIN_W-1:0];
+
+  always_comb begin
+    for (int i = 0; i < WIN_SIZE; i++) begin
+      logic [WIN_W-1:0] offset;
+      offset = WIN_W'(i) - word_in.ssn[WIN_W-1:0];
+      in_window[i] = (SN_W'(offset) < used);
+      inflight_before[i] = in_window[i] && (word_in.entries[i].state == ENTRY_INFLIGHT);
+    end
+  end
+
+  // Pick the retry limit, at least one attempt
+  always_comb begin
+    logic [7:0] limit;
+    limit = is_ring ? short_retry_limit : long_retry_limit;
+    if (limit == 8'd0) begin
+      retry_limit = 4'd1;
+    end else if (limit > 8'd15) begin
+      retry_limit = 4'hF;
+    end else begin
+      retry_limit = limit[3:0];
+    end
+  end
+
+  // Align the bitmap to the session's SSN modulo 4,096
+  assign delta  = event_sn - word_in.ssn;
+  assign ahead  = (delta != '0) && (delta < SN_HALF);
+  assign behind = word_in.ssn - event_sn;
+
+  always_comb begin
+    if (delta == '0) begin
+      covered_offset = '1;
+      flushed_offset = '0;
+    end else if (ahead) begin
+      covered_offset = (delta < SN_W'(WIN_SIZE)) ? (ALL_ENTRIES << delta[WIN_W-1:0]) : '0;
+      flushed_offset = ~covered_offset;
+    end else begin
+      covered_offset = (behind < SN_W'(WIN_SIZE)) ? (ALL_ENTRIES >> behind[WIN_W-1:0]) : '0;
+      flushed_offset = '0;
+    end
+    covered = rotate_left(covered_offset, word_in.ssn[WIN_W-1:0]);
+    flushed = event_ack_only ? '0 : rotate_left(flushed_offset, word_in.ssn[WIN_W-1:0]);
+  end
+
+  // Age the oldest MPDU in flight
+  assign sweep_expired = (bar_timeout_us != '0) && ((tsf_us - word_in.flight_since) >= bar_timeout_us);
+  assign age_out = op_timeout || (op_sweep && !is_ring && sweep_expired);
+
+  // Apply the event to the entries
+  always_comb begin
+    entries_before = word_in.entries;
+    entries = word_in.entries;
+    for (int i = 0; i < WIN_SIZE; i++) begin
+      if (!in_window[i]) begin
+        entries_before[i].state = ENTRY_IDLE;
+        entries[i].state = ENTRY_IDLE;
+      end
+    end
+
+    if (op_sent && event_in_window) begin
+      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT}) begin
+        entries[event_index].state = ENTRY_INFLIGHT;
+      end
+    end
+
+    if (op_late && event_in_window) begin
+      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT}) begin
+        entries[event_index] = fail_entry(entries[event_index].retries, retry_limit);
+      end
+    end
+
+    if (op_error && event_in_window) begin
+      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT}) begin
+        entries[event_index].state = ENTRY_DROPPED;
+      end
+    end
+
+    if (op_drop && event_in_window && (entries[event_index].state == ENTRY_FAILED)) begin
+      entries[event_index].state = ENTRY_DROPPED;
+    end
+
+    if (op_bitmap) begin
+      for (int i = 0; i < WIN_SIZE; i++) begin
+        if (covered[i] && event_bits[i] &&
+            (entries[i].state inside {ENTRY_INFLIGHT, ENTRY_FAILED})) begin
+          entries[i].state = ENTRY_ACKED;
+        end else if (flushed[i] &&
+            (entries[i].state inside {ENTRY_QUEUED, ENTRY_INFLIGHT, ENTRY_FAILED})) begin
+          entries[i].state = ENTRY_DROPPED;
+        end else if (entries[i].state == ENTRY_INFLIGHT) begin
+          entries[i] = fail_entry(entries[i].retries, retry_limit);
+        end
+      end
+    end
+
+    if (age_out) begin
+      for (int i = 0; i < WIN_SIZE; i++) begin
+        if (entries[i].state == ENTRY_INFLIGHT) begin
+          entries[i] = fail_entry(entries[i].retries, retry_limit);
+        end
+      end
+    end
+  end
+
+  // Report MPDUs that resolved in this event
+  always_comb begin
+    for (int i = 0; i < WIN_SIZE; i++) begin
+      logic was_done;
+      was_done = entries_before[i].state inside {ENTRY_ACKED, ENTRY_DROPPED};
+      ok_mask[i] = !was_done && (entries[i].state == ENTRY_ACKED);
+      drop_mask[i] = !was_done && (entries[i].state == ENTRY_DROPPED);
+      done[i] = entries[i].state inside {ENTRY_ACKED, ENTRY_DROPPED};
+    end
+    for (int i = 0; i < WIN_SIZE; i++) begin
+      retries[i] = entries[i].retries;
+    end
+    ok_status = (event_status == TXS_GROUP_SENT) ? TXS_GROUP_SENT : TXS_OK;
+    if (op_error) begin
+      drop_status = event_status;
+    end else if (op_drop) begin
+      drop_status = TXS_LIFETIME;
+    end else begin
+      drop_status = TXS_RETRY_LIMIT;
+    end
+  end
+
+  // Move the window past leading acked and dropped MPDUs
+  always_comb begin
+    done_offset = rotate_right(done, word_in.ssn[WIN_W-1:0]);
+    run = (WIN_W + 1)'(WIN_SIZE);
+    for (int k = WIN_SIZE - 1; k >= 0; k--) begin
+      if (!done_offset[k]) begin
+        run = (WIN_W + 1)'(k);
+      end
+    end
+    passed = '0;
+    any_passed_drop = 1'b0;
+    for (int i = 0; i < WIN_SIZE; i++) begin
+      logic [WIN_W-1:0] offset;
+      offset = WIN_W'(i) - word_in.ssn[WIN_W-1:0];
+      passed[i] = ((WIN_W + 1)'(offset) < run);
+      any_passed_drop = any_passed_drop || (passed[i] && (entries[i].state == ENTRY_DROPPED));
+    end
+  end
+
+  // Assemble the new word
+  always_comb begin
+    word_out = word_in;
+    word_out.entries = entries;
+    for (int i = 0; i < WIN_SIZE; i++) begin
+      if (passed[i]) begin
+        word_out.entries[i] = '0;
+      end
+    end
+    word_out.ssn = word_in.ssn + SN_W'(run);
+
+    // Start a new MPDU
+    if (op_new) begin
+      if (is_ring && (used == '0)) begin
+        word_out.ssn = event_sn;
+        word_out.next_sn = event_sn + 1'b1;
+        word_out.entries[event_index] = '{state: ENTRY_QUEUED, retries: '0};
+      end else if (!is_ring && (event_sn == word_in.next_sn) &&
+          (used < SN_W'(word_in.win_size))) begin
+        word_out.next_sn = event_sn + 1'b1;
+        word_out.entries[event_index] = '{state: ENTRY_QUEUED, retries: '0};
+      end
+    end
+
+    // Note when the oldest MPDU went on air
+    if (op_sent && (inflight_before == '0)) begin
+      word_out.flight_since = tsf_us;
+    end
+
+    // Keep the BlockAckReq state
+    if (!is_ring) begin
+      if (op_bitmap) begin
+        word_out.bar_due = 1'b0;
+        word_out.bar_queued = 1'b0;
+      end
+      if (age_out && (inflight_before != '0)) begin
+        word_out.bar_due = 1'b1;
+      end
+      if (op_timeout && (inflight_before == '0)) begin
+        word_out.bar_queued = 1'b0;
+      end
+      if (any_passed_drop) begin
+        word_out.bar_due = 1'b1;
+      end
+    end
+
+    // Replace the word at set-up
+    if (op_setup) begin
+      word_out = '0;
+      word_out.valid = setup_entry.valid;
+      word_out.station = setup_entry.station;
+      word_out.tid = setup_entry.tid;
+      word_out.win_size = (setup_entry.win_size == '0) ? (WIN_W + 1)'(1) :
+          ((setup_entry.win_size > (WIN_W + 1)'(WIN_SIZE)) ? (WIN_W + 1)'(WIN_SIZE) :
+          setup_entry.win_size);
+      word_out.ssn = setup_entry.ssn;
+      word_out.next_sn = setup_entry.ssn;
+    end
+
+    bar_push = word_out.valid && !is_ring && word_out.bar_due && !word_out.bar_queued && bar_room;
+    if (bar_push) begin
+      word_out.bar_queued = 1'b1;
+    end
+  end
+
+  // Offer failed MPDUs and room, none while a BlockAckReq is due
+  always_comb begin
+    logic [SN_W-1:0] used_out;
+    for (int i = 0; i < WIN_SIZE; i++) begin
+      failed_mask[i] = (word_out.entries[i].state == ENTRY_FAILED) && !word_out.bar_due;
+    end
+    used_out = word_out.next_sn - word_out.ssn;
+    if (!word_out.valid || word_out.bar_due) begin
+      room = '0;
+    end else if (is_ring) begin
+      room = (used_out == '0) ? (WIN_W + 1)'(1) : '0;
+    end else if (used_out >= SN_W'(word_out.win_size)) begin
+      room = '0;
+    end else begin
+      room = word_out.win_size - (WIN_W + 1)'(used_out);
+    end
+    has_work = word_out.valid && ((failed_mask != '0) || word_out.bar_due);
+  end
+
+endmodule

@@ -1,0 +1,595 @@
+// Transmit block-ack scoreboard
+
+module clm_tx_ba
+  import clm_pkg::*;
+#(
+    parameter bit SMALL_BUILD = 1'b0
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input cfg_t        reg_all_cfg,
+    input logic [63:0] ca_all_tsf,
+
+    // Session set-up
+    input  logic    reg_tba_tbl_wr_valid,
+    input  tbl_wr_t reg_tba_tbl_wr,
+    output logic    tba_reg_tbl_wr_ready,
+
+    // Planner
+    input  logic                 agg_tba_new_valid,
+    input  queue_t               agg_tba_new_txq,
+    input  logic      [SN_W-1:0] agg_tba_new_sn,
+    input  mpdu_rec_t            agg_tba_new_rec,
+    input  logic                 agg_tba_plan_req_valid,
+    input  queue_t               agg_tba_plan_req,
+    output logic                 tba_agg_plan_req_ready,
+    output logic                 tba_agg_retry_valid,
+    output logic      [SN_W-1:0] tba_agg_retry_sn,
+    output mpdu_rec_t            tba_agg_retry_rec,
+    output logic                 tba_agg_retry_last,
+    input  logic                 agg_tba_retry_ready,
+    output logic      [SN_W-1:0] tba_agg_room_sn,
+    output logic      [ WIN_W:0] tba_agg_room_count,
+    output logic                 tba_agg_merge_valid,
+    output queue_t               tba_agg_merge,
+
+    // Events
+    input logic       agg_tba_event_valid,
+    input tba_event_t agg_tba_event,
+    input logic       ca_tba_event_valid,
+    input tba_event_t ca_tba_event,
+
+    // Channel access
+    output logic         tba_ca_qevent_valid,
+    output queue_event_t tba_ca_qevent,
+    output logic         tba_ca_bar_valid,
+    output bar_req_t     tba_ca_bar,
+    input  logic         ca_tba_bar_ready,
+
+    // Completions
+    output logic        tba_dma_cpl_valid,
+    output tx_cpl_req_t tba_dma_cpl,
+    input  logic        dma_tba_cpl_ready
+);
+
+  localparam int unsigned QUEUES = AC_NUM + build_sessions(SMALL_BUILD);
+  localparam int unsigned QUEUE_ID_W = $clog2(QUEUES);
+  localparam int unsigned REC_ADDR_W = QUEUE_ID_W + WIN_W;
+  localparam int unsigned EVENT_DEPTH = 8;
+  localparam int unsigned CPL_DEPTH = 4;
+  localparam int unsigned BAR_DEPTH = 4;
+  localparam logic [1:0] SWEEP_GAP = 2'd3;
+
+  typedef enum logic [3:0] {
+    OP_SETUP,
+    OP_NEW,
+    OP_SENT,
+    OP_LATE,
+    OP_ERROR,
+    OP_BITMAP,
+    OP_TIMEOUT,
+    OP_DROP,
+    OP_PLAN,
+    OP_SWEEP
+  } op_e;
+
+  typedef struct packed {
+    logic                  valid;
+    op_e                   op;
+    logic [QUEUE_ID_W-1:0] session;
+    logic [SN_W-1:0]       sn;
+    logic [WIN_SIZE-1:0]   bits;
+    tx_status_e            status;
+    tx_sess_entry_t        setup;
+  } stage_t;
+
+  typedef struct packed {
+    logic [QUEUE_ID_W-1:0] session;
+    logic [SN_W-1:0]       sn;
+  } new_event_t;
+
+  // Input queues
+  logic                                        ca_out_valid;
+  tba_event_t                                  ca_out;
+  logic                                        ca_pop;
+  logic                                        ca_in_ready;
+  logic                                        agg_out_valid;
+  tba_event_t                                  agg_out;
+  logic                                        agg_pop;
+  logic                                        agg_in_ready;
+  logic                                        new_out_valid;
+  new_event_t                                  new_out;
+  logic                                        new_pop;
+  logic                                        new_in_ready;
+  logic           [       QUEUE_ID_W-1:0]      new_session;
+  logic           [$clog2(EVENT_DEPTH):0]      ca_count;
+  logic           [$clog2(EVENT_DEPTH):0]      agg_count;
+  logic           [$clog2(EVENT_DEPTH):0]      new_count;
+
+  // Pipeline
+  stage_t                                      issue;
+  stage_t                                      s1_q;
+  stage_t                                      s2_q;
+  stage_t                                      s3_q;
+  tba_sess_word_t                              word_s2_q;
+  tba_sess_word_t                              word_s3_q;
+  tba_sess_word_t                              word_s4_q;
+  logic           [       QUEUE_ID_W-1:0]      session_s4_q;
+  logic                                        valid_s4_q;
+  tba_sess_word_t                              word_ram;
+  tba_sess_word_t                              word_s1;
+  tba_sess_word_t                              word_s2;
+  logic           [           QUEUES-1:0]      ram_ok_q;
+  logic           [       QUEUE_ID_W-1:0]      sweep_q;
+  logic           [                  1:0]      sweep_wait_q;
+  logic                                        credit;
+  logic                                        running_q;
+  logic                                        pipe_empty;
+
+  // Compute results
+  tba_sess_word_t                              word_out;
+  logic           [         WIN_SIZE-1:0]      ok_mask;
+  logic           [         WIN_SIZE-1:0]      drop_mask;
+  tx_status_e                                  ok_status;
+  tx_status_e                                  drop_status;
+  logic           [         WIN_SIZE-1:0]      failed_mask;
+  logic           [         WIN_SIZE-1:0][3:0] retries;
+  logic           [              WIN_W:0]      room;
+  logic                                        bar_push;
+  logic                                        has_work;
+  logic                                        is_ring_s2;
+  logic                                        bar_room;
+
+  // Write-stage results
+  logic           [         WIN_SIZE-1:0]      ok_mask_s3_q;
+  logic           [         WIN_SIZE-1:0]      drop_mask_s3_q;
+  tx_status_e                                  ok_status_s3_q;
+  tx_status_e                                  drop_status_s3_q;
+  logic           [         WIN_SIZE-1:0]      failed_mask_s3_q;
+  logic           [         WIN_SIZE-1:0][3:0] retries_s3_q;
+  logic           [              WIN_W:0]      room_s3_q;
+  logic                                        bar_push_s3_q;
+  logic                                        has_work_s3_q;
+  logic           [             SN_W-1:0]      base_s3_q;
+  logic                                        changed_s3_q;
+
+  // Side units
+  logic           [  $clog2(CPL_DEPTH):0]      cpl_count;
+  logic                                        cpl_idle;
+  logic                                        cpl_rd_req;
+  logic           [       REC_ADDR_W-1:0]      cpl_rd_addr;
+  logic                                        retry_idle;
+  logic                                        retry_rd_req;
+  logic           [       REC_ADDR_W-1:0]      retry_rd_addr;
+  logic                                        drop_valid;
+  logic           [       QUEUE_ID_W-1:0]      drop_session;
+  logic           [             SN_W-1:0]      drop_sn;
+  logic                                        drop_ready;
+  mpdu_rec_t                                   rec_rd_data;
+  logic           [  $clog2(BAR_DEPTH):0]      bar_count;
+  logic                                        bar_in_ready;
+  bar_req_t                                    bar_push_data;
+  logic                                        unused_fields;
+
+  function automatic logic [QUEUE_ID_W-1:0] queue_index(input queue_t txq);
+    return txq.is_session ? QUEUE_ID_W'(txq.session) + QUEUE_ID_W'(AC_NUM) :
+        QUEUE_ID_W'(txq.session[1:0]);
+  endfunction
+
+  function automatic queue_t queue_of(input logic [QUEUE_ID_W-1:0] index);
+    queue_t txq;
+    txq.is_session = (index >= QUEUE_ID_W'(AC_NUM));
+    txq.session = txq.is_session ? SESS_W'(index - QUEUE_ID_W'(AC_NUM)) : SESS_W'(index);
+    return txq;
+  endfunction
+
+  function automatic ac_e tid_ac(input logic [TID_W-1:0] tid);
+    case (tid)
+      4'd1, 4'd2: return AC_BK;
+      4'd4, 4'd5: return AC_VI;
+      4'd6, 4'd7: return AC_VO;
+      default: return AC_BE;
+    endcase
+  endfunction
+
+  // Queue events that arrive without a ready
+  clm_fifo #(
+      .WIDTH($bits(tba_event_t)),
+      .DEPTH(EVENT_DEPTH)
+  ) u_ca_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ca_tba_event_valid),
+      .in_ready (ca_in_ready),
+      .in_data  (ca_tba_event),
+      .out_valid(ca_out_valid),
+      .out_ready(ca_pop),
+      .out_data (ca_out),
+      .count    (ca_count)
+  );
+
+  clm_fifo #(
+      .WIDTH($bits(tba_event_t)),
+      .DEPTH(EVENT_DEPTH)
+  ) u_agg_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (agg_tba_event_valid),
+      .in_ready (agg_in_ready),
+      .in_data  (agg_tba_event),
+      .out_valid(agg_out_valid),
+      .out_ready(agg_pop),
+      .out_data (agg_out),
+      .count    (agg_count)
+  );
+
+  assign new_session = queue_index(agg_tba_new_txq);
+
+  clm_fifo #(
+      .WIDTH($bits(new_event_t)),
+      .DEPTH(EVENT_DEPTH)
+  ) u_new_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (agg_tba_new_valid),
+      .in_ready (new_in_ready),
+      .in_data  ({new_session, agg_tba_new_sn}),
+      .out_valid(new_out_valid),
+      .out_ready(new_pop),
+      .out_data (new_out),
+      .count    (new_count)
+  );
+
+  function automatic logic may_complete(input logic valid, input op_e op);
+    return valid && !(op inside {OP_SETUP, OP_NEW, OP_SENT, OP_PLAN});
+  endfunction
+
+  // Issue only what the completion queue can take
+  assign pipe_empty = !s1_q.valid && !s2_q.valid && !s3_q.valid;
+  assign credit = (32'(cpl_count) + 32'(may_complete(
+      s1_q.valid, s1_q.op
+  )) + 32'(may_complete(
+      s2_q.valid, s2_q.op
+  )) + 32'(may_complete(
+      s3_q.valid, s3_q.op
+  ))) < CPL_DEPTH;
+
+  // Open the ports one cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // Arbitrate one event per cycle
+  always_comb begin
+    issue = '0;
+    ca_pop = 1'b0;
+    agg_pop = 1'b0;
+    new_pop = 1'b0;
+    drop_ready = 1'b0;
+    tba_reg_tbl_wr_ready = 1'b0;
+    tba_agg_plan_req_ready = 1'b0;
+    if (!running_q) begin
+      issue.valid = 1'b0;
+    end else if (reg_tba_tbl_wr_valid) begin
+      issue.valid = 1'b1;
+      tba_reg_tbl_wr_ready = 1'b1;
+      issue.op = OP_SETUP;
+      issue.session = QUEUE_ID_W'(reg_tba_tbl_wr.index) + QUEUE_ID_W'(AC_NUM);
+      issue.setup = tx_sess_entry_t'(reg_tba_tbl_wr.data[$bits(tx_sess_entry_t)-1:0]);
+    end else if (new_out_valid) begin
+      issue.valid = 1'b1;
+      new_pop = 1'b1;
+      issue.op = OP_NEW;
+      issue.session = new_out.session;
+      issue.sn = new_out.sn;
+    end else if (credit) begin
+      issue.valid = 1'b1;
+
+      // Take the framer's events first, because they always precede the answer to their PPDU
+      if (agg_out_valid) begin
+        agg_pop = 1'b1;
+        case (agg_out.kind)
+          TBA_EV_SENT: issue.op = OP_SENT;
+          TBA_EV_LATE: issue.op = OP_LATE;
+          default: issue.op = OP_ERROR;
+        endcase
+        issue.session = queue_index(agg_out.txq);
+        issue.sn = agg_out.ssn;
+        issue.status = agg_out.status;
+      end else if (ca_out_valid) begin
+        ca_pop = 1'b1;
+        issue.op = (ca_out.kind == TBA_EV_BITMAP) ? OP_BITMAP : OP_TIMEOUT;
+        issue.session = queue_index(ca_out.txq);
+        issue.sn = ca_out.ssn;
+        issue.bits = ca_out.bitmap;
+        issue.status = ca_out.status;
+      end else if (drop_valid) begin
+        drop_ready = 1'b1;
+        issue.op = OP_DROP;
+        issue.session = drop_session;
+        issue.sn = drop_sn;
+      end else if (agg_tba_plan_req_valid && pipe_empty && retry_idle && cpl_idle) begin
+        tba_agg_plan_req_ready = 1'b1;
+        issue.op = OP_PLAN;
+        issue.session = queue_index(agg_tba_plan_req);
+      end else if (sweep_wait_q == '0) begin
+        issue.op = OP_SWEEP;
+        issue.session = sweep_q;
+      end else begin
+        issue.valid = 1'b0;
+      end
+    end
+  end
+
+  // Visit one session every few idle cycles, so the pipeline drains for a plan request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= '0;
+      sweep_wait_q <= '0;
+    end else if (issue.valid && (issue.op == OP_SWEEP)) begin
+      sweep_q <= (sweep_q == QUEUE_ID_W'(QUEUES - 1)) ? '0 : sweep_q + 1'b1;
+      sweep_wait_q <= SWEEP_GAP;
+    end else if (sweep_wait_q != '0) begin
+      sweep_wait_q <= sweep_wait_q - 1'b1;
+    end
+  end
+
+  // Read the session word
+  clm_ram_1r1w #(
+      .WIDTH($bits(tba_sess_word_t)),
+      .DEPTH(QUEUES)
+  ) u_word_ram (
+      .clk    (clk),
+      .rd_en  (issue.valid),
+      .rd_addr(issue.session),
+      .rd_data(word_ram),
+      .wr_en  (s3_q.valid),
+      .wr_addr(s3_q.session),
+      .wr_data(word_s3_q)
+  );
+
+  // Take the newest word: the write stage, then the word written last cycle
+  always_comb begin
+    if (s3_q.valid && (s3_q.session == s1_q.session)) begin
+      word_s1 = word_s3_q;
+    end else if (valid_s4_q && (session_s4_q == s1_q.session)) begin
+      word_s1 = word_s4_q;
+    end else if (ram_ok_q[s1_q.session]) begin
+      word_s1 = word_ram;
+    end else begin
+      word_s1 = '0;
+      word_s1.valid = (s1_q.session < QUEUE_ID_W'(AC_NUM));
+      word_s1.win_size = (WIN_W + 1)'(1);
+    end
+  end
+
+  assign word_s2 = (s3_q.valid && (s3_q.session == s2_q.session)) ? word_s3_q : word_s2_q;
+
+  // Move events down the pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_q <= '0;
+      s2_q <= '0;
+      s3_q <= '0;
+      valid_s4_q <= 1'b0;
+      session_s4_q <= '0;
+    end else begin
+      s1_q <= issue;
+      s2_q <= s1_q;
+      s3_q <= s2_q;
+      valid_s4_q <= s3_q.valid;
+      session_s4_q <= s3_q.session;
+
+      // Align a bitmap to window index order in the read stage
+      if (s1_q.valid && (s1_q.op == OP_BITMAP)) begin
+        s2_q.bits <= (s1_q.bits << s1_q.sn[WIN_W-1:0]) |
+            (s1_q.bits >> (WIN_W'(WIN_SIZE) - s1_q.sn[WIN_W-1:0]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    word_s2_q <= word_s1;
+    word_s4_q <= word_s3_q;
+  end
+
+  // Compute the new word
+  assign is_ring_s2 = (s2_q.session < QUEUE_ID_W'(AC_NUM));
+  assign bar_room   = (32'(bar_count) + 32'(bar_push_s3_q)) < BAR_DEPTH;
+
+  clm_tba_merge u_merge (
+      .word_in          (word_s2),
+      .is_ring          (is_ring_s2),
+      .op_setup         (s2_q.valid && (s2_q.op == OP_SETUP)),
+      .op_new           (s2_q.valid && (s2_q.op == OP_NEW)),
+      .op_sent          (s2_q.valid && (s2_q.op == OP_SENT)),
+      .op_late          (s2_q.valid && (s2_q.op == OP_LATE)),
+      .op_error         (s2_q.valid && (s2_q.op == OP_ERROR)),
+      .op_bitmap        (s2_q.valid && (s2_q.op == OP_BITMAP) && word_s2.valid),
+      .op_timeout       (s2_q.valid && (s2_q.op == OP_TIMEOUT)),
+      .op_drop          (s2_q.valid && (s2_q.op == OP_DROP)),
+      .op_sweep         (s2_q.valid && (s2_q.op == OP_SWEEP) && word_s2.valid),
+      .setup_entry      (s2_q.setup),
+      .event_sn         (s2_q.sn),
+      .event_bits       (s2_q.bits),
+      .event_ack_only   (s2_q.bits == (WIN_SIZE'(1) << s2_q.sn[WIN_W-1:0])),
+      .event_status     (s2_q.status),
+      .tsf_us           (ca_all_tsf[15:0]),
+      .short_retry_limit(reg_all_cfg.short_retry_limit),
+      .long_retry_limit (reg_all_cfg.long_retry_limit),
+      .bar_timeout_us   (reg_all_cfg.bar_timeout_us),
+      .bar_room         (bar_room),
+      .word_out         (word_out),
+      .ok_mask          (ok_mask),
+      .drop_mask        (drop_mask),
+      .ok_status        (ok_status),
+      .drop_status      (drop_status),
+      .failed_mask      (failed_mask),
+      .retries          (retries),
+      .room             (room),
+      .bar_push         (bar_push),
+      .has_work         (has_work)
+  );
+
+  // Register the results for the write stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_push_s3_q  <= 1'b0;
+      ok_mask_s3_q   <= '0;
+      drop_mask_s3_q <= '0;
+      changed_s3_q   <= 1'b0;
+    end else begin
+      bar_push_s3_q  <= s2_q.valid && bar_push;
+      ok_mask_s3_q   <= s2_q.valid ? ok_mask : '0;
+      drop_mask_s3_q <= s2_q.valid ? drop_mask : '0;
+      changed_s3_q   <= s2_q.valid && (word_out != word_s2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    word_s3_q <= word_out;
+    ok_status_s3_q <= ok_status;
+    drop_status_s3_q <= drop_status;
+    failed_mask_s3_q <= failed_mask;
+    retries_s3_q <= retries;
+    room_s3_q <= room;
+    has_work_s3_q <= has_work;
+    base_s3_q <= word_s2.ssn;
+  end
+
+  // Trust a RAM word once it has been written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_ok_q <= '0;
+    end else if (s3_q.valid) begin
+      ram_ok_q[s3_q.session] <= 1'b1;
+    end
+  end
+
+  // Store each new MPDU record as it arrives
+  clm_ram_1r1w #(
+      .WIDTH($bits(mpdu_rec_t)),
+      .DEPTH(QUEUES * WIN_SIZE)
+  ) u_rec_ram (
+      .clk    (clk),
+      .rd_en  (cpl_rd_req || retry_rd_req),
+      .rd_addr(cpl_rd_req ? cpl_rd_addr : retry_rd_addr),
+      .rd_data(rec_rd_data),
+      .wr_en  (agg_tba_new_valid),
+      .wr_addr({new_session, agg_tba_new_sn[WIN_W-1:0]}),
+      .wr_data(agg_tba_new_rec)
+  );
+
+  clm_tba_cpl #(
+      .QUEUE_ID_W(QUEUE_ID_W),
+      .DEPTH     (CPL_DEPTH)
+  ) u_cpl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tsf_low          (ca_all_tsf[31:0]),
+      .push_valid       ((ok_mask_s3_q | drop_mask_s3_q) != '0),
+      .push_session     (s3_q.session),
+      .push_base        (base_s3_q),
+      .push_ok_mask     (ok_mask_s3_q),
+      .push_drop_mask   (drop_mask_s3_q),
+      .push_ok_status   (ok_status_s3_q),
+      .push_drop_status (drop_status_s3_q),
+      .push_retries     (retries_s3_q),
+      .count            (cpl_count),
+      .idle             (cpl_idle),
+      .rec_rd_req       (cpl_rd_req),
+      .rec_rd_addr      (cpl_rd_addr),
+      .rec_rd_grant     (1'b1),
+      .rec_rd_data      (rec_rd_data),
+      .tba_dma_cpl_valid(tba_dma_cpl_valid),
+      .tba_dma_cpl      (tba_dma_cpl),
+      .dma_tba_cpl_ready(dma_tba_cpl_ready)
+  );
+
+  clm_tba_retry #(
+      .QUEUE_ID_W(QUEUE_ID_W)
+  ) u_retry (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tsf_us             (ca_all_tsf[15:0]),
+      .load_valid         (s3_q.valid && (s3_q.op == OP_PLAN)),
+      .load_session       (s3_q.session),
+      .load_base          (word_s3_q.ssn),
+      .load_failed        (failed_mask_s3_q),
+      .load_room_sn       (word_s3_q.next_sn),
+      .load_room_count    (room_s3_q),
+      .idle               (retry_idle),
+      .rec_rd_req         (retry_rd_req),
+      .rec_rd_addr        (retry_rd_addr),
+      .rec_rd_grant       (!cpl_rd_req),
+      .rec_rd_data        (rec_rd_data),
+      .drop_valid         (drop_valid),
+      .drop_session       (drop_session),
+      .drop_sn            (drop_sn),
+      .drop_ready         (drop_ready),
+      .tba_agg_retry_valid(tba_agg_retry_valid),
+      .tba_agg_retry_sn   (tba_agg_retry_sn),
+      .tba_agg_retry_rec  (tba_agg_retry_rec),
+      .tba_agg_retry_last (tba_agg_retry_last),
+      .agg_tba_retry_ready(agg_tba_retry_ready),
+      .tba_agg_room_sn    (tba_agg_room_sn),
+      .tba_agg_room_count (tba_agg_room_count)
+  );
+
+  // Queue BlockAckReqs toward channel access
+  always_comb begin
+    bar_push_data.ac = tid_ac(word_s3_q.tid);
+    bar_push_data.txq = queue_of(s3_q.session);
+    bar_push_data.station = word_s3_q.station;
+    bar_push_data.tid = word_s3_q.tid;
+    bar_push_data.ssn = word_s3_q.ssn;
+  end
+
+  clm_fifo #(
+      .WIDTH($bits(bar_req_t)),
+      .DEPTH(BAR_DEPTH)
+  ) u_bars (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bar_push_s3_q),
+      .in_ready (bar_in_ready),
+      .in_data  (bar_push_data),
+      .out_valid(tba_ca_bar_valid),
+      .out_ready(ca_tba_bar_ready),
+      .out_data (tba_ca_bar),
+      .count    (bar_count)
+  );
+
+  // Tell channel access and the planner what changed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tba_ca_qevent_valid <= 1'b0;
+      tba_agg_merge_valid <= 1'b0;
+    end else begin
+      tba_ca_qevent_valid <= s3_q.valid && word_s3_q.valid &&
+          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_LATE, OP_ERROR, OP_DROP, OP_SETUP}) ||
+          ((s3_q.op == OP_SWEEP) && changed_s3_q));
+      tba_agg_merge_valid <= s3_q.valid && word_s3_q.valid &&
+          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT}) || ((s3_q.op == OP_SWEEP) && changed_s3_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tba_ca_qevent.txq <= queue_of(s3_q.session);
+    tba_ca_qevent.station <= word_s3_q.station;
+    tba_ca_qevent.ac <= (s3_q.session < QUEUE_ID_W'(AC_NUM)) ? ac_e'(s3_q.session[1:0]) : tid_ac(
+        word_s3_q.tid
+    );
+    tba_ca_qevent.has_work <= has_work_s3_q;
+    tba_agg_merge <= queue_of(s3_q.session);
+  end
+
+  // Leave fields used elsewhere and the checker's taps
+  assign unused_fields = ^{reg_all_cfg, reg_tba_tbl_wr, ca_in_ready, agg_in_ready, new_in_ready,
+      bar_in_ready, ca_count, agg_count, new_count, agg_out, s3_q, ca_all_tsf[63:32]};
+
+endmodule
