@@ -1,0 +1,176 @@
+Transmit aggregator
+===================
+
+``clm_tx_agg`` turns host descriptors into A-MPDUs of A-MSDUs and sends them,
+together with control frames, on the PHY transmit port. It is built from five
+modules: the planner (``clm_tx_plan`` with its tables in ``clm_tx_plan_tables``
+and its air-time sequencer ``clm_tx_plan_time``), the plan buffers (``clm_tx_plan_store``), the MPDU
+builder (``clm_tx_build``) and the framer (``clm_tx_framer``, made of a
+sequencer, ``clm_tx_framer_seq``, and an assembler, ``clm_tx_framer_asm``).
+Every port opens one cycle after ``rst_n`` rises and accepts nothing while it
+is low.
+
+Planning
+--------
+
+Channel access asks for the head plan of a category with
+``ca_agg_plan_req_valid``. The request is taken only while that category's
+plan buffer is free and no MPDU of the category is being built. The planner
+reads the session and station entries, then asks the air-time unit for the
+response, RTS and CTS times, the response Duration and three largest-PSDU
+fits: the TXOP budget less SIFS and the response, the same less RTS, CTS and
+two SIFS, and the PPDU limit of 5,484 µs. A budget of zero means that the
+category has no TXOP limit, and the PPDU limit alone applies.
+
+A session plan takes the session's failed MPDUs first, in the order the
+scoreboard gives them, and then new MSDUs from the ring while the window has
+room. MSDUs are grouped into A-MSDUs when the peer allows them (``amsdu_ok``)
+and each MPDU holds at most eight descriptors. Every A-MSDU subframe but the
+last is padded to 4 octets, so ten MPDUs of five 1,500-octet MSDUs at QoS
+header length 30 make a 76,160-octet A-MPDU. The plan stops at the first
+MSDU that would break a limit: the time fit (the RTS fit above the RTS
+threshold), the peer's A-MPDU exponent, the peer's maximum MPDU length,
+``max_mpdus`` and the window room. The first MPDU of a plan may exceed the
+TXOP fit, up to the PPDU limit, and is then sent alone. A first MSDU that no
+PPDU can carry (past the PPDU limit, or the peer's MPDU or A-MPDU limit)
+takes an SN, is recorded with the scoreboard and is reported one cycle later
+as ``TBA_EV_ERROR`` with status ``TXS_TOO_LONG``, and planning goes on with
+the next MSDU. While that report waits for the framer's reports to pause, a
+second such MSDU ends the plan instead.
+
+Descriptors read past the trim point are not lost. The planner keeps, per
+queue, the index of the first unplanned descriptor and the number already
+read, and reads those again (``refetch``) before asking for new ones. A
+category ring gives one MPDU per plan. Its SN comes from one shared counter.
+
+The finished plan holds the TXVECTOR, whose PSDU length includes the VHT EOF
+padding reported by the air-time unit, the Duration (SIFS plus the response)
+and one record per MPDU. Each new MPDU is reported on ``agg_tba_new_valid``
+with its SN and record. ``agg_ca_plan_valid`` rises once the plan's first
+MPDU is staged, or has failed.
+
+Building
+--------
+
+The builder takes the planned MPDUs of every category in plan order, the
+highest category first, as soon as they are planned. For each MPDU it reads
+the descriptors again, asks for every buffer at once and writes the MPDU into
+256-octet staging blocks, which it takes one at a time and chains in its link
+table. The MAC header is built from the first descriptor and the plan.
+
+==================  ==============================================================
+field               value
+==================  ==============================================================
+Frame Control       QoS data 0x88, data 0x08, management subtype from the descriptor.
+                    FromDS when ``own_addr`` equals ``bssid``, else ToDS
+Duration            0, filled in by the framer
+Address 1           the station address (the descriptor's DA for management)
+Address 2           ``own_addr``
+Address 3           ``bssid`` for an A-MSDU or management frame, else SA (FromDS)
+                    or DA (ToDS)
+Sequence Control    SN, fragment 0
+QoS Control         TID, with the A-MSDU Present bit
+HT Control          4 zero octets when the descriptor asks for it
+==================  ==============================================================
+
+A-MSDU subframe headers carry DA, SA and the big-endian MSDU length. A read
+error on any descriptor or buffer marks the MPDU failed. The blocks of a
+failed MPDU, and of an MPDU that the framer passed while it was still being
+fetched, are returned by walking the link table.
+
+Framing
+-------
+
+The framer sends responses first, then RTS or BlockAckReq from channel
+access, then the started plan. TXSTART is offered at once and the PSDU is
+prefetched behind it. Data reach the PHY only when 32 words are queued or
+the whole PSDU is, and from then on a word is ready in every cycle that the
+PHY asks for one, provided the PHY takes on average no more than the framer
+makes (about 0.6 words a cycle for 40-octet MPDUs, close to one for 1,500
+octets). The last word of a PSDU is flagged with ``mac_phy_tx_last`` and its
+octets past the PSDU length are zero.
+
+Each staged MPDU goes out as a VHT delimiter (EOF in B0, the 14-bit length in
+B2 to B15, CRC-8 and signature 0x4E), the MPDU with its Duration and Retry
+bit filled in, the FCS and 0 to 3 zero octets. The delimiter's EOF bit is set
+only when the plan holds one MPDU. Because every subframe starts on a 4-octet
+boundary, staging words reach the PHY shifted by 0 or 4 octets only. An MPDU
+that is not yet staged, or whose fetch failed, is replaced by one
+zero-length delimiter for each 4 octets of its subframe, so the declared
+length holds. After the last MPDU, EOF delimiters fill the PSDU and its last
+0 to 3 octets are zero. A non-HT PSDU is one MPDU without a delimiter.
+
+An uncorrectable staging word inverts the FCS of its MPDU. Each MPDU is
+reported on ``agg_tba_event_valid`` as ``TBA_EV_SENT``, ``TBA_EV_LATE`` or
+``TBA_EV_ERROR`` (status ``TXS_FETCH_ERROR``) with its SN, when the framer
+reaches it. Staging blocks of a sent MPDU are returned as their last word is
+used.
+
+Control frames are built from ``ctrl_frame_t``. BlockAckReq and block ack
+carry a control field of 0x0004 with the TID in bits 15 to 12, and the
+starting sequence control is the SSN shifted left by 4.
+
+=========  ======  ===================================================
+frame      octets  fields after Frame Control and Duration
+=========  ======  ===================================================
+ACK        14      RA
+CTS        14      RA
+RTS        20      RA, TA
+BAR        24      RA, TA, BAR control, starting sequence control
+BA         32      RA, TA, BA control, starting sequence control, bitmap
+=========  ======  ===================================================
+
+Ports
+-----
+
+The unit's ports follow the connection tables of the design guide. The ones
+the design guide does not list are given here.
+
+===============================  =====  ===============  ========================================
+port                             dir    type             meaning
+===============================  =====  ===============  ========================================
+``tba_agg_retry``                in     ``tba_retry_t``  a failed MPDU, or the last beat
+``tba_agg_room``                 in     ``tba_room_t``   first new SN and room, valid with the last beat
+``agg_tba_new``                  out    ``tba_new_t``    queue, SN and record of a new MPDU
+``tba_agg_merge_session``        in     session          the session of ``tba_agg_merge_valid``
+``agg_stg_alloc_ac``             out    ``ac_e``         category of the block asked for
+``agg_stg_wr_addr``              out    ``stg_tx_addr_t``  builder write address
+``agg_stg_wr_data``              out    64 bits          builder write data
+``agg_stg_rd_addr``              out    ``stg_tx_addr_t``  framer read address
+``stg_agg_rd_data``              in     ``stg_rd_t``     read data and the uncorrectable flag
+``agg_stg_free_block``           out    block number     block returned
+``agg_stg_free_ac``              out    ``ac_e``         its category
+``agg_rsp_ctrl_ready``           out    1                response taken
+``agg_ca_ctrl_ready``            out    1                RTS or BlockAckReq taken
+===============================  =====  ===============  ========================================
+
+Verification
+------------
+
+The framer test (``tx_framer``) feeds plans, control frames and staging
+contents from a testbench model and checks every PSDU octet against frames
+built in Python with scapy and zlib. It covers every tail length, blocks
+chained over several staging blocks, EOF padding with a partial last word,
+late and failed MPDUs, a forced bad FCS, non-HT MPDUs, each control frame, a
+response ahead of a waiting start, and 100 random A-MPDUs, with the PHY
+pulling in bursts.
+
+The whole-unit test (``tx_agg``) uses simple models of the scoreboard, host
+DMA, staging and the air-time unit. Its checker plans each case again in
+Python from the limits and compares the A-MPDU length, every delimiter, header
+and A-MSDU subframe, the Duration and the scoreboard records. The first case
+is the first worked example of the reference slides, which must come to
+76,160 octets. The other cases trim at the PPDU limit, the TXOP limit with
+and without RTS, the A-MPDU exponent, the maximum MPDU length, ``max_mpdus``
+and the window. Further cases send descriptor chains with odd lengths, MPDUs
+without A-MSDU, a first MPDU alone past the TXOP, a first MSDU dropped as
+too long, retries ahead of new MPDUs,
+a late fetch, a buffer read error, a reset in mid-PPDU followed by a full
+case, two categories planned together, and category ring frames in VHT and
+non-HT. The builder must stage at least 1.35 octets per busy cycle with
+1,500-octet MSDUs, and it reaches about 5.2 against a host that answers in 24
+cycles.
+
+The bound checkers ``clm_tx_framer_chk`` and
+``clm_tx_agg_chk`` check the handshakes, that data never run dry inside a
+PPDU and that each PSDU ends exactly at its declared length.

@@ -1,0 +1,136 @@
+// Transmit aggregator checker
+
+module clm_tx_agg_chk
+  import clm_pkg::*;
+  import clm_tx_agg_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           agg_stg_wr_valid,
+    input logic                           stg_agg_wr_ready,
+    input stg_tx_addr_t                   agg_stg_wr_addr,
+    input logic         [           63:0] agg_stg_wr_data,
+    input logic                           agg_stg_alloc_valid,
+    input logic                           stg_agg_alloc_ready,
+    input logic                           agg_dma_desc_req_valid,
+    input logic                           dma_agg_desc_req_ready,
+    input desc_req_t                      agg_dma_desc_req,
+    input logic                           dma_agg_desc_valid,
+    input logic                           owner_out_valid,
+    input logic                           agg_dma_data_req_valid,
+    input logic                           dma_agg_data_req_ready,
+    input data_req_t                      agg_dma_data_req,
+    input logic                           agg_at_req_valid,
+    input logic                           at_agg_req_ready,
+    input at_req_t                        agg_at_req,
+    input logic                           agg_tba_plan_req_valid,
+    input logic                           tba_agg_plan_req_ready,
+    input logic                           frm_bld_free_valid,
+    input logic                           bld_free_valid,
+    input logic                           free_bld_ready,
+    input logic                           bld_done_valid,
+    input logic                           bld_failed,
+    input logic         [MPDU_WORD_W-1:0] bld_words,
+    input logic         [ MPDU_LEN_W-1:0] bld_mpdu_len,
+    input logic         [     AC_NUM-1:0] agg_ca_plan_valid,
+    input logic                           ca_agg_plan_req_valid,
+    input logic                           agg_ca_plan_req_ready,
+    input plan_req_t                      ca_agg_plan_req
+);
+
+  // Held requests stay stable until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   agg_stg_wr_valid && !stg_agg_wr_ready |=>
+                   agg_stg_wr_valid && $stable(
+      agg_stg_wr_addr
+  ) && $stable(
+      agg_stg_wr_data
+  ))
+  else $error("staging write changed while held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   agg_stg_alloc_valid && !stg_agg_alloc_ready |=> agg_stg_alloc_valid)
+  else $error("block request withdrawn");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   agg_dma_desc_req_valid && !dma_agg_desc_req_ready |=>
+                   agg_dma_desc_req_valid && $stable(
+      agg_dma_desc_req
+  ))
+  else $error("descriptor request changed while held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   agg_dma_data_req_valid && !dma_agg_data_req_ready |=>
+                   agg_dma_data_req_valid && $stable(
+      agg_dma_data_req
+  ))
+  else $error("data request changed while held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   agg_at_req_valid && !at_agg_req_ready |=>
+                   agg_at_req_valid && $stable(
+      agg_at_req
+  ))
+  else $error("air-time request changed while held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   agg_tba_plan_req_valid && !tba_agg_plan_req_ready |=> agg_tba_plan_req_valid)
+  else $error("scoreboard request withdrawn");
+
+  // Every descriptor answer belongs to a request
+  assert property (@(posedge clk) disable iff (!rst_n) dma_agg_desc_valid |-> owner_out_valid)
+  else $error("descriptor answer without a request");
+
+  // Block returns never collide
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bld_free_valid && free_bld_ready |-> !frm_bld_free_valid)
+  else $error("two block returns in one cycle");
+
+  // A built MPDU fills exactly its planned length
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bld_done_valid && !bld_failed |->
+                   (32'(bld_words) == ((32'(bld_mpdu_len) - 32'd4 + 32'd7) >> 3)))
+  else $error("built MPDU length differs from its plan");
+
+  // A ready plan is never planned again before it is sent
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ca_agg_plan_req_valid && agg_ca_plan_req_ready |->
+                   !agg_ca_plan_valid[ca_agg_plan_req.ac])
+  else $error("plan request for a category with a ready plan");
+
+endmodule
+
+bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .agg_stg_wr_valid      (agg_stg_wr_valid),
+    .stg_agg_wr_ready      (stg_agg_wr_ready),
+    .agg_stg_wr_addr       (agg_stg_wr_addr),
+    .agg_stg_wr_data       (agg_stg_wr_data),
+    .agg_stg_alloc_valid   (agg_stg_alloc_valid),
+    .stg_agg_alloc_ready   (stg_agg_alloc_ready),
+    .agg_dma_desc_req_valid(agg_dma_desc_req_valid),
+    .dma_agg_desc_req_ready(dma_agg_desc_req_ready),
+    .agg_dma_desc_req      (agg_dma_desc_req),
+    .dma_agg_desc_valid    (dma_agg_desc_valid),
+    .owner_out_valid       (owner_out_valid),
+    .agg_dma_data_req_valid(agg_dma_data_req_valid),
+    .dma_agg_data_req_ready(dma_agg_data_req_ready),
+    .agg_dma_data_req      (agg_dma_data_req),
+    .agg_at_req_valid      (agg_at_req_valid),
+    .at_agg_req_ready      (at_agg_req_ready),
+    .agg_at_req            (agg_at_req),
+    .agg_tba_plan_req_valid(agg_tba_plan_req_valid),
+    .tba_agg_plan_req_ready(tba_agg_plan_req_ready),
+    .frm_bld_free_valid    (frm_bld_free_valid),
+    .bld_free_valid        (bld_free_valid),
+    .free_bld_ready        (free_bld_ready),
+    .bld_done_valid        (bld_str_done_valid),
+    .bld_failed            (u_build.failed_q),
+    .bld_words             (u_build.word_count_q),
+    .bld_mpdu_len          (u_build.rec_q.mpdu_len),
+    .agg_ca_plan_valid     (agg_ca_plan_valid),
+    .ca_agg_plan_req_valid (ca_agg_plan_req_valid),
+    .agg_ca_plan_req_ready (agg_ca_plan_req_ready),
+    .ca_agg_plan_req       (ca_agg_plan_req)
+);

@@ -1,0 +1,131 @@
+// Framer checker
+
+module clm_tx_framer_chk
+  import clm_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       mac_phy_txstart_valid,
+    input txvector_t                  mac_phy_txvector,
+    input logic                       phy_mac_txstart_ready,
+    input logic                       mac_phy_tx_valid,
+    input logic      [          63:0] mac_phy_tx_data,
+    input logic                       mac_phy_tx_last,
+    input logic                       phy_mac_tx_ready,
+    input logic                       stg_agg_rd_valid,
+    input logic                       data_fifo_in_ready,
+    input logic                       rsp_agg_ctrl_valid,
+    input logic                       agg_rsp_ctrl_ready,
+    input logic                       agg_ca_ctrl_ready,
+    input logic                       frm_pln_start_ready,
+    input logic                       seq_token_taken,
+    input logic      [           1:0] seq_token_dwords,
+    input logic      [PSDU_LEN_W-2:0] seq_dwords_left
+);
+
+  logic                  in_ppdu_q;
+  logic                  started_q;
+  logic [PSDU_LEN_W-1:0] psdu_length_q;
+  logic [PSDU_LEN_W-1:0] words_q;
+  logic                  beat;
+
+  assign beat = mac_phy_tx_valid && phy_mac_tx_ready;
+
+  // Track the open PPDU
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ppdu_q <= 1'b0;
+      started_q <= 1'b0;
+      psdu_length_q <= '0;
+      words_q <= '0;
+    end else begin
+      if (mac_phy_txstart_valid && phy_mac_txstart_ready) begin
+        started_q <= 1'b1;
+        psdu_length_q <= mac_phy_txvector.psdu_length;
+        words_q <= '0;
+      end
+      if (beat) begin
+        in_ppdu_q <= !mac_phy_tx_last;
+        words_q   <= words_q + 1'b1;
+        if (mac_phy_tx_last) begin
+          started_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Data never runs dry inside a PPDU
+  assert property (@(posedge clk) disable iff (!rst_n) in_ppdu_q |-> !(phy_mac_tx_ready && !mac_phy_tx_valid))
+  else $error("transmit data ran dry inside a PPDU");
+
+  // Data waits for TXSTART
+  assert property (@(posedge clk) disable iff (!rst_n) mac_phy_tx_valid |-> started_q)
+  else $error("transmit data before TXSTART");
+
+  // The last word ends the declared PSDU exactly
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat && mac_phy_tx_last |-> ((words_q + 1'b1) == ((psdu_length_q + 7) >> 3)))
+  else $error("PSDU word count differs from the declared length");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat && !mac_phy_tx_last |-> ((words_q + 1'b1) < ((psdu_length_q + 7) >> 3)))
+  else $error("PSDU runs past the declared length");
+
+  // Held transfers stay stable
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mac_phy_tx_valid && !phy_mac_tx_ready |=>
+                   mac_phy_tx_valid && $stable(
+      mac_phy_tx_data
+  ) && $stable(
+      mac_phy_tx_last
+  ))
+  else $error("transmit data changed while held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mac_phy_txstart_valid && !phy_mac_txstart_ready |=>
+                   mac_phy_txstart_valid && $stable(
+      mac_phy_txvector
+  ))
+  else $error("TXVECTOR changed while held");
+
+  // The landing FIFO has room for every read
+  assert property (@(posedge clk) disable iff (!rst_n) stg_agg_rd_valid |-> data_fifo_in_ready)
+  else $error("staging read landed in a full FIFO");
+
+  // A waiting response goes first
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_agg_ctrl_valid |-> !(agg_ca_ctrl_ready || frm_pln_start_ready))
+  else $error("a start was taken ahead of a waiting response");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {agg_rsp_ctrl_ready, agg_ca_ctrl_ready, frm_pln_start_ready}
+  ))
+  else $error("two PPDUs accepted at once");
+
+  // Tokens never run past the declared PSDU
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_token_taken |-> (seq_dwords_left >= (PSDU_LEN_W - 1)'(seq_token_dwords)))
+  else $error("plan overruns the declared PSDU length");
+
+endmodule
+
+bind clm_tx_framer clm_tx_framer_chk u_tx_framer_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .mac_phy_txstart_valid(mac_phy_txstart_valid),
+    .mac_phy_txvector     (mac_phy_txvector),
+    .phy_mac_txstart_ready(phy_mac_txstart_ready),
+    .mac_phy_tx_valid     (mac_phy_tx_valid),
+    .mac_phy_tx_data      (mac_phy_tx_data),
+    .mac_phy_tx_last      (mac_phy_tx_last),
+    .phy_mac_tx_ready     (phy_mac_tx_ready),
+    .stg_agg_rd_valid     (stg_agg_rd_valid),
+    .data_fifo_in_ready   (data_fifo_in_ready),
+    .rsp_agg_ctrl_valid   (rsp_agg_ctrl_valid),
+    .agg_rsp_ctrl_ready   (agg_rsp_ctrl_ready),
+    .agg_ca_ctrl_ready    (agg_ca_ctrl_ready),
+    .frm_pln_start_ready  (frm_pln_start_ready),
+    .seq_token_taken      (u_seq.token_taken),
+    .seq_token_dwords     (u_seq.token_dwords),
+    .seq_dwords_left      (u_seq.dwords_left_q)
+);

@@ -1,0 +1,381 @@
+#!/usr/bin/env python3
+"""Check the whole-unit run: deaggregate every PSDU and compare it with an independent plan."""
+
+import json
+import struct
+import sys
+import zlib
+from pathlib import Path
+
+CYC_PER_US = 320
+SIFS = 16 * CYC_PER_US
+PPDU_MAX = 5484 * CYC_PER_US
+VHT_PRE = 40 * CYC_PER_US
+NONHT_PRE = 20 * CYC_PER_US
+VHT80_BITS = [117, 234, 351, 468, 702, 936, 1053, 1170, 1404, 1560]
+NONHT_BITS = [24, 36, 48, 72, 96, 144, 192, 216]
+RESP_RATE = 4          # highest basic rate up to 24 Mb/s among 6, 12 and 24
+OWN = bytes.fromhex("020000000001")
+PEER = bytes.fromhex("020000000042")
+QOS_HDR = 26
+SUB_HDR = 14
+EV_SENT = 1
+EV_LATE = 2
+EV_ERROR = 4
+
+
+def crc8_delimiter(bits16):
+    reg = 0xFF
+    for i in range(16):
+        feedback = ((reg >> 7) & 1) ^ ((bits16 >> i) & 1)
+        reg = (reg << 1) & 0xFF
+        if feedback:
+            reg ^= 0x07
+    return int(f"{~reg & 0xFF:08b}"[::-1], 2)
+
+
+def pad4(n):
+    return -n % 4
+
+
+def subframe(mpdu_len):
+    return 4 + mpdu_len + pad4(mpdu_len)
+
+
+class AirTime:
+    """The testbench's air-time model: 40 us VHT preamble, 80 MHz rates."""
+
+    def __init__(self, fmt, mcs, nss, sgi):
+        if fmt == 2:
+            self.ndbps, self.pre = VHT80_BITS[mcs] * nss, VHT_PRE
+            self.sym = 1152 if sgi else 1280
+        else:
+            self.ndbps, self.pre, self.sym = NONHT_BITS[mcs], NONHT_PRE, 1280
+
+    def time(self, length):
+        return self.pre + -(-(16 + 8 * length + 6) // self.ndbps) * self.sym
+
+    def fit(self, cycles):
+        if cycles <= self.pre:
+            return 0
+        nsym = (cycles - self.pre) // self.sym
+        return max(0, (nsym * self.ndbps - 22) // 8) if nsym * self.ndbps > 22 else 0
+
+
+def expected_plan(c, ring_sn):
+    """Plan the case from its limits: retries first, then A-MSDUs, trimmed at the first limit."""
+    air = AirTime(c["format"], c["mcs"], c["nss"], c["sgi"])
+    resp = AirTime(0, RESP_RATE, 1, 0)
+    txop = PPDU_MAX if c["budget_us"] == 0 else min(c["budget_us"] * CYC_PER_US, PPDU_MAX)
+    plain = rts = txop
+    if c["budget_us"] != 0:
+        plain = max(0, txop - SIFS - resp.time(32))
+        rts = max(0, plain - resp.time(20) - resp.time(14) - 2 * SIFS)
+    fit_plain, fit_rts, fit_max = air.fit(plain), air.fit(rts), air.fit(PPDU_MAX)
+    ampdu_limit = (1 << (13 + c["ampdu_exp"])) - 1
+    session = c["ring"] is None
+    count_limit = c["max_mpdus"] if session else 1
+    state = {"alone": False}
+
+    def fits(total, n, first_alone):
+        if first_alone:
+            time_ok = total <= fit_max
+        elif state["alone"]:
+            time_ok = False
+        elif total > c["rts_threshold"]:
+            time_ok = total <= fit_rts
+        else:
+            time_ok = total <= fit_plain
+        return time_ok and total <= ampdu_limit and n <= count_limit
+
+    plan = []
+    total = 0
+
+    def commit(m):
+        nonlocal total
+        if not plan and session:
+            sub = subframe(m["len"])
+            state["alone"] = sub > (fit_rts if sub > c["rts_threshold"] else fit_plain)
+        plan.append(m)
+        total += subframe(m["len"])
+
+    stop = False
+    for r in c["retries"]:
+        if not stop and len(plan) < count_limit and fits(total + subframe(r["mpdu_len"]),
+                                                         len(plan) + 1, not plan):
+            commit({"retry": True, "sn": r["sn"], "len": r["mpdu_len"],
+                    "descs": list(range(r["desc_index"], r["desc_index"] + r["descs"]))})
+        else:
+            stop = True
+
+    # Group descriptors into MSDUs from the first new one
+    msdus = []
+    for d in c["descs"][c.get("first_new", 0):]:
+        if d["first"]:
+            msdus.append([])
+        msdus[-1].append(d)
+    amsdu = session and c["amsdu_ok"]
+    room = c["room_count"] if session else 1
+    new = 0
+    open_m = None
+    dropped = []
+    for parts in ([] if stop else msdus):
+        length = sum(p["len"] for p in parts)
+        if open_m and amsdu:
+            grown = open_m["len"] + pad4(SUB_HDR + open_m["last"]) + SUB_HDR + length
+            if (len(open_m["descs"]) + len(parts) <= 8 and grown <= c["max_mpdu"]
+                    and (not session or fits(total + subframe(grown), len(plan) + 1, False))):
+                open_m["len"] = grown
+                open_m["descs"] += [p["index"] for p in parts]
+                open_m["last"] = length
+                open_m["msdus"].append(parts)
+                continue
+        single = QOS_HDR + 4 * c["ht"] + (SUB_HDR if amsdu else 0) + length + 4
+        extra = subframe(open_m["len"]) if open_m else 0
+        room_ok = (new + (1 if open_m else 0)) < room
+        ok = (room_ok and single <= c["max_mpdu"] and len(parts) <= 8
+              and (not session or fits(total + extra + subframe(single),
+                                       len(plan) + (2 if open_m else 1),
+                                       not plan and not open_m)))
+        if not ok and not plan and not open_m and room_ok and len(parts) <= 8 and not dropped:
+            # No PPDU can carry it: it takes an SN and is dropped as too long
+            dropped.append({"retry": False, "len": single, "descs": [p["index"] for p in parts]})
+            new += 1
+            continue
+        if ok:
+            if open_m:
+                commit(open_m)
+                new += 1
+            open_m = {"retry": False, "len": single, "descs": [p["index"] for p in parts],
+                      "last": length, "msdus": [parts]}
+        else:
+            break
+    if open_m:
+        commit(open_m)
+    sn = c["room_next"] if session else ring_sn
+    for m in dropped + plan:
+        if not m["retry"]:
+            m["sn"] = sn % 4096
+            sn += 1
+    return plan, dropped
+
+
+def parse_capture(path):
+    cases = []
+    new_by_queue = {}
+    for line in path.read_text().splitlines():
+        p = line.split()
+        if not p:
+            continue
+        if p[0] == "CASE":
+            cases.append({"ppdus": [], "new": [], "events": [], "info": None, "reset": False})
+        elif p[0] == "RATE":
+            cases[-1]["rate"] = (int(p[1]), int(p[2]))
+        elif p[0] == "RESET":
+            cases[-1]["reset"] = True
+        elif p[0] == "PPDU":
+            cases[-1]["ppdus"].append({"fmt": int(p[1]), "psdu": int(p[2]), "apep": int(p[3]),
+                                       "data": bytearray()})
+        elif p[0] == "W":
+            cases[-1]["ppdus"][-1]["data"] += int(p[1], 16).to_bytes(8, "little")
+        elif p[0] == "NEW":
+            new_by_queue.setdefault(int(p[1]), []).append(tuple(int(x) for x in p[2:]))
+        elif p[0] == "EV":
+            cases[-1]["events"].append(tuple(int(x) for x in p[1:]))
+        elif p[0] == "INFO":
+            cases[-1]["info"] = tuple(int(x) for x in p[1:])
+    return cases, new_by_queue
+
+
+def deaggregate(psdu, plan, errors, name):
+    """Split a VHT PSDU along the plan, None where an MPDU went out as zero-length delimiters."""
+    pos = 0
+    out = []
+    for m in plan:
+        bits, crc, sig = struct.unpack("<HBB", psdu[pos:pos + 4])
+        if sig != 0x4E or crc != crc8_delimiter(bits):
+            errors.append(f"{name}: bad delimiter at {pos}: {psdu[pos:pos + 4].hex()}")
+            return out
+        length, eof = bits >> 2, bits & 1
+        if length == 0:
+            # The declared length holds: one zero-length delimiter per 4 octets of the subframe
+            count = subframe(m["len"]) // 4
+            if psdu[pos:pos + 4 * count] != psdu[pos:pos + 4] * count or bits != 0:
+                errors.append(f"{name}: SN {m['sn']} not replaced by {count} delimiters")
+            out.append(None)
+            pos += 4 * count
+            continue
+        if length != m["len"]:
+            errors.append(f"{name}: SN {m['sn']} delimiter length {length}, want {m['len']}")
+            return out
+        mpdu = psdu[pos + 4:pos + 4 + length]
+        if struct.pack("<I", zlib.crc32(mpdu[:-4]) & 0xFFFFFFFF) != mpdu[-4:]:
+            errors.append(f"{name}: bad FCS in MPDU at {pos}")
+        out.append((mpdu[:-4], eof))
+        pos += 4 + length + pad4(length)
+    # Only EOF delimiters and zero octets may follow
+    while pos + 4 <= len(psdu):
+        bits, crc, sig = struct.unpack("<HBB", psdu[pos:pos + 4])
+        if bits != 1 or sig != 0x4E or crc != crc8_delimiter(1):
+            errors.append(f"{name}: bad EOF padding at {pos}")
+            break
+        pos += 4
+    if any(psdu[pos:]):
+        errors.append(f"{name}: nonzero octets after the EOF padding")
+    return out
+
+
+def check_mpdu(c, body, m, duration, errors, name):
+    fc, dur = body[0], struct.unpack("<H", body[2:4])[0]
+    flags = body[1]
+    want_flags = 0x02 | (0x08 if m["retry"] else 0) | (0x80 if c["ht"] else 0)
+    if fc != 0x88 or flags != want_flags or dur != duration:
+        errors.append(f"{name}: header FC {fc:02x} flags {flags:02x} duration {dur}")
+    amsdu = c["ring"] is None and c["amsdu_ok"]
+    descs = {d["index"]: d for d in c["descs"]}
+    first = descs[m["descs"][0]]
+    a3 = OWN if amsdu else bytes.fromhex(first["sa"])
+    a1 = bytes.fromhex(first["da"]) if c["group"] else PEER
+    if body[4:10] != a1 or body[10:16] != OWN or body[16:22] != a3:
+        errors.append(f"{name}: addresses {body[4:22].hex()}")
+    sc = struct.unpack("<H", body[22:24])[0]
+    if sc != m["sn"] << 4:
+        errors.append(f"{name}: sequence control {sc:04x}, want SN {m['sn']}")
+    qos = body[24]
+    if qos != (5 | (0x80 if amsdu else 0) | (0x20 if c["group"] else 0)):
+        errors.append(f"{name}: QoS control {qos:02x}")
+    hdr_len = QOS_HDR + 4 * c["ht"]
+    if any(body[QOS_HDR:hdr_len]):
+        errors.append(f"{name}: HT Control not zero")
+    payload = body[hdr_len:]
+    # Rebuild the body from the descriptors' buffers
+    chains = []
+    for i in m["descs"]:
+        d = descs[i]
+        if d["first"]:
+            chains.append([])
+        chains[-1].append(d)
+    want = b""
+    for k, chain in enumerate(chains):
+        data = b"".join(bytes.fromhex(d["data"]) for d in chain)
+        if amsdu:
+            want += bytes.fromhex(chain[0]["da"]) + bytes.fromhex(chain[0]["sa"])
+            want += struct.pack(">H", len(data)) + data
+            if k != len(chains) - 1:
+                want += bytes(pad4(SUB_HDR + len(data)))
+        else:
+            want += data
+    if payload != want:
+        errors.append(f"{name}: body differs ({len(payload)} octets, want {len(want)})")
+
+
+def check_nonht(c, plan, ppdu, r, errors, name):
+    """A non-HT PSDU is one MPDU and its FCS, without a delimiter."""
+    m = plan[0]
+    psdu = bytes(ppdu["data"][:ppdu["psdu"]])
+    if ppdu["fmt"] != 0 or len(plan) != 1 or ppdu["psdu"] != m["len"] or ppdu["apep"] != m["len"]:
+        errors.append(f"{name}: non-HT PSDU of {ppdu['psdu']} octets, want {m['len']}")
+        return
+    if struct.pack("<I", zlib.crc32(psdu[:-4]) & 0xFFFFFFFF) != psdu[-4:]:
+        errors.append(f"{name}: bad FCS")
+    check_mpdu(c, psdu[:-4], m, r["info"][0], errors, name)
+    print(f"check: {name}: non-HT MPDU of {m['len']} octets verified")
+
+
+def main():
+    out = Path(sys.argv[1])
+    cases = json.loads((out / "cases.json").read_text())
+    runs, new_by_queue = parse_capture(out / "capture.txt")
+    errors = []
+    ring_sn = 0
+    if len(runs) != len(cases):
+        errors.append(f"{len(runs)} cases captured, {len(cases)} generated")
+    for c, r in zip(cases, runs):
+        name = c["name"]
+        if "reset_after" in c:
+            if not r["reset"]:
+                errors.append(f"{name}: no reset seen")
+            print(f"check: {name}: reset in mid-PPDU, {len(r['ppdus'])} PPDU started")
+            ring_sn = 0
+            continue
+        plan, dropped = expected_plan(c, ring_sn)
+        if c["ring"] is not None:
+            ring_sn += len(plan) + len(dropped)
+        too_long = [sn for kind, sn, status in r["events"] if kind == EV_ERROR and status == 6]
+        if too_long != [m["sn"] for m in dropped]:
+            errors.append(f"{name}: too-long drops {too_long}, want {[m['sn'] for m in dropped]}")
+        print(f"check: {name}: {len(plan)} MPDUs planned, "
+              f"{sum(len(m['descs']) for m in plan)} descriptors")
+        if len(r["ppdus"]) != 1 or r["info"] is None:
+            errors.append(f"{name}: {len(r['ppdus'])} PPDUs")
+            continue
+        ppdu = r["ppdus"][0]
+        if r["info"][1] != len(plan):
+            errors.append(f"{name}: plan holds {r['info'][1]} MPDUs, want {len(plan)}")
+        total = sum(subframe(m["len"]) for m in plan)
+        # The builder keeps up with the peak PHY rate, 1.35 octets a cycle
+        if name in ("worked_example", "amsdu_ppdu_limit"):
+            octets, busy = r["rate"]
+            print(f"check: {name}: builder staged {octets / busy:.2f} octets per busy cycle")
+            if octets < 1.35 * busy:
+                errors.append(f"{name}: builder rate {octets / busy:.2f} below 1.35 octets a cycle")
+        if name == "worked_example" and total != 76160:
+            errors.append(f"{name}: A-MPDU of {total} octets, want 76,160")
+        # Duration covers SIFS and the block ack, or the ACK for non-HT
+        resp_len = 32 if c["format"] == 2 else 14
+        want_dur = -(-(SIFS + AirTime(0, RESP_RATE, 1, 0).time(resp_len)) // CYC_PER_US)
+        if c["group"]:
+            want_dur = 0
+        if r["info"][0] != want_dur:
+            errors.append(f"{name}: Duration {r['info'][0]}, want {want_dur}")
+        if c["format"] == 0:
+            check_nonht(c, plan, ppdu, r, errors, name)
+            continue
+        if ppdu["apep"] != total:
+            errors.append(f"{name}: A-MPDU length {ppdu['apep']}, want {total}")
+        air = AirTime(c["format"], c["mcs"], c["nss"], c["sgi"])
+        nsym = -(-(16 + 8 * total + 6) // air.ndbps)
+        if ppdu["psdu"] != (nsym * air.ndbps - 22) // 8:
+            errors.append(f"{name}: PSDU length {ppdu['psdu']} does not fill {nsym} symbols")
+        # Every new MPDU is recorded with the scoreboard
+        want_new = [(m["sn"], m["descs"][0], len(m["descs"]), m["len"])
+                    for m in dropped + plan if not m["retry"]]
+        got_new = new_by_queue.get(c["queue"], [])
+        if got_new != want_new:
+            errors.append(f"{name}: scoreboard records {got_new[:3]} want {want_new[:3]}")
+        mpdus = deaggregate(bytes(ppdu["data"][:ppdu["psdu"]]), plan, errors, name)
+        late = {sn for kind, sn, _ in r["events"] if kind == EV_LATE}
+        failed = {sn for kind, sn, status in r["events"] if kind == EV_ERROR and status != 6}
+        if "error_msdu" in c:
+            bad_index = c["descs"][c["error_msdu"]]["index"]
+            bad = [m["sn"] for m in plan if bad_index in m["descs"]]
+            if bad and set(bad) != failed:
+                errors.append(f"{name}: fetch error reported for {failed}, want {bad}")
+        sent = [sn for kind, sn, _ in r["events"] if kind == EV_SENT]
+        if len(mpdus) != len(plan):
+            errors.append(f"{name}: {len(mpdus)} subframes, want {len(plan)}")
+            continue
+        for m, got in zip(plan, mpdus):
+            if got is None:
+                if m["sn"] not in late | failed:
+                    errors.append(f"{name}: SN {m['sn']} sent empty without a late report")
+                continue
+            body, eof = got
+            if eof != (len(plan) == 1):
+                errors.append(f"{name}: EOF bit {eof} on SN {m['sn']}")
+            check_mpdu(c, body, m, r["info"][0], errors, f"{name} SN {m['sn']}")
+        if len(sent) + len(late) + len(failed) != len(plan):
+            errors.append(f"{name}: {len(sent)} sent and {len(late)} late reports")
+        print(f"check: {name}: {len(mpdus) - len(late) - len(failed)} MPDUs verified, "
+              f"{len(late)} late, {len(failed)} failed, "
+              f"PSDU {ppdu['psdu']} octets")
+    for e in errors[:30]:
+        print("check: " + e)
+    if errors:
+        print(f"FAIL tx_agg: {len(errors)} mismatches")
+        sys.exit(1)
+    print("PASS tx_agg")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+"""Write whole-unit vectors: stations, rings, host buffers, retries and plan requests."""
+
+import json
+import random
+import sys
+from pathlib import Path
+
+rng = random.Random(4242)
+
+OWN = bytes.fromhex("020000000001")
+PEER = bytes.fromhex("020000000042")
+KIND_QOS_DATA = 0
+KIND_MGMT = 2
+FMT_NON_HT = 0
+FMT_VHT = 2
+MAX_MPDU_CODES = {3895: 0, 7991: 1, 11454: 2}
+
+
+class Host:
+    def __init__(self):
+        self.lines = []
+        self.next_addr = 0x1000
+
+    def buffer(self, octets):
+        addr = self.next_addr
+        self.next_addr += (len(octets) + 63) // 64 * 64 + 64
+        for off in range(0, len(octets), 32):
+            self.lines.append(f"MEM {addr + off} {octets[off:off + 32].hex()}")
+        return addr
+
+
+def msdu_payload(length):
+    body = bytes([0xAA, 0xAA, 0x03, 0, 0, 0, 0x08, 0x00])
+    return (body + bytes(rng.randrange(256) for _ in range(length)))[:length]
+
+
+def make_ring(host, queue, msdus, kind=KIND_QOS_DATA, ht=0, group=0, tid=5, station=3,
+              start_index=0):
+    """msdus: list of lists of descriptor buffer lengths. Returns descriptor records."""
+    descs = []
+    index = start_index
+    for m, parts in enumerate(msdus):
+        da = bytes([0x01, 0x00, 0x5E, 0, m >> 8, m & 0xFF]) if group else \
+            bytes([0x02, 0x10, 0, 0, m >> 8, m & 0xFF])
+        sa = bytes([0x02, 0x20, 0, 0, m >> 8, m & 0xFF])
+        for p, length in enumerate(parts):
+            data = msdu_payload(length)
+            addr = host.buffer(data)
+            d = {"index": index, "first": p == 0, "last": p == len(parts) - 1, "kind": kind,
+                 "tid": tid, "station": station, "len": length, "addr": addr,
+                 "da": da.hex(), "sa": sa.hex(), "data": data.hex(), "msdu": m}
+            host.lines.append(
+                f"DESC {queue} {index} {int(d['first'])} {int(d['last'])} {kind} {ht} {tid} {station} "
+                f"{length} {addr} {int.from_bytes(da, 'little'):012x} "
+                f"{int.from_bytes(sa, 'little'):012x} {group} {group}")
+            descs.append(d)
+            index += 1
+    return descs
+
+
+def case(host, cases, name, **kw):
+    c = {"name": name, "session": len(cases) + 1, "ring": None, "budget_us": 0,
+         "room_next": rng.randrange(4096), "room_count": 64, "max_mpdus": 64,
+         "rts_threshold": 65535, "max_mpdu": 11454, "ampdu_exp": 7, "amsdu_ok": 1,
+         "format": FMT_VHT, "mcs": 9, "nss": 2, "sgi": 1, "msdus": [[1500]] * 20,
+         "retries": [], "kind": KIND_QOS_DATA, "ht": 0, "ac": 2, "hold": False, "group": 0}
+    c.update(kw)
+    queue = (4 + c["session"]) if c["ring"] is None else c["ring"]
+    c["queue"] = queue
+    c["descs"] = make_ring(host, queue, c["msdus"], kind=c["kind"], ht=c["ht"], group=c["group"])
+    # Retries point at the first descriptors of the ring, which the host keeps for refetch
+    sta_rate = (c["format"], c["mcs"], c["nss"] - 1, c["sgi"])
+    host.lines.append(
+        f"CASE {c['session'] if c['ring'] is None else 0} {int(c['ring'] is not None)} "
+        f"{c['ring'] or 0} {c['budget_us'] * 320} {c['room_next']} {c['room_count']} "
+        f"{c['max_mpdus']} {c['rts_threshold']} {MAX_MPDU_CODES[c['max_mpdu']]} {c['ampdu_exp']} "
+        f"{c['amsdu_ok']} {sta_rate[0]} {sta_rate[1]} {sta_rate[2]} {sta_rate[3]} "
+        f"{len(c['descs'])} {c.get('first_new', 0)} {c['ac']}")
+    if "error_msdu" in c or "slow_after" in c:
+        error_addr = c["descs"][c["error_msdu"]]["addr"] if "error_msdu" in c else 0
+        host.lines.append(f"FAULT {error_addr} {c.get('slow_after', 1 << 31)}")
+    if "reset_after" in c:
+        host.lines.append(f"RESET {c['reset_after']}")
+    for r in c["retries"]:
+        host.lines.append(f"RETRY {r['sn']} {r['desc_index']} {r['descs']} {r['mpdu_len']}")
+    host.lines.append("RUN2" if c.get("pair") else ("" if c["hold"] else "RUN"))
+    cases.append(c)
+    print(f"gen: case {name}, {len(c['msdus'])} MSDUs")
+
+
+def main():
+    out = Path(sys.argv[1])
+    out.mkdir(parents=True, exist_ok=True)
+    host = Host()
+    cases = []
+
+    # The first worked example: ten MPDUs of five 1,500-octet MSDUs, 76,160 octets
+    case(host, cases, "worked_example", msdus=[[1500]] * 50, max_mpdu=7991, max_mpdus=10, ht=1)
+    case(host, cases, "amsdu_ppdu_limit", msdus=[[1500]] * 40, mcs=9, nss=2, budget_us=0)
+    case(host, cases, "txop_trim", msdus=[[1500]] * 30, mcs=5, nss=1, budget_us=400)
+    case(host, cases, "txop_rts", msdus=[[1500]] * 30, mcs=5, nss=1, budget_us=400,
+         rts_threshold=2000)
+    case(host, cases, "ampdu_limit", msdus=[[1500]] * 30, ampdu_exp=0)
+    case(host, cases, "mpdu_limit", msdus=[[1500]] * 12, max_mpdu=3895)
+    case(host, cases, "count_limit", msdus=[[700]] * 30, max_mpdus=3)
+    case(host, cases, "window", msdus=[[400]] * 40, room_count=4)
+    case(host, cases, "ppdu_limit", msdus=[[1500]] * 30, mcs=0, nss=1, sgi=0, budget_us=0)
+    case(host, cases, "chains_pads",
+         msdus=[[rng.randrange(1, 300) for _ in range(rng.randrange(1, 4))] for _ in range(25)])
+    case(host, cases, "no_amsdu", msdus=[[rng.randrange(40, 1600)] for _ in range(20)],
+         amsdu_ok=0)
+    # A first MSDU longer than the peer's MPDU limit is dropped and the rest are sent
+    case(host, cases, "too_long", msdus=[[1500, 1500, 1500]] + [[1000]] * 8, max_mpdu=3895)
+    case(host, cases, "first_alone", msdus=[[1500]] * 6, mcs=0, nss=1, budget_us=150)
+    # Retries of MPDUs built from the first descriptors, then new MSDUs after them
+    retry_msdus = [[1500]] * 4 + [[900]] * 10
+    c_idx = len(cases)
+    case(host, cases, "retries_first", msdus=retry_msdus, first_new=4, room_count=6,
+         retries=[{"sn": 4000 + i, "desc_index": 2 * i, "descs": 2,
+                   "mpdu_len": 26 + 14 + 1500 + 2 + 14 + 1500 + 4} for i in range(2)])
+    case(host, cases, "late_fetch", msdus=[[1500]] * 28, slow_after=7)
+    case(host, cases, "fetch_error", msdus=[[1200]] * 20, error_msdu=9)
+    case(host, cases, "reset_mid_ppdu", msdus=[[1500]] * 30, reset_after=300)
+    case(host, cases, "after_reset", msdus=[[rng.randrange(40, 1600)] for _ in range(30)])
+    # Two categories planned together, then sent in turn
+    case(host, cases, "pair_vi", msdus=[[1200]] * 20, ac=2, hold=True)
+    case(host, cases, "pair_be", msdus=[[rng.randrange(40, 1600)] for _ in range(20)], ac=1,
+         pair=True)
+    case(host, cases, "ring_single", ring=1, msdus=[[300], [200]], amsdu_ok=0)
+    case(host, cases, "ring_group", ring=3, msdus=[[120]], amsdu_ok=0, group=1)
+    case(host, cases, "ring_nonht", ring=2, msdus=[[700]], amsdu_ok=0, format=0, mcs=4, nss=1,
+         sgi=0)
+
+    (out / "cmds.txt").write_text("\n".join(host.lines + ["END"]) + "\n")
+    (out / "cases.json").write_text(json.dumps(cases))
+    print(f"gen: {len(cases)} cases")
+
+
+if __name__ == "__main__":
+    main()

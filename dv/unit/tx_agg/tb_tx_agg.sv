@@ -1,0 +1,783 @@
+// Transmit aggregator unit testbench
+
+module tb_tx_agg;
+
+  import clm_pkg::*;
+  import clm_tx_agg_pkg::*;
+
+  localparam int unsigned STG_BLOCKS = 512;
+  localparam int unsigned STG_WORDS = STG_BLOCKS * 32;
+  localparam int unsigned STG_RD_LATENCY = 2;
+  localparam int unsigned AT_LATENCY = 6;
+  localparam int unsigned DATA_LATENCY = 24;
+  localparam int unsigned SLOW_DATA_LATENCY = 8000;
+  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned CASE_CYCLES = 1_000_000;
+  localparam int unsigned STATION = 3;
+  localparam int unsigned VHT_PREAMBLE_CYC = 40 * CYC_PER_US;
+
+  logic                              clk;
+  logic                              rst_n;
+  longint unsigned                   cycle;
+
+  // Unit ports
+  cfg_t                              reg_all_cfg;
+  logic                              reg_agg_tbl_wr_valid;
+  logic                              agg_reg_tbl_wr_ready;
+  tbl_wr_t                           reg_agg_tbl_wr;
+  logic                              ca_agg_plan_req_valid;
+  logic                              agg_ca_plan_req_ready;
+  plan_req_t                         ca_agg_plan_req;
+  logic            [     AC_NUM-1:0] agg_ca_plan_valid;
+  plan_info_t      [     AC_NUM-1:0] agg_ca_plan_info;
+  logic                              agg_ca_plan_empty_valid;
+  ac_e                               agg_ca_plan_empty;
+  logic                              ca_agg_start_valid;
+  plan_start_t                       ca_agg_start;
+  logic                              ca_agg_ctrl_valid;
+  logic                              agg_ca_ctrl_ready;
+  ctrl_frame_t                       ca_agg_ctrl;
+  logic                              agg_ca_txend_valid;
+  tx_end_t                           agg_ca_txend;
+  logic                              rsp_agg_ctrl_valid;
+  logic                              agg_rsp_ctrl_ready;
+  ctrl_frame_t                       rsp_agg_ctrl;
+  logic                              agg_tba_plan_req_valid;
+  logic                              tba_agg_plan_req_ready;
+  logic            [     SESS_W-1:0] agg_tba_plan_req_session;
+  logic                              tba_agg_retry_valid;
+  logic                              agg_tba_retry_ready;
+  tba_retry_t                        tba_agg_retry;
+  tba_room_t                         tba_agg_room;
+  logic                              agg_tba_new_valid;
+  tba_new_t                          agg_tba_new;
+  logic                              agg_tba_event_valid;
+  tba_event_t                        agg_tba_event;
+  logic                              tba_agg_merge_valid;
+  logic            [     SESS_W-1:0] tba_agg_merge_session;
+  logic                              agg_dma_desc_req_valid;
+  logic                              dma_agg_desc_req_ready;
+  desc_req_t                         agg_dma_desc_req;
+  logic                              dma_agg_desc_valid;
+  logic                              agg_dma_desc_ready;
+  desc_rsp_t                         dma_agg_desc;
+  logic                              agg_dma_data_req_valid;
+  logic                              dma_agg_data_req_ready;
+  data_req_t                         agg_dma_data_req;
+  logic                              dma_agg_data_valid;
+  logic                              agg_dma_data_ready;
+  data_rsp_t                         dma_agg_data;
+  logic                              agg_at_req_valid;
+  logic                              at_agg_req_ready;
+  at_req_t                           agg_at_req;
+  logic                              at_agg_rsp_valid;
+  at_rsp_t                           at_agg_rsp;
+  logic                              agg_stg_alloc_valid;
+  logic                              stg_agg_alloc_ready;
+  ac_e                               agg_stg_alloc_ac;
+  logic            [STG_BLOCK_W-1:0] stg_agg_alloc_block;
+  logic                              agg_stg_wr_valid;
+  stg_tx_addr_t                      agg_stg_wr_addr;
+  logic            [           63:0] agg_stg_wr_data;
+  logic                              stg_agg_wr_ready;
+  logic                              agg_stg_rd_valid;
+  stg_tx_addr_t                      agg_stg_rd_addr;
+  logic                              stg_agg_rd_valid;
+  stg_rd_t                           stg_agg_rd_data;
+  logic                              agg_stg_free_valid;
+  logic            [STG_BLOCK_W-1:0] agg_stg_free_block;
+  ac_e                               agg_stg_free_ac;
+  logic                              mac_phy_txstart_valid;
+  txvector_t                         mac_phy_txvector;
+  logic                              phy_mac_txstart_ready;
+  logic                              mac_phy_tx_valid;
+  logic            [           63:0] mac_phy_tx_data;
+  logic                              mac_phy_tx_last;
+  logic                              phy_mac_tx_ready;
+  logic                              phy_mac_txend;
+
+  clm_tx_agg u_dut (.*);
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL tb_tx_agg: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  int           fout;
+
+  // Host memory and descriptor rings
+  byte unsigned host_mem   [longint unsigned];
+  tx_desc_t     ring       [int unsigned]     [int unsigned];
+  int unsigned  ring_fetch [int unsigned];
+  int unsigned  ring_posted[int unsigned];
+
+  function automatic int unsigned queue_number(queue_t txq);
+    return txq.is_session ? AC_NUM + int'(txq.session) : int'(txq.session[1:0]);
+  endfunction
+
+  // Descriptor model: answers each request in order, one beat a cycle with random gaps
+  desc_rsp_t desc_beats[$];
+
+  // Every model drives its outputs from flops so the design samples settled values
+  always @(posedge clk) begin
+    if (dma_agg_desc_valid && agg_dma_desc_ready) begin
+      void'(desc_beats.pop_front());
+    end
+    if (agg_dma_desc_req_valid && dma_agg_desc_req_ready) begin
+      automatic int unsigned q = queue_number(agg_dma_desc_req.txq);
+      automatic
+      int unsigned
+      start = agg_dma_desc_req.refetch ? agg_dma_desc_req.index : ring_fetch[q];
+      automatic int unsigned n = agg_dma_desc_req.count;
+      automatic desc_rsp_t beat;
+      if (!agg_dma_desc_req.refetch && (ring_posted[q] - ring_fetch[q] < n)) begin
+        n = ring_posted[q] - ring_fetch[q];
+      end
+      if (!agg_dma_desc_req.refetch) begin
+        ring_fetch[q] = ring_fetch[q] + n;
+      end
+      $fdisplay(fout, "DREQ %0d %0d %0d %0d", q, agg_dma_desc_req.refetch, start, n);
+      if (n == 0) begin
+        beat = '0;
+        beat.txq = agg_dma_desc_req.txq;
+        beat.error = 1'b1;
+        beat.last = 1'b1;
+        desc_beats.push_back(beat);
+      end
+      for (int unsigned i = 0; i < n; i++) begin
+        beat = '0;
+        beat.txq = agg_dma_desc_req.txq;
+        beat.index = 16'(start + i);
+        beat.desc = ring[q][start+i];
+        beat.last = (i == n - 1);
+        desc_beats.push_back(beat);
+      end
+    end
+    dma_agg_desc_req_ready <= rst_n && ($urandom_range(0, 3) != 0);
+    dma_agg_desc_valid <= (desc_beats.size() != 0);
+    dma_agg_desc <= (desc_beats.size() != 0) ? desc_beats[0] : '0;
+  end
+
+  // Buffer data model: 16 octets a beat after a fixed latency
+  data_rsp_t       data_beats     [$];
+  longint unsigned error_addr;
+  int unsigned     slow_after;
+  int unsigned     data_reqs_seen;
+  int unsigned     slow_base;
+  longint unsigned data_due       [$];
+
+  always @(posedge clk) begin
+    if (dma_agg_data_valid && agg_dma_data_ready) begin
+      void'(data_beats.pop_front());
+      void'(data_due.pop_front());
+    end
+    if (agg_dma_data_req_valid && dma_agg_data_req_ready) begin
+      automatic data_rsp_t beat;
+      automatic int unsigned left = agg_dma_data_req.len;
+      automatic longint unsigned addr = agg_dma_data_req.addr;
+      data_reqs_seen <= data_reqs_seen + 1;
+      while (left != 0) begin
+        automatic int unsigned take = (left > 16) ? 16 : left;
+        beat = '0;
+        beat.tag = agg_dma_data_req.tag;
+        beat.bytes = 5'(take);
+        for (int unsigned b = 0; b < take; b++) begin
+          beat.data[8*b+:8] = host_mem.exists(addr + b) ? host_mem[addr+b] : 8'h00;
+        end
+        left -= take;
+        addr += take;
+        beat.last  = (left == 0);
+        beat.error = (agg_dma_data_req.addr == error_addr);
+        data_beats.push_back(beat);
+        data_due.push_back(
+            cycle + ((data_reqs_seen - slow_base >= slow_after) ? SLOW_DATA_LATENCY :
+                                                                     DATA_LATENCY));
+      end
+    end
+    dma_agg_data_req_ready <= rst_n && (data_beats.size() < 256);
+    dma_agg_data_valid <= (data_beats.size() != 0) && (cycle + 1 >= data_due[0]);
+    dma_agg_data <= (data_beats.size() != 0) ? data_beats[0] : '0;
+  end
+
+  // Scoreboard model: retries in order, then the window room
+  tba_retry_t retry_beats[$];
+  tba_room_t  room;
+  tba_room_t  room_of    [int unsigned];
+  tba_retry_t retries_of [int unsigned] [$];
+
+  assign tba_agg_plan_req_ready = rst_n;
+  assign tba_agg_room = room;
+  assign tba_agg_merge_valid = 1'b0;
+  assign tba_agg_merge_session = '0;
+
+  always @(posedge clk) begin
+    if (tba_agg_retry_valid && agg_tba_retry_ready) begin
+      void'(retry_beats.pop_front());
+    end
+    if (agg_tba_plan_req_valid && tba_agg_plan_req_ready) begin
+      automatic tba_retry_t last_beat = '0;
+      foreach (retries_of[agg_tba_plan_req_session][i]) begin
+        retry_beats.push_back(retries_of[agg_tba_plan_req_session][i]);
+      end
+      room = room_of[agg_tba_plan_req_session];
+      last_beat.last = 1'b1;
+      retry_beats.push_back(last_beat);
+    end
+    tba_agg_retry_valid <= (retry_beats.size() != 0);
+    tba_agg_retry <= (retry_beats.size() != 0) ? retry_beats[0] : '0;
+    if (rst_n && agg_tba_new_valid) begin
+      $fdisplay(fout, "NEW %0d %0d %0d %0d %0d", queue_number(agg_tba_new.txq), agg_tba_new.sn,
+                agg_tba_new.rec.desc_index, agg_tba_new.rec.msdus, agg_tba_new.rec.mpdu_len);
+    end
+    if (rst_n && agg_tba_event_valid) begin
+      $fdisplay(fout, "EV %0d %0d %0d", agg_tba_event.kind, agg_tba_event.ssn,
+                agg_tba_event.status);
+    end
+  end
+
+  // Air-time model with VHT at 80 MHz and non-HT rates
+  at_rsp_t         at_rsps[$];
+  longint unsigned at_due [$];
+
+  function automatic longint unsigned vht_bits(input phy_rate_t rate);
+    int unsigned table80[10] = '{117, 234, 351, 468, 702, 936, 1053, 1170, 1404, 1560};
+    return longint'(table80[rate.mcs]) * (rate.nss_m1 + 1);
+  endfunction
+
+  function automatic longint unsigned nonht_bits(input logic [3:0] mcs);
+    int unsigned table_bits[8] = '{24, 36, 48, 72, 96, 144, 192, 216};
+    return table_bits[mcs[2:0]];
+  endfunction
+
+  function automatic at_rsp_t air_time(input at_req_t req);
+    at_rsp_t rsp;
+    longint unsigned ndbps;
+    longint unsigned pre;
+    longint unsigned sym;
+    longint unsigned nsym;
+    longint unsigned ppdu;
+    longint unsigned fit;
+    rsp = '0;
+    rsp.tag = req.tag;
+    if (req.rate.format == FMT_VHT) begin
+      ndbps = vht_bits(req.rate);
+      pre   = VHT_PREAMBLE_CYC;
+      sym   = req.rate.sgi ? SYM_SGI_CYC : SYM_LGI_CYC;
+    end else begin
+      ndbps = nonht_bits(req.rate.mcs);
+      pre   = NONHT_PREAMBLE_CYC;
+      sym   = 4 * CYC_PER_US;
+    end
+    nsym = (16 + 8 * longint'(req.length) + 6 + ndbps - 1) / ndbps;
+    ppdu = pre + nsym * sym;
+    rsp.nsym = 16'(nsym);
+    rsp.ppdu_cycles = CYC_W'(ppdu);
+    rsp.psdu_padded = (req.rate.format == FMT_VHT) ? PSDU_LEN_W'((nsym * ndbps - 22) / 8) :
+                                                      req.length;
+    fit = 0;
+    if (req.cycles > pre) begin
+      nsym = (req.cycles - pre) / sym;
+      fit  = (nsym * ndbps > 22) ? (nsym * ndbps - 22) / 8 : 0;
+    end
+    rsp.fit_length  = PSDU_LEN_W'(fit);
+    rsp.duration_us = 16'((longint'(req.cycles) + ppdu + CYC_PER_US - 1) / CYC_PER_US);
+    return rsp;
+  endfunction
+
+  assign at_agg_req_ready = rst_n;
+
+  always @(posedge clk) begin
+    if (at_agg_rsp_valid) begin
+      void'(at_rsps.pop_front());
+      void'(at_due.pop_front());
+    end
+    if (agg_at_req_valid && at_agg_req_ready) begin
+      at_rsps.push_back(air_time(agg_at_req));
+      at_due.push_back(cycle + AT_LATENCY);
+    end
+    at_agg_rsp_valid <= (at_rsps.size() != 0) && (cycle + 1 >= at_due[0]);
+    at_agg_rsp <= (at_rsps.size() != 0) ? at_rsps[0] : '0;
+  end
+
+  // Staging model: block pool, random write waits, fixed read latency
+  logic        [           63:0] stg_mem         [     STG_WORDS];
+  bit                            block_used      [    STG_BLOCKS];
+  int unsigned                   blocks_used;
+  logic                          rd_valid_pipe   [STG_RD_LATENCY];
+  stg_rd_t                       rd_data_pipe    [STG_RD_LATENCY];
+  logic        [STG_BLOCK_W-1:0] alloc_pick;
+
+  logic                          wr_ready_random;
+
+  assign stg_agg_wr_ready = !agg_stg_rd_valid && wr_ready_random;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (agg_stg_alloc_valid && stg_agg_alloc_ready) begin
+        block_used[stg_agg_alloc_block] = 1'b1;
+        blocks_used++;
+        $fdisplay(fout, "ALLOC %0d", stg_agg_alloc_block);
+      end
+      if (agg_stg_free_valid) begin
+        if (!block_used[agg_stg_free_block]) begin
+          $fflush(fout);
+          $display("FAIL tb_tx_agg: block %0d freed twice", agg_stg_free_block);
+          $fatal(1);
+        end
+        block_used[agg_stg_free_block] = 1'b0;
+        blocks_used--;
+        $fdisplay(fout, "FREE %0d %0d", agg_stg_free_block, u_dut.frm_bld_free_valid);
+      end
+      if (agg_stg_wr_valid && stg_agg_wr_ready) begin
+        if (!block_used[agg_stg_wr_addr.block]) begin
+          $display("FAIL tb_tx_agg: write to free block %0d", agg_stg_wr_addr.block);
+          $fatal(1);
+        end
+        stg_mem[{agg_stg_wr_addr.block, agg_stg_wr_addr.word}] = agg_stg_wr_data;
+      end
+    end
+    wr_ready_random <= ($urandom_range(0, 7) != 0);
+
+    // Offer a random free block, chosen after this cycle's allocations and returns
+    begin
+      automatic int unsigned start = $urandom_range(0, STG_BLOCKS - 1);
+      alloc_pick = '0;
+      for (int unsigned i = 0; i < STG_BLOCKS; i++) begin
+        if (!block_used[(start+i)%STG_BLOCKS]) begin
+          alloc_pick = STG_BLOCK_W'((start + i) % STG_BLOCKS);
+          break;
+        end
+      end
+      stg_agg_alloc_block <= alloc_pick;
+      stg_agg_alloc_ready <= rst_n && (blocks_used < STG_BLOCKS) && ($urandom_range(0, 4) != 0);
+    end
+    rd_valid_pipe[0] <= rst_n && agg_stg_rd_valid;
+    rd_data_pipe[0].data <= stg_mem[{agg_stg_rd_addr.block, agg_stg_rd_addr.word}];
+    rd_data_pipe[0].uncorrectable <= 1'b0;
+    for (int i = 1; i < STG_RD_LATENCY; i++) begin
+      rd_valid_pipe[i] <= rd_valid_pipe[i-1];
+      rd_data_pipe[i]  <= rd_data_pipe[i-1];
+    end
+  end
+
+  assign stg_agg_rd_valid = rd_valid_pipe[STG_RD_LATENCY-1];
+  assign stg_agg_rd_data  = rd_data_pipe[STG_RD_LATENCY-1];
+
+  // PHY model: pulls in symbol bursts and ends a few cycles after the last word
+  bit          ppdu_open;
+  int unsigned burst_left;
+  int unsigned gap_left;
+  int unsigned end_wait;
+  int unsigned txends;
+
+  always @(posedge clk) begin
+    phy_mac_txend <= 1'b0;
+    phy_mac_txstart_ready <= 1'b0;
+    if (!rst_n) begin
+      ppdu_open <= 1'b0;
+      phy_mac_tx_ready <= 1'b0;
+      burst_left <= 0;
+      gap_left <= 0;
+      end_wait <= 0;
+    end else begin
+      if (mac_phy_txstart_valid && !phy_mac_txstart_ready) begin
+        phy_mac_txstart_ready <= ($urandom_range(0, 2) == 0);
+      end
+      if (mac_phy_txstart_valid && phy_mac_txstart_ready) begin
+        ppdu_open <= 1'b1;
+        $fdisplay(fout, "PPDU %0d %0d %0d %0d", mac_phy_txvector.rate.format,
+                  mac_phy_txvector.psdu_length, mac_phy_txvector.apep_length,
+                  mac_phy_txvector.rate.mcs);
+      end
+      if (mac_phy_tx_valid && phy_mac_tx_ready) begin
+        $fdisplay(fout, "W %016x %0d", mac_phy_tx_data, mac_phy_tx_last);
+        if (mac_phy_tx_last) begin
+          ppdu_open <= 1'b0;
+          end_wait  <= $urandom_range(2, 12);
+        end
+      end
+      if (end_wait != 0) begin
+        end_wait <= end_wait - 1;
+        if (end_wait == 1) begin
+          phy_mac_txend <= 1'b1;
+        end
+      end
+      if (burst_left != 0) begin
+        burst_left <= burst_left - 1;
+        phy_mac_tx_ready <= (burst_left != 1);
+      end else if (gap_left != 0) begin
+        gap_left <= gap_left - 1;
+        phy_mac_tx_ready <= 1'b0;
+      end else begin
+        burst_left <= $urandom_range(1, 48);
+        gap_left <= $urandom_range(8, 160);
+        phy_mac_tx_ready <= 1'b1;
+      end
+    end
+  end
+
+  // Measure the builder: staged octets over the cycles it is busy
+  longint unsigned build_busy_cycles;
+  longint unsigned build_words;
+
+  always @(posedge clk) begin
+    if (agg_ca_txend_valid) begin
+      txends <= txends + 1;
+    end
+    if (rst_n && u_dut.bld_str_busy) begin
+      build_busy_cycles <= build_busy_cycles + 1;
+    end
+    if (rst_n && agg_stg_wr_valid && stg_agg_wr_ready) begin
+      build_words <= build_words + 1;
+    end
+  end
+
+  // Write one table entry
+  task automatic table_write(input table_e table_id, input int unsigned index,
+                             input logic [TBL_DATA_W-1:0] data);
+    @(negedge clk);
+    reg_agg_tbl_wr_valid = 1'b1;
+    reg_agg_tbl_wr.table_id = table_id;
+    reg_agg_tbl_wr.index = TBL_INDEX_W'(index);
+    reg_agg_tbl_wr.data = data;
+    do @(posedge clk); while (!agg_reg_tbl_wr_ready);
+    @(negedge clk);
+    reg_agg_tbl_wr_valid = 1'b0;
+  endtask
+
+  // Ask for two plans of different categories back to back, then wait for both
+  task automatic plan_pair(input plan_req_t first, input plan_req_t second);
+    longint unsigned start = cycle;
+    plan_req_t reqs[2];
+    reqs[0] = first;
+    reqs[1] = second;
+    foreach (reqs[i]) begin
+      @(negedge clk);
+      ca_agg_plan_req = reqs[i];
+      ca_agg_plan_req_valid = 1'b1;
+      do @(posedge clk); while (!agg_ca_plan_req_ready);
+      @(negedge clk);
+      ca_agg_plan_req_valid = 1'b0;
+    end
+    while (!(agg_ca_plan_valid[first.ac] && agg_ca_plan_valid[second.ac])) begin
+      @(posedge clk);
+      if (cycle - start > CASE_CYCLES) begin
+        $display("FAIL tb_tx_agg: paired plans never ready");
+        $fatal(1);
+      end
+    end
+  endtask
+
+  // Start a ready plan and wait for its transmit end
+  task automatic send_plan(input ac_e ac, input int unsigned index);
+    int unsigned ends_at_start = txends;
+    $fdisplay(fout, "CASE %0d", index);
+    $fdisplay(fout, "INFO %0d %0d %0d %0d", agg_ca_plan_info[ac].duration_us,
+              agg_ca_plan_info[ac].mpdus, agg_ca_plan_info[ac].needs_rts,
+              agg_ca_plan_info[ac].txvector.psdu_length);
+    @(negedge clk);
+    ca_agg_start_valid = 1'b1;
+    ca_agg_start.ac = ac;
+    @(negedge clk);
+    ca_agg_start_valid = 1'b0;
+    while (txends == ends_at_start) @(posedge clk);
+    $fdisplay(fout, "RATE 1 1");
+  endtask
+
+  // Reset the block in mid-PPDU and clear every model with it
+  task automatic pulse_reset(input int unsigned after_start);
+    while (!ppdu_open) @(posedge clk);
+    repeat (after_start) @(posedge clk);
+    @(negedge clk);
+    $display("tb: reset in mid-PPDU at cycle %0d", cycle);
+    $fdisplay(fout, "RESET");
+    rst_n = 1'b0;
+    desc_beats.delete();
+    data_beats.delete();
+    data_due.delete();
+    retry_beats.delete();
+    at_rsps.delete();
+    at_due.delete();
+    foreach (block_used[i]) block_used[i] = 1'b0;
+    blocks_used = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Read the command file and run each case
+  initial begin
+    string outdir;
+    string line;
+    string cmd;
+    int fin;
+    int n;
+    int unsigned cases_done;
+    longint unsigned a[20];
+    longint unsigned case_start;
+    sta_entry_t sta;
+    tx_sess_entry_t sess;
+    tba_retry_t retry;
+    tx_desc_t desc;
+    ac_e plan_ac;
+    ac_e prev_ac;
+    plan_req_t prev_req;
+    int unsigned case_session;
+    queue_t txq;
+    bit empty_seen;
+    int unsigned ends_before;
+    int unsigned reset_after;
+    bit did_reset;
+
+    if (!$value$plusargs("out=%s", outdir)) begin
+      outdir = ".";
+    end
+    fin  = $fopen({outdir, "/cmds.txt"}, "r");
+    fout = $fopen({outdir, "/capture.txt"}, "w");
+    if (fin == 0 || fout == 0) begin
+      $display("FAIL tb_tx_agg: cannot open files in %s", outdir);
+      $fatal(1);
+    end
+
+    cycle = 0;
+    reset_after = 0;
+    data_reqs_seen = 0;
+    slow_base = 0;
+    error_addr = '0;
+    slow_after = '1;
+    txends = 0;
+    blocks_used = 0;
+    cases_done = 0;
+    reg_all_cfg = '0;
+    reg_all_cfg.own_addr = 48'h01_00_00_00_00_02;
+    reg_all_cfg.bssid = 48'h01_00_00_00_00_02;
+    reg_all_cfg.basic_rates = 8'h15;
+    reg_all_cfg.tx_enable = 1'b1;
+    reg_agg_tbl_wr_valid = 1'b0;
+    reg_agg_tbl_wr = '0;
+    ca_agg_plan_req_valid = 1'b0;
+    ca_agg_plan_req = '0;
+    ca_agg_start_valid = 1'b0;
+    ca_agg_start = '0;
+    ca_agg_ctrl_valid = 1'b0;
+    ca_agg_ctrl = '0;
+    rsp_agg_ctrl_valid = 1'b0;
+    rsp_agg_ctrl = '0;
+    room = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    $display("tb: reset released, reading %s/cmds.txt", outdir);
+
+    while ($fgets(
+        line, fin
+    )) begin
+      n = $sscanf(line, "%s", cmd);
+      if (n != 1) begin
+        continue;
+      end
+      if (cmd == "MEM") begin
+        string hex;
+        n = $sscanf(line, "MEM %d %s", a[0], hex);
+        for (int i = 0; i < hex.len() / 2; i++) begin
+          host_mem[a[0]+i] = byte'(hex.substr(2 * i, 2 * i + 1).atohex());
+        end
+      end else if (cmd == "DESC") begin
+        n = $sscanf(
+            line,
+            "DESC %d %d %d %d %d %d %d %d %d %d %h %h %d %d",
+            a[0],
+            a[1],
+            a[2],
+            a[3],
+            a[4],
+            a[5],
+            a[6],
+            a[7],
+            a[8],
+            a[9],
+            a[10],
+            a[11],
+            a[12],
+            a[13]
+        );
+        desc = '0;
+        desc.first = a[2][0];
+        desc.last = a[3][0];
+        desc.kind = frame_kind_e'(a[4]);
+        desc.ht_control = a[5][0];
+        desc.tid = TID_W'(a[6]);
+        desc.station = STA_W'(a[7]);
+        desc.buf_len = 16'(a[8]);
+        desc.buf_addr = AXI_ADDR_W'(a[9]);
+        desc.da = a[10][47:0];
+        desc.sa = a[11][47:0];
+        desc.group = a[12][0];
+        desc.no_ack = a[13][0];
+        ring[a[0]][a[1]] = desc;
+      end else if (cmd == "CASE") begin
+        n = $sscanf(
+            line,
+            "CASE %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+            a[0],
+            a[1],
+            a[2],
+            a[3],
+            a[4],
+            a[5],
+            a[6],
+            a[7],
+            a[8],
+            a[9],
+            a[10],
+            a[11],
+            a[12],
+            a[13],
+            a[14],
+            a[15],
+            a[16],
+            a[17]
+        );
+        case_session = 32'(a[0]);
+        prev_req = ca_agg_plan_req;
+        prev_ac = plan_ac;
+        error_addr = '0;
+        slow_after = '1;
+        reg_all_cfg.max_mpdus = 7'(a[6]);
+        reg_all_cfg.rts_threshold = 16'(a[7]);
+        room_of[a[0]] = '{next_sn: SN_W'(a[4]), count: (WIN_W + 1)'(a[5])};
+        retries_of[a[0]] = {};
+        txq = '0;
+        txq.is_session = (a[1] == 0);
+        txq.session = (a[1] == 0) ? SESS_W'(a[0]) : SESS_W'(a[2]);
+        plan_ac = (a[1] == 0) ? ac_e'(a[17]) : ac_e'(a[2]);
+        ring_posted[queue_number(txq)] = 32'(a[15]) + 32'(a[16]);
+        ring_posted[queue_number(txq)] = 32'(a[15]);
+        ring_fetch[queue_number(txq)] = 32'(a[16]);
+        sta = '0;
+        sta.valid = 1'b1;
+        sta.addr = 48'h42_00_00_00_00_02;
+        sta.max_mpdu = max_mpdu_e'(a[8]);
+        sta.max_ampdu_exp = 3'(a[9]);
+        sta.amsdu_ok = a[10][0];
+        sta.rate.format = phy_format_e'(a[11]);
+        sta.rate.mcs = 4'(a[12]);
+        sta.rate.nss_m1 = 3'(a[13]);
+        sta.rate.bw = BW_80;
+        sta.rate.sgi = a[14][0];
+        sta.qos = 1'b1;
+        table_write(TBL_STATION, STATION, TBL_DATA_W'(sta));
+        if (a[1] == 0) begin
+          sess = '0;
+          sess.valid = 1'b1;
+          sess.station = STA_W'(STATION);
+          sess.tid = 4'd5;
+          sess.win_size = 7'd64;
+          table_write(TBL_TX_SESS, a[0], TBL_DATA_W'(sess));
+        end
+        ca_agg_plan_req.ac = plan_ac;
+        ca_agg_plan_req.txq = txq;
+        ca_agg_plan_req.budget_cycles = CYC_W'(a[3]);
+        ca_agg_plan_req.continuation = 1'b0;
+      end else if (cmd == "RESET") begin
+        n = $sscanf(line, "RESET %d", a[0]);
+        reset_after = 32'(a[0]);
+      end else if (cmd == "FAULT") begin
+        n = $sscanf(line, "FAULT %d %d", a[0], a[1]);
+        error_addr = a[0];
+        slow_after = 32'(a[1]);
+      end else if (cmd == "RETRY") begin
+        n = $sscanf(line, "RETRY %d %d %d %d", a[0], a[1], a[2], a[3]);
+        retry = '0;
+        retry.sn = SN_W'(a[0]);
+        retry.rec.desc_index = 16'(a[1]);
+        retry.rec.msdus = 6'(a[2]);
+        retry.rec.mpdu_len = MPDU_LEN_W'(a[3]);
+        retries_of[case_session].push_back(retry);
+      end else if (cmd == "RUN2") begin
+        case_start = cycle;
+        slow_base  = data_reqs_seen;
+        plan_pair(prev_req, ca_agg_plan_req);
+        send_plan(prev_ac, cases_done);
+        cases_done++;
+        send_plan(plan_ac, cases_done);
+        cases_done++;
+        while (blocks_used != 0 || u_dut.bld_str_busy) @(posedge clk);
+        $display("tb: cases %0d and %0d planned together, done at cycle %0d", cases_done - 1,
+                 cases_done, cycle);
+      end else if (cmd == "RUN") begin
+        case_start = cycle;
+        slow_base = data_reqs_seen;
+        build_busy_cycles = 0;
+        build_words = 0;
+        ends_before = txends;
+        empty_seen = 1'b0;
+        $fdisplay(fout, "CASE %0d", cases_done);
+        @(negedge clk);
+        ca_agg_plan_req_valid = 1'b1;
+        do @(posedge clk); while (!agg_ca_plan_req_ready);
+        @(negedge clk);
+        ca_agg_plan_req_valid = 1'b0;
+        // Wait for the plan and its first MPDU, then start it
+        while (!agg_ca_plan_valid[plan_ac] && !empty_seen) begin
+          @(posedge clk);
+          if (agg_ca_plan_empty_valid) begin
+            empty_seen = 1'b1;
+          end
+          if (cycle - case_start > CASE_CYCLES) begin
+            $display("FAIL tb_tx_agg: case %0d never ready", cases_done);
+            $fatal(1);
+          end
+        end
+        if (!empty_seen) begin
+          $fdisplay(fout, "INFO %0d %0d %0d %0d", agg_ca_plan_info[plan_ac].duration_us,
+                    agg_ca_plan_info[plan_ac].mpdus, agg_ca_plan_info[plan_ac].needs_rts,
+                    agg_ca_plan_info[plan_ac].txvector.psdu_length);
+          @(negedge clk);
+          ca_agg_start_valid = 1'b1;
+          ca_agg_start.ac = plan_ac;
+          @(negedge clk);
+          ca_agg_start_valid = 1'b0;
+          did_reset = (reset_after != 0);
+          if (did_reset) begin
+            pulse_reset(reset_after);
+            reset_after = 0;
+          end
+          while (txends == ends_before && !did_reset) begin
+            @(posedge clk);
+            if (cycle - case_start > CASE_CYCLES) begin
+              $display("FAIL tb_tx_agg: case %0d never ended", cases_done);
+              $fatal(1);
+            end
+          end
+        end
+        // Let the builder finish and return every block
+        while (blocks_used != 0 || u_dut.bld_str_busy) begin
+          @(posedge clk);
+          if (cycle - case_start > CASE_CYCLES) begin
+            $display("FAIL tb_tx_agg: case %0d holds %0d blocks", cases_done, blocks_used);
+            $fatal(1);
+          end
+        end
+        $fdisplay(fout, "RATE %0d %0d", build_words * 8, build_busy_cycles);
+        cases_done++;
+        $display("tb: case %0d done at cycle %0d, builder %0d octets in %0d busy cycles",
+                 cases_done, cycle, build_words * 8, build_busy_cycles);
+      end else if (cmd == "END") begin
+        break;
+      end
+    end
+    repeat (20) @(posedge clk);
+    $fclose(fout);
+    $display("tb: simulation done, %0d cases, %0d cycles", cases_done, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,111 @@
+// Transmit aggregator internal types
+
+package clm_tx_agg_pkg;
+
+  import clm_pkg::*;
+
+  // Control frame words held by the framer
+  localparam int unsigned CTRL_WORDS = 4;
+  localparam int unsigned CTRL_INDEX_W = 2;
+
+  // MPDU word counts
+  localparam int unsigned MPDU_WORD_W = 11;
+  localparam int unsigned PSDU_DWORD_W = PSDU_LEN_W - 1;
+  localparam int unsigned STG_BLOCK_WORDS = 32;
+
+  // Staging state of an MPDU when its turn comes
+  typedef enum logic [1:0] {
+    MPDU_STAGED = 2'd0,
+    MPDU_LATE   = 2'd1,
+    MPDU_FAILED = 2'd2
+  } mpdu_state_e;
+
+  // PPDU start from the planner to the framer
+  typedef struct packed {
+    txvector_t   txvector;
+    logic [15:0] duration_us;
+    ac_e         ac;
+    queue_t      txq;
+    logic [6:0]  mpdus;
+  } frm_start_t;
+
+  // One MPDU of the running plan, handed to the framer in plan order
+  typedef struct packed {
+    mpdu_state_e            state;
+    logic [SN_W-1:0]        sn;
+    logic [MPDU_LEN_W-1:0]  mpdu_len;
+    logic                   retry;
+    logic [STG_BLOCK_W-1:0] first_block;
+    tx_status_e             status;
+  } frm_mpdu_t;
+
+  // Framer token kinds
+  typedef enum logic [1:0] {
+    TOK_FILL  = 2'd0,
+    TOK_DATA  = 2'd1,
+    TOK_SPILL = 2'd2
+  } frm_token_e;
+
+  // One or two 4-octet lanes of the PSDU, in order
+  typedef struct packed {
+    frm_token_e              kind;
+    logic                    two_dwords;
+    logic                    ppdu_last;
+    logic [63:0]             fill;
+    logic                    from_ctrl;
+    logic [CTRL_INDEX_W-1:0] ctrl_index;
+    logic                    first;
+    logic                    last;
+    logic [3:0]              bytes;
+    logic [15:0]             duration_us;
+    logic                    retry;
+    logic                    free_valid;
+    logic [STG_BLOCK_W-1:0]  free_block;
+  } frm_token_t;
+
+  // Plan buffers
+  localparam int unsigned PLAN_MPDUS = 64;
+  localparam int unsigned PLAN_INDEX_W = 6;
+  localparam int unsigned MPDU_DESC_MAX = 8;
+  localparam int unsigned QUEUES = 512;
+
+  // One MPDU of a plan
+  typedef struct packed {
+    logic [SN_W-1:0]       sn;
+    logic [MPDU_LEN_W-1:0] mpdu_len;
+    logic [15:0]           desc_index;
+    logic [3:0]            descs;
+    logic                  retry;
+    logic                  amsdu;
+  } pln_rec_t;
+
+  // Plan summary kept per category
+  typedef struct packed {
+    plan_info_t       info;
+    logic [STA_W-1:0] station;
+    logic [47:0]      ra;
+  } pln_hdr_t;
+
+  // Descriptors not yet planned, per queue
+  typedef struct packed {
+    logic [15:0] index;
+    logic [4:0]  count;
+  } pln_carry_t;
+
+  // Staging state of a planned MPDU
+  typedef enum logic [1:0] {
+    STAGE_WAIT    = 2'd0,
+    STAGE_DONE    = 2'd1,
+    STAGE_FAILED  = 2'd2,
+    STAGE_SKIPPED = 2'd3
+  } stage_state_e;
+
+  // Air-time query phases of the planner
+  typedef enum logic [1:0] {
+    TIME_IDLE    = 2'd0,
+    TIME_CONTROL = 2'd1,
+    TIME_FIT     = 2'd2,
+    TIME_PSDU    = 2'd3
+  } time_phase_e;
+
+endpackage

@@ -1,0 +1,511 @@
+// MPDU builder
+
+module clm_tx_build
+  import clm_pkg::*;
+  import clm_tx_agg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cfg_t reg_all_cfg,
+
+    // Jobs from the plan buffers
+    input  logic                        str_bld_job_valid,
+    output logic                        bld_str_job_ready,
+    input  ac_e                         str_bld_job_ac,
+    input  logic     [PLAN_INDEX_W-1:0] str_bld_job_index,
+    input  pln_rec_t                    str_bld_job_rec,
+    input  pln_hdr_t                    str_bld_job_hdr,
+    output logic                        bld_str_busy,
+    output ac_e                         bld_str_busy_ac,
+    output logic                        bld_str_done_valid,
+    output ac_e                         bld_str_done_ac,
+    output logic     [PLAN_INDEX_W-1:0] bld_str_done_index,
+    output logic                        bld_str_done_ok,
+    output logic     [ STG_BLOCK_W-1:0] bld_str_done_block,
+    input  logic                        str_bld_done_keep,
+
+    // Descriptors and buffer data
+    output logic      bld_dma_desc_req_valid,
+    input  logic      dma_bld_desc_req_ready,
+    output desc_req_t bld_dma_desc_req,
+    input  logic      dma_bld_desc_valid,
+    input  desc_rsp_t dma_bld_desc,
+    output logic      agg_dma_data_req_valid,
+    input  logic      dma_agg_data_req_ready,
+    output data_req_t agg_dma_data_req,
+    input  logic      dma_agg_data_valid,
+    output logic      agg_dma_data_ready,
+    input  data_rsp_t dma_agg_data,
+
+    // Transmit staging
+    output logic                           agg_stg_alloc_valid,
+    input  logic                           stg_agg_alloc_ready,
+    output ac_e                            agg_stg_alloc_ac,
+    input  logic         [STG_BLOCK_W-1:0] stg_agg_alloc_block,
+    output logic                           agg_stg_wr_valid,
+    output stg_tx_addr_t                   agg_stg_wr_addr,
+    output logic         [           63:0] agg_stg_wr_data,
+    input  logic                           stg_agg_wr_ready,
+    output logic                           bld_free_valid,
+    input  logic                           free_bld_ready,
+    output logic         [STG_BLOCK_W-1:0] bld_free_block,
+    output ac_e                            bld_free_ac,
+
+    // Block links
+    input  logic                   frm_bld_link_rd_valid,
+    input  logic [STG_BLOCK_W-1:0] frm_bld_link_rd_block,
+    output logic [STG_BLOCK_W-1:0] bld_frm_link_next
+);
+
+  localparam int unsigned ACC_BYTES = 24;
+  localparam int unsigned CHUNK_BYTES = 16;
+  localparam int unsigned SUBFRAME_HDR = 14;
+  localparam int unsigned DESC_W = $clog2(MPDU_DESC_MAX);
+  localparam int unsigned BLOCKS = 1 << STG_BLOCK_W;
+  localparam int unsigned MPDU_BLOCK_W = 6;
+
+  typedef enum logic [3:0] {
+    BD_IDLE      = 4'd0,
+    BD_DESC_REQ  = 4'd1,
+    BD_DESC      = 4'd2,
+    BD_HDR0      = 4'd3,
+    BD_HDR1      = 4'd4,
+    BD_PAD       = 4'd5,
+    BD_SUBHDR    = 4'd6,
+    BD_DATA      = 4'd7,
+    BD_FLUSH     = 4'd8,
+    BD_DONE      = 4'd9,
+    BD_FREE      = 4'd10,
+    BD_FREE_RD   = 4'd11,
+    BD_FREE_NEXT = 4'd12
+  } bd_state_e;
+
+  bd_state_e                           state_q;
+  bd_state_e                           state_next;
+
+  // Job
+  ac_e                                 ac_q;
+  logic      [ PLAN_INDEX_W-1:0]       index_q;
+  pln_rec_t                            rec_q;
+  pln_hdr_t                            hdr_q;
+  logic                                failed_q;
+
+  // Descriptors of the MPDU
+  tx_desc_t  [MPDU_DESC_MAX-1:0]       desc_q;
+  logic      [MPDU_DESC_MAX-1:0][15:0] msdu_len_q;
+  logic      [         DESC_W:0]       desc_got_q;
+  logic      [         DESC_W:0]       data_req_q;
+  logic      [         DESC_W:0]       desc_cur_q;
+  logic      [       DESC_W-1:0]       chain_first_q;
+  logic      [             15:0]       chain_len_q;
+  logic      [       DESC_W-1:0]       msdu_first_q;
+  logic      [              1:0]       pad_q;
+  logic      [              1:0]       subframe_pad;
+
+  // Byte packer
+  logic      [  ACC_BYTES*8-1:0]       acc_q;
+  logic      [              4:0]       acc_len_q;
+  logic                                chunk_valid;
+  logic      [CHUNK_BYTES*8-1:0]       chunk_data;
+  logic      [              4:0]       chunk_bytes;
+  logic                                chunk_take;
+  logic                                word_ready;
+  logic                                word_emit;
+  logic      [              4:0]       acc_len_left;
+  logic                                flushing;
+
+  // Staging writes and blocks
+  logic      [  MPDU_WORD_W-1:0]       word_count_q;
+  logic      [  STG_BLOCK_W-1:0]       block_q;
+  logic      [  STG_BLOCK_W-1:0]       first_block_q;
+  logic      [ MPDU_BLOCK_W-1:0]       blocks_q;
+  logic                                block_valid_q;
+  logic                                need_block;
+  logic                                alloc_take;
+  logic                                link_wr_en;
+  logic      [  STG_BLOCK_W-1:0]       link_wr_addr;
+  logic      [  STG_BLOCK_W-1:0]       link_rd_data;
+  logic                                link_rd_en;
+  logic      [  STG_BLOCK_W-1:0]       link_rd_addr;
+
+  // Free walk
+  logic      [  STG_BLOCK_W-1:0]       free_cur_q;
+  logic      [ MPDU_BLOCK_W-1:0]       free_left_q;
+
+  // Header octets
+  logic      [            255:0]       header;
+  logic      [              5:0]       header_len;
+  logic                                access_point;
+  tx_desc_t                            lead;
+  tx_desc_t                            cur_desc;
+
+  assign lead = desc_q[0];
+
+  // Pad each A-MSDU subframe but the last to 4 octets
+  assign subframe_pad = 2'd0 - (msdu_len_q[msdu_first_q][1:0] + 2'd2);
+  assign cur_desc = desc_q[desc_cur_q[DESC_W-1:0]];
+  assign access_point = (reg_all_cfg.own_addr == reg_all_cfg.bssid);
+
+  // Take a job when idle
+  assign bld_str_job_ready = (state_q == BD_IDLE);
+  assign bld_str_busy = (state_q != BD_IDLE);
+  assign bld_str_busy_ac = ac_q;
+
+  // Read the descriptors of the MPDU again
+  assign bld_dma_desc_req_valid = (state_q == BD_DESC_REQ);
+  always_comb begin
+    bld_dma_desc_req = '0;
+    bld_dma_desc_req.txq = hdr_q.info.txq;
+    bld_dma_desc_req.index = rec_q.desc_index;
+    bld_dma_desc_req.count = rec_q.descs;
+    bld_dma_desc_req.refetch = 1'b1;
+  end
+
+  // Ask for each buffer as soon as its descriptor is in
+  assign agg_dma_data_req_valid = (state_q != BD_IDLE) && (state_q != BD_DESC_REQ) &&
+                                  (data_req_q < desc_got_q);
+  always_comb begin
+    agg_dma_data_req = '0;
+    agg_dma_data_req.addr = desc_q[data_req_q[DESC_W-1:0]].buf_addr;
+    agg_dma_data_req.len = desc_q[data_req_q[DESC_W-1:0]].buf_len;
+    agg_dma_data_req.tag = DATA_TAG_W'(data_req_q);
+  end
+
+  // Build the MAC header
+  always_comb begin
+    header = '0;
+    header_len = 6'd24;
+    unique case (lead.kind)
+      KIND_QOS_DATA: begin
+        header[7:0] = 8'h88;
+        header_len  = lead.ht_control ? 6'd30 : 6'd26;
+      end
+      KIND_DATA: header[7:0] = 8'h08;
+      default:   header[7:0] = {lead.mgmt_subtype, 4'h0};
+    endcase
+    if (lead.kind != KIND_MGMT) begin
+      header[9:8] = access_point ? 2'b10 : 2'b01;
+      header[15] = (lead.kind == KIND_QOS_DATA) && lead.ht_control;
+      header[79:32] = lead.group ? lead.da : hdr_q.ra;
+      if (rec_q.amsdu) begin
+        header[175:128] = reg_all_cfg.bssid;
+      end else begin
+        header[175:128] = access_point ? lead.sa : lead.da;
+      end
+    end else begin
+      header[79:32]   = lead.da;
+      header[175:128] = reg_all_cfg.bssid;
+    end
+    header[127:80]  = reg_all_cfg.own_addr;
+    header[191:176] = {rec_q.sn, 4'h0};
+    if (lead.kind == KIND_QOS_DATA) begin
+      header[195:192] = lead.tid;
+      header[198:197] = {1'b0, lead.no_ack};
+      header[199] = rec_q.amsdu;
+    end
+  end
+
+  // Feed the packer
+  always_comb begin
+    chunk_valid = 1'b0;
+    chunk_data  = '0;
+    chunk_bytes = '0;
+    unique case (state_q)
+      BD_HDR0: begin
+        chunk_valid = 1'b1;
+        chunk_data  = header[127:0];
+        chunk_bytes = 5'd16;
+      end
+      BD_HDR1: begin
+        chunk_valid = 1'b1;
+        chunk_data  = header[255:128];
+        chunk_bytes = 5'(header_len) - 5'd16;
+      end
+      BD_PAD: begin
+        chunk_valid = 1'b1;
+        chunk_bytes = 5'(pad_q);
+      end
+      BD_SUBHDR: begin
+        chunk_valid = 1'b1;
+        chunk_data[47:0] = cur_desc.da;
+        chunk_data[95:48] = cur_desc.sa;
+        chunk_data[103:96] = msdu_len_q[desc_cur_q[DESC_W-1:0]][15:8];
+        chunk_data[111:104] = msdu_len_q[desc_cur_q[DESC_W-1:0]][7:0];
+        chunk_bytes = 5'(SUBFRAME_HDR);
+      end
+      BD_DATA: begin
+        chunk_valid = dma_agg_data_valid;
+        chunk_data  = dma_agg_data.data;
+        chunk_bytes = dma_agg_data.bytes;
+      end
+      default: begin
+        chunk_valid = 1'b0;
+      end
+    endcase
+  end
+
+  assign agg_dma_data_ready = (state_q == BD_DATA) && chunk_take;
+
+  // Pack chunks into staging words
+  assign word_ready = !need_block && stg_agg_wr_ready;
+  assign flushing = (state_q == BD_FLUSH);
+  assign word_emit = ((acc_len_q >= 5'd8) || (flushing && (acc_len_q != '0))) && word_ready;
+  assign acc_len_left = word_emit ? ((acc_len_q >= 5'd8) ? acc_len_q - 5'd8 : '0) : acc_len_q;
+  assign chunk_take = chunk_valid && (({1'b0, acc_len_left} + {1'b0, chunk_bytes}) <= 6'(ACC_BYTES));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q <= '0;
+      acc_len_q <= '0;
+    end else if (word_emit || chunk_take) begin
+      acc_q <= (word_emit ? (acc_q >> 64) : acc_q) |
+               (chunk_take ? ((ACC_BYTES*8)'(chunk_data) << (8 * acc_len_left)) : '0);
+      acc_len_q <= acc_len_left + (chunk_take ? chunk_bytes : 5'd0);
+    end
+  end
+
+  // Write words, taking a block at each block start
+  assign need_block = (word_count_q[STG_WORD_W-1:0] == '0) && !block_valid_q;
+  assign agg_stg_alloc_valid = (state_q != BD_IDLE) && need_block &&
+                               ((acc_len_q >= 5'd8) || (flushing && (acc_len_q != '0)));
+  assign agg_stg_alloc_ac = ac_q;
+  assign alloc_take = agg_stg_alloc_valid && stg_agg_alloc_ready;
+  assign agg_stg_wr_valid = ((acc_len_q >= 5'd8) || (flushing && (acc_len_q != '0))) && !need_block;
+  assign agg_stg_wr_addr = '{block: block_q, word: word_count_q[STG_WORD_W-1:0]};
+  assign agg_stg_wr_data = acc_q[63:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_count_q <= '0;
+      block_q <= '0;
+      first_block_q <= '0;
+      blocks_q <= '0;
+      block_valid_q <= 1'b0;
+    end else begin
+      if (bld_str_job_ready && str_bld_job_valid) begin
+        word_count_q <= '0;
+        blocks_q <= '0;
+        block_valid_q <= 1'b0;
+      end
+      if (alloc_take) begin
+        block_q <= stg_agg_alloc_block;
+        block_valid_q <= 1'b1;
+        blocks_q <= blocks_q + 1'b1;
+        if (blocks_q == '0) begin
+          first_block_q <= stg_agg_alloc_block;
+        end
+      end
+      if (word_emit) begin
+        word_count_q <= word_count_q + 1'b1;
+        if (word_count_q[STG_WORD_W-1:0] == '1) begin
+          block_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Chain blocks; the framer's link reads go first
+  assign link_wr_en = alloc_take && (blocks_q != '0);
+  assign link_wr_addr = block_q;
+  assign link_rd_en = frm_bld_link_rd_valid || (state_q == BD_FREE_RD);
+  assign link_rd_addr = frm_bld_link_rd_valid ? frm_bld_link_rd_block : free_cur_q;
+  assign bld_frm_link_next = link_rd_data;
+
+  clm_ram_1r1w #(
+      .WIDTH(STG_BLOCK_W),
+      .DEPTH(BLOCKS)
+  ) u_link_ram (
+      .clk    (clk),
+      .rd_en  (link_rd_en),
+      .rd_addr(link_rd_addr),
+      .rd_data(link_rd_data),
+      .wr_en  (link_wr_en),
+      .wr_addr(link_wr_addr),
+      .wr_data(stg_agg_alloc_block)
+  );
+
+  // Step the builder
+  always_comb begin
+    state_next = state_q;
+    unique case (state_q)
+      BD_IDLE: begin
+        if (str_bld_job_valid) begin
+          state_next = BD_DESC_REQ;
+        end
+      end
+      BD_DESC_REQ: begin
+        if (dma_bld_desc_req_ready) begin
+          state_next = BD_DESC;
+        end
+      end
+      BD_DESC: begin
+        if (desc_got_q == (DESC_W + 1)'(rec_q.descs)) begin
+          state_next = BD_HDR0;
+        end
+      end
+      BD_HDR0: begin
+        if (chunk_take) begin
+          state_next = BD_HDR1;
+        end
+      end
+      BD_HDR1: begin
+        if (chunk_take) begin
+          state_next = (rec_q.amsdu && cur_desc.first) ? BD_SUBHDR : BD_DATA;
+        end
+      end
+      BD_PAD: begin
+        if (chunk_take) begin
+          state_next = BD_SUBHDR;
+        end
+      end
+      BD_SUBHDR: begin
+        if (chunk_take) begin
+          state_next = BD_DATA;
+        end
+      end
+      BD_DATA: begin
+        if (chunk_take && dma_agg_data.last) begin
+          if (desc_cur_q + 1'b1 == (DESC_W + 1)'(rec_q.descs)) begin
+            state_next = BD_FLUSH;
+          end else if (rec_q.amsdu && desc_q[desc_cur_q[DESC_W-1:0]+1'b1].first) begin
+            state_next = (subframe_pad != '0) ? BD_PAD : BD_SUBHDR;
+          end
+        end
+      end
+      BD_FLUSH: begin
+        if ((acc_len_q == '0) || ((acc_len_q <= 5'd8) && word_emit)) begin
+          state_next = BD_DONE;
+        end
+      end
+      BD_DONE: begin
+        state_next = str_bld_done_keep ? BD_IDLE : BD_FREE;
+      end
+      BD_FREE: begin
+        if (free_left_q == '0) begin
+          state_next = BD_IDLE;
+        end else if (free_bld_ready) begin
+          state_next = (free_left_q == MPDU_BLOCK_W'(1)) ? BD_IDLE : BD_FREE_RD;
+        end
+      end
+      BD_FREE_RD: begin
+        if (!frm_bld_link_rd_valid) begin
+          state_next = BD_FREE_NEXT;
+        end
+      end
+      default: begin
+        state_next = BD_FREE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= BD_IDLE;
+    end else begin
+      state_q <= state_next;
+    end
+  end
+
+  // Latch the job and its descriptors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ac_q <= AC_BK;
+      index_q <= '0;
+      rec_q <= '0;
+      hdr_q <= '0;
+      failed_q <= 1'b0;
+      desc_got_q <= '0;
+      data_req_q <= '0;
+      desc_cur_q <= '0;
+      chain_first_q <= '0;
+      chain_len_q <= '0;
+      pad_q <= '0;
+      msdu_first_q <= '0;
+    end else begin
+      if (bld_str_job_ready && str_bld_job_valid) begin
+        ac_q <= str_bld_job_ac;
+        index_q <= str_bld_job_index;
+        rec_q <= str_bld_job_rec;
+        hdr_q <= str_bld_job_hdr;
+        failed_q <= 1'b0;
+        desc_got_q <= '0;
+        data_req_q <= '0;
+        desc_cur_q <= '0;
+        pad_q <= '0;
+        msdu_first_q <= '0;
+      end
+      if ((state_q == BD_DESC) && dma_bld_desc_valid) begin
+        desc_got_q <= desc_got_q + 1'b1;
+        if (dma_bld_desc.error) begin
+          failed_q <= 1'b1;
+        end
+        if (dma_bld_desc.desc.first) begin
+          chain_first_q <= desc_got_q[DESC_W-1:0];
+          chain_len_q   <= dma_bld_desc.desc.buf_len;
+        end else begin
+          chain_len_q <= chain_len_q + dma_bld_desc.desc.buf_len;
+        end
+      end
+      if (agg_dma_data_req_valid && dma_agg_data_req_ready) begin
+        data_req_q <= data_req_q + 1'b1;
+      end
+      if ((state_q == BD_DATA) && chunk_take) begin
+        if (dma_agg_data.error) begin
+          failed_q <= 1'b1;
+        end
+        if (dma_agg_data.last) begin
+          desc_cur_q <= desc_cur_q + 1'b1;
+          if (cur_desc.last) begin
+            pad_q <= subframe_pad;
+          end
+        end
+      end
+      if ((state_q == BD_SUBHDR) && chunk_take) begin
+        msdu_first_q <= desc_cur_q[DESC_W-1:0];
+      end
+    end
+  end
+
+  // Keep descriptors and the length of each MSDU at its first descriptor
+  always_ff @(posedge clk) begin
+    if ((state_q == BD_DESC) && dma_bld_desc_valid) begin
+      desc_q[desc_got_q[DESC_W-1:0]] <= dma_bld_desc.desc;
+      if (dma_bld_desc.desc.first && dma_bld_desc.desc.last) begin
+        msdu_len_q[desc_got_q[DESC_W-1:0]] <= dma_bld_desc.desc.buf_len;
+      end else if (dma_bld_desc.desc.last) begin
+        msdu_len_q[chain_first_q] <= chain_len_q + dma_bld_desc.desc.buf_len;
+      end
+    end
+  end
+
+  // Report the MPDU
+  assign bld_str_done_valid = (state_q == BD_DONE);
+  assign bld_str_done_ac = ac_q;
+  assign bld_str_done_index = index_q;
+  assign bld_str_done_ok = !failed_q;
+  assign bld_str_done_block = first_block_q;
+
+  // Return the blocks of a failed or passed MPDU
+  assign bld_free_valid = (state_q == BD_FREE) && (free_left_q != '0);
+  assign bld_free_block = free_cur_q;
+  assign bld_free_ac = ac_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_cur_q  <= '0;
+      free_left_q <= '0;
+    end else begin
+      if (state_q == BD_DONE) begin
+        free_cur_q  <= first_block_q;
+        free_left_q <= blocks_q;
+      end
+      if (bld_free_valid && free_bld_ready) begin
+        free_left_q <= free_left_q - 1'b1;
+      end
+      if (state_q == BD_FREE_NEXT) begin
+        free_cur_q <= link_rd_data;
+      end
+    end
+  end
+
+endmodule

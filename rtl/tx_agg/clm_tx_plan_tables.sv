@@ -1,0 +1,134 @@
+// Planner tables
+
+module clm_tx_plan_tables
+  import clm_pkg::*;
+  import clm_tx_agg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Host table writes
+    input logic    pln_tbl_wr_valid,
+    input tbl_wr_t reg_agg_tbl_wr,
+
+    // Session and station reads, one cycle
+    input  logic                        pln_tbl_sess_rd_valid,
+    input  logic           [SESS_W-1:0] pln_tbl_sess_rd_index,
+    output tx_sess_entry_t              tbl_pln_sess,
+    output logic                        tbl_pln_sess_known,
+    input  logic                        pln_tbl_sta_rd_valid,
+    input  logic           [ STA_W-1:0] pln_tbl_sta_rd_index,
+    output sta_entry_t                  tbl_pln_sta,
+    output logic                        tbl_pln_sta_known,
+
+    // Descriptors left per queue
+    input  logic                            pln_tbl_queue_rd_valid,
+    input  logic       [$clog2(QUEUES)-1:0] pln_tbl_queue_rd_index,
+    output pln_carry_t                      tbl_pln_queue,
+    input  logic                            pln_tbl_queue_wr_valid,
+    input  logic       [$clog2(QUEUES)-1:0] pln_tbl_queue_wr_index,
+    input  pln_carry_t                      pln_tbl_queue_wr
+);
+
+  localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUES);
+
+  logic                           sta_wr;
+  logic                           sess_wr;
+  logic       [   TBL_DATA_W-1:0] sta_rd_data;
+  logic       [   TBL_DATA_W-1:0] sess_rd_data;
+  pln_carry_t                     queue_rd_data;
+  logic       [      STA_MAX-1:0] sta_valid_q;
+  logic       [     SESS_MAX-1:0] sess_valid_q;
+  logic       [       QUEUES-1:0] queue_known_q;
+  logic       [        STA_W-1:0] sta_index_q;
+  logic       [       SESS_W-1:0] sess_index_q;
+  logic       [QUEUE_INDEX_W-1:0] queue_index_q;
+
+  assign sta_wr  = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_STATION);
+  assign sess_wr = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_TX_SESS);
+
+  clm_ram_1r1w #(
+      .WIDTH(TBL_DATA_W),
+      .DEPTH(STA_MAX)
+  ) u_sta_ram (
+      .clk    (clk),
+      .rd_en  (pln_tbl_sta_rd_valid),
+      .rd_addr(pln_tbl_sta_rd_index),
+      .rd_data(sta_rd_data),
+      .wr_en  (sta_wr),
+      .wr_addr(STA_W'(reg_agg_tbl_wr.index)),
+      .wr_data(reg_agg_tbl_wr.data)
+  );
+
+  clm_ram_1r1w #(
+      .WIDTH(TBL_DATA_W),
+      .DEPTH(SESS_MAX)
+  ) u_sess_ram (
+      .clk    (clk),
+      .rd_en  (pln_tbl_sess_rd_valid),
+      .rd_addr(pln_tbl_sess_rd_index),
+      .rd_data(sess_rd_data),
+      .wr_en  (sess_wr),
+      .wr_addr(SESS_W'(reg_agg_tbl_wr.index)),
+      .wr_data(reg_agg_tbl_wr.data)
+  );
+
+  clm_ram_1r1w #(
+      .WIDTH($bits(pln_carry_t)),
+      .DEPTH(QUEUES)
+  ) u_queue_ram (
+      .clk    (clk),
+      .rd_en  (pln_tbl_queue_rd_valid),
+      .rd_addr(pln_tbl_queue_rd_index),
+      .rd_data(queue_rd_data),
+      .wr_en  (pln_tbl_queue_wr_valid),
+      .wr_addr(pln_tbl_queue_wr_index),
+      .wr_data(pln_tbl_queue_wr)
+  );
+
+  // Trust an entry only once written since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sta_valid_q   <= '0;
+      sess_valid_q  <= '0;
+      queue_known_q <= '0;
+    end else begin
+      if (sta_wr) begin
+        sta_valid_q[STA_W'(reg_agg_tbl_wr.index)] <= reg_agg_tbl_wr.data[$bits(sta_entry_t)-1];
+      end
+      if (sess_wr) begin
+        sess_valid_q[SESS_W'(reg_agg_tbl_wr.index)] <=
+            reg_agg_tbl_wr.data[$bits(tx_sess_entry_t)-1];
+      end
+      if (pln_tbl_queue_wr_valid) begin
+        queue_known_q[pln_tbl_queue_wr_index] <= 1'b1;
+      end
+    end
+  end
+
+  // Remember what was read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sta_index_q   <= '0;
+      sess_index_q  <= '0;
+      queue_index_q <= '0;
+    end else begin
+      if (pln_tbl_sta_rd_valid) begin
+        sta_index_q <= pln_tbl_sta_rd_index;
+      end
+      if (pln_tbl_sess_rd_valid) begin
+        sess_index_q <= pln_tbl_sess_rd_index;
+      end
+      if (pln_tbl_queue_rd_valid) begin
+        queue_index_q <= pln_tbl_queue_rd_index;
+      end
+    end
+  end
+
+  assign tbl_pln_sta = sta_entry_t'(sta_rd_data[$bits(sta_entry_t)-1:0]);
+  assign tbl_pln_sta_known = sta_valid_q[sta_index_q];
+  assign tbl_pln_sess = tx_sess_entry_t'(sess_rd_data[$bits(tx_sess_entry_t)-1:0]);
+  assign tbl_pln_sess_known = sess_valid_q[sess_index_q];
+  assign tbl_pln_queue = queue_known_q[queue_index_q] ? queue_rd_data : '0;
+
+endmodule

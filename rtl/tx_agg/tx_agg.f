@@ -1,0 +1,10 @@
+clm_tx_agg_pkg.sv
+clm_tx_framer_seq.sv
+clm_tx_framer_asm.sv
+clm_tx_framer.sv
+clm_tx_plan_time.sv
+clm_tx_plan_tables.sv
+clm_tx_plan.sv
+clm_tx_plan_store.sv
+clm_tx_build.sv
+clm_tx_agg.sv
