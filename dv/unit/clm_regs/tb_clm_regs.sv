@@ -59,54 +59,54 @@ module tb_clm_regs
   // Design under test
   // -------------------------------------------------------------------
 
-  logic                         aw_valid = 1'b0;
-  axil_ax_t                     aw = '0;
-  logic                         aw_ready;
-  logic                         w_valid = 1'b0;
-  axil_w_t                      w = '0;
-  logic                         w_ready;
-  logic                         b_valid;
-  axi_resp_e                    b_resp;
-  logic                         b_ready = 1'b1;
-  logic                         ar_valid = 1'b0;
-  axil_ax_t                     ar = '0;
-  logic                         ar_ready;
-  logic                         r_valid;
-  axil_r_t                      r;
-  logic                         r_ready = 1'b1;
-  cfg_t                         cfg;
-  logic      [       UNITS-1:0] wr_valid;
-  tbl_wr_t                      wr                            [UNITS];
-  logic      [       UNITS-1:0] wr_ready = '0;
-  logic      [             3:0] rd_valid;
-  logic      [ TBL_INDEX_W-1:0] rd_index                      [    4];
-  logic      [             3:0] rd_ready = '0;
-  logic      [             3:0] rd_data_valid = '0;
-  logic      [  TBL_DATA_W-1:0] rd_data                       [    4];
-  logic                         tsf_wr_valid;
-  logic      [            63:0] tsf_wr;
-  logic      [            63:0] tsf = 64'h0000_0001_FFFF_FF00;
-  logic                         doorbell_valid;
-  logic      [      RING_W-1:0] doorbell_ring;
-  logic      [RING_INDEX_W-1:0] doorbell_index;
-  logic      [    DMA_EV_W-1:0] dma_event = '0;
-  logic      [      RING_W-1:0] err_ring = '0;
-  logic      [    DAG_EV_W-1:0] dag_event = '0;
-  logic      [TBA_REG_EV_W-1:0] tba_event = '0;
-  logic      [CRY_REG_EV_W-1:0] cry_event = '0;
-  logic      [STG_REG_EV_W-1:0] stg_event = '0;
-  logic      [    RSP_EV_W-1:0] rsp_event = '0;
-  logic      [            15:0] scrub_interval;
-  logic                         inject_valid;
-  logic                         inject_rx;
-  logic                         inject_double;
-  logic                         log_valid;
-  logic                         log_ready;
-  stg_err_log_t                 log_record;
-  logic      [            15:0] corrected_count = '0;
-  logic      [            15:0] uncorrectable_count = '0;
-  logic      [            15:0] lost_count = '0;
-  logic                         irq;
+  logic                            aw_valid = 1'b0;
+  axil_ax_t                        aw = '0;
+  logic                            aw_ready;
+  logic                            w_valid = 1'b0;
+  axil_w_t                         w = '0;
+  logic                            w_ready;
+  logic                            b_valid;
+  axi_resp_e                       b_resp;
+  logic                            b_ready = 1'b1;
+  logic                            ar_valid = 1'b0;
+  axil_ax_t                        ar = '0;
+  logic                            ar_ready;
+  logic                            r_valid;
+  axil_r_t                         r;
+  logic                            r_ready = 1'b1;
+  cfg_t                            cfg;
+  logic         [       UNITS-1:0] wr_valid;
+  tbl_wr_t                         wr                            [UNITS];
+  logic         [       UNITS-1:0] wr_ready = '0;
+  logic         [             3:0] rd_valid;
+  logic         [ TBL_INDEX_W-1:0] rd_index                      [    4];
+  logic         [             3:0] rd_ready = '0;
+  logic         [             3:0] rd_data_valid = '0;
+  logic         [  TBL_DATA_W-1:0] rd_data                       [    4];
+  logic                            tsf_wr_valid;
+  logic         [            63:0] tsf_wr;
+  logic         [            63:0] tsf = 64'h0000_0001_FFFF_FF00;
+  logic                            doorbell_valid;
+  logic         [      RING_W-1:0] doorbell_ring;
+  logic         [RING_INDEX_W-1:0] doorbell_index;
+  logic         [    DMA_EV_W-1:0] dma_event = '0;
+  logic         [      RING_W-1:0] err_ring = '0;
+  logic         [    DAG_EV_W-1:0] dag_event = '0;
+  logic         [TBA_REG_EV_W-1:0] tba_event = '0;
+  logic         [CRY_REG_EV_W-1:0] cry_event = '0;
+  logic         [STG_REG_EV_W-1:0] stg_event = '0;
+  logic         [    RSP_EV_W-1:0] rsp_event = '0;
+  logic         [            15:0] scrub_interval;
+  logic                            inject_valid;
+  logic                            inject_rx;
+  logic                            inject_double;
+  logic                            log_valid;
+  logic                            log_ready;
+  stg_err_log_t                    log_record;
+  logic         [            15:0] corrected_count = '0;
+  logic         [            15:0] uncorrectable_count = '0;
+  logic         [            15:0] lost_count = '0;
+  logic                            irq;
 
   clm_regs #(
       .SMALL_BUILD(SMALL_BUILD)
@@ -294,8 +294,8 @@ module tb_clm_regs
 
   // Keep staging error records in a queue that the register block drains
   stg_err_log_t stage_log[$];
-  int unsigned  inject_count = 0;
-  logic [1:0]   inject_seen [$];
+  int unsigned inject_count = 0;
+  logic [1:0] inject_seen[$];
 
   assign log_valid  = (stage_log.size() != 0);
   assign log_record = log_valid ? stage_log[0] : stg_err_log_t'($urandom);
@@ -940,7 +940,9 @@ module tb_clm_regs
 
   // Expected ECC_LOG word of a record, from the field table of the document
   function automatic logic [31:0] log_word(stg_err_log_t record);
-    return {1'b1, 11'd0, record.written, record.uncorrectable, record.scrub, record.rx, 2'd0, record.word};
+    return {
+      1'b1, 11'd0, record.written, record.uncorrectable, record.scrub, record.rx, 2'd0, record.word
+    };
   endfunction
 
   // Issue reads of one address in every cycle the port allows
@@ -994,7 +996,8 @@ module tb_clm_regs
     end
     foreach (inject_seen[k]) begin
       if (inject_seen[k] != 2'(k)) begin
-        $display("error: injection %0d gave double %b rx %b", k, inject_seen[k][1], inject_seen[k][0]);
+        $display("error: injection %0d gave double %b rx %b", k, inject_seen[k][1],
+                 inject_seen[k][0]);
         errors++;
       end
     end
@@ -1062,7 +1065,8 @@ module tb_clm_regs
             if (!data[k][31]) begin
               empties++;
             end else if (consumed >= produced || data[k] !== log_word(records[consumed])) begin
-              $display("error: random log read gave %h as record %0d of %0d", data[k], consumed, produced);
+              $display("error: random log read gave %h as record %0d of %0d", data[k], consumed,
+                       produced);
               errors++;
               consumed++;
             end else begin
@@ -1078,7 +1082,8 @@ module tb_clm_regs
       errors++;
     end
     expect_read(ADDR_ECC_LOG, 32'h0, "log after the random run");
-    $display("tb_clm_regs: %0d records logged and read at random, %0d empty reads", consumed, empties);
+    $display("tb_clm_regs: %0d records logged and read at random, %0d empty reads", consumed,
+             empties);
 
     // Pass the staging counts through
     corrected_count = 16'h1234;
