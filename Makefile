@@ -52,3 +52,8 @@ clean:
 # Synthesis and timing of the full-size design on ASAP7
 synth:
 	@syn/synth.sh $(BUILD_DIR)/synth large
+
+# Planted one-line faults of the units whose own tests pass
+MUTANT_UNITS := lib airtime
+mutants:
+	@$(PYTHON) dv/mutants/run.py $(BUILD_DIR)/mutants $(JOBS) $(MUTANT_UNITS)

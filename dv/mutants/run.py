@@ -5,19 +5,16 @@ import shutil
 import subprocess
 import sys
 import tempfile
+from concurrent.futures import ThreadPoolExecutor
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 
 
-def main():
-    build = pathlib.Path(sys.argv[1]).resolve()
-    units = set(sys.argv[2:])
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
-    killed = survived = invalid = 0
-    for ident, unit, path, number, kind, old, new, test in rows:
-        if units and unit not in units:
-            continue
-        work = pathlib.Path(tempfile.mkdtemp(prefix=f"mut_{ident}_", dir=build))
+def run_mutant(build, row):
+    """Apply one mutant to a copy of the tree and run its test."""
+    ident, unit, path, number, kind, old, new, test = row
+    work = pathlib.Path(tempfile.mkdtemp(prefix=f"mut_{ident}_", dir=build))
+    try:
         for part in ("rtl", "dv", "Makefile"):
             src = pathlib.Path(part)
             (shutil.copytree if src.is_dir() else shutil.copy)(src, work / part)
@@ -25,9 +22,7 @@ def main():
         lines = target.read_text().splitlines(keepends=True)
         line = lines[int(number) - 1]
         if line.strip() != old:
-            print(f"mutant {ident}: line {path}:{number} no longer matches, row must leave the table")
-            invalid += 1
-            continue
+            return "invalid", f"mutant {ident}: line {path}:{number} no longer matches, row must leave the table"
         lines[int(number) - 1] = line.replace(old, new)
         target.write_text("".join(lines))
         result = subprocess.run(
@@ -35,17 +30,28 @@ def main():
         )
         verdict = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else "FAIL (no output)"
         if "(build" in verdict or "vector generator" in verdict:
-            print(f"mutant {ident}: does not build, row must leave the table ({verdict})")
-            invalid += 1
-        elif verdict.startswith("FAIL"):
-            print(f"mutant {ident}: killed by {test}")
-            killed += 1
-        else:
-            print(f"mutant {ident}: SURVIVED {test} ({kind}) {path}:{number}")
-            survived += 1
+            return "invalid", f"mutant {ident}: does not build, row must leave the table ({verdict})"
+        if verdict.startswith("FAIL"):
+            return "killed", f"mutant {ident}: killed by {test}"
+        return "survived", f"mutant {ident}: SURVIVED {test} ({kind}) {path}:{number}"
+    finally:
         shutil.rmtree(work, ignore_errors=True)
-    print(f"mutants: {killed} killed, {survived} survived, {invalid} invalid")
-    sys.exit(1 if survived or invalid else 0)
+
+
+def main():
+    build = pathlib.Path(sys.argv[1]).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    jobs = int(sys.argv[2])
+    units = set(sys.argv[3:])
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+    rows = [row for row in rows if not units or row[1] in units]
+    counts = {"killed": 0, "survived": 0, "invalid": 0}
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for outcome, message in pool.map(lambda row: run_mutant(build, row), rows):
+            print(message, flush=True)
+            counts[outcome] += 1
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, {counts['invalid']} invalid")
+    sys.exit(1 if counts["survived"] or counts["invalid"] else 0)
 
 
 if __name__ == "__main__":

@@ -22,6 +22,21 @@ if [[ $name == py_* ]]; then
   exit
 fi
 
+# Build the top level of one configuration
+if [[ $name == top_build_* ]]; then
+  cfg=${name#top_build_}
+  small=0
+  [ "$cfg" = small ] && small=1
+  if verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique \
+      -f dv/top/tb.f --top-module tb_top -GSMALL_BUILD=$small -Mdir "$out/obj" -o sim \
+      >"$out/build.log" 2>&1; then
+    finish PASS
+  else
+    finish FAIL "see $out/build.log"
+  fi
+  exit
+fi
+
 # Run a top-level test on a shared build of its configuration
 if [[ $name == top_* ]]; then
   rest=${name#top_}
@@ -40,21 +55,6 @@ if [[ $name == top_* ]]; then
     python3 "dv/top/check_$test.py" "$out" >>"$out/run.log" 2>&1 || rc=1
   fi
   if [ $rc -eq 0 ] && grep -q '^PASS' "$out/run.log"; then finish PASS; else finish FAIL "see $out/run.log"; fi
-  exit
-fi
-
-# Build the top level of one configuration
-if [[ $name == top_build_* ]]; then
-  cfg=${name#top_build_}
-  small=0
-  [ "$cfg" = small ] && small=1
-  if verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique \
-      -f dv/top/tb.f --top-module tb_top -GSMALL_BUILD=$small -Mdir "$out/obj" -o sim \
-      >"$out/build.log" 2>&1; then
-    finish PASS
-  else
-    finish FAIL "see $out/build.log"
-  fi
   exit
 fi
 
