@@ -46,6 +46,7 @@ lint_off -rule UNUSEDPARAM -file "*clm_tx_agg_pkg.sv"
 // each stage reads only the fields it needs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_time.sv" -match "Bits of signal are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_tables.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_store.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_build.sv" -match "Bits of signal are not used*"
 // The descriptor owner FIFO level is watched only by the bound checker.
@@ -56,3 +57,21 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_agg.sv" -match "*tba_agg_m
 // Receive reorder: FIFO status that only the bound checker reads, and event,
 // session and step structures of which each stage reads some fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rx_reorder/clm_rx_reorder*.sv"
+// The station and session owners do not serve table reads yet, so the read
+// requests toward them end at the top.
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*reg_agg_tbl_rd_*"
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*reg_tba_tbl_rd_*"
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*reg_ror_tbl_rd_*"
+// Channel access and the aggregator only ask for rates taken from the
+// station table, which the host must keep inside the build.
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*at_ca_rsp_error*"
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*at_agg_rsp_error*"
+// The aggregator takes the session number only. Staging keeps each block's
+// category itself, so the category of a freed block is not needed.
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*tba_agg_merge*"
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*agg_stg_free_ac*"
+// The replay check that consumes the released PN is part of the crypto unit.
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*ror_dma_release_key*"
+// The first flop of the reset synchronizer is reset asynchronously and
+// clocked, which is the purpose of the cell.
+lint_off -rule SYNCASYNCNET -file "*clm_rst_sync.sv"

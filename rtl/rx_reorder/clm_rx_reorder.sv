@@ -1,0 +1,461 @@
+// Receive reorder engine
+
+module clm_rx_reorder
+  import clm_pkg::*;
+  import clm_rx_reorder_pkg::*;
+#(
+    parameter bit          SMALL_BUILD    = 1'b0,
+    parameter int unsigned ANSWER_LATENCY = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Session table
+    input  logic    reg_ror_tbl_wr_valid,
+    input  tbl_wr_t reg_ror_tbl_wr,
+    output logic    ror_reg_tbl_wr_ready,
+
+    // Deaggregator offers, commits and BlockAckReqs
+    input  logic        dag_ror_req_valid,
+    input  ror_req_t    dag_ror_req,
+    output logic        ror_dag_answer_valid,
+    output ror_answer_e ror_dag_answer,
+
+    // Block-ack bitmap read
+    input  logic              rsp_ror_ba_req_valid,
+    input  logic [SESS_W-1:0] rsp_ror_ba_req_session,
+    output logic              ror_rsp_ba_valid,
+    output logic [  SN_W-1:0] ror_rsp_ba_ssn,
+    output logic [      63:0] ror_rsp_ba_bitmap,
+
+    // Drain results and in-order release
+    input  logic        dma_ror_result_valid,
+    input  ror_result_t dma_ror_result,
+    input  ror_key_t    dma_ror_result_key,
+    output logic        ror_dma_release_valid,
+    input  logic        dma_ror_release_ready,
+    output rx_cpl_t     ror_dma_release,
+    output ror_key_t    ror_dma_release_key
+);
+
+  localparam int unsigned SESSIONS = build_sessions(SMALL_BUILD);
+  localparam int unsigned SESSION_W = $clog2(SESSIONS);
+  localparam int unsigned SLOT_ADDR_W = SESSION_W + WIN_W;
+  localparam int unsigned DRAIN_DEPTH = 4;
+  localparam int unsigned RELEASE_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(RELEASE_DEPTH) + 1;
+  localparam int unsigned ANSWER_DELAY = ANSWER_LATENCY - 2;
+  localparam int unsigned US_DIV_W = $clog2(CYC_PER_US);
+
+  typedef struct packed {
+    ror_result_t result;
+    ror_key_t    key;
+  } drain_entry_t;
+
+  typedef struct packed {
+    rx_cpl_t  cpl;
+    ror_key_t key;
+  } release_entry_t;
+
+  // Reset, microsecond time
+  logic                                   open_q;
+  logic           [         US_DIV_W-1:0] us_div_q;
+  logic           [                 15:0] now_us_q;
+
+  // Waiting sources
+  logic                                   ba_wait_q;
+  logic           [        SESSION_W-1:0] ba_session_q;
+  logic                                   drain_out_valid;
+  logic                                   drain_in_ready;
+  drain_entry_t                           drain_in;
+  drain_entry_t                           drain_out;
+  logic                                   drain_pop;
+  logic           [$clog2(DRAIN_DEPTH):0] drain_count;
+  logic           [         SESSIONS-1:0] release_due_q;
+  logic           [         SESSIONS-1:0] release_grant;
+  logic           [        SESSION_W-1:0] release_session;
+  logic                                   release_credit;
+  logic           [          COUNT_W-1:0] release_in_flight;
+  logic           [        SESSION_W-1:0] sweep_session_q;
+  logic           [         SESSIONS-1:0] valid_q;
+
+  // Arbiter
+  logic                                   setup_in_range;
+  logic                                   grant_dag;
+  logic                                   grant_ba;
+  logic                                   grant_setup;
+  logic                                   grant_drain;
+  logic                                   grant_release;
+  logic                                   grant_sweep;
+  logic                                   grant_valid;
+  logic           [        SESSION_W-1:0] grant_session;
+  event_t                                 grant_event;
+
+  // Read stage forwarding
+  logic                                   forward_compute;
+  logic                                   forward_write;
+
+  // Compute stage
+  logic                                   compute_valid_q;
+  logic           [        SESSION_W-1:0] compute_session_q;
+  event_t                                 compute_event_q;
+  logic                                   compute_forward_q;
+  session_t                               compute_forward_state_q;
+  logic                                   compute_flop_valid_q;
+  session_word_t                          session_rd_word;
+  session_t                               compute_state;
+  step_t                                  compute_step;
+
+  // Write stage
+  logic                                   write_valid_q;
+  logic           [        SESSION_W-1:0] write_session_q;
+  event_t                                 write_event_q;
+  step_t                                  write_step_q;
+  slot_record_t                           slot_rd_record;
+  slot_record_t                           slot_record;
+  logic                                   slot_bypass_q;
+  slot_record_t                           slot_bypass_record_q;
+  logic                                   slot_rd_en;
+  logic           [      SLOT_ADDR_W-1:0] slot_rd_addr;
+  logic                                   slot_wr_en;
+  logic           [      SLOT_ADDR_W-1:0] slot_wr_addr;
+
+  // Outputs
+  logic                                   answer_valid_q          [ANSWER_DELAY];
+  ror_answer_e                            answer_q                [ANSWER_DELAY];
+  logic                                   release_push;
+  release_entry_t                         release_in;
+  release_entry_t                         release_out;
+  logic                                   release_push_ready;
+  logic           [          COUNT_W-1:0] release_count;
+
+  // Open the ports one cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
+  // Count microseconds for the hole timers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      us_div_q <= '0;
+      now_us_q <= '0;
+    end else if (us_div_q == US_DIV_W'(CYC_PER_US - 1)) begin
+      us_div_q <= '0;
+      now_us_q <= now_us_q + 1'b1;
+    end else begin
+      us_div_q <= us_div_q + 1'b1;
+    end
+  end
+
+  // Hold the block-ack read until the arbiter takes it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ba_wait_q <= 1'b0;
+      ba_session_q <= '0;
+    end else begin
+      if (rsp_ror_ba_req_valid && open_q) begin
+        ba_wait_q <= 1'b1;
+        ba_session_q <= SESSION_W'(rsp_ror_ba_req_session);
+      end else if (grant_ba) begin
+        ba_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // Queue drain results, which cannot wait
+  assign drain_in.result = dma_ror_result;
+  assign drain_in.key = dma_ror_result_key;
+
+  clm_fifo #(
+      .WIDTH($bits(drain_entry_t)),
+      .DEPTH(DRAIN_DEPTH)
+  ) u_drain_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dma_ror_result_valid && open_q),
+      .in_ready (drain_in_ready),
+      .in_data  (drain_in),
+      .out_valid(drain_out_valid),
+      .out_ready(drain_pop),
+      .out_data (drain_out),
+      .count    (drain_count)
+  );
+
+  // Pick a session with a release step due
+  clm_arb_rr #(
+      .N(SESSIONS)
+  ) u_release_arb (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .req   (release_due_q),
+      .grant (release_grant),
+      .accept(grant_release)
+  );
+
+  always_comb begin
+    release_session = '0;
+    for (int s = 0; s < SESSIONS; s++) begin
+      if (release_grant[s]) begin
+        release_session = release_session | SESSION_W'(s);
+      end
+    end
+  end
+
+  // Count release steps that may still push a completion
+  assign release_in_flight = COUNT_W'(compute_valid_q && (compute_event_q.kind == EV_RELEASE)) +
+                             COUNT_W'(write_valid_q && (write_event_q.kind == EV_RELEASE));
+  assign release_credit = (release_count + release_in_flight) < COUNT_W'(RELEASE_DEPTH);
+
+  // Arbitrate: deaggregator, block-ack read, setup, drain, release, sweep
+  assign setup_in_range = (32'(reg_ror_tbl_wr.index) < SESSIONS) &&
+                          (reg_ror_tbl_wr.table_id == TBL_RX_SESS);
+  assign grant_dag = open_q && dag_ror_req_valid;
+  assign grant_ba = open_q && !grant_dag && ba_wait_q;
+  assign grant_setup = open_q && !grant_dag && !ba_wait_q && reg_ror_tbl_wr_valid;
+  assign grant_drain = open_q && !grant_dag && !ba_wait_q && !reg_ror_tbl_wr_valid &&
+                       drain_out_valid;
+  assign grant_release = open_q && !grant_dag && !ba_wait_q && !reg_ror_tbl_wr_valid &&
+                         !drain_out_valid && (release_due_q != '0) && release_credit;
+  assign grant_sweep = open_q && !grant_dag && !ba_wait_q && !reg_ror_tbl_wr_valid &&
+                       !drain_out_valid && !grant_release;
+  assign grant_valid = grant_dag || grant_ba || (grant_setup && setup_in_range) || grant_drain ||
+                       grant_release || grant_sweep;
+
+  assign ror_reg_tbl_wr_ready = grant_setup;
+  assign drain_pop = grant_drain;
+
+  always_comb begin
+    grant_event   = '0;
+    grant_session = '0;
+    if (grant_dag) begin
+      case (dag_ror_req.kind)
+        ROR_REQ_COMMIT: grant_event.kind = EV_COMMIT;
+        ROR_REQ_BAR: grant_event.kind = EV_BAR;
+        default: grant_event.kind = EV_OFFER;
+      endcase
+      grant_event.sn = dag_ror_req.sn;
+      grant_session  = SESSION_W'(dag_ror_req.session);
+    end else if (grant_ba) begin
+      grant_event.kind = EV_BA_READ;
+      grant_session = ba_session_q;
+    end else if (grant_setup) begin
+      grant_event.kind = EV_SETUP;
+      grant_event.setup = rx_sess_entry_t'(reg_ror_tbl_wr.data[$bits(rx_sess_entry_t)-1:0]);
+      grant_session = SESSION_W'(reg_ror_tbl_wr.index);
+    end else if (grant_drain) begin
+      grant_event.kind = EV_DRAIN;
+      grant_event.sn = drain_out.result.sn;
+      grant_event.record.sn = drain_out.result.sn;
+      grant_event.record.buf_index = drain_out.result.buf_index;
+      grant_event.record.length = drain_out.result.length;
+      grant_event.record.status = drain_out.result.status;
+      grant_event.record.key = drain_out.key;
+      grant_session = SESSION_W'(drain_out.result.session);
+    end else if (grant_release) begin
+      grant_event.kind = EV_RELEASE;
+      grant_session = release_session;
+    end else begin
+      grant_event.kind = EV_SWEEP;
+      grant_session = sweep_session_q;
+    end
+  end
+
+  // Step the sweep and the release flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_session_q <= '0;
+    end else if (grant_sweep) begin
+      sweep_session_q <= sweep_session_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_due_q <= '0;
+    end else begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        if (write_valid_q && (write_session_q == SESSION_W'(s)) && write_step_q.releasable) begin
+          release_due_q[s] <= 1'b1;
+        end else if (release_grant[s] && grant_release) begin
+          release_due_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Keep session valid bits in flops, because RAM contents are not trusted after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (write_valid_q && write_step_q.write) begin
+      valid_q[write_session_q] <= write_step_q.state.valid;
+    end
+  end
+
+  // Session words
+  clm_ram_1r1w #(
+      .WIDTH($bits(session_word_t)),
+      .DEPTH(SESSIONS)
+  ) u_session_ram (
+      .clk    (clk),
+      .rd_en  (grant_valid),
+      .rd_addr(grant_session),
+      .rd_data(session_rd_word),
+      .wr_en  (write_valid_q && write_step_q.write),
+      .wr_addr(write_session_q),
+      .wr_data(write_step_q.state.word)
+  );
+
+  // Forward the newer state of the same session from compute, then write
+  assign forward_compute = compute_valid_q && (compute_session_q == grant_session);
+  assign forward_write   = write_valid_q && (write_session_q == grant_session);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compute_valid_q <= 1'b0;
+    end else begin
+      compute_valid_q <= grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_valid) begin
+      compute_session_q <= grant_session;
+      compute_event_q <= grant_event;
+      compute_forward_q <= forward_compute || forward_write;
+      compute_forward_state_q <= forward_compute ? compute_step.state : write_step_q.state;
+      compute_flop_valid_q <= valid_q[grant_session];
+    end
+  end
+
+  // Compute the event on the forwarded state
+  always_comb begin
+    compute_state.valid = compute_flop_valid_q;
+    compute_state.word  = session_rd_word;
+    if (compute_forward_q) begin
+      compute_state = compute_forward_state_q;
+    end
+  end
+
+  clm_rx_reorder_step u_step (
+      .step_event (compute_event_q),
+      .step_state (compute_state),
+      .step_now_us(now_us_q),
+      .step_result(compute_step)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= compute_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compute_valid_q) begin
+      write_session_q <= compute_session_q;
+      write_event_q <= compute_event_q;
+      write_step_q <= compute_step;
+    end
+  end
+
+  // Slot records: read for a release in compute, written by a drain result
+  assign slot_rd_en   = compute_valid_q && compute_step.release_valid;
+  assign slot_rd_addr = {compute_session_q, compute_step.slot};
+  assign slot_wr_en   = write_valid_q && write_step_q.slot_write;
+  assign slot_wr_addr = {write_session_q, write_step_q.slot};
+
+  clm_ram_1r1w #(
+      .WIDTH($bits(slot_record_t)),
+      .DEPTH(SESSIONS * WIN_SIZE)
+  ) u_slot_ram (
+      .clk    (clk),
+      .rd_en  (slot_rd_en),
+      .rd_addr(slot_rd_addr),
+      .rd_data(slot_rd_record),
+      .wr_en  (slot_wr_en),
+      .wr_addr(slot_wr_addr),
+      .wr_data(write_event_q.record)
+  );
+
+  // Bypass a record written in the cycle it is read, because the RAM returns X then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_bypass_q <= 1'b0;
+    end else begin
+      slot_bypass_q <= slot_rd_en && slot_wr_en && (slot_rd_addr == slot_wr_addr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_rd_en && slot_wr_en) begin
+      slot_bypass_record_q <= write_event_q.record;
+    end
+  end
+
+  assign slot_record = slot_bypass_q ? slot_bypass_record_q : slot_rd_record;
+
+  // Answer the deaggregator at a fixed latency
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < ANSWER_DELAY; i++) begin
+        answer_valid_q[i] <= 1'b0;
+        answer_q[i] <= ROR_OLD;
+      end
+    end else begin
+      answer_valid_q[0] <= write_valid_q && (write_event_q.kind inside {EV_OFFER, EV_COMMIT, EV_BAR});
+      answer_q[0] <= write_step_q.answer;
+      for (int i = 1; i < ANSWER_DELAY; i++) begin
+        answer_valid_q[i] <= answer_valid_q[i-1];
+        answer_q[i] <= answer_q[i-1];
+      end
+    end
+  end
+
+  assign ror_dag_answer_valid = answer_valid_q[ANSWER_DELAY-1];
+  assign ror_dag_answer = answer_q[ANSWER_DELAY-1];
+
+  // Return the bitmap from WinStartR
+  assign ror_rsp_ba_valid = write_valid_q && (write_event_q.kind == EV_BA_READ);
+  assign ror_rsp_ba_ssn = write_step_q.state.valid ? write_step_q.state.word.start : '0;
+  assign ror_rsp_ba_bitmap = write_step_q.state.valid ? write_step_q.state.word.bitmap : '0;
+
+  // Queue released completions
+  assign release_push = write_valid_q && write_step_q.release_valid;
+
+  always_comb begin
+    release_in = '0;
+    release_in.cpl.sn = slot_record.sn;
+    release_in.cpl.tid = write_step_q.state.word.tid;
+    release_in.cpl.station = write_step_q.state.word.station;
+    release_in.cpl.in_session = 1'b1;
+    release_in.cpl.status = slot_record.status;
+    release_in.cpl.length = slot_record.length;
+    release_in.cpl.buf_index = slot_record.buf_index;
+    release_in.key = slot_record.key;
+  end
+
+  clm_fifo #(
+      .WIDTH($bits(release_entry_t)),
+      .DEPTH(RELEASE_DEPTH)
+  ) u_release_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (release_push),
+      .in_ready (release_push_ready),
+      .in_data  (release_in),
+      .out_valid(ror_dma_release_valid),
+      .out_ready(dma_ror_release_ready),
+      .out_data (release_out),
+      .count    (release_count)
+  );
+
+  assign ror_dma_release = release_out.cpl;
+  assign ror_dma_release_key = release_out.key;
+
+endmodule

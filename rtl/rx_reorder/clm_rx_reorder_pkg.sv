@@ -1,0 +1,70 @@
+// Receive reorder internal types
+
+package clm_rx_reorder_pkg;
+
+  import clm_pkg::*;
+
+  localparam int unsigned HALF_SPACE = SN_MOD / 2;
+  localparam int unsigned DIST_W = SN_W + 1;
+
+  // Pipeline events, in arbiter priority after the deaggregator's requests
+  typedef enum logic [2:0] {
+    EV_OFFER   = 3'd0,
+    EV_COMMIT  = 3'd1,
+    EV_BAR     = 3'd2,
+    EV_BA_READ = 3'd3,
+    EV_SETUP   = 3'd4,
+    EV_DRAIN   = 3'd5,
+    EV_RELEASE = 3'd6,
+    EV_SWEEP   = 3'd7
+  } event_e;
+
+  // Session word. A slot is indexed by SN modulo 64. It is held from its
+  // store until its release, and done once its drain result has come.
+  typedef struct packed {
+    logic [SN_W-1:0]     start;
+    logic [SN_W-1:0]     head;
+    logic [WIN_SIZE-1:0] bitmap;
+    logic [WIN_SIZE-1:0] held;
+    logic [WIN_SIZE-1:0] done;
+    logic [15:0]         mark_us;
+    logic [15:0]         timeout_us;
+    logic [STA_W-1:0]    station;
+    logic [TID_W-1:0]    tid;
+  } session_word_t;
+
+  // Session state in the pipeline, valid bit from flops
+  typedef struct packed {
+    logic          valid;
+    session_word_t word;
+  } session_t;
+
+  // Slot record, written whole by the drain result
+  typedef struct packed {
+    logic [SN_W-1:0]       sn;
+    logic [15:0]           buf_index;
+    logic [MPDU_LEN_W-1:0] length;
+    rx_status_e            status;
+    ror_key_t              key;
+  } slot_record_t;
+
+  // One event and its payload
+  typedef struct packed {
+    event_e          kind;
+    logic [SN_W-1:0] sn;
+    rx_sess_entry_t  setup;
+    slot_record_t    record;
+  } event_t;
+
+  // Result of one event
+  typedef struct packed {
+    session_t         state;
+    logic             write;
+    ror_answer_e      answer;
+    logic             release_valid;
+    logic             slot_write;
+    logic [WIN_W-1:0] slot;
+    logic             releasable;
+  } step_t;
+
+endpackage

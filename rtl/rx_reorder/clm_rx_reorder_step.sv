@@ -1,0 +1,221 @@
+// Receive reorder event step
+
+module clm_rx_reorder_step
+  import clm_pkg::*;
+  import clm_rx_reorder_pkg::*;
+(
+    input  event_t          step_event,
+    input  session_t        step_state,
+    input  logic     [15:0] step_now_us,
+    output step_t           step_result
+);
+
+  localparam logic [SN_W-1:0] WIN_LAST = SN_W'(WIN_SIZE - 1);
+  localparam logic [DIST_W-1:0] HALF_DIST = DIST_W'(HALF_SPACE);
+
+  session_word_t             word;
+  logic          [ SN_W-1:0] sn;
+  logic          [ SN_W-1:0] from_start;
+  logic          [ SN_W-1:0] from_head;
+  logic          [ SN_W-1:0] head_from_start;
+  logic          [ SN_W-1:0] lag;
+  logic                      head_ahead;
+  logic          [WIN_W-1:0] sn_slot;
+  logic          [WIN_W-1:0] head_slot;
+  logic          [  WIN_W:0] next_held;
+  logic          [ SN_W-1:0] move_start;
+  logic          [ SN_W-1:0] flush_head;
+  logic          [ SN_W-1:0] flush_from_start;
+  logic          [ SN_W-1:0] pass_head;
+  logic          [WIN_W-1:0] store_bit;
+  logic                      hole_expired;
+  logic          [     15:0] hole_age;
+  step_t                     result;
+
+  // Shift the bitmap toward a later WinStartR
+  function automatic logic [WIN_SIZE-1:0] shift_out(input logic [WIN_SIZE-1:0] bits,
+                                                    input logic [SN_W-1:0] distance);
+    if (distance >= SN_W'(WIN_SIZE)) begin
+      return '0;
+    end
+    return bits >> distance[WIN_W-1:0];
+  endfunction
+
+  // Distance from a slot to the next held slot, WIN_SIZE when none is held
+  function automatic logic [WIN_W:0] first_held(input logic [WIN_SIZE-1:0] held,
+                                                input logic [WIN_W-1:0] from_slot);
+    logic [2*WIN_SIZE-1:0] doubled;
+    logic [  WIN_SIZE-1:0] rotated;
+    logic [       WIN_W:0] found;
+    doubled = {held, held} >> from_slot;
+    rotated = doubled[WIN_SIZE-1:0];
+    found   = (WIN_W + 1)'(WIN_SIZE);
+    for (int i = WIN_SIZE - 1; i >= 0; i--) begin
+      if (rotated[i]) begin
+        found = (WIN_W + 1)'(i);
+      end
+    end
+    return found;
+  endfunction
+
+  // Check that a move keeps the head less than half the space behind
+  function automatic logic lag_ok(input logic ahead, input logic [SN_W-1:0] behind,
+                                  input logic [SN_W-1:0] distance);
+    logic [DIST_W-1:0] total;
+    total = {1'b0, behind} + {1'b0, distance};
+    return ahead || (total < HALF_DIST);
+  endfunction
+
+  // Head slot done, or empty below WinStartR
+  function automatic logic releasable(input session_t state);
+    logic [WIN_W-1:0] slot;
+    logic [ SN_W-1:0] ahead;
+    slot  = state.word.head[WIN_W-1:0];
+    ahead = state.word.head - state.word.start;
+    return state.valid && ((state.word.held[slot] && state.word.done[slot]) ||
+                           (!state.word.held[slot] && (ahead > SN_W'(WIN_SIZE))));
+  endfunction
+
+  // Positions relative to WinStartR and the head
+  assign word = step_state.word;
+  assign sn = step_event.sn;
+  assign from_start = sn - word.start;
+  assign from_head = sn - word.head;
+  assign head_from_start = word.head - word.start;
+  assign lag = word.start - word.head;
+  assign head_ahead = (head_from_start <= SN_W'(WIN_SIZE));
+  assign sn_slot = sn[WIN_W-1:0];
+  assign head_slot = word.head[WIN_W-1:0];
+  assign next_held = first_held(word.held, head_slot);
+  assign move_start = sn - WIN_LAST;
+  assign store_bit = (from_start >= SN_W'(WIN_SIZE)) ? WIN_W'(WIN_SIZE - 1) : from_start[WIN_W-1:0];
+  assign hole_age = step_now_us - word.mark_us;
+
+  // Hole at the head with later slots held, past the session's timeout
+  assign hole_expired = step_state.valid && (word.timeout_us != '0) && !word.held[head_slot] &&
+                        head_ahead && (word.held != '0) && (hole_age >= word.timeout_us);
+  assign flush_head = word.head + SN_W'(next_held);
+  assign flush_from_start = flush_head - word.start;
+
+  // Pass empty slots up to the next held slot or WinStartR, whichever is first
+  assign pass_head = (SN_W'(next_held) < lag) ? word.head + SN_W'(next_held) : word.start;
+
+  always_comb begin
+    result = '0;
+    result.state = step_state;
+    result.answer = ROR_OLD;
+    result.slot = sn_slot;
+
+    case (step_event.kind)
+      // Classify, and act only on a commit
+      EV_OFFER, EV_COMMIT: begin
+        if (!step_state.valid || (from_start >= SN_W'(HALF_SPACE))) begin
+          result.answer = ROR_OLD;
+        end else if ((from_start >= SN_W'(WIN_SIZE)) && !lag_ok(
+                head_ahead, lag, move_start - word.start
+            )) begin
+          // Refuse rather than let the head fall half the space behind.
+          result.answer = ROR_REFUSE;
+        end else begin
+          if (from_start >= SN_W'(WIN_SIZE)) begin
+            result.state.word.start = move_start;
+            result.state.word.bitmap = shift_out(word.bitmap, move_start - word.start);
+            result.answer = (from_head >= SN_W'(WIN_SIZE)) ? ROR_REFUSE : ROR_STORE;
+          end else if (word.bitmap[from_start[WIN_W-1:0]]) begin
+            result.answer = ROR_DUPLICATE;
+          end else if (from_head >= SN_W'(WIN_SIZE)) begin
+            result.answer = ROR_REFUSE;
+          end else begin
+            result.answer = ROR_STORE;
+          end
+
+          // Store into the slot
+          if (result.answer == ROR_STORE) begin
+            result.state.word.bitmap[store_bit] = 1'b1;
+            result.state.word.held[sn_slot] = 1'b1;
+            result.state.word.done[sn_slot] = 1'b0;
+            if (word.held == '0) begin
+              result.state.word.mark_us = step_now_us;
+            end
+          end
+        end
+        if (step_event.kind == EV_OFFER) begin
+          result.state = step_state;
+        end
+        result.write = (step_event.kind == EV_COMMIT) && step_state.valid;
+      end
+
+      // Move WinStartR to the BlockAckReq's SSN
+      EV_BAR: begin
+        if (step_state.valid && (from_start != '0) && (from_start < SN_W'(HALF_SPACE)) && lag_ok(
+                head_ahead, lag, from_start
+            )) begin
+          result.state.word.start = sn;
+          result.state.word.bitmap = shift_out(word.bitmap, from_start);
+          result.answer = ROR_STORE;
+          result.write = 1'b1;
+        end
+      end
+
+      EV_SETUP: begin
+        result.state.valid = step_event.setup.valid;
+        result.state.word = '0;
+        result.state.word.start = step_event.setup.ssn;
+        result.state.word.head = step_event.setup.ssn;
+        result.state.word.mark_us = step_now_us;
+        result.state.word.timeout_us = step_event.setup.hole_timeout_us;
+        result.state.word.station = step_event.setup.station;
+        result.state.word.tid = step_event.setup.tid;
+        result.write = 1'b1;
+      end
+
+      // Complete a pending slot that holds this SN
+      EV_DRAIN: begin
+        if (step_state.valid && word.held[sn_slot] && !word.done[sn_slot] &&
+            (from_head < SN_W'(WIN_SIZE))) begin
+          result.state.word.done[sn_slot] = 1'b1;
+          result.slot_write = 1'b1;
+          result.write = 1'b1;
+        end
+      end
+
+      // Release the head, or pass empty slots below WinStartR
+      EV_RELEASE: begin
+        result.slot = head_slot;
+        if (step_state.valid && word.held[head_slot] && word.done[head_slot]) begin
+          result.release_valid = 1'b1;
+          result.state.word.held[head_slot] = 1'b0;
+          result.state.word.done[head_slot] = 1'b0;
+          result.state.word.head = word.head + 1'b1;
+          result.state.word.mark_us = step_now_us;
+          result.write = 1'b1;
+        end else if (step_state.valid && !word.held[head_slot] && !head_ahead) begin
+          result.state.word.head = pass_head;
+          result.state.word.mark_us = step_now_us;
+          result.write = 1'b1;
+        end
+      end
+
+      // Flush the hole and move WinStartR up to the new head
+      EV_SWEEP: begin
+        if (hole_expired) begin
+          result.state.word.head = flush_head;
+          result.state.word.mark_us = step_now_us;
+          if ((flush_from_start != '0) && (flush_from_start <= SN_W'(WIN_SIZE))) begin
+            result.state.word.start  = flush_head;
+            result.state.word.bitmap = shift_out(word.bitmap, flush_from_start);
+          end
+          result.write = 1'b1;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    result.releasable = releasable(result.state);
+  end
+
+  assign step_result = result;
+
+endmodule

@@ -1,0 +1,3 @@
+clm_rx_reorder_pkg.sv
+clm_rx_reorder_step.sv
+clm_rx_reorder.sv
