@@ -4,7 +4,7 @@ yosys -import
 set small $::env(SMALL)
 
 # Read the design of this build
-read_slang -F rtl/clm_lmac.f --top clm_lmac -G SMALL_BUILD=$small
+read_slang -D SYNTHESIS syn/asap7_macros.v -F rtl/clm_lmac.f --top clm_lmac -G SMALL_BUILD=$small
 hierarchy -check -top clm_lmac
 yosys proc
 
