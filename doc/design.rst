@@ -53,10 +53,20 @@ signal                             type           meaning
 =================================  =============  ===========================================
 
 The station table goes to ``agg`` (peer limits and rate) and to ``dag``
-(address match). The transmit session table goes to ``tba`` and ``agg``, the
-receive session table to ``ror`` and to ``dag`` (its station and TID map), and
-the ring table to ``dma``. A unit takes a table write only between two uses of
+(address match). The transmit session table goes to ``tba``, ``agg`` and
+``dma`` (the station and category of each session ring), the receive session
+table to ``ror`` and to ``dag`` (its station and TID map), and the ring table
+to ``dma``. The staging unit is reached through ``reg_stg_*`` and
+``stg_reg_*`` (scrub rate, fault injection, error log and counts). A unit takes a table write only between two uses of
 that entry and holds ``ready`` low until then.
+
+Reset
+^^^^^
+
+``rst_n`` is synchronized once in the top. The staging unit leaves reset
+first and sweeps both buffers with valid codewords. Every other unit is held
+in reset until the sweep ends (``stg_all_init_done``), so no port opens before
+the staging contents can be trusted.
 
 Air time
 ^^^^^^^^
@@ -89,8 +99,10 @@ signal                                     type                meaning
 ``agg_tba_new_valid``                      SN, ``mpdu_rec_t``  record of a newly planned MPDU
 ``agg_tba_event_valid``                    ``tba_event_t``     MPDU sent, late or failed to fetch
 ``ca_tba_event_valid``                     ``tba_event_t``     ACK or block ack merged, or response timeout
+``agg_tba_event_valid`` (also to ``ca``)   ``tba_event_t``     channel access takes the SN of a sent MPDU for its ACK
 ``tba_agg_merge_valid``                    session             a merge for the session, rebuild its plan
 ``tba_dma_cpl_valid/ready``                ``tx_cpl_req_t``    acked or dropped MPDU to complete
+``tba_ca_bar_valid/ready``                 ``bar_req_t``       a BlockAckReq is due for a session
 ``agg_dma_desc_req_valid/ready``           ``desc_req_t``      descriptor burst read
 ``dma_agg_desc_valid/ready``               ``desc_rsp_t``      descriptors in request order
 ``agg_dma_data_req_valid/ready``           ``data_req_t``      buffer read into the landing FIFO
@@ -131,4 +143,6 @@ signal                                     type                meaning
 ``stg_dma_rx_valid/ready``                 header and data     drain of committed entries
 ``dma_ror_result_valid``                   ``ror_result_t``    drain result of a session MPDU
 ``ror_dma_release_valid/ready``            ``rx_cpl_t``        in-order release to the completion ring
+``dma_ror_result_key``                     ``ror_key_t``       PN and key generation of a drained MPDU
+``ror_dma_release_key``                    ``ror_key_t``       PN and key generation of a released MPDU
 =========================================  ==================  ==============================================

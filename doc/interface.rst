@@ -37,31 +37,31 @@ build, or a 160 MHz rate) is ignored and counted as a configuration error.
 Ports
 -----
 
-=============================  =====  ================  ==========================================
-port                           dir    type              meaning
-=============================  =====  ================  ==========================================
-``clk``                        in     1                 320 MHz clock
-``rst_n``                      in     1                 asynchronous reset, active low
-``mac_phy_txstart_valid``      out    1                 transmit start request
-``mac_phy_txvector``           out    ``txvector_t``    TXVECTOR, held with the request
-``phy_mac_txstart_ready``      in     1                 the PHY takes the request
-``mac_phy_tx_valid``           out    1                 transmit data beat valid
-``mac_phy_tx_data``            out    64                octets of the PSDU, first octet in bits 7:0
-``mac_phy_tx_last``            out    1                 last beat of the PSDU
-``phy_mac_tx_ready``           in     1                 the PHY takes the beat
-``phy_mac_txend``              in     1                 one-cycle pulse, the PPDU has left the air
-``phy_mac_rxstart``            in     1                 one-cycle pulse, a PPDU header was decoded
-``phy_mac_rxvector``           in     ``rxvector_t``    RXVECTOR, valid with ``phy_mac_rxstart``
-``phy_mac_rx_valid``           in     1                 receive data beat valid
-``phy_mac_rx_data``            in     64                octets of the PSDU, first octet in bits 7:0
-``mac_phy_rx_ready``           out    1                 high outside reset
-``phy_mac_rxend``              in     1                 one-cycle pulse, end of the reception
-``phy_mac_rxend_error``        in     ``rxend_error_e`` reason, valid with ``phy_mac_rxend``
-``phy_mac_cca_busy``           in     1                 primary channel busy
-``mac_mem_*``, ``mem_mac_*``   \      AXI4              host memory manager, see `Host memory`_
-``host_reg_*``, ``reg_host_*`` \      AXI4-Lite         registers, see `Registers`_
-``mac_host_irq``               out    1                 interrupt, level, active high
-=============================  =====  ================  ==========================================
+==============================  =====  =================  ===========================================
+port                            dir    type               meaning
+==============================  =====  =================  ===========================================
+``clk``                         in     1                  320 MHz clock
+``rst_n``                       in     1                  asynchronous reset, active low
+``mac_phy_txstart_valid``       out    1                  transmit start request
+``mac_phy_txvector``            out    ``txvector_t``     TXVECTOR, held with the request
+``phy_mac_txstart_ready``       in     1                  the PHY takes the request
+``mac_phy_tx_valid``            out    1                  transmit data beat valid
+``mac_phy_tx_data``             out    64                 octets of the PSDU, first octet in bits 7:0
+``mac_phy_tx_last``             out    1                  last beat of the PSDU
+``phy_mac_tx_ready``            in     1                  the PHY takes the beat
+``phy_mac_txend``               in     1                  one-cycle pulse, the PPDU has left the air
+``phy_mac_rxstart``             in     1                  one-cycle pulse, a PPDU header was decoded
+``phy_mac_rxvector``            in     ``rxvector_t``     RXVECTOR, valid with ``phy_mac_rxstart``
+``phy_mac_rx_valid``            in     1                  receive data beat valid
+``phy_mac_rx_data``             in     64                 octets of the PSDU, first octet in bits 7:0
+``mac_phy_rx_ready``            out    1                  high outside reset
+``phy_mac_rxend``               in     1                  one-cycle pulse, end of the reception
+``phy_mac_rxend_error``         in     ``rxend_error_e``  reason, valid with ``phy_mac_rxend``
+``phy_mac_cca_busy``            in     1                  primary channel busy
+``mac_mem_*``, ``mem_mac_*``    \      AXI4               host memory manager, see `Host memory`_
+``host_reg_*``, ``reg_host_*``  \      AXI4-Lite          registers, see `Registers`_
+``mac_host_irq``                out    1                  interrupt, level, active high
+==============================  =====  =================  ===========================================
 
 The packed types are defined in ``clm_pkg``. A 48-bit MAC address field holds
 its first octet on air in bits 7:0.
@@ -72,26 +72,26 @@ PHY transmit
 TXVECTOR
 ^^^^^^^^
 
-===============  =====  ===============================================================
+===============  =====  ======================================================================
 field            bits   meaning
-===============  =====  ===============================================================
+===============  =====  ======================================================================
 ``rate``         65:52  ``phy_rate_t``: format, MCS or non-HT rate, streams, width, GI, coding
 ``apep_length``  51:32  A-MPDU length before EOF padding, VHT only
 ``psdu_length``  31:9   PSDU octets, EOF padding included
 ``sifs_start``   8      start the PPDU SIFS after the last receive end
 ``tx_power``     7:0    transmit power index, passed through from the station table
-===============  =====  ===============================================================
+===============  =====  ======================================================================
 
-============  =====  ===============================================================
+============  =====  =============================================================================
 ``rate``      bits   meaning
-============  =====  ===============================================================
+============  =====  =============================================================================
 ``format``    13:12  0 non-HT, 2 VHT
 ``mcs``       11:8   VHT-MCS 0 to 9, or the non-HT rate 0 to 7 (6, 9, 12, 18, 24, 36, 48, 54 Mb/s)
 ``nss_m1``    7:5    spatial streams less one
 ``bw``        4:2    0 20 MHz, 1 40 MHz, 2 80 MHz, 3 160 MHz, 4 80+80 MHz
 ``sgi``       1      short guard interval
 ``ldpc``      0      LDPC coding, else BCC
-============  =====  ===============================================================
+============  =====  =============================================================================
 
 For a non-HT PPDU only ``format`` and ``mcs`` are used. Non-HT PPDUs are sent
 at 20 MHz.
@@ -161,15 +161,15 @@ the reset sweep.
 last beat. A reception that fails in mid-PSDU ends early with
 ``phy_mac_rxend`` and a nonzero ``phy_mac_rxend_error``.
 
-======================  =====  ==============================================
-``phy_mac_rxend_error`` code   meaning
-======================  =====  ==============================================
-``RXEND_OK``            0      the whole PSDU was delivered
-``RXEND_FORMAT_ERR``    1      format violation
-``RXEND_CARRIER_LOST``  2      carrier lost in mid-PSDU
-``RXEND_UNSUPPORTED``   3      unsupported rate
-``RXEND_DECODE_ERR``    4      decoding error
-======================  =====  ==============================================
+=======================  =====  ==============================================
+``phy_mac_rxend_error``  code   meaning
+=======================  =====  ==============================================
+``RXEND_OK``             0      the whole PSDU was delivered
+``RXEND_FORMAT_ERR``     1      format violation
+``RXEND_CARRIER_LOST``   2      carrier lost in mid-PSDU
+``RXEND_UNSUPPORTED``    3      unsupported rate
+``RXEND_DECODE_ERR``     4      decoding error
+=======================  =====  ==============================================
 
 Any code but ``RXEND_OK`` makes the reception erroneous. The MPDU in progress
 is dropped and counted, and channel access uses EIFS in place of AIFS before
@@ -367,9 +367,9 @@ Receive completion
 One completion of 16 octets is written per MPDU. MPDUs of a receive session
 are completed in sequence order after reordering, others as they drain.
 
-==============  ========  ===============================================
+==============  ========  ======================================================
 field           bits      meaning
-==============  ========  ===============================================
+==============  ========  ======================================================
 ``buf_index``   15:0      buffer holding the MPDU, from its ring entry
 ``length``      29:16     MPDU octets written, MAC header to the last body octet
 ``status``      35:32     ``rx_status_e``, below
@@ -381,7 +381,7 @@ field           bits      meaning
 ``rate``        77:64     ``phy_rate_t`` of the PPDU
 ``rssi``        87:80     signed dBm
 ``tsf_low``     127:96    TSF bits 31:0 at the receive start
-==============  ========  ===============================================
+==============  ========  ======================================================
 
 A completion with a status other than ``RXS_OK`` returns its buffer. For
 ``RXS_FLUSHED`` and ``RXS_REPLAY`` no data is valid.
@@ -447,13 +447,13 @@ rings, 4 to 4 + sessions less one for session rings, 260 for the transmit
 completion ring, 261 for the receive buffer ring and 262 for the receive
 completion ring. The numbers are the same in both builds.
 
-=============  ========  ===============================================
+=============  ========  ==================================================
 field          bits      meaning
-=============  ========  ===============================================
+=============  ========  ==================================================
 ``size_exp``   3:0       2^size_exp entries, 4 to 15
 ``base``       43:4      base address, aligned to the ring's size in octets
 ``valid``      44        ring enabled
-=============  ========  ===============================================
+=============  ========  ==================================================
 
 A ring must be disabled (``valid`` clear) before its base or size is changed,
 and its indices restart at zero when it is enabled.
@@ -463,22 +463,22 @@ and its indices restart at zero when it is enabled.
 Where requests meet
 -------------------
 
-==========================================================  ==========================================================
-case                                                        outcome
-==========================================================  ==========================================================
+===========================================================  =========================================================================
+case                                                         outcome
+===========================================================  =========================================================================
 hardware sets an interrupt status bit as the host clears it  the bit stays set
-counter increment and host read in one cycle                the read returns the old value and the increment is kept
-TSF tick and host TSF write in one cycle                    the written value is kept and counts from the next microsecond
-table write to an entry in use                              applied after the current use, the window's busy bit stays set until then
-doorbell while the ring's descriptors are being read        the new producer index is taken, the read goes on
-response due while a transmit start is waiting              the response goes first, the start waits
-two categories reach zero backoff in one slot               the higher category transmits, the others double CW and draw again
-block ack for a session whose next plan has not started     the plan is rebuilt with the failed MPDUs first
-block ack for a session whose plan is on air                merged, the plan goes on unchanged
-BlockAckReq and MPDUs of one session in one PPDU            applied in the order they were received
-host buffer ring empty at a delimiter                       the MPDU is dropped, not acknowledged, and counted
-completion ring full                                        the block waits for the host, receive buffers run out first
-==========================================================  ==========================================================
+counter increment and host read in one cycle                 the read returns the old value and the increment is kept
+TSF tick and host TSF write in one cycle                     the written value is kept and counts from the next microsecond
+table write to an entry in use                               applied after the current use, the window's busy bit stays set until then
+doorbell while the ring's descriptors are being read         the new producer index is taken, the read goes on
+response due while a transmit start is waiting               the response goes first, the start waits
+two categories reach zero backoff in one slot                the higher category transmits, the others double CW and draw again
+block ack for a session whose next plan has not started      the plan is rebuilt with the failed MPDUs first
+block ack for a session whose plan is on air                 merged, the plan goes on unchanged
+BlockAckReq and MPDUs of one session in one PPDU             applied in the order they were received
+host buffer ring empty at a delimiter                        the MPDU is dropped, not acknowledged, and counted
+completion ring full                                         the block waits for the host, receive buffers run out first
+===========================================================  =========================================================================
 
 Reset
 -----
@@ -496,9 +496,9 @@ disabled and every register holds its reset value.
 Errors
 ------
 
-==========================================  ==============================================================
+==========================================  ===========================================================================
 event                                       outcome at the ports
-==========================================  ==============================================================
+==========================================  ===========================================================================
 bad delimiter CRC, signature or length      resynchronization, counted
 bad FCS                                     no bitmap bit, no buffer used, counted
 PHY error or receive end in mid-MPDU        the MPDU is dropped and counted
@@ -513,4 +513,4 @@ CTS or block-ack timeout                    retry counted, CW doubled, BlockAckR
 retry limit or lifetime                     completion with ``TXS_RETRY_LIMIT`` or ``TXS_LIFETIME``, BlockAckReq due
 uncorrectable transmit staging word         FCS forced bad and the MPDU retried, group frame completed with ``TXS_ECC``
 uncorrectable receive staging word          completion with ``RXS_ECC``
-==========================================  ==============================================================
+==========================================  ===========================================================================

@@ -58,9 +58,9 @@ the descriptors again, asks for every buffer at once and writes the MPDU into
 256-octet staging blocks, which it takes one at a time and chains in its link
 table. The MAC header is built from the first descriptor and the plan.
 
-==================  ==============================================================
+==================  =================================================================
 field               value
-==================  ==============================================================
+==================  =================================================================
 Frame Control       QoS data 0x88, data 0x08, management subtype from the descriptor.
                     FromDS when ``own_addr`` equals ``bssid``, else ToDS
 Duration            0, filled in by the framer
@@ -71,7 +71,7 @@ Address 3           ``bssid`` for an A-MSDU or management frame, else SA (FromDS
 Sequence Control    SN, fragment 0
 QoS Control         TID, with the A-MSDU Present bit
 HT Control          4 zero octets when the descriptor asks for it
-==================  ==============================================================
+==================  =================================================================
 
 A-MSDU subframe headers carry DA, SA and the big-endian MSDU length. A read
 error on any descriptor or buffer marks the MPDU failed. The blocks of a
@@ -110,15 +110,15 @@ Control frames are built from ``ctrl_frame_t``. BlockAckReq and block ack
 carry a control field of 0x0004 with the TID in bits 15 to 12, and the
 starting sequence control is the SSN shifted left by 4.
 
-=========  ======  ===================================================
+=========  ======  =====================================================
 frame      octets  fields after Frame Control and Duration
-=========  ======  ===================================================
+=========  ======  =====================================================
 ACK        14      RA
 CTS        14      RA
 RTS        20      RA, TA
 BAR        24      RA, TA, BAR control, starting sequence control
 BA         32      RA, TA, BA control, starting sequence control, bitmap
-=========  ======  ===================================================
+=========  ======  =====================================================
 
 Ports
 -----
@@ -126,23 +126,23 @@ Ports
 The unit's ports follow the connection tables of the design guide. The ones
 the design guide does not list are given here.
 
-===============================  =====  ===============  ========================================
-port                             dir    type             meaning
-===============================  =====  ===============  ========================================
-``tba_agg_retry``                in     ``tba_retry_t``  a failed MPDU, or the last beat
-``tba_agg_room``                 in     ``tba_room_t``   first new SN and room, valid with the last beat
-``agg_tba_new``                  out    ``tba_new_t``    queue, SN and record of a new MPDU
-``tba_agg_merge_session``        in     session          the session of ``tba_agg_merge_valid``
-``agg_stg_alloc_ac``             out    ``ac_e``         category of the block asked for
+===============================  =====  =================  ===============================================
+port                             dir    type               meaning
+===============================  =====  =================  ===============================================
+``tba_agg_retry``                in     ``tba_retry_t``    a failed MPDU, or the last beat
+``tba_agg_room``                 in     ``tba_room_t``     first new SN and room, valid with the last beat
+``agg_tba_new``                  out    ``tba_new_t``      queue, SN and record of a new MPDU
+``tba_agg_merge_session``        in     session            the session of ``tba_agg_merge_valid``
+``agg_stg_alloc_ac``             out    ``ac_e``           category of the block asked for
 ``agg_stg_wr_addr``              out    ``stg_tx_addr_t``  builder write address
-``agg_stg_wr_data``              out    64 bits          builder write data
+``agg_stg_wr_data``              out    64 bits            builder write data
 ``agg_stg_rd_addr``              out    ``stg_tx_addr_t``  framer read address
-``stg_agg_rd_data``              in     ``stg_rd_t``     read data and the uncorrectable flag
-``agg_stg_free_block``           out    block number     block returned
-``agg_stg_free_ac``              out    ``ac_e``         its category
-``agg_rsp_ctrl_ready``           out    1                response taken
-``agg_ca_ctrl_ready``            out    1                RTS or BlockAckReq taken
-===============================  =====  ===============  ========================================
+``stg_agg_rd_data``              in     ``stg_rd_t``       read data and the uncorrectable flag
+``agg_stg_free_block``           out    block number       block returned
+``agg_stg_free_ac``              out    ``ac_e``           its category
+``agg_rsp_ctrl_ready``           out    1                  response taken
+``agg_ca_ctrl_ready``            out    1                  RTS or BlockAckReq taken
+===============================  =====  =================  ===============================================
 
 Verification
 ------------
