@@ -3,8 +3,9 @@ Transmit aggregator
 
 ``clm_tx_agg`` turns host descriptors into A-MPDUs of A-MSDUs and sends them,
 together with control frames, on the PHY transmit port. It is built from five
-modules: the planner (``clm_tx_plan`` with its tables in ``clm_tx_plan_tables``
-and its air-time sequencer ``clm_tx_plan_time``), the plan buffers (``clm_tx_plan_store``), the MPDU
+modules: the planner (``clm_tx_plan`` with its tables in ``clm_tx_plan_tables``,
+its ring SN counters in ``clm_tx_plan_sn`` and its air-time sequencer
+``clm_tx_plan_time``), the plan buffers (``clm_tx_plan_store``), the MPDU
 builder (``clm_tx_build``) and the framer (``clm_tx_framer``, made of a
 sequencer, ``clm_tx_framer_seq``, and an assembler, ``clm_tx_framer_asm``).
 Every port opens one cycle after ``rst_n`` rises and accepts nothing while it
@@ -41,7 +42,28 @@ second such MSDU ends the plan instead.
 Descriptors read past the trim point are not lost. The planner keeps, per
 queue, the index of the first unplanned descriptor and the number already
 read, and reads those again (``refetch``) before asking for new ones. A
-category ring gives one MPDU per plan. Its SN comes from one shared counter.
+category ring gives one MPDU per plan, and its station is the one named in
+the MPDU's first descriptor.
+
+A category ring frame takes its SN from a counter of its own flow. QoS data
+counts per station and TID, and every other frame (data and management)
+counts on one shared counter. The counters of a station restart at 0 when its
+entry is written valid after being invalid or never written since reset, and
+a write that leaves a valid entry valid (a new rate, for example) keeps them.
+A ring frame dropped as too long spends its SN like a sent one.
+
+Station table
+-------------
+
+The station table holds 128 entries in the large build and 8 in the small
+build (``SMALL_BUILD``). A write or read whose index lies outside the build
+is ignored, so such a write changes no entry and such a read returns zero.
+A station read returns the whole ``sta_entry_t`` as last written,
+LSB-aligned in 128 bits with the rest zero, and zero for an entry not
+written since reset. Reads are taken only while the planner is idle
+(``agg_reg_tbl_rd_ready``), one a cycle, and each is answered exactly one
+cycle after it is taken, so answers come in request order. A read taken in
+the same cycle as a write to the same entry returns the new entry.
 
 The finished plan holds the TXVECTOR, whose PSDU length includes the VHT EOF
 padding reported by the air-time unit, the Duration (SIFS plus the response)
@@ -142,7 +164,15 @@ port                             dir    type               meaning
 ``agg_stg_free_ac``              out    ``ac_e``           its category
 ``agg_rsp_ctrl_ready``           out    1                  response taken
 ``agg_ca_ctrl_ready``            out    1                  RTS or BlockAckReq taken
+``reg_agg_tbl_rd_valid``         in     1                  station read request
+``reg_agg_tbl_rd_index``         in     ``TBL_INDEX_W``    station index
+``agg_reg_tbl_rd_ready``         out    1                  station read taken
+``agg_reg_tbl_rd_valid``         out    1                  station read answer, one cycle after it is taken
+``agg_reg_tbl_rd_data``          out    ``TBL_DATA_W``     ``sta_entry_t`` in the low bits, the rest zero
 ===============================  =====  =================  ===============================================
+
+The parameter ``SMALL_BUILD`` (default 0) selects the small build's station
+table.
 
 Verification
 ------------
@@ -167,7 +197,14 @@ without A-MSDU, a first MPDU alone past the TXOP, a first MSDU dropped as
 too long, retries ahead of new MPDUs,
 a late fetch, a buffer read error, a reset in mid-PPDU followed by a full
 case, two categories planned together, and category ring frames in VHT and
-non-HT. The builder must stage at least 1.35 octets per busy cycle with
+non-HT. Further ring frames check the SN counters of two stations, two TIDs
+and the shared counter, an SN spent by a ring frame dropped as too long (alone, and followed in
+the same plan by a frame of the same flow), and
+a station whose counters restart when its entry turns valid again. Station
+reads are compared with a Python model of the table in both builds (a second,
+idle instance is built small): reads back to back, a read meeting a write to
+the same entry, indices outside the build, and reads after the mid-PPDU
+reset, which forgets every earlier write. The builder must stage at least 1.35 octets per busy cycle with
 1,500-octet MSDUs, and it reaches about 5.2 against a host that answers in 24
 cycles.
 

@@ -35,7 +35,15 @@ module clm_tx_agg_chk
     input logic         [     AC_NUM-1:0] agg_ca_plan_valid,
     input logic                           ca_agg_plan_req_valid,
     input logic                           agg_ca_plan_req_ready,
-    input plan_req_t                      ca_agg_plan_req
+    input plan_req_t                      ca_agg_plan_req,
+    input logic                           reg_agg_tbl_rd_valid,
+    input logic                           agg_reg_tbl_rd_ready,
+    input logic                           agg_reg_tbl_rd_valid,
+    input logic         [ TBL_DATA_W-1:0] agg_reg_tbl_rd_data,
+    input logic                           sta_rd_planner,
+    input logic                           sta_rd_register,
+    input logic                           sn_clear,
+    input logic                           sn_write_back
 );
 
   // Held requests stay stable until taken
@@ -98,6 +106,31 @@ module clm_tx_agg_chk
                    !agg_ca_plan_valid[ca_agg_plan_req.ac])
   else $error("plan request for a category with a ready plan");
 
+  // Every station read taken is answered in the next cycle, and only then
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   reg_agg_tbl_rd_valid && agg_reg_tbl_rd_ready |=> agg_reg_tbl_rd_valid)
+  else $error("station read not answered in the next cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) agg_reg_tbl_rd_valid |-> $past(
+      reg_agg_tbl_rd_valid && agg_reg_tbl_rd_ready
+  ))
+  else $error("station read answer without a request");
+
+  // Bits above the station entry read as zero
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   agg_reg_tbl_rd_valid |->
+                   (agg_reg_tbl_rd_data[TBL_DATA_W-1:$bits(
+      sta_entry_t
+  )] == '0))
+  else $error("station read data above the entry");
+
+  // The station read port and the counter write port are never asked twice at once
+  assert property (@(posedge clk) disable iff (!rst_n) !(sta_rd_planner && sta_rd_register))
+  else $error("planner and register station reads collide");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(sn_clear && sn_write_back))
+  else $error("SN counter clear meets a write-back");
+
 endmodule
 
 bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
@@ -132,5 +165,13 @@ bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
     .agg_ca_plan_valid     (agg_ca_plan_valid),
     .ca_agg_plan_req_valid (ca_agg_plan_req_valid),
     .agg_ca_plan_req_ready (agg_ca_plan_req_ready),
-    .ca_agg_plan_req       (ca_agg_plan_req)
+    .ca_agg_plan_req       (ca_agg_plan_req),
+    .reg_agg_tbl_rd_valid  (reg_agg_tbl_rd_valid),
+    .agg_reg_tbl_rd_ready  (agg_reg_tbl_rd_ready),
+    .agg_reg_tbl_rd_valid  (agg_reg_tbl_rd_valid),
+    .agg_reg_tbl_rd_data   (agg_reg_tbl_rd_data),
+    .sta_rd_planner        (u_plan.u_tables.pln_tbl_sta_rd_valid),
+    .sta_rd_register       (u_plan.u_tables.pln_tbl_reg_rd_valid),
+    .sn_clear              (u_plan.u_sn.station_new),
+    .sn_write_back         (u_plan.u_sn.spend_q && u_plan.u_sn.qos_q)
 );

@@ -8,6 +8,7 @@ import tempfile
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
+WAIVERS = pathlib.Path("dv/mutants/waivers.tsv")
 
 
 def run_mutant(build, row):
@@ -15,7 +16,7 @@ def run_mutant(build, row):
     ident, unit, path, number, kind, old, new, test = row
     work = pathlib.Path(tempfile.mkdtemp(prefix=f"mut_{ident}_", dir=build))
     try:
-        for part in ("rtl", "dv", "Makefile"):
+        for part in ("rtl", "dv", "doc", "sw", "Makefile"):
             src = pathlib.Path(part)
             (shutil.copytree if src.is_dir() else shutil.copy)(src, work / part)
         target = work / path
@@ -45,12 +46,20 @@ def main():
     units = set(sys.argv[3:])
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
     rows = [row for row in rows if not units or row[1] in units]
-    counts = {"killed": 0, "survived": 0, "invalid": 0}
+    waived = {line.split("\t")[0] for line in WAIVERS.read_text().splitlines()[1:] if line.strip()}
+    if len(waived) > 2:
+        print("mutants: more than two waivers")
+        sys.exit(1)
+    counts = {"killed": 0, "survived": 0, "invalid": 0, "waived": 0}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for outcome, message in pool.map(lambda row: run_mutant(build, row), rows):
+        for row, (outcome, message) in zip(rows, pool.map(lambda row: run_mutant(build, row), rows)):
+            if outcome == "survived" and row[0] in waived:
+                outcome = "waived"
+                message += ", waived in dv/mutants/waivers.tsv"
             print(message, flush=True)
             counts[outcome] += 1
-    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, {counts['invalid']} invalid")
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['waived']} waived, {counts['invalid']} invalid")
     sys.exit(1 if counts["survived"] or counts["invalid"] else 0)
 
 

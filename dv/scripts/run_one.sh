@@ -29,6 +29,7 @@ if [[ $name == top_build_* ]]; then
   [ "$cfg" = small ] && small=1
   if verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique \
       -f dv/top/tb.f --top-module tb_top -GSMALL_BUILD=$small -Mdir "$out/obj" -o sim \
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       >"$out/build.log" 2>&1; then
     finish PASS
   else

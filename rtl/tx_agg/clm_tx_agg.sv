@@ -3,15 +3,22 @@
 module clm_tx_agg
   import clm_pkg::*;
   import clm_tx_agg_pkg::*;
-(
+#(
+    parameter bit SMALL_BUILD = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input cfg_t reg_all_cfg,
 
     // Tables
-    input  logic    reg_agg_tbl_wr_valid,
-    output logic    agg_reg_tbl_wr_ready,
-    input  tbl_wr_t reg_agg_tbl_wr,
+    input  logic                      reg_agg_tbl_wr_valid,
+    output logic                      agg_reg_tbl_wr_ready,
+    input  tbl_wr_t                   reg_agg_tbl_wr,
+    input  logic                      reg_agg_tbl_rd_valid,
+    input  logic    [TBL_INDEX_W-1:0] reg_agg_tbl_rd_index,
+    output logic                      agg_reg_tbl_rd_ready,
+    output logic                      agg_reg_tbl_rd_valid,
+    output logic    [ TBL_DATA_W-1:0] agg_reg_tbl_rd_data,
 
     // Channel access
     input  logic                     ca_agg_plan_req_valid,
@@ -104,6 +111,8 @@ module clm_tx_agg
   logic                               active_q;
   logic                               tbl_wr_valid;
   logic                               tbl_wr_ready;
+  logic                               tbl_rd_valid;
+  logic                               tbl_rd_ready;
   logic                               plan_req_valid;
   logic                               plan_req_ready;
   logic                               start_valid;
@@ -195,6 +204,8 @@ module clm_tx_agg
 
   assign tbl_wr_valid = reg_agg_tbl_wr_valid && active_q;
   assign agg_reg_tbl_wr_ready = tbl_wr_ready && active_q;
+  assign tbl_rd_valid = reg_agg_tbl_rd_valid && active_q;
+  assign agg_reg_tbl_rd_ready = tbl_rd_ready && active_q;
   assign plan_req_valid = ca_agg_plan_req_valid && active_q;
   assign agg_ca_plan_req_ready = plan_req_ready && active_q;
   assign start_valid = ca_agg_start_valid && active_q;
@@ -209,13 +220,20 @@ module clm_tx_agg
   assign agg_dma_data_ready = data_ready && active_q;
   assign at_rsp_valid = at_agg_rsp_valid && active_q;
 
-  clm_tx_plan u_plan (
+  clm_tx_plan #(
+      .SMALL_BUILD(SMALL_BUILD)
+  ) u_plan (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .reg_all_cfg             (reg_all_cfg),
       .reg_agg_tbl_wr_valid    (tbl_wr_valid),
       .agg_reg_tbl_wr_ready    (tbl_wr_ready),
       .reg_agg_tbl_wr          (reg_agg_tbl_wr),
+      .reg_agg_tbl_rd_valid    (tbl_rd_valid),
+      .reg_agg_tbl_rd_index    (reg_agg_tbl_rd_index),
+      .agg_reg_tbl_rd_ready    (tbl_rd_ready),
+      .agg_reg_tbl_rd_valid    (agg_reg_tbl_rd_valid),
+      .agg_reg_tbl_rd_data     (agg_reg_tbl_rd_data),
       .ca_agg_plan_req_valid   (plan_req_valid),
       .agg_ca_plan_req_ready   (plan_req_ready),
       .ca_agg_plan_req         (ca_agg_plan_req),

@@ -3,15 +3,22 @@
 module clm_tx_plan
   import clm_pkg::*;
   import clm_tx_agg_pkg::*;
-(
+#(
+    parameter bit SMALL_BUILD = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input cfg_t reg_all_cfg,
 
     // Tables
-    input  logic    reg_agg_tbl_wr_valid,
-    output logic    agg_reg_tbl_wr_ready,
-    input  tbl_wr_t reg_agg_tbl_wr,
+    input  logic                      reg_agg_tbl_wr_valid,
+    output logic                      agg_reg_tbl_wr_ready,
+    input  tbl_wr_t                   reg_agg_tbl_wr,
+    input  logic                      reg_agg_tbl_rd_valid,
+    input  logic    [TBL_INDEX_W-1:0] reg_agg_tbl_rd_index,
+    output logic                      agg_reg_tbl_rd_ready,
+    output logic                      agg_reg_tbl_rd_valid,
+    output logic    [ TBL_DATA_W-1:0] agg_reg_tbl_rd_data,
 
     // Plan requests
     input  logic                   ca_agg_plan_req_valid,
@@ -134,7 +141,14 @@ module clm_tx_plan
   logic           [           WIN_W:0] new_count_q;
   logic           [          SN_W-1:0] next_sn_q;
   logic           [           WIN_W:0] room_count_q;
-  logic           [          SN_W-1:0] ring_sn_q;
+  logic                                sn_lookup;
+  logic                                sn_spend;
+  logic                                sta_wr_taken;
+  logic           [          SN_W-1:0] ring_sn;
+  logic           [          SN_W-1:0] ring_sn_spent;
+  logic                                new_from_ring_q;
+  tba_new_t                            new_q;
+  logic                                drop_from_ring_q;
   logic                                stop_q;
   logic                                alone_q;
 
@@ -194,7 +208,11 @@ module clm_tx_plan
   // Keep the station, session and queue tables
   assign agg_reg_tbl_wr_ready = (state_q == PL_IDLE) && !ca_agg_plan_req_valid;
 
-  clm_tx_plan_tables u_tables (
+  assign agg_reg_tbl_rd_ready = (state_q == PL_IDLE);
+
+  clm_tx_plan_tables #(
+      .SMALL_BUILD(SMALL_BUILD)
+  ) u_tables (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .pln_tbl_wr_valid      (reg_agg_tbl_wr_valid && agg_reg_tbl_wr_ready),
@@ -207,6 +225,10 @@ module clm_tx_plan
       .pln_tbl_sta_rd_index  (sta_rd_addr),
       .tbl_pln_sta           (sta_rd_entry),
       .tbl_pln_sta_known     (sta_known),
+      .pln_tbl_reg_rd_valid  (reg_agg_tbl_rd_valid && agg_reg_tbl_rd_ready),
+      .pln_tbl_reg_rd_index  (reg_agg_tbl_rd_index),
+      .tbl_reg_rd_valid      (agg_reg_tbl_rd_valid),
+      .tbl_reg_rd_data       (agg_reg_tbl_rd_data),
       .pln_tbl_queue_rd_valid(queue_rd_en),
       .pln_tbl_queue_rd_index(queue_rd_addr),
       .tbl_pln_queue         (queue_rd_entry),
@@ -227,8 +249,9 @@ module clm_tx_plan
   )'(ca_agg_plan_req.txq.session) : $clog2(
       QUEUES
   )'(ca_agg_plan_req.txq.session[1:0]);
-  assign sta_rd_en = (state_q == PL_TABLES) || ((state_q == PL_NEW) && desc_take && desc.first &&
-                                                !station_known_q);
+  // Read a ring's station from its first descriptor, never from the session table
+  assign sta_rd_en = ((state_q == PL_TABLES) && req_q.txq.is_session) ||
+                     ((state_q == PL_NEW) && desc_take && desc.first && !station_known_q);
   assign sta_rd_addr = (state_q == PL_TABLES) ? sess_rd_entry.station : desc.station;
 
   // Query the air-time unit in three phases
@@ -369,7 +392,7 @@ module clm_tx_plan
   // Drop a first MSDU that no PPDU can carry, so its queue moves on
   assign too_long = desc_done_msdu && (count_q == '0) && !open_valid_q && room_ok &&
                     (msdu_descs_now <= 4'(MPDU_DESC_MAX)) && !single_ok && !drop_pending_q;
-  assign drop_sn = req_q.txq.is_session ? next_sn_q + SN_W'(new_count_q) : ring_sn_q;
+  assign drop_sn = req_q.txq.is_session ? next_sn_q + SN_W'(new_count_q) : ring_sn;
   assign commit_open = (start_open && open_valid_q) || (trim_now && open_valid_q) ||
                        ((state_q == PL_CLOSE) && open_valid_q);
 
@@ -389,7 +412,7 @@ module clm_tx_plan
       commit_sub = subframe(tba_agg_retry.rec.mpdu_len);
     end else if (commit_open) begin
       commit_valid = 1'b1;
-      commit_rec.sn = req_q.txq.is_session ? next_sn_q + SN_W'(new_count_q) : ring_sn_q;
+      commit_rec.sn = req_q.txq.is_session ? next_sn_q + SN_W'(new_count_q) : ring_sn;
       commit_rec.mpdu_len = open_len_q;
       commit_rec.desc_index = open_index_q;
       commit_rec.descs = open_descs_q;
@@ -404,32 +427,65 @@ module clm_tx_plan
   assign pln_str_rec_wr_index = PLAN_INDEX_W'(count_q);
   assign pln_str_rec_wr = commit_rec;
 
+  // Take category ring SNs per station and TID for QoS data, else from one shared counter
+  assign sn_lookup = !req_q.txq.is_session && desc_take && desc.first && !station_known_q;
+  assign sn_spend = !req_q.txq.is_session && ((commit_valid && !commit_rec.retry) || too_long);
+  assign sta_wr_taken = reg_agg_tbl_wr_valid && agg_reg_tbl_wr_ready &&
+                        (reg_agg_tbl_wr.table_id == TBL_STATION);
+
+  clm_tx_plan_sn #(
+      .SMALL_BUILD(SMALL_BUILD)
+  ) u_sn (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pln_sn_station_wr_valid (sta_wr_taken),
+      .pln_sn_station_wr_index (reg_agg_tbl_wr.index),
+      .pln_sn_station_wr_enable(reg_agg_tbl_wr.data[$bits(sta_entry_t)-1]),
+      .pln_sn_lookup_valid     (sn_lookup),
+      .pln_sn_lookup_station   (desc.station),
+      .pln_sn_lookup_tid       (desc.tid),
+      .pln_sn_lookup_qos       (desc.kind == KIND_QOS_DATA),
+      .sn_pln_current          (ring_sn),
+      .pln_sn_spend_valid      (sn_spend),
+      .sn_pln_spent            (ring_sn_spent)
+  );
+
   // Record every new MPDU with the scoreboard
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agg_tba_new_valid <= 1'b0;
-      agg_tba_new <= '0;
+      new_q <= '0;
+      new_from_ring_q <= 1'b0;
     end else begin
       agg_tba_new_valid <= (commit_valid && !commit_rec.retry) || too_long;
+      new_from_ring_q   <= sn_spend;
       if (too_long) begin
-        agg_tba_new.txq <= req_q.txq;
-        agg_tba_new.sn <= drop_sn;
-        agg_tba_new.rec <= '0;
-        agg_tba_new.rec.desc_index <= msdu_index_now;
-        agg_tba_new.rec.msdus <= 6'(msdu_descs_now);
-        agg_tba_new.rec.mpdu_len <= single_len;
-        agg_tba_new.rec.pad <= 2'd0 - single_len[1:0];
-        agg_tba_new.rec.no_expiry <= 1'b1;
+        new_q.txq <= req_q.txq;
+        new_q.sn <= drop_sn;
+        new_q.rec <= '0;
+        new_q.rec.desc_index <= msdu_index_now;
+        new_q.rec.msdus <= 6'(msdu_descs_now);
+        new_q.rec.mpdu_len <= single_len;
+        new_q.rec.pad <= 2'd0 - single_len[1:0];
+        new_q.rec.no_expiry <= 1'b1;
       end else if (commit_valid && !commit_rec.retry) begin
-        agg_tba_new.txq <= req_q.txq;
-        agg_tba_new.sn <= commit_rec.sn;
-        agg_tba_new.rec <= '0;
-        agg_tba_new.rec.desc_index <= commit_rec.desc_index;
-        agg_tba_new.rec.msdus <= 6'(commit_rec.descs);
-        agg_tba_new.rec.mpdu_len <= commit_rec.mpdu_len;
-        agg_tba_new.rec.pad <= (~commit_rec.mpdu_len[1:0] + 2'd1) & 2'd3;
-        agg_tba_new.rec.no_expiry <= 1'b1;
+        new_q.txq <= req_q.txq;
+        new_q.sn <= commit_rec.sn;
+        new_q.rec <= '0;
+        new_q.rec.desc_index <= commit_rec.desc_index;
+        new_q.rec.msdus <= 6'(commit_rec.descs);
+        new_q.rec.mpdu_len <= commit_rec.mpdu_len;
+        new_q.rec.pad <= (~commit_rec.mpdu_len[1:0] + 2'd1) & 2'd3;
+        new_q.rec.no_expiry <= 1'b1;
       end
+    end
+  end
+
+  // A ring MPDU dropped as it is looked up learns its SN one cycle later
+  always_comb begin
+    agg_tba_new = new_q;
+    if (new_from_ring_q) begin
+      agg_tba_new.sn = ring_sn_spent;
     end
   end
 
@@ -438,17 +494,23 @@ module clm_tx_plan
     if (!rst_n) begin
       drop_pending_q <= 1'b0;
       drop_aged_q <= 1'b0;
+      drop_from_ring_q <= 1'b0;
       drop_sn_q <= '0;
       drop_txq_q <= '0;
     end else if (too_long) begin
       drop_txq_q <= req_q.txq;
       drop_pending_q <= 1'b1;
       drop_aged_q <= 1'b0;
+      drop_from_ring_q <= !req_q.txq.is_session;
       drop_sn_q <= drop_sn;
     end else if (pln_tba_event_valid && tba_pln_event_ready) begin
       drop_pending_q <= 1'b0;
     end else begin
       drop_aged_q <= drop_pending_q;
+      drop_from_ring_q <= 1'b0;
+      if (drop_from_ring_q) begin
+        drop_sn_q <= ring_sn_spent;
+      end
     end
   end
 
@@ -511,7 +573,8 @@ module clm_tx_plan
           if (trim_now || stop_q || dma_pln_desc.error || burst_short_q ||
               (burst_got_q + 4'd1 < burst_count_q) ||
               (!req_q.txq.is_session && (start_open || open_valid_q))) begin
-            state_next = (req_q.txq.is_session || !station_known_q) ? PL_CLOSE : PL_STATION;
+            state_next = (req_q.txq.is_session || !(station_known_q || sta_rd_en)) ? PL_CLOSE :
+                                                                                     PL_STATION;
           end else begin
             state_next = PL_NEW_REQ;
           end
@@ -569,6 +632,11 @@ module clm_tx_plan
       if (sta_rd_en) begin
         station_known_q <= 1'b1;
       end
+
+      // Look the station up again for the MSDU after a ring drop
+      if (too_long && !req_q.txq.is_session) begin
+        station_known_q <= 1'b0;
+      end
       if (state_q == PL_STATION) begin
         sta_q <= sta_rd_entry;
         vht_q <= (sta_rd_entry.rate.format == FMT_VHT);
@@ -603,7 +671,6 @@ module clm_tx_plan
       new_count_q <= '0;
       next_sn_q <= '0;
       room_count_q <= '0;
-      ring_sn_q <= '0;
       stop_q <= 1'b0;
       alone_q <= 1'b0;
       open_valid_q <= 1'b0;
@@ -646,7 +713,6 @@ module clm_tx_plan
         ampdu_len_q <= ampdu_len_q + commit_sub;
         if (!commit_rec.retry) begin
           new_count_q <= new_count_q + 1'b1;
-          ring_sn_q   <= req_q.txq.is_session ? ring_sn_q : ring_sn_q + SN_W'(1);
         end
         if ((count_q == '0) && req_q.txq.is_session &&
             (commit_sub > ((commit_sub > LEN_W'(reg_all_cfg.rts_threshold)) ? fit_rts :
@@ -656,12 +722,8 @@ module clm_tx_plan
       end
 
       // Spend an SN on a dropped MSDU
-      if (too_long) begin
-        if (req_q.txq.is_session) begin
-          new_count_q <= new_count_q + 1'b1;
-        end else begin
-          ring_sn_q <= ring_sn_q + SN_W'(1);
-        end
+      if (too_long && req_q.txq.is_session) begin
+        new_count_q <= new_count_q + 1'b1;
       end
 
       // Stop at the first limit a retry would break

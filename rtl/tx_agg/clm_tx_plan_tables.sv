@@ -3,7 +3,9 @@
 module clm_tx_plan_tables
   import clm_pkg::*;
   import clm_tx_agg_pkg::*;
-(
+#(
+    parameter bit SMALL_BUILD = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -21,6 +23,12 @@ module clm_tx_plan_tables
     output sta_entry_t                  tbl_pln_sta,
     output logic                        tbl_pln_sta_known,
 
+    // Station reads for the registers, taken only while the planner is idle
+    input  logic                   pln_tbl_reg_rd_valid,
+    input  logic [TBL_INDEX_W-1:0] pln_tbl_reg_rd_index,
+    output logic                   tbl_reg_rd_valid,
+    output logic [ TBL_DATA_W-1:0] tbl_reg_rd_data,
+
     // Descriptors left per queue
     input  logic                            pln_tbl_queue_rd_valid,
     input  logic       [$clog2(QUEUES)-1:0] pln_tbl_queue_rd_index,
@@ -31,32 +39,53 @@ module clm_tx_plan_tables
 );
 
   localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUES);
+  localparam int unsigned STATIONS = build_stations(SMALL_BUILD);
+  localparam int unsigned STATION_W = $clog2(STATIONS);
+  localparam int unsigned ENTRY_W = $bits(sta_entry_t);
 
   logic                           sta_wr;
+  logic                           sta_wr_in_build;
+  logic                           sta_rd_en;
+  logic       [    STATION_W-1:0] sta_rd_addr;
+  logic       [     STATIONS-1:0] sta_written_q;
+  logic                           reg_rd_in_build;
+  logic                           reg_rd_valid_q;
+  logic                           reg_rd_hit_q;
+  logic                           reg_rd_forward_q;
+  logic       [      ENTRY_W-1:0] reg_rd_forward_data_q;
+  logic       [      ENTRY_W-1:0] reg_rd_entry;
   logic                           sess_wr;
   logic       [   TBL_DATA_W-1:0] sta_rd_data;
   logic       [   TBL_DATA_W-1:0] sess_rd_data;
   pln_carry_t                     queue_rd_data;
-  logic       [      STA_MAX-1:0] sta_valid_q;
+  logic       [     STATIONS-1:0] sta_valid_q;
   logic       [     SESS_MAX-1:0] sess_valid_q;
   logic       [       QUEUES-1:0] queue_known_q;
   logic       [        STA_W-1:0] sta_index_q;
   logic       [       SESS_W-1:0] sess_index_q;
   logic       [QUEUE_INDEX_W-1:0] queue_index_q;
 
-  assign sta_wr  = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_STATION);
+  // Ignore station indices outside the build rather than folding them onto real entries
+  assign sta_wr_in_build = (reg_agg_tbl_wr.index < TBL_INDEX_W'(STATIONS));
+  assign sta_wr = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_STATION) && sta_wr_in_build;
   assign sess_wr = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_TX_SESS);
+
+  // Share the station read port, the planner first
+  assign reg_rd_in_build = (pln_tbl_reg_rd_index < TBL_INDEX_W'(STATIONS));
+  assign sta_rd_en = pln_tbl_sta_rd_valid || pln_tbl_reg_rd_valid;
+  assign sta_rd_addr = pln_tbl_sta_rd_valid ? STATION_W'(pln_tbl_sta_rd_index) :
+                                              STATION_W'(pln_tbl_reg_rd_index);
 
   clm_ram_1r1w #(
       .WIDTH(TBL_DATA_W),
-      .DEPTH(STA_MAX)
+      .DEPTH(STATIONS)
   ) u_sta_ram (
       .clk    (clk),
-      .rd_en  (pln_tbl_sta_rd_valid),
-      .rd_addr(pln_tbl_sta_rd_index),
+      .rd_en  (sta_rd_en),
+      .rd_addr(sta_rd_addr),
       .rd_data(sta_rd_data),
       .wr_en  (sta_wr),
-      .wr_addr(STA_W'(reg_agg_tbl_wr.index)),
+      .wr_addr(STATION_W'(reg_agg_tbl_wr.index)),
       .wr_data(reg_agg_tbl_wr.data)
   );
 
@@ -90,11 +119,13 @@ module clm_tx_plan_tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sta_valid_q   <= '0;
+      sta_written_q <= '0;
       sess_valid_q  <= '0;
       queue_known_q <= '0;
     end else begin
       if (sta_wr) begin
-        sta_valid_q[STA_W'(reg_agg_tbl_wr.index)] <= reg_agg_tbl_wr.data[$bits(sta_entry_t)-1];
+        sta_valid_q[STATION_W'(reg_agg_tbl_wr.index)]   <= reg_agg_tbl_wr.data[ENTRY_W-1];
+        sta_written_q[STATION_W'(reg_agg_tbl_wr.index)] <= 1'b1;
       end
       if (sess_wr) begin
         sess_valid_q[SESS_W'(reg_agg_tbl_wr.index)] <=
@@ -125,10 +156,39 @@ module clm_tx_plan_tables
     end
   end
 
-  assign tbl_pln_sta = sta_entry_t'(sta_rd_data[$bits(sta_entry_t)-1:0]);
-  assign tbl_pln_sta_known = sta_valid_q[sta_index_q];
+  assign tbl_pln_sta = sta_entry_t'(sta_rd_data[ENTRY_W-1:0]);
+  assign tbl_pln_sta_known = (32'(sta_index_q) < STATIONS) && sta_valid_q[STATION_W'(sta_index_q)];
   assign tbl_pln_sess = tx_sess_entry_t'(sess_rd_data[$bits(tx_sess_entry_t)-1:0]);
   assign tbl_pln_sess_known = sess_valid_q[sess_index_q];
   assign tbl_pln_queue = queue_known_q[queue_index_q] ? queue_rd_data : '0;
+
+  // Answer a register read one cycle later, taking a write that lands on the same entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_rd_valid_q   <= 1'b0;
+      reg_rd_hit_q     <= 1'b0;
+      reg_rd_forward_q <= 1'b0;
+    end else begin
+      reg_rd_valid_q <= pln_tbl_reg_rd_valid;
+      if (pln_tbl_reg_rd_valid) begin
+        reg_rd_hit_q <= reg_rd_in_build &&
+                        (sta_written_q[STATION_W'(pln_tbl_reg_rd_index)] ||
+                         (sta_wr && (STATION_W'(reg_agg_tbl_wr.index) == sta_rd_addr)));
+        reg_rd_forward_q <= sta_wr && (STATION_W'(reg_agg_tbl_wr.index) == sta_rd_addr);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_rd_forward_data_q <= '0;
+    end else if (pln_tbl_reg_rd_valid && sta_wr) begin
+      reg_rd_forward_data_q <= reg_agg_tbl_wr.data[ENTRY_W-1:0];
+    end
+  end
+
+  assign reg_rd_entry = reg_rd_forward_q ? reg_rd_forward_data_q : sta_rd_data[ENTRY_W-1:0];
+  assign tbl_reg_rd_valid = reg_rd_valid_q;
+  assign tbl_reg_rd_data = reg_rd_hit_q ? TBL_DATA_W'(reg_rd_entry) : '0;
 
 endmodule

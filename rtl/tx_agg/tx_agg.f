@@ -4,6 +4,7 @@ clm_tx_framer_asm.sv
 clm_tx_framer.sv
 clm_tx_plan_time.sv
 clm_tx_plan_tables.sv
+clm_tx_plan_sn.sv
 clm_tx_plan.sv
 clm_tx_plan_store.sv
 clm_tx_build.sv

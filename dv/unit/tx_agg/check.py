@@ -19,6 +19,11 @@ OWN = bytes.fromhex("020000000001")
 PEER = bytes.fromhex("020000000042")
 QOS_HDR = 26
 SUB_HDR = 14
+KIND_QOS_DATA = 0
+STATIONS = 128
+SMALL_STATIONS = 8
+STA_ENTRY_BITS = 82
+MAX_MPDU_CODES = {3895: 0, 7991: 1, 11454: 2}
 EV_SENT = 1
 EV_LATE = 2
 EV_ERROR = 4
@@ -60,6 +65,62 @@ class AirTime:
             return 0
         nsym = (cycles - self.pre) // self.sym
         return max(0, (nsym * self.ndbps - 22) // 8) if nsym * self.ndbps > 22 else 0
+
+
+def station_entry(c):
+    """Pack the station entry the testbench writes for a case, most significant field first."""
+    fields = [(1, 1), (48, 0x420000000002), (12, 0), (2, MAX_MPDU_CODES[c["max_mpdu"]]),
+              (3, c["ampdu_exp"]), (1, c["amsdu_ok"]), (2, c["format"]), (4, c["mcs"]),
+              (3, c["nss"] - 1), (3, 2), (1, c["sgi"]), (1, 0), (1, 1)]
+    value = 0
+    for width, field in fields:
+        value = (value << width) | (field & ((1 << width) - 1))
+    return value
+
+
+def table_events(cmds):
+    """The station writes and reads of the command file, in order, with the reset case marked."""
+    events = []
+    for line in cmds.splitlines():
+        p = line.split()
+        if p and p[0] in ("TBLWR", "TBLBOTH"):
+            events.append(("write", int(p[1]), int(p[2], 16)))
+            if p[0] == "TBLBOTH":
+                events.append(("read", int(p[1]), None))
+        elif p and p[0] == "SMALLWR":
+            events.append(("small_write", int(p[1]), int(p[2], 16)))
+        elif p and p[0] == "TBLRD":
+            kind = "small_read" if p[1] == "small" else "read"
+            events += [(kind, int(i), None) for i in p[2:]]
+        elif p and p[0] == "CASE":
+            events.append(("case", None, None))
+    return events
+
+
+def expected_table(cases, events):
+    """Model the station table: whole entries as last written since reset, others zero.
+
+    Also flag each case whose station turns valid, which restarts that station's counters."""
+    table = {}
+    small = {}
+    reads = []
+    restarts = []
+    for kind, index, value in events:
+        if kind == "write" and index < STATIONS:
+            table[index] = value & ((1 << STA_ENTRY_BITS) - 1)
+        elif kind == "small_write" and index < SMALL_STATIONS:
+            small[index] = value & ((1 << STA_ENTRY_BITS) - 1)
+        elif kind == "read":
+            reads.append((False, index, table.get(index, 0)))
+        elif kind == "small_read":
+            reads.append((True, index, small.get(index, 0)))
+        elif kind == "case":
+            c = cases[len(restarts)]
+            restarts.append(not table.get(c["station"], 0) >> (STA_ENTRY_BITS - 1))
+            table[c["station"]] = station_entry(c)
+            if "reset_after" in c:
+                table = {}
+    return reads, restarts
 
 
 def expected_plan(c, ring_sn):
@@ -130,9 +191,11 @@ def expected_plan(c, ring_sn):
                 open_m["last"] = length
                 open_m["msdus"].append(parts)
                 continue
-        single = QOS_HDR + 4 * c["ht"] + (SUB_HDR if amsdu else 0) + length + 4
+        hdr = QOS_HDR + 4 * c["ht"] if c["kind"] == KIND_QOS_DATA else 24
+        single = hdr + (SUB_HDR if amsdu else 0) + length + 4
         extra = subframe(open_m["len"]) if open_m else 0
-        room_ok = (new + (1 if open_m else 0)) < room
+        # A ring plan holds one MPDU, and a dropped MSDU does not count against it
+        room_ok = (new + (1 if open_m else 0)) < room if session else not open_m
         ok = (room_ok and single <= c["max_mpdu"] and len(parts) <= 8
               and (not session or fits(total + extra + subframe(single),
                                        len(plan) + (2 if open_m else 1),
@@ -162,6 +225,7 @@ def expected_plan(c, ring_sn):
 
 def parse_capture(path):
     cases = []
+    reads = []
     new_by_queue = {}
     for line in path.read_text().splitlines():
         p = line.split()
@@ -169,6 +233,8 @@ def parse_capture(path):
             continue
         if p[0] == "CASE":
             cases.append({"ppdus": [], "new": [], "events": [], "info": None, "reset": False})
+        elif p[0] in ("TBLRD", "TBLRDSMALL"):
+            reads.append((p[0] == "TBLRDSMALL", int(p[1]), int(p[2], 16)))
         elif p[0] == "RATE":
             cases[-1]["rate"] = (int(p[1]), int(p[2]))
         elif p[0] == "RESET":
@@ -184,7 +250,7 @@ def parse_capture(path):
             cases[-1]["events"].append(tuple(int(x) for x in p[1:]))
         elif p[0] == "INFO":
             cases[-1]["info"] = tuple(int(x) for x in p[1:])
-    return cases, new_by_queue
+    return cases, new_by_queue, reads
 
 
 def deaggregate(psdu, plan, errors, name):
@@ -229,7 +295,8 @@ def check_mpdu(c, body, m, duration, errors, name):
     fc, dur = body[0], struct.unpack("<H", body[2:4])[0]
     flags = body[1]
     want_flags = 0x02 | (0x08 if m["retry"] else 0) | (0x80 if c["ht"] else 0)
-    if fc != 0x88 or flags != want_flags or dur != duration:
+    qos_data = c["kind"] == KIND_QOS_DATA
+    if fc != (0x88 if qos_data else 0x08) or flags != want_flags or dur != duration:
         errors.append(f"{name}: header FC {fc:02x} flags {flags:02x} duration {dur}")
     amsdu = c["ring"] is None and c["amsdu_ok"]
     descs = {d["index"]: d for d in c["descs"]}
@@ -242,9 +309,9 @@ def check_mpdu(c, body, m, duration, errors, name):
     if sc != m["sn"] << 4:
         errors.append(f"{name}: sequence control {sc:04x}, want SN {m['sn']}")
     qos = body[24]
-    if qos != (5 | (0x80 if amsdu else 0) | (0x20 if c["group"] else 0)):
+    if qos_data and qos != (c["tid"] | (0x80 if amsdu else 0) | (0x20 if c["group"] else 0)):
         errors.append(f"{name}: QoS control {qos:02x}")
-    hdr_len = QOS_HDR + 4 * c["ht"]
+    hdr_len = QOS_HDR + 4 * c["ht"] if qos_data else 24
     if any(body[QOS_HDR:hdr_len]):
         errors.append(f"{name}: HT Control not zero")
     payload = body[hdr_len:]
@@ -285,27 +352,52 @@ def check_nonht(c, plan, ppdu, r, errors, name):
 def main():
     out = Path(sys.argv[1])
     cases = json.loads((out / "cases.json").read_text())
-    runs, new_by_queue = parse_capture(out / "capture.txt")
+    runs, new_by_queue, reads = parse_capture(out / "capture.txt")
     errors = []
-    ring_sn = 0
+    # Ring SNs: QoS data per station and TID, restarted when the station turns valid again
+    ring_sn = {}
+    new_seen = {}
+    want_reads, restarts = expected_table(cases, table_events((out / "cmds.txt").read_text()))
+    if reads != want_reads:
+        for got, want in zip(reads, want_reads):
+            if got != want:
+                errors.append(f"station read of {want[1]} (small {want[0]}): "
+                              f"got {got[2]:032x}, want {want[2]:032x}")
+        if len(reads) != len(want_reads):
+            errors.append(f"{len(reads)} station reads answered, want {len(want_reads)}")
+    print(f"check: {len(reads)} station reads compared")
     if len(runs) != len(cases):
         errors.append(f"{len(runs)} cases captured, {len(cases)} generated")
-    for c, r in zip(cases, runs):
+    for c, r, restart in zip(cases, runs, restarts):
         name = c["name"]
         if "reset_after" in c:
             if not r["reset"]:
                 errors.append(f"{name}: no reset seen")
             print(f"check: {name}: reset in mid-PPDU, {len(r['ppdus'])} PPDU started")
-            ring_sn = 0
+            ring_sn = {}
             continue
-        plan, dropped = expected_plan(c, ring_sn)
+        if restart:
+            ring_sn = {k: v for k, v in ring_sn.items() if k == "shared" or k[0] != c["station"]}
+        flow = (c["station"], c["tid"]) if c["kind"] == KIND_QOS_DATA else "shared"
+        plan, dropped = expected_plan(c, ring_sn.get(flow, 0))
         if c["ring"] is not None:
-            ring_sn += len(plan) + len(dropped)
+            ring_sn[flow] = ring_sn.get(flow, 0) + len(plan) + len(dropped)
+            print(f"check: {name}: ring SN {[m['sn'] for m in plan]} from flow {flow}")
         too_long = [sn for kind, sn, status in r["events"] if kind == EV_ERROR and status == 6]
         if too_long != [m["sn"] for m in dropped]:
             errors.append(f"{name}: too-long drops {too_long}, want {[m['sn'] for m in dropped]}")
         print(f"check: {name}: {len(plan)} MPDUs planned, "
               f"{sum(len(m['descs']) for m in plan)} descriptors")
+        if not plan:
+            # Nothing to send: only the scoreboard records of the drops are seen
+            seen = new_seen.get(c["queue"], 0)
+            want_new = [(m["sn"], m["descs"][0], len(m["descs"]), m["len"]) for m in dropped]
+            got_new = new_by_queue.get(c["queue"], [])[seen:seen + len(want_new)]
+            new_seen[c["queue"]] = seen + len(want_new)
+            if got_new != want_new or r["ppdus"]:
+                errors.append(f"{name}: records {got_new} and {len(r['ppdus'])} PPDUs, "
+                              f"want {want_new} and none")
+            continue
         if len(r["ppdus"]) != 1 or r["info"] is None:
             errors.append(f"{name}: {len(r['ppdus'])} PPDUs")
             continue
@@ -340,7 +432,10 @@ def main():
         # Every new MPDU is recorded with the scoreboard
         want_new = [(m["sn"], m["descs"][0], len(m["descs"]), m["len"])
                     for m in dropped + plan if not m["retry"]]
-        got_new = new_by_queue.get(c["queue"], [])
+        # Cases that share a ring take its records in turn
+        seen = new_seen.get(c["queue"], 0)
+        got_new = new_by_queue.get(c["queue"], [])[seen:seen + len(want_new)]
+        new_seen[c["queue"]] = seen + len(want_new)
         if got_new != want_new:
             errors.append(f"{name}: scoreboard records {got_new[:3]} want {want_new[:3]}")
         mpdus = deaggregate(bytes(ppdu["data"][:ppdu["psdu"]]), plan, errors, name)

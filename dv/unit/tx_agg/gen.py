@@ -11,6 +11,7 @@ rng = random.Random(4242)
 OWN = bytes.fromhex("020000000001")
 PEER = bytes.fromhex("020000000042")
 KIND_QOS_DATA = 0
+KIND_DATA = 1
 KIND_MGMT = 2
 FMT_NON_HT = 0
 FMT_VHT = 2
@@ -64,11 +65,13 @@ def case(host, cases, name, **kw):
          "room_next": rng.randrange(4096), "room_count": 64, "max_mpdus": 64,
          "rts_threshold": 65535, "max_mpdu": 11454, "ampdu_exp": 7, "amsdu_ok": 1,
          "format": FMT_VHT, "mcs": 9, "nss": 2, "sgi": 1, "msdus": [[1500]] * 20,
-         "retries": [], "kind": KIND_QOS_DATA, "ht": 0, "ac": 2, "hold": False, "group": 0}
+         "retries": [], "kind": KIND_QOS_DATA, "ht": 0, "ac": 2, "hold": False, "group": 0,
+         "station": 3, "tid": 5, "start_index": 0}
     c.update(kw)
     queue = (4 + c["session"]) if c["ring"] is None else c["ring"]
     c["queue"] = queue
-    c["descs"] = make_ring(host, queue, c["msdus"], kind=c["kind"], ht=c["ht"], group=c["group"])
+    c["descs"] = make_ring(host, queue, c["msdus"], kind=c["kind"], ht=c["ht"], group=c["group"],
+                           tid=c["tid"], station=c["station"], start_index=c["start_index"])
     # Retries point at the first descriptors of the ring, which the host keeps for refetch
     sta_rate = (c["format"], c["mcs"], c["nss"] - 1, c["sgi"])
     host.lines.append(
@@ -76,7 +79,8 @@ def case(host, cases, name, **kw):
         f"{c['ring'] or 0} {c['budget_us'] * 320} {c['room_next']} {c['room_count']} "
         f"{c['max_mpdus']} {c['rts_threshold']} {MAX_MPDU_CODES[c['max_mpdu']]} {c['ampdu_exp']} "
         f"{c['amsdu_ok']} {sta_rate[0]} {sta_rate[1]} {sta_rate[2]} {sta_rate[3]} "
-        f"{len(c['descs'])} {c.get('first_new', 0)} {c['ac']}")
+        f"{c['start_index'] + len(c['descs'])} {c['start_index'] + c.get('first_new', 0)} "
+        f"{c['ac']} {c['station']}")
     if "error_msdu" in c or "slow_after" in c:
         error_addr = c["descs"][c["error_msdu"]]["addr"] if "error_msdu" in c else 0
         host.lines.append(f"FAULT {error_addr} {c.get('slow_after', 1 << 31)}")
@@ -89,11 +93,34 @@ def case(host, cases, name, **kw):
     print(f"gen: case {name}, {len(c['msdus'])} MSDUs")
 
 
+def table_reads(host, label, indices):
+    host.lines.append(f"TBLRD {label} " + " ".join(str(i) for i in indices))
+    print(f"gen: station reads {label} of {indices}")
+
+
+def table_write(host, index, value, with_read=False):
+    host.lines.append(f"{'TBLBOTH' if with_read else 'TBLWR'} {index} {value:032x}")
+
+
 def main():
     out = Path(sys.argv[1])
     out.mkdir(parents=True, exist_ok=True)
     host = Host()
     cases = []
+
+    # Station table reads: whole entries as last written, out-of-build indices ignored
+    table_write(host, 7, rng.getrandbits(128))
+    table_write(host, 200, rng.getrandbits(128))
+    table_write(host, 72, rng.getrandbits(128))
+    table_reads(host, "start", [7, 72, 200, 9, 3, 127, 1023])
+    table_write(host, 9, rng.getrandbits(128), with_read=True)
+    table_write(host, 7, rng.getrandbits(128))
+    table_reads(host, "rewrite", [7, 9, 7])
+
+    # The small build holds eight stations and ignores the rest
+    for index in (2, 7, 8, 130):
+        host.lines.append(f"SMALLWR {index} {rng.getrandbits(128):032x}")
+    table_reads(host, "small", [2, 7, 8, 130, 0, 3])
 
     # The first worked example: ten MPDUs of five 1,500-octet MSDUs, 76,160 octets
     case(host, cases, "worked_example", msdus=[[1500]] * 50, max_mpdu=7991, max_mpdus=10, ht=1)
@@ -131,6 +158,33 @@ def main():
     case(host, cases, "ring_group", ring=3, msdus=[[120]], amsdu_ok=0, group=1)
     case(host, cases, "ring_nonht", ring=2, msdus=[[700]], amsdu_ok=0, format=0, mcs=4, nss=1,
          sgi=0)
+
+    # Category ring SNs: QoS data counts per station and TID, other data shares one counter
+    flows = [("ring_tid2", 3, 2, KIND_QOS_DATA), ("ring_station4", 4, 5, KIND_QOS_DATA),
+             ("ring_data", 3, 0, KIND_DATA), ("ring_tid5_again", 3, 5, KIND_QOS_DATA),
+             ("ring_station4_again", 4, 5, KIND_QOS_DATA), ("ring_data_again", 4, 0, KIND_DATA),
+             ("ring_tid2_again", 3, 2, KIND_QOS_DATA)]
+    for k, (name, station, tid, kind) in enumerate(flows):
+        case(host, cases, name, ring=0, msdus=[[rng.randrange(60, 900)]], amsdu_ok=0,
+             station=station, tid=tid, kind=kind, start_index=k)
+
+    # A ring frame too long for any PPDU still spends its flow's SN
+    case(host, cases, "ring_too_long", ring=0, msdus=[[11500]], amsdu_ok=0, station=3, tid=2,
+         start_index=len(flows))
+    case(host, cases, "ring_after_drop", ring=0, msdus=[[400]], amsdu_ok=0, station=3, tid=2,
+         start_index=len(flows) + 1)
+
+    # The frame after a drop in the same plan looks its counter up as the drop writes it back
+    case(host, cases, "ring_drop_then_send", ring=0, msdus=[[11500], [300]], amsdu_ok=0,
+         station=4, start_index=len(flows) + 2)
+
+    # A station entry that turns valid again restarts its counters
+    table_write(host, 4, rng.getrandbits(81))
+    case(host, cases, "ring_station4_restart", ring=0, msdus=[[200]], amsdu_ok=0, station=4,
+         start_index=len(flows) + 4)
+
+    # Read back at the end: the mid-PPDU reset forgot every write made before it
+    table_reads(host, "end", [3, 4, 7, 72, 200])
 
     (out / "cmds.txt").write_text("\n".join(host.lines + ["END"]) + "\n")
     (out / "cases.json").write_text(json.dumps(cases))

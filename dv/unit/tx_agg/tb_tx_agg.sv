@@ -25,6 +25,11 @@ module tb_tx_agg;
   logic                              reg_agg_tbl_wr_valid;
   logic                              agg_reg_tbl_wr_ready;
   tbl_wr_t                           reg_agg_tbl_wr;
+  logic                              reg_agg_tbl_rd_valid;
+  logic            [TBL_INDEX_W-1:0] reg_agg_tbl_rd_index;
+  logic                              agg_reg_tbl_rd_ready;
+  logic                              agg_reg_tbl_rd_valid;
+  logic            [ TBL_DATA_W-1:0] agg_reg_tbl_rd_data;
   logic                              ca_agg_plan_req_valid;
   logic                              agg_ca_plan_req_ready;
   plan_req_t                         ca_agg_plan_req;
@@ -97,6 +102,141 @@ module tb_tx_agg;
   logic                              phy_mac_txend;
 
   clm_tx_agg u_dut (.*);
+
+  // Small build, table ports only
+  logic                           small_reg_agg_tbl_wr_valid;
+  logic                           small_agg_reg_tbl_wr_ready;
+  tbl_wr_t                        small_reg_agg_tbl_wr;
+  logic                           small_reg_agg_tbl_rd_valid;
+  logic         [TBL_INDEX_W-1:0] small_reg_agg_tbl_rd_index;
+  logic                           small_agg_reg_tbl_rd_ready;
+  logic                           small_agg_reg_tbl_rd_valid;
+  logic         [ TBL_DATA_W-1:0] small_agg_reg_tbl_rd_data;
+  logic                           small_agg_ca_plan_req_ready;
+  logic         [     AC_NUM-1:0] small_agg_ca_plan_valid;
+  plan_info_t   [     AC_NUM-1:0] small_agg_ca_plan_info;
+  logic                           small_agg_ca_plan_empty_valid;
+  ac_e                            small_agg_ca_plan_empty;
+  logic                           small_agg_ca_ctrl_ready;
+  logic                           small_agg_ca_txend_valid;
+  tx_end_t                        small_agg_ca_txend;
+  logic                           small_agg_rsp_ctrl_ready;
+  logic                           small_agg_tba_plan_req_valid;
+  logic         [     SESS_W-1:0] small_agg_tba_plan_req_session;
+  logic                           small_agg_tba_retry_ready;
+  logic                           small_agg_tba_new_valid;
+  tba_new_t                       small_agg_tba_new;
+  logic                           small_agg_tba_event_valid;
+  tba_event_t                     small_agg_tba_event;
+  logic                           small_agg_dma_desc_req_valid;
+  desc_req_t                      small_agg_dma_desc_req;
+  logic                           small_agg_dma_desc_ready;
+  logic                           small_agg_dma_data_req_valid;
+  data_req_t                      small_agg_dma_data_req;
+  logic                           small_agg_dma_data_ready;
+  logic                           small_agg_at_req_valid;
+  at_req_t                        small_agg_at_req;
+  logic                           small_agg_stg_alloc_valid;
+  ac_e                            small_agg_stg_alloc_ac;
+  logic                           small_agg_stg_wr_valid;
+  stg_tx_addr_t                   small_agg_stg_wr_addr;
+  logic         [           63:0] small_agg_stg_wr_data;
+  logic                           small_agg_stg_rd_valid;
+  stg_tx_addr_t                   small_agg_stg_rd_addr;
+  logic                           small_agg_stg_free_valid;
+  logic         [STG_BLOCK_W-1:0] small_agg_stg_free_block;
+  ac_e                            small_agg_stg_free_ac;
+  logic                           small_mac_phy_txstart_valid;
+  txvector_t                      small_mac_phy_txvector;
+  logic                           small_mac_phy_tx_valid;
+  logic         [           63:0] small_mac_phy_tx_data;
+  logic                           small_mac_phy_tx_last;
+
+  clm_tx_agg #(
+      .SMALL_BUILD(1'b1)
+  ) u_small (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_all_cfg(reg_all_cfg),
+      .reg_agg_tbl_wr_valid(small_reg_agg_tbl_wr_valid),
+      .agg_reg_tbl_wr_ready(small_agg_reg_tbl_wr_ready),
+      .reg_agg_tbl_wr(small_reg_agg_tbl_wr),
+      .reg_agg_tbl_rd_valid(small_reg_agg_tbl_rd_valid),
+      .reg_agg_tbl_rd_index(small_reg_agg_tbl_rd_index),
+      .agg_reg_tbl_rd_ready(small_agg_reg_tbl_rd_ready),
+      .agg_reg_tbl_rd_valid(small_agg_reg_tbl_rd_valid),
+      .agg_reg_tbl_rd_data(small_agg_reg_tbl_rd_data),
+      .ca_agg_plan_req_valid('0),
+      .agg_ca_plan_req_ready(small_agg_ca_plan_req_ready),
+      .ca_agg_plan_req('0),
+      .agg_ca_plan_valid(small_agg_ca_plan_valid),
+      .agg_ca_plan_info(small_agg_ca_plan_info),
+      .agg_ca_plan_empty_valid(small_agg_ca_plan_empty_valid),
+      .agg_ca_plan_empty(small_agg_ca_plan_empty),
+      .ca_agg_start_valid('0),
+      .ca_agg_start('0),
+      .ca_agg_ctrl_valid('0),
+      .agg_ca_ctrl_ready(small_agg_ca_ctrl_ready),
+      .ca_agg_ctrl('0),
+      .agg_ca_txend_valid(small_agg_ca_txend_valid),
+      .agg_ca_txend(small_agg_ca_txend),
+      .rsp_agg_ctrl_valid('0),
+      .agg_rsp_ctrl_ready(small_agg_rsp_ctrl_ready),
+      .rsp_agg_ctrl('0),
+      .agg_tba_plan_req_valid(small_agg_tba_plan_req_valid),
+      .tba_agg_plan_req_ready('0),
+      .agg_tba_plan_req_session(small_agg_tba_plan_req_session),
+      .tba_agg_retry_valid('0),
+      .agg_tba_retry_ready(small_agg_tba_retry_ready),
+      .tba_agg_retry('0),
+      .tba_agg_room('0),
+      .agg_tba_new_valid(small_agg_tba_new_valid),
+      .agg_tba_new(small_agg_tba_new),
+      .agg_tba_event_valid(small_agg_tba_event_valid),
+      .agg_tba_event(small_agg_tba_event),
+      .tba_agg_merge_valid('0),
+      .tba_agg_merge_session('0),
+      .agg_dma_desc_req_valid(small_agg_dma_desc_req_valid),
+      .dma_agg_desc_req_ready('0),
+      .agg_dma_desc_req(small_agg_dma_desc_req),
+      .dma_agg_desc_valid('0),
+      .agg_dma_desc_ready(small_agg_dma_desc_ready),
+      .dma_agg_desc('0),
+      .agg_dma_data_req_valid(small_agg_dma_data_req_valid),
+      .dma_agg_data_req_ready('0),
+      .agg_dma_data_req(small_agg_dma_data_req),
+      .dma_agg_data_valid('0),
+      .agg_dma_data_ready(small_agg_dma_data_ready),
+      .dma_agg_data('0),
+      .agg_at_req_valid(small_agg_at_req_valid),
+      .at_agg_req_ready('0),
+      .agg_at_req(small_agg_at_req),
+      .at_agg_rsp_valid('0),
+      .at_agg_rsp('0),
+      .agg_stg_alloc_valid(small_agg_stg_alloc_valid),
+      .stg_agg_alloc_ready('0),
+      .agg_stg_alloc_ac(small_agg_stg_alloc_ac),
+      .stg_agg_alloc_block('0),
+      .agg_stg_wr_valid(small_agg_stg_wr_valid),
+      .agg_stg_wr_addr(small_agg_stg_wr_addr),
+      .agg_stg_wr_data(small_agg_stg_wr_data),
+      .stg_agg_wr_ready('0),
+      .agg_stg_rd_valid(small_agg_stg_rd_valid),
+      .agg_stg_rd_addr(small_agg_stg_rd_addr),
+      .stg_agg_rd_valid('0),
+      .stg_agg_rd_data('0),
+      .agg_stg_free_valid(small_agg_stg_free_valid),
+      .agg_stg_free_block(small_agg_stg_free_block),
+      .agg_stg_free_ac(small_agg_stg_free_ac),
+      .mac_phy_txstart_valid(small_mac_phy_txstart_valid),
+      .mac_phy_txvector(small_mac_phy_txvector),
+      .phy_mac_txstart_ready('0),
+      .mac_phy_tx_valid(small_mac_phy_tx_valid),
+      .mac_phy_tx_data(small_mac_phy_tx_data),
+      .mac_phy_tx_last(small_mac_phy_tx_last),
+      .phy_mac_tx_ready('0),
+      .phy_mac_txend('0)
+  );
 
   initial begin
     clk = 1'b0;
@@ -440,6 +580,105 @@ module tb_tx_agg;
     end
   end
 
+  // Log station reads as they are answered, in request order
+  int unsigned tbl_rd_indices [$];
+  int unsigned tbl_rd_answers;
+
+  always @(posedge clk) begin
+    if (rst_n && reg_agg_tbl_rd_valid && agg_reg_tbl_rd_ready) begin
+      tbl_rd_indices.push_back(int'(reg_agg_tbl_rd_index));
+    end
+    if (rst_n && agg_reg_tbl_rd_valid) begin
+      if (tbl_rd_indices.size() == 0) begin
+        $display("FAIL tb_tx_agg: station read answer without a request");
+        $fatal(1);
+      end
+      $fdisplay(fout, "TBLRD %0d %032x", tbl_rd_indices.pop_front(), agg_reg_tbl_rd_data);
+      tbl_rd_answers <= tbl_rd_answers + 1;
+    end
+  end
+
+  // Read station entries back to back and wait for every answer
+  task automatic table_reads(input int unsigned indices[$]);
+    int unsigned expected = tbl_rd_answers + indices.size();
+    longint unsigned start = cycle;
+    foreach (indices[i]) begin
+      @(negedge clk);
+      reg_agg_tbl_rd_valid = 1'b1;
+      reg_agg_tbl_rd_index = TBL_INDEX_W'(indices[i]);
+      do @(posedge clk); while (!agg_reg_tbl_rd_ready);
+    end
+    @(negedge clk);
+    reg_agg_tbl_rd_valid = 1'b0;
+    while (tbl_rd_answers != expected) begin
+      @(posedge clk);
+      if (cycle - start > 1000) begin
+        $display("FAIL tb_tx_agg: station reads not answered");
+        $fatal(1);
+      end
+    end
+    $display("tb: %0d station reads answered at cycle %0d", indices.size(), cycle);
+  endtask
+
+  // Write a station entry and read the same entry in the same cycle
+  task automatic table_write_read(input int unsigned index, input logic [TBL_DATA_W-1:0] data);
+    int unsigned expected = tbl_rd_answers + 1;
+    @(negedge clk);
+    while (!(agg_reg_tbl_wr_ready && agg_reg_tbl_rd_ready)) @(negedge clk);
+    reg_agg_tbl_wr_valid = 1'b1;
+    reg_agg_tbl_wr.table_id = TBL_STATION;
+    reg_agg_tbl_wr.index = TBL_INDEX_W'(index);
+    reg_agg_tbl_wr.data = data;
+    reg_agg_tbl_rd_valid = 1'b1;
+    reg_agg_tbl_rd_index = TBL_INDEX_W'(index);
+    @(posedge clk);
+    if (!agg_reg_tbl_wr_ready || !agg_reg_tbl_rd_ready) begin
+      $display("FAIL tb_tx_agg: station write and read not taken together");
+      $fatal(1);
+    end
+    @(negedge clk);
+    reg_agg_tbl_wr_valid = 1'b0;
+    reg_agg_tbl_rd_valid = 1'b0;
+    while (tbl_rd_answers != expected) @(posedge clk);
+  endtask
+
+  // Read and write the small build's station table
+  int unsigned small_rd_indices[$];
+
+  always @(posedge clk) begin
+    if (rst_n && small_reg_agg_tbl_rd_valid && small_agg_reg_tbl_rd_ready) begin
+      small_rd_indices.push_back(int'(small_reg_agg_tbl_rd_index));
+    end
+    if (rst_n && small_agg_reg_tbl_rd_valid) begin
+      $fdisplay(fout, "TBLRDSMALL %0d %032x", small_rd_indices.pop_front(),
+                small_agg_reg_tbl_rd_data);
+    end
+  end
+
+  task automatic small_table_write(input int unsigned index, input logic [TBL_DATA_W-1:0] data);
+    @(negedge clk);
+    small_reg_agg_tbl_wr_valid = 1'b1;
+    small_reg_agg_tbl_wr.table_id = TBL_STATION;
+    small_reg_agg_tbl_wr.index = TBL_INDEX_W'(index);
+    small_reg_agg_tbl_wr.data = data;
+    do @(posedge clk); while (!small_agg_reg_tbl_wr_ready);
+    @(negedge clk);
+    small_reg_agg_tbl_wr_valid = 1'b0;
+  endtask
+
+  task automatic small_table_reads(input int unsigned indices[$]);
+    foreach (indices[i]) begin
+      @(negedge clk);
+      small_reg_agg_tbl_rd_valid = 1'b1;
+      small_reg_agg_tbl_rd_index = TBL_INDEX_W'(indices[i]);
+      do @(posedge clk); while (!small_agg_reg_tbl_rd_ready);
+    end
+    @(negedge clk);
+    small_reg_agg_tbl_rd_valid = 1'b0;
+    while (small_rd_indices.size() != 0) @(posedge clk);
+    $display("tb: %0d small-build station reads answered at cycle %0d", indices.size(), cycle);
+  endtask
+
   // Write one table entry
   task automatic table_write(input table_e table_id, input int unsigned index,
                              input logic [TBL_DATA_W-1:0] data);
@@ -562,6 +801,13 @@ module tb_tx_agg;
     reg_all_cfg.tx_enable = 1'b1;
     reg_agg_tbl_wr_valid = 1'b0;
     reg_agg_tbl_wr = '0;
+    reg_agg_tbl_rd_valid = 1'b0;
+    reg_agg_tbl_rd_index = '0;
+    small_reg_agg_tbl_wr_valid = 1'b0;
+    small_reg_agg_tbl_wr = '0;
+    small_reg_agg_tbl_rd_valid = 1'b0;
+    small_reg_agg_tbl_rd_index = '0;
+    tbl_rd_answers = 0;
     ca_agg_plan_req_valid = 1'b0;
     ca_agg_plan_req = '0;
     ca_agg_start_valid = 1'b0;
@@ -625,7 +871,7 @@ module tb_tx_agg;
       end else if (cmd == "CASE") begin
         n = $sscanf(
             line,
-            "CASE %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+            "CASE %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
             a[0],
             a[1],
             a[2],
@@ -643,7 +889,8 @@ module tb_tx_agg;
             a[14],
             a[15],
             a[16],
-            a[17]
+            a[17],
+            a[18]
         );
         case_session = 32'(a[0]);
         prev_req = ca_agg_plan_req;
@@ -673,7 +920,7 @@ module tb_tx_agg;
         sta.rate.bw = BW_80;
         sta.rate.sgi = a[14][0];
         sta.qos = 1'b1;
-        table_write(TBL_STATION, STATION, TBL_DATA_W'(sta));
+        table_write(TBL_STATION, 32'(a[18]), TBL_DATA_W'(sta));
         if (a[1] == 0) begin
           sess = '0;
           sess.valid = 1'b1;
@@ -686,6 +933,36 @@ module tb_tx_agg;
         ca_agg_plan_req.txq = txq;
         ca_agg_plan_req.budget_cycles = CYC_W'(a[3]);
         ca_agg_plan_req.continuation = 1'b0;
+      end else if (cmd == "TBLWR" || cmd == "TBLBOTH" || cmd == "SMALLWR") begin
+        logic [TBL_DATA_W-1:0] value;
+        n = $sscanf(line, "%s %d %h", cmd, a[0], value);
+        if (cmd == "SMALLWR") begin
+          small_table_write(32'(a[0]), value);
+        end else if (cmd == "TBLWR") begin
+          table_write(TBL_STATION, 32'(a[0]), value);
+        end else begin
+          table_write_read(32'(a[0]), value);
+        end
+      end else if (cmd == "TBLRD") begin
+        string label;
+        int unsigned indices[$];
+        int pos;
+        n = $sscanf(line, "TBLRD %s", label);
+        indices.delete();
+        pos = 6 + label.len();
+        while (pos < line.len()) begin
+          while (pos < line.len() && (line[pos] == " " || line[pos] == "\n")) pos++;
+          if (pos >= line.len()) break;
+          n = $sscanf(line.substr(pos, line.len() - 1), "%d", a[0]);
+          indices.push_back(32'(a[0]));
+          while (pos < line.len() && line[pos] != " " && line[pos] != "\n") pos++;
+        end
+        $display("tb: station reads %s", label);
+        if (label == "small") begin
+          small_table_reads(indices);
+        end else begin
+          table_reads(indices);
+        end
       end else if (cmd == "RESET") begin
         n = $sscanf(line, "RESET %d", a[0]);
         reset_after = 32'(a[0]);
