@@ -889,6 +889,81 @@ module tb_clm_chan_access;
     wait_phy_idle();
   endtask
 
+  // Service order of one category under deficit round robin
+  function automatic void drr_order(input int unsigned order[$], input int unsigned work[QUEUES],
+                                    input int unsigned quantum, output int unsigned served[$]);
+    int unsigned   list   [     $];
+    int unsigned   left   [QUEUES];
+    longint signed deficit[QUEUES];
+    list = order;
+    left = work;
+    deficit = '{default: 0};
+    served.delete();
+    while (list.size() != 0) begin
+      int unsigned q;
+      q = list.pop_front();
+      deficit[q] += longint'(quantum);
+      while (deficit[q] > 0 && left[q] != 0) begin
+        served.push_back(q);
+        left[q]--;
+        deficit[q] -= longint'(ppdu_of(plan_length[q]));
+      end
+      if (left[q] != 0) begin
+        list.push_back(q);
+      end
+    end
+  endfunction
+
+  task automatic test_drr_leave();
+    int unsigned first;
+    int unsigned second;
+    int unsigned third;
+    int unsigned work   [QUEUES];
+    int unsigned served [     $];
+    int unsigned order  [     $];
+    $display("test drr leave: a queue empties, a listed queue gets more work");
+    cfg = base_cfg();
+    cfg.drr_quantum_us = 16'd60;
+    reset_all();
+    first  = AC_NUM + 4;
+    second = AC_NUM + 5;
+    third  = AC_NUM + 6;
+
+    // Size each PSDU to one quantum of air time
+    work   = '{default: 0};
+    order  = '{first, second, third};
+    foreach (order[i]) plan_length[order[i]] = 3200;
+    check(ppdu_of(3200) == 60 * CYC_PER_US, "one PSDU per quantum");
+
+    // Expect the refill to keep the first queue in its one place
+    work[first]  = 5;
+    work[second] = 2;
+    work[third]  = 4;
+    drr_order(order, work, 60 * CYC_PER_US, served);
+    add_work(first, AC_BE, 4);
+    add_work(second, AC_BE, 2);
+    add_work(third, AC_BE, 4);
+    wait_cycles(200);
+    medium_quiet(1);
+
+    // Refill the first queue while it is served
+    wait_starts(4, 1_000_000);
+    check(starts.size() == 4 && starts[3].queue == first, "first queue served at start 4");
+    add_work(first, AC_BE, 1);
+    wait_starts(served.size(), 1_500_000);
+    wait_phy_idle();
+    wait_cycles(200 * CYC_PER_US);
+    check(starts.size() == served.size(), $sformatf(
+          "%0d starts, expected %0d", starts.size(), served.size()));
+    for (int n = 0; n < starts.size() && n < served.size(); n++) begin
+      check(starts[n].ac == AC_BE && starts[n].queue == served[n], $sformatf(
+            "start %0d from queue %0d, expected %0d", n, starts[n].queue, served[n]));
+    end
+    $write("  order");
+    foreach (starts[n]) $write(" %0d", starts[n].queue - AC_NUM);
+    $display("");
+  endtask
+
   // Toggle CCA and NAV at random while traffic runs
   bit chaos = 1'b0;
   int unsigned chaos_seed = 7;
@@ -988,6 +1063,7 @@ module tb_clm_chan_access;
     test_rts();
     test_ack_bar();
     test_drr();
+    test_drr_leave();
     test_busy();
     test_reset();
     if (errors != 0) begin

@@ -325,13 +325,21 @@ module tb_clm_stage;
     int unsigned block;
     int unsigned word;
     int unsigned next_word;
+    int unsigned epoch;
     next_word = 0;
+    epoch = reset_epoch;
     agg_stg_rd_valid = 1'b0;
     agg_stg_rd_addr = '0;
     agg_stg_free_valid = 1'b0;
     agg_stg_free_block = '0;
     forever begin
       @(negedge clk);
+
+      // Start at the first word again after a reset taken while parked
+      if (epoch != reset_epoch) begin
+        next_word = 0;
+        epoch = reset_epoch;
+      end
       if (framer_pause) begin
         if (!framer_parked) begin
           agg_stg_rd_valid = 1'b0;
@@ -711,6 +719,22 @@ module tb_clm_stage;
     $display("reset: sweep took %0d cycles", waited);
   endtask
 
+  // Check that traffic since a reset logged nothing
+  task automatic check_clean(input string name, input int unsigned events_at_reset);
+    if (stg_reg_corrected_count != 0 || stg_reg_uncorrectable_count != 0 ||
+        log_events != events_at_reset) begin
+      fail($sformatf(
+           "%s: %0d corrected, %0d uncorrectable, %0d log events without injection",
+           name,
+           stg_reg_corrected_count,
+           stg_reg_uncorrectable_count,
+           log_events - events_at_reset
+           ));
+    end else begin
+      $display("%s: no error events since reset", name);
+    end
+  endtask
+
   // Run traffic for a number of cycles and report
   task automatic run_traffic(input string name, input int unsigned cycles);
     tx_run = 1'b1;
@@ -756,6 +780,7 @@ module tb_clm_stage;
     int unsigned target;
     int unsigned events_before;
     int unsigned written_before;
+    int unsigned events_at_reset;
     logic [63:0] new_data;
 
     reg_stg_scrub_interval = '0;
@@ -773,6 +798,7 @@ module tb_clm_stage;
 
     // Random traffic
     run_traffic("traffic", 30000);
+    check_clean("traffic", 0);
 
     // Single and double flips on both buffers
     for (int i = 0; i < 8; i++) begin
@@ -973,6 +999,7 @@ module tb_clm_stage;
     builder_pause = 1'b1;
     framer_pause = 1'b1;
     reset_and_sweep(2);
+    events_at_reset = log_events;
     agg_stg_alloc_valid = 1'b1;
     agg_stg_alloc_ac = AC_BE;
     #1;
@@ -990,6 +1017,7 @@ module tb_clm_stage;
     framer_pause  = 1'b0;
     run_traffic("after reset", 40000);
     quiesce();
+    check_clean("after reset", events_at_reset);
 
     if (errors != 0 || tx_reads < 10000 || rx_entries < 1000) begin
       $display("FAIL tb_clm_stage: %0d errors, %0d framer reads, %0d receive entries", errors,
