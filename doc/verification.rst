@@ -71,3 +71,8 @@ by ``dv/mutants/run.py``, never to the product. ``dv/mutants/draw.py`` draws
 each unit's lines with ``shuf`` and picks the fault from a fixed list of
 operators. A mutant is killed when its test fails or its cycle watchdog fires.
 A mutant that does not build, or whose line has gone, leaves the table.
+
+``make mutants`` runs every row of the units whose own tests pass. A survivor
+fails the run unless it is waived in ``dv/mutants/waivers.tsv`` with its
+reason. At most two rows may be waived, and a waived row must be equivalent
+to the original line in every reachable state.
