@@ -113,7 +113,9 @@ leaves out the following:
   once;
 * the slot record RAM, its bypass and the release FIFO credit are not
   modelled, and the deaggregator never sends two requests in consecutive
-  cycles.
+  cycles;
+* the table read, which the RTL takes below session setup and which changes
+  no state.
 
 Counterexamples and the rules they settled
 ------------------------------------------
@@ -180,3 +182,11 @@ the transmit scoreboard.
 * A response timeout is modelled only once the medium is empty, so a late
   block ack never meets an originator that has given up on it. The transmit
   scoreboard must drop and count a late block ack.
+
+Both models use a window as large as the reorder buffer. In the RTL a session
+can have a smaller window (``win_size``, 1 to 64). It narrows only the
+scoreboard: an SN from ``win_size`` to 2,047 ahead of WinStartR moves
+WinStartR so that the SN becomes the last entry of the window (SN minus
+``win_size`` plus 1). The store limit stays at 64 ahead of the head,
+because that is what keeps a slot from being reused. The unit test checks this
+case against its reference model, and no model checks it.

@@ -57,11 +57,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_agg.sv" -match "*tba_agg_m
 // Receive reorder: FIFO status that only the bound checker reads, and event,
 // session and step structures of which each stage reads some fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rx_reorder/clm_rx_reorder*.sv"
-// The station and session owners do not serve table reads yet, so the read
-// requests toward them end at the top.
-lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*reg_agg_tbl_rd_*"
-lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*reg_tba_tbl_rd_*"
-lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*reg_ror_tbl_rd_*"
 // Channel access and the aggregator only ask for rates taken from the
 // station table, which the host must keep inside the build.
 lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*at_ca_rsp_error*"

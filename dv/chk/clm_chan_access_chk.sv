@@ -82,7 +82,8 @@ module clm_chan_access_chk
   p_event_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
     ca_tba_event_valid |->
-      (ca_tba_event.kind == TBA_EV_BITMAP) || (ca_tba_event.kind == TBA_EV_TIMEOUT));
+      (ca_tba_event.kind == TBA_EV_BITMAP) || (ca_tba_event.kind == TBA_EV_BLOCK_ACK) ||
+      (ca_tba_event.kind == TBA_EV_TIMEOUT));
 
   // Lose no queue activation
   p_append_room :

@@ -12,6 +12,9 @@ module clm_rx_reorder_chk
 
     input logic reg_ror_tbl_wr_valid,
     input logic ror_reg_tbl_wr_ready,
+    input logic reg_ror_tbl_rd_valid,
+    input logic ror_reg_tbl_rd_ready,
+    input logic ror_reg_tbl_rd_valid,
     input logic dag_ror_req_valid,
     input logic ror_dag_answer_valid,
     input logic rsp_ror_ba_req_valid,
@@ -27,6 +30,7 @@ module clm_rx_reorder_chk
     input logic  release_push,
     input logic  release_push_ready,
     input logic  grant_dag,
+    input logic  grant_read,
     input logic  grant_drain,
     input logic  grant_release,
     input logic  grant_sweep,
@@ -46,6 +50,9 @@ module clm_rx_reorder_chk
   // No transfer is taken in reset or in the first cycle after it
   a_closed_in_reset :
   assert property (@(posedge clk) !open_q |-> !ror_reg_tbl_wr_ready);
+
+  a_read_closed_in_reset :
+  assert property (@(posedge clk) !open_q |-> !ror_reg_tbl_rd_ready);
 
   // A deaggregator request is never delayed and is answered at a fixed latency
   a_dag_taken :
@@ -88,6 +95,24 @@ module clm_rx_reorder_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    reg_ror_tbl_wr_valid && !ror_reg_tbl_wr_ready |->
                    !(grant_drain || grant_release || grant_sweep));
+
+  // A table read is taken below setup and answered two cycles later
+  a_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   reg_ror_tbl_rd_valid && !ror_reg_tbl_rd_ready |->
+                   !(grant_drain || grant_release || grant_sweep));
+
+  a_read_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) ror_reg_tbl_rd_ready |-> grant_read);
+
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   reg_ror_tbl_rd_valid && ror_reg_tbl_rd_ready |-> ##2 ror_reg_tbl_rd_valid);
+
+  a_read_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) ror_reg_tbl_rd_valid |-> $past(
+      reg_ror_tbl_rd_valid && ror_reg_tbl_rd_ready, 2
+  ));
 
   // Written session words keep their invariants
   a_done_within_held :

@@ -26,7 +26,11 @@ module clm_tx_ba_chk
     input logic                      agg_tba_retry_ready,
     input logic                      tba_ca_bar_valid,
     input bar_req_t                  tba_ca_bar,
-    input logic                      ca_tba_bar_ready
+    input logic                      ca_tba_bar_ready,
+    input logic                      reg_tba_tbl_rd_valid,
+    input logic                      tba_reg_tbl_rd_ready,
+    input logic                      tba_reg_tbl_rd_valid,
+    input logic                      count_full
 );
 
   logic [SN_W-1:0] used;
@@ -76,6 +80,20 @@ module clm_tx_ba_chk
       tba_agg_retry_last
   ));
 
+  // Answer each session read four cycles after it is taken
+  p_read_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_tba_tbl_rd_valid && tba_reg_tbl_rd_ready |-> ##4 tba_reg_tbl_rd_valid);
+
+  p_read_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) tba_reg_tbl_rd_valid |-> $past(
+      reg_tba_tbl_rd_valid && tba_reg_tbl_rd_ready, 4
+  ));
+
+  // Never lose a counter event
+  p_count_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_full);
+
   p_bar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     tba_ca_bar_valid && !ca_tba_bar_ready |=> tba_ca_bar_valid && $stable(
@@ -85,28 +103,32 @@ module clm_tx_ba_chk
 endmodule
 
 bind clm_tx_ba clm_tx_ba_chk u_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ca_tba_event_valid (ca_tba_event_valid),
-    .ca_in_ready        (ca_in_ready),
-    .agg_tba_event_valid(agg_tba_event_valid),
-    .agg_in_ready       (agg_in_ready),
-    .agg_tba_new_valid  (agg_tba_new_valid),
-    .new_in_ready       (new_in_ready),
-    .cpl_push           ((ok_mask_s3_q | drop_mask_s3_q) != '0),
-    .cpl_count          (4'(cpl_count)),
-    .bar_push           (bar_push_s3_q),
-    .bar_in_ready       (bar_in_ready),
-    .write_valid        (s3_q.valid),
-    .write_word         (word_s3_q),
-    .tba_dma_cpl_valid  (tba_dma_cpl_valid),
-    .tba_dma_cpl        (tba_dma_cpl),
-    .dma_tba_cpl_ready  (dma_tba_cpl_ready),
-    .tba_agg_retry_valid(tba_agg_retry_valid),
-    .tba_agg_retry_sn   (tba_agg_retry_sn),
-    .tba_agg_retry_last (tba_agg_retry_last),
-    .agg_tba_retry_ready(agg_tba_retry_ready),
-    .tba_ca_bar_valid   (tba_ca_bar_valid),
-    .tba_ca_bar         (tba_ca_bar),
-    .ca_tba_bar_ready   (ca_tba_bar_ready)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ca_tba_event_valid  (ca_tba_event_valid),
+    .ca_in_ready         (ca_in_ready),
+    .agg_tba_event_valid (agg_tba_event_valid),
+    .agg_in_ready        (agg_in_ready),
+    .agg_tba_new_valid   (agg_tba_new_valid),
+    .new_in_ready        (new_in_ready),
+    .cpl_push            ((ok_mask_s3_q | drop_mask_s3_q) != '0),
+    .cpl_count           (4'(cpl_count)),
+    .bar_push            (bar_push_s3_q),
+    .bar_in_ready        (bar_in_ready),
+    .write_valid         (s3_q.valid),
+    .write_word          (word_s3_q),
+    .tba_dma_cpl_valid   (tba_dma_cpl_valid),
+    .tba_dma_cpl         (tba_dma_cpl),
+    .dma_tba_cpl_ready   (dma_tba_cpl_ready),
+    .tba_agg_retry_valid (tba_agg_retry_valid),
+    .tba_agg_retry_sn    (tba_agg_retry_sn),
+    .tba_agg_retry_last  (tba_agg_retry_last),
+    .agg_tba_retry_ready (agg_tba_retry_ready),
+    .tba_ca_bar_valid    (tba_ca_bar_valid),
+    .tba_ca_bar          (tba_ca_bar),
+    .ca_tba_bar_ready    (ca_tba_bar_ready),
+    .reg_tba_tbl_rd_valid(reg_tba_tbl_rd_valid),
+    .tba_reg_tbl_rd_ready(tba_reg_tbl_rd_ready),
+    .tba_reg_tbl_rd_valid(tba_reg_tbl_rd_valid),
+    .count_full          (count_full)
 );

@@ -395,6 +395,7 @@ module clm_chan_access
           event_valid = 1'b1;
           event_next.kind = TBA_EV_BITMAP;
           if (dag_ca_ctrl.frame == RXF_BA) begin
+            event_next.kind = TBA_EV_BLOCK_ACK;
             event_next.ssn = dag_ca_ctrl.ssn;
             event_next.bitmap = dag_ca_ctrl.bitmap;
           end else begin
@@ -416,7 +417,7 @@ module clm_chan_access
         if (ba_match) begin
           success_now = 1'b1;
           event_valid = 1'b1;
-          event_next.kind = TBA_EV_BITMAP;
+          event_next.kind = TBA_EV_BLOCK_ACK;
           event_next.ssn = dag_ca_ctrl.ssn;
           event_next.bitmap = dag_ca_ctrl.bitmap;
           state_next = ST_NEXT;

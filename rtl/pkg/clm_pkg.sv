@@ -852,4 +852,7 @@ package clm_pkg;
     logic [3:0]  key_gen;
   } ror_key_t;
 
+  // Block ack merged, so that TBA_EV_BITMAP carries only an ACK or a group frame sent
+  localparam tba_event_e TBA_EV_BLOCK_ACK = tba_event_e'(3'd5);
+
 endpackage

@@ -15,6 +15,13 @@ module clm_rx_reorder
     input  tbl_wr_t reg_ror_tbl_wr,
     output logic    ror_reg_tbl_wr_ready,
 
+    // Session read-back
+    input  logic                   reg_ror_tbl_rd_valid,
+    input  logic [TBL_INDEX_W-1:0] reg_ror_tbl_rd_index,
+    output logic                   ror_reg_tbl_rd_ready,
+    output logic                   ror_reg_tbl_rd_valid,
+    output logic [ TBL_DATA_W-1:0] ror_reg_tbl_rd_data,
+
     // Deaggregator offers, commits and BlockAckReqs
     input  logic        dag_ror_req_valid,
     input  ror_req_t    dag_ror_req,
@@ -84,6 +91,8 @@ module clm_rx_reorder
   logic                                   grant_dag;
   logic                                   grant_ba;
   logic                                   grant_setup;
+  logic                                   grant_read;
+  logic                                   read_in_range;
   logic                                   grant_drain;
   logic                                   grant_release;
   logic                                   grant_sweep;
@@ -128,6 +137,7 @@ module clm_rx_reorder
   release_entry_t                         release_out;
   logic                                   release_push_ready;
   logic           [          COUNT_W-1:0] release_count;
+  rx_sess_entry_t                         read_entry;
 
   // Open the ports one cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -210,22 +220,28 @@ module clm_rx_reorder
                              COUNT_W'(write_valid_q && (write_event_q.kind == EV_RELEASE));
   assign release_credit = (release_count + release_in_flight) < COUNT_W'(RELEASE_DEPTH);
 
-  // Arbitrate: deaggregator, block-ack read, setup, drain, release, sweep
+  // Arbitrate: deaggregator, block-ack read, setup, table read, drain, release, sweep
   assign setup_in_range = (32'(reg_ror_tbl_wr.index) < SESSIONS) &&
                           (reg_ror_tbl_wr.table_id == TBL_RX_SESS);
+  assign read_in_range = (32'(reg_ror_tbl_rd_index) < SESSIONS);
   assign grant_dag = open_q && dag_ror_req_valid;
   assign grant_ba = open_q && !grant_dag && ba_wait_q;
   assign grant_setup = open_q && !grant_dag && !ba_wait_q && reg_ror_tbl_wr_valid;
+  assign grant_read = open_q && !grant_dag && !ba_wait_q && !reg_ror_tbl_wr_valid &&
+                      reg_ror_tbl_rd_valid;
   assign grant_drain = open_q && !grant_dag && !ba_wait_q && !reg_ror_tbl_wr_valid &&
-                       drain_out_valid;
+                       !reg_ror_tbl_rd_valid && drain_out_valid;
   assign grant_release = open_q && !grant_dag && !ba_wait_q && !reg_ror_tbl_wr_valid &&
-                         !drain_out_valid && (release_due_q != '0) && release_credit;
+                         !reg_ror_tbl_rd_valid && !drain_out_valid && (release_due_q != '0) &&
+                         release_credit;
   assign grant_sweep = open_q && !grant_dag && !ba_wait_q && !reg_ror_tbl_wr_valid &&
+                       !reg_ror_tbl_rd_valid &&
                        !drain_out_valid && !grant_release;
-  assign grant_valid = grant_dag || grant_ba || (grant_setup && setup_in_range) || grant_drain ||
-                       grant_release || grant_sweep;
+  assign grant_valid = grant_dag || grant_ba || (grant_setup && setup_in_range) || grant_read ||
+                       grant_drain || grant_release || grant_sweep;
 
   assign ror_reg_tbl_wr_ready = grant_setup;
+  assign ror_reg_tbl_rd_ready = grant_read;
   assign drain_pop = grant_drain;
 
   always_comb begin
@@ -246,6 +262,11 @@ module clm_rx_reorder
       grant_event.kind = EV_SETUP;
       grant_event.setup = rx_sess_entry_t'(reg_ror_tbl_wr.data[$bits(rx_sess_entry_t)-1:0]);
       grant_session = SESSION_W'(reg_ror_tbl_wr.index);
+    end else if (grant_read) begin
+      // Read session 0 for an index outside the build and answer zeros
+      grant_event.kind = EV_TBL_READ;
+      grant_event.in_range = read_in_range;
+      grant_session = read_in_range ? SESSION_W'(reg_ror_tbl_rd_index) : '0;
     end else if (grant_drain) begin
       grant_event.kind = EV_DRAIN;
       grant_event.sn = drain_out.result.sn;
@@ -424,6 +445,22 @@ module clm_rx_reorder
   assign ror_rsp_ba_valid = write_valid_q && (write_event_q.kind == EV_BA_READ);
   assign ror_rsp_ba_ssn = write_step_q.state.valid ? write_step_q.state.word.start : '0;
   assign ror_rsp_ba_bitmap = write_step_q.state.valid ? write_step_q.state.word.bitmap : '0;
+
+  // Return the session entry from WinStartR, zero when the session is not valid
+  always_comb begin
+    read_entry = '0;
+    if (write_event_q.in_range && write_step_q.state.valid) begin
+      read_entry.valid = 1'b1;
+      read_entry.station = write_step_q.state.word.station;
+      read_entry.tid = write_step_q.state.word.tid;
+      read_entry.win_size = write_step_q.state.word.win_size;
+      read_entry.ssn = write_step_q.state.word.start;
+      read_entry.hole_timeout_us = write_step_q.state.word.timeout_us;
+    end
+  end
+
+  assign ror_reg_tbl_rd_valid = write_valid_q && (write_event_q.kind == EV_TBL_READ);
+  assign ror_reg_tbl_rd_data = TBL_DATA_W'(read_entry);
 
   // Queue released completions
   assign release_push = write_valid_q && write_step_q.release_valid;

@@ -8,15 +8,16 @@ package clm_rx_reorder_pkg;
   localparam int unsigned DIST_W = SN_W + 1;
 
   // Pipeline events, in arbiter priority after the deaggregator's requests
-  typedef enum logic [2:0] {
-    EV_OFFER   = 3'd0,
-    EV_COMMIT  = 3'd1,
-    EV_BAR     = 3'd2,
-    EV_BA_READ = 3'd3,
-    EV_SETUP   = 3'd4,
-    EV_DRAIN   = 3'd5,
-    EV_RELEASE = 3'd6,
-    EV_SWEEP   = 3'd7
+  typedef enum logic [3:0] {
+    EV_OFFER    = 4'd0,
+    EV_COMMIT   = 4'd1,
+    EV_BAR      = 4'd2,
+    EV_BA_READ  = 4'd3,
+    EV_SETUP    = 4'd4,
+    EV_TBL_READ = 4'd5,
+    EV_DRAIN    = 4'd6,
+    EV_RELEASE  = 4'd7,
+    EV_SWEEP    = 4'd8
   } event_e;
 
   // Session word. A slot is indexed by SN modulo 64. It is held from its
@@ -31,6 +32,7 @@ package clm_rx_reorder_pkg;
     logic [15:0]         timeout_us;
     logic [STA_W-1:0]    station;
     logic [TID_W-1:0]    tid;
+    logic [WIN_W:0]      win_size;
   } session_word_t;
 
   // Session state in the pipeline, valid bit from flops
@@ -52,6 +54,7 @@ package clm_rx_reorder_pkg;
   typedef struct packed {
     event_e          kind;
     logic [SN_W-1:0] sn;
+    logic            in_range;
     rx_sess_entry_t  setup;
     slot_record_t    record;
   } event_t;

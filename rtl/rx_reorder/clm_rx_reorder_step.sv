@@ -10,11 +10,13 @@ module clm_rx_reorder_step
     output step_t           step_result
 );
 
-  localparam logic [SN_W-1:0] WIN_LAST = SN_W'(WIN_SIZE - 1);
   localparam logic [DIST_W-1:0] HALF_DIST = DIST_W'(HALF_SPACE);
 
   session_word_t             word;
   logic          [ SN_W-1:0] sn;
+  logic          [ SN_W-1:0] window;
+  logic                      in_window;
+  logic          [ SN_W-1:0] move_distance;
   logic          [ SN_W-1:0] from_start;
   logic          [ SN_W-1:0] from_head;
   logic          [ SN_W-1:0] head_from_start;
@@ -76,10 +78,20 @@ module clm_rx_reorder_step
                            (!state.word.held[slot] && (ahead > SN_W'(WIN_SIZE))));
   endfunction
 
+  // Clamp the window to 1 to 64 entries
+  function automatic logic [WIN_W:0] clamp_window(input logic [WIN_W:0] size);
+    if (size == '0) begin
+      return (WIN_W + 1)'(1);
+    end
+    return (size > (WIN_W + 1)'(WIN_SIZE)) ? (WIN_W + 1)'(WIN_SIZE) : size;
+  endfunction
+
   // Positions relative to WinStartR and the head
   assign word = step_state.word;
   assign sn = step_event.sn;
+  assign window = SN_W'(word.win_size);
   assign from_start = sn - word.start;
+  assign in_window = (from_start < window);
   assign from_head = sn - word.head;
   assign head_from_start = word.head - word.start;
   assign lag = word.start - word.head;
@@ -87,8 +99,9 @@ module clm_rx_reorder_step
   assign sn_slot = sn[WIN_W-1:0];
   assign head_slot = word.head[WIN_W-1:0];
   assign next_held = first_held(word.held, head_slot);
-  assign move_start = sn - WIN_LAST;
-  assign store_bit = (from_start >= SN_W'(WIN_SIZE)) ? WIN_W'(WIN_SIZE - 1) : from_start[WIN_W-1:0];
+  assign move_start = sn - window + 1'b1;
+  assign move_distance = from_start - window + 1'b1;
+  assign store_bit = in_window ? from_start[WIN_W-1:0] : WIN_W'(window - 1'b1);
   assign hole_age = step_now_us - word.mark_us;
 
   // Hole at the head with later slots held, past the session's timeout
@@ -111,15 +124,13 @@ module clm_rx_reorder_step
       EV_OFFER, EV_COMMIT: begin
         if (!step_state.valid || (from_start >= SN_W'(HALF_SPACE))) begin
           result.answer = ROR_OLD;
-        end else if ((from_start >= SN_W'(WIN_SIZE)) && !lag_ok(
-                head_ahead, lag, move_start - word.start
-            )) begin
+        end else if (!in_window && !lag_ok(head_ahead, lag, move_distance)) begin
           // Refuse rather than let the head fall half the space behind.
           result.answer = ROR_REFUSE;
         end else begin
-          if (from_start >= SN_W'(WIN_SIZE)) begin
+          if (!in_window) begin
             result.state.word.start = move_start;
-            result.state.word.bitmap = shift_out(word.bitmap, move_start - word.start);
+            result.state.word.bitmap = shift_out(word.bitmap, move_distance);
             result.answer = (from_head >= SN_W'(WIN_SIZE)) ? ROR_REFUSE : ROR_STORE;
           end else if (word.bitmap[from_start[WIN_W-1:0]]) begin
             result.answer = ROR_DUPLICATE;
@@ -166,6 +177,7 @@ module clm_rx_reorder_step
         result.state.word.timeout_us = step_event.setup.hole_timeout_us;
         result.state.word.station = step_event.setup.station;
         result.state.word.tid = step_event.setup.tid;
+        result.state.word.win_size = clamp_window(step_event.setup.win_size);
         result.write = 1'b1;
       end
 

@@ -474,13 +474,20 @@ module clm_lmac
   // Transmit aggregator
   // ---------------------------------------------------------------------
 
-  clm_tx_agg u_tx_agg (
+  clm_tx_agg #(
+    .SMALL_BUILD(SMALL_BUILD)
+  ) u_tx_agg (
     .clk                     (clk),
     .rst_n                   (core_rst_n),
     .reg_all_cfg             (reg_all_cfg),
     .reg_agg_tbl_wr_valid    (reg_agg_tbl_wr_valid),
     .agg_reg_tbl_wr_ready    (agg_reg_tbl_wr_ready),
     .reg_agg_tbl_wr          (reg_agg_tbl_wr),
+    .reg_agg_tbl_rd_valid    (reg_agg_tbl_rd_valid),
+    .reg_agg_tbl_rd_index    (reg_agg_tbl_rd_index),
+    .agg_reg_tbl_rd_ready    (agg_reg_tbl_rd_ready),
+    .agg_reg_tbl_rd_valid    (agg_reg_tbl_rd_valid),
+    .agg_reg_tbl_rd_data     (agg_reg_tbl_rd_data),
     .ca_agg_plan_req_valid   (ca_agg_plan_req_valid),
     .agg_ca_plan_req_ready   (agg_ca_plan_req_ready),
     .ca_agg_plan_req         (ca_agg_plan_req),
@@ -567,6 +574,12 @@ module clm_lmac
     .reg_tba_tbl_wr_valid  (reg_tba_tbl_wr_valid),
     .reg_tba_tbl_wr        (reg_tba_tbl_wr),
     .tba_reg_tbl_wr_ready  (tba_reg_tbl_wr_ready),
+    .reg_tba_tbl_rd_valid  (reg_tba_tbl_rd_valid),
+    .reg_tba_tbl_rd_index  (reg_tba_tbl_rd_index),
+    .tba_reg_tbl_rd_ready  (tba_reg_tbl_rd_ready),
+    .tba_reg_tbl_rd_valid  (tba_reg_tbl_rd_valid),
+    .tba_reg_tbl_rd_data   (tba_reg_tbl_rd_data),
+    .tba_reg_event         (tba_reg_event),
     .agg_tba_new_valid     (agg_tba_new_valid),
     .agg_tba_new_txq       (agg_tba_new.txq),
     .agg_tba_new_sn        (agg_tba_new.sn),
@@ -688,6 +701,11 @@ module clm_lmac
     .reg_ror_tbl_wr_valid  (reg_ror_tbl_wr_valid),
     .reg_ror_tbl_wr        (reg_ror_tbl_wr),
     .ror_reg_tbl_wr_ready  (ror_reg_tbl_wr_ready),
+    .reg_ror_tbl_rd_valid  (reg_ror_tbl_rd_valid),
+    .reg_ror_tbl_rd_index  (reg_ror_tbl_rd_index),
+    .ror_reg_tbl_rd_ready  (ror_reg_tbl_rd_ready),
+    .ror_reg_tbl_rd_valid  (ror_reg_tbl_rd_valid),
+    .ror_reg_tbl_rd_data   (ror_reg_tbl_rd_data),
     .dag_ror_req_valid     (dag_ror_req_valid),
     .dag_ror_req           (dag_ror_req),
     .ror_dag_answer_valid  (ror_dag_answer_valid),
@@ -705,24 +723,6 @@ module clm_lmac
     .ror_dma_release       (ror_dma_release),
     .ror_dma_release_key   (ror_dma_release_key)
   );
-
-  // Table reads of the station and session tables are not served by their
-  // owners yet. They complete at once and return zero.
-  assign agg_reg_tbl_rd_ready = 1'b1;
-  assign agg_reg_tbl_rd_valid = 1'b1;
-  assign agg_reg_tbl_rd_data  = '0;
-  assign tba_reg_tbl_rd_ready = 1'b1;
-  assign tba_reg_tbl_rd_valid = 1'b1;
-  assign tba_reg_tbl_rd_data  = '0;
-  assign ror_reg_tbl_rd_ready = 1'b1;
-  assign ror_reg_tbl_rd_valid = 1'b1;
-  assign ror_reg_tbl_rd_data  = '0;
-
-  // Count drops from the completions. Retries are not reported by the
-  // scoreboard yet.
-  assign tba_reg_event[TBA_REG_EV_RETRY] = 1'b0;
-  assign tba_reg_event[TBA_REG_EV_DROP] = tba_dma_cpl_valid && dma_tba_cpl_ready &&
-      (tba_dma_cpl.cpl.status inside {TXS_RETRY_LIMIT, TXS_LIFETIME});
 
   // No key material reaches the reorder engine until the crypto unit is
   // built, so every MPDU carries PN zero under generation zero.

@@ -31,6 +31,7 @@ module clm_tba_merge
     output tx_status_e                         drop_status,
     output logic           [WIN_SIZE-1:0]      failed_mask,
     output logic           [WIN_SIZE-1:0][3:0] retries,
+    output logic           [WIN_SIZE-1:0]      retry_mask,
     output logic           [     WIN_W:0]      room,
     output logic                               bar_push,
     output logic                               has_work
@@ -142,6 +143,7 @@ module clm_tba_merge
   always_comb begin
     entries_before = word_in.entries;
     entries = word_in.entries;
+    retry_mask = '0;
     for (int i = 0; i < WIN_SIZE; i++) begin
       if (!in_window[i]) begin
         entries_before[i].state = ENTRY_IDLE;
@@ -158,6 +160,7 @@ module clm_tba_merge
     if (op_late && event_in_window) begin
       if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT}) begin
         entries[event_index] = fail_entry(entries[event_index].retries, retry_limit);
+        retry_mask[event_index] = 1'b1;
       end
     end
 
@@ -181,6 +184,7 @@ module clm_tba_merge
           entries[i].state = ENTRY_DROPPED;
         end else if (entries[i].state == ENTRY_INFLIGHT) begin
           entries[i] = fail_entry(entries[i].retries, retry_limit);
+          retry_mask[i] = 1'b1;
         end
       end
     end
@@ -189,6 +193,7 @@ module clm_tba_merge
       for (int i = 0; i < WIN_SIZE; i++) begin
         if (entries[i].state == ENTRY_INFLIGHT) begin
           entries[i] = fail_entry(entries[i].retries, retry_limit);
+          retry_mask[i] = 1'b1;
         end
       end
     end

@@ -15,6 +15,13 @@ module clm_tx_ba
     input  tbl_wr_t reg_tba_tbl_wr,
     output logic    tba_reg_tbl_wr_ready,
 
+    // Session read-back
+    input  logic                   reg_tba_tbl_rd_valid,
+    input  logic [TBL_INDEX_W-1:0] reg_tba_tbl_rd_index,
+    output logic                   tba_reg_tbl_rd_ready,
+    output logic                   tba_reg_tbl_rd_valid,
+    output logic [ TBL_DATA_W-1:0] tba_reg_tbl_rd_data,
+
     // Planner
     input  logic                 agg_tba_new_valid,
     input  queue_t               agg_tba_new_txq,
@@ -49,10 +56,15 @@ module clm_tx_ba
     // Completions
     output logic        tba_dma_cpl_valid,
     output tx_cpl_req_t tba_dma_cpl,
-    input  logic        dma_tba_cpl_ready
+    input  logic        dma_tba_cpl_ready,
+
+    // Counter events
+    output logic [TBA_REG_EV_W-1:0] tba_reg_event
 );
 
-  localparam int unsigned QUEUES = AC_NUM + build_sessions(SMALL_BUILD);
+  localparam int unsigned SESSIONS = build_sessions(SMALL_BUILD);
+  localparam int unsigned SESSION_W = $clog2(SESSIONS);
+  localparam int unsigned QUEUES = AC_NUM + SESSIONS;
   localparam int unsigned QUEUE_ID_W = $clog2(QUEUES);
   localparam int unsigned REC_ADDR_W = QUEUE_ID_W + WIN_W;
   localparam int unsigned EVENT_DEPTH = 8;
@@ -70,7 +82,8 @@ module clm_tx_ba
     OP_TIMEOUT,
     OP_DROP,
     OP_PLAN,
-    OP_SWEEP
+    OP_SWEEP,
+    OP_READ
   } op_e;
 
   typedef struct packed {
@@ -80,6 +93,8 @@ module clm_tx_ba
     logic [SN_W-1:0]       sn;
     logic [WIN_SIZE-1:0]   bits;
     tx_status_e            status;
+    logic                  block_ack;
+    logic                  in_range;
     tx_sess_entry_t        setup;
   } stage_t;
 
@@ -171,6 +186,15 @@ module clm_tx_ba
   bar_req_t                                    bar_push_data;
   logic                                        unused_fields;
 
+  // Session read-back and counter events
+  logic                                        read_in_range;
+  logic           [        SESSION_W-1:0]      read_session;
+  logic           [         WIN_SIZE-1:0]      retry_mask;
+  logic           [         WIN_SIZE-1:0]      retry_mask_s3_q;
+  logic                                        count_drop_valid;
+  logic                                        count_full;
+  logic                                        merge_bar_room;
+
   function automatic logic [QUEUE_ID_W-1:0] queue_index(input queue_t txq);
     return txq.is_session ? QUEUE_ID_W'(txq.session) + QUEUE_ID_W'(AC_NUM) :
         QUEUE_ID_W'(txq.session[1:0]);
@@ -241,7 +265,7 @@ module clm_tx_ba
   );
 
   function automatic logic may_complete(input logic valid, input op_e op);
-    return valid && !(op inside {OP_SETUP, OP_NEW, OP_SENT, OP_PLAN});
+    return valid && !(op inside {OP_SETUP, OP_NEW, OP_SENT, OP_PLAN, OP_READ});
   endfunction
 
   // Issue only what the completion queue can take
@@ -271,6 +295,7 @@ module clm_tx_ba
     new_pop = 1'b0;
     drop_ready = 1'b0;
     tba_reg_tbl_wr_ready = 1'b0;
+    tba_reg_tbl_rd_ready = 1'b0;
     tba_agg_plan_req_ready = 1'b0;
     if (!running_q) begin
       issue.valid = 1'b0;
@@ -280,6 +305,12 @@ module clm_tx_ba
       issue.op = OP_SETUP;
       issue.session = QUEUE_ID_W'(reg_tba_tbl_wr.index) + QUEUE_ID_W'(AC_NUM);
       issue.setup = tx_sess_entry_t'(reg_tba_tbl_wr.data[$bits(tx_sess_entry_t)-1:0]);
+    end else if (reg_tba_tbl_rd_valid) begin
+      issue.valid = 1'b1;
+      tba_reg_tbl_rd_ready = 1'b1;
+      issue.op = OP_READ;
+      issue.session = QUEUE_ID_W'(read_session) + QUEUE_ID_W'(AC_NUM);
+      issue.in_range = read_in_range;
     end else if (new_out_valid) begin
       issue.valid = 1'b1;
       new_pop = 1'b1;
@@ -302,7 +333,8 @@ module clm_tx_ba
         issue.status = agg_out.status;
       end else if (ca_out_valid) begin
         ca_pop = 1'b1;
-        issue.op = (ca_out.kind == TBA_EV_BITMAP) ? OP_BITMAP : OP_TIMEOUT;
+        issue.op = (ca_out.kind inside {TBA_EV_BITMAP, TBA_EV_BLOCK_ACK}) ? OP_BITMAP : OP_TIMEOUT;
+        issue.block_ack = (ca_out.kind == TBA_EV_BLOCK_ACK);
         issue.session = queue_index(ca_out.txq);
         issue.sn = ca_out.ssn;
         issue.bits = ca_out.bitmap;
@@ -324,6 +356,31 @@ module clm_tx_ba
       end
     end
   end
+
+  // Answer session reads from the write stage
+  clm_tba_read #(
+      .SESSIONS (SESSIONS),
+      .SESSION_W(SESSION_W)
+  ) u_read (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .reg_tba_tbl_rd_index(reg_tba_tbl_rd_index),
+      .read_in_range       (read_in_range),
+      .read_session        (read_session),
+      .issue_read          (issue.valid && (issue.op == OP_READ)),
+      .issue_setup         (issue.valid && (issue.op == OP_SETUP)),
+      .setup_index         (reg_tba_tbl_wr.index),
+      .setup_lifetime_us   (issue.setup.lifetime_us),
+      .write_read          (s3_q.valid && (s3_q.op == OP_READ)),
+      .write_in_range      (s3_q.in_range),
+      .write_valid_session (word_s3_q.valid),
+      .write_station       (word_s3_q.station),
+      .write_tid           (word_s3_q.tid),
+      .write_win_size      (word_s3_q.win_size),
+      .write_ssn           (word_s3_q.ssn),
+      .tba_reg_tbl_rd_valid(tba_reg_tbl_rd_valid),
+      .tba_reg_tbl_rd_data (tba_reg_tbl_rd_data)
+  );
 
   // Visit one session every few idle cycles, so the pipeline drains for a plan request
   always_ff @(posedge clk or negedge rst_n) begin
@@ -399,7 +456,10 @@ module clm_tx_ba
 
   // Compute the new word
   assign is_ring_s2 = (s2_q.session < QUEUE_ID_W'(AC_NUM));
-  assign bar_room   = (32'(bar_count) + 32'(bar_push_s3_q)) < BAR_DEPTH;
+  assign bar_room = (32'(bar_count) + 32'(bar_push_s3_q)) < BAR_DEPTH;
+
+  // Keep a read from queuing a due BlockAckReq, so that it changes nothing
+  assign merge_bar_room = bar_room && (s2_q.op != OP_READ);
 
   clm_tba_merge u_merge (
       .word_in          (word_s2),
@@ -416,13 +476,13 @@ module clm_tx_ba
       .setup_entry      (s2_q.setup),
       .event_sn         (s2_q.sn),
       .event_bits       (s2_q.bits),
-      .event_ack_only   (s2_q.bits == (WIN_SIZE'(1) << s2_q.sn[WIN_W-1:0])),
+      .event_ack_only   (!s2_q.block_ack && (s2_q.bits == (WIN_SIZE'(1) << s2_q.sn[WIN_W-1:0]))),
       .event_status     (s2_q.status),
       .tsf_us           (ca_all_tsf[15:0]),
       .short_retry_limit(reg_all_cfg.short_retry_limit),
       .long_retry_limit (reg_all_cfg.long_retry_limit),
       .bar_timeout_us   (reg_all_cfg.bar_timeout_us),
-      .bar_room         (bar_room),
+      .bar_room         (merge_bar_room),
       .word_out         (word_out),
       .ok_mask          (ok_mask),
       .drop_mask        (drop_mask),
@@ -430,6 +490,7 @@ module clm_tx_ba
       .drop_status      (drop_status),
       .failed_mask      (failed_mask),
       .retries          (retries),
+      .retry_mask       (retry_mask),
       .room             (room),
       .bar_push         (bar_push),
       .has_work         (has_work)
@@ -438,15 +499,17 @@ module clm_tx_ba
   // Register the results for the write stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bar_push_s3_q  <= 1'b0;
-      ok_mask_s3_q   <= '0;
+      bar_push_s3_q <= 1'b0;
+      ok_mask_s3_q <= '0;
       drop_mask_s3_q <= '0;
-      changed_s3_q   <= 1'b0;
+      retry_mask_s3_q <= '0;
+      changed_s3_q <= 1'b0;
     end else begin
-      bar_push_s3_q  <= s2_q.valid && bar_push;
-      ok_mask_s3_q   <= s2_q.valid ? ok_mask : '0;
+      bar_push_s3_q <= s2_q.valid && bar_push;
+      ok_mask_s3_q <= s2_q.valid ? ok_mask : '0;
       drop_mask_s3_q <= s2_q.valid ? drop_mask : '0;
-      changed_s3_q   <= s2_q.valid && (word_out != word_s2);
+      retry_mask_s3_q <= s2_q.valid ? retry_mask : '0;
+      changed_s3_q <= s2_q.valid && (word_out != word_s2);
     end
   end
 
@@ -588,8 +651,22 @@ module clm_tx_ba
     tba_agg_merge <= queue_of(s3_q.session);
   end
 
+  // Count retries and drops at the retry limit or lifetime
+  assign count_drop_valid = (drop_status_s3_q inside {TXS_RETRY_LIMIT, TXS_LIFETIME});
+
+  clm_tba_count u_count (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .retry_valid  (s3_q.valid),
+      .retry_mask   (retry_mask_s3_q),
+      .drop_valid   (s3_q.valid && count_drop_valid),
+      .drop_mask    (drop_mask_s3_q),
+      .tba_reg_event(tba_reg_event),
+      .pending_full (count_full)
+  );
+
   // Leave fields used elsewhere and the checker's taps
   assign unused_fields = ^{reg_all_cfg, reg_tba_tbl_wr, ca_in_ready, agg_in_ready, new_in_ready,
-      bar_in_ready, ca_count, agg_count, new_count, agg_out, s3_q, ca_all_tsf[63:32]};
+      bar_in_ready, ca_count, agg_count, new_count, agg_out, s3_q, ca_all_tsf[63:32], count_full};
 
 endmodule

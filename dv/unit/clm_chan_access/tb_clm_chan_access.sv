@@ -670,7 +670,7 @@ module tb_clm_chan_access;
     bitmaps  = 0;
     foreach (events[i]) begin
       if (events[i].kind == TBA_EV_TIMEOUT) timeouts++;
-      if (events[i].kind == TBA_EV_BITMAP) bitmaps++;
+      if (events[i].kind inside {TBA_EV_BITMAP, TBA_EV_BLOCK_ACK}) bitmaps++;
       check(events[i].txq == qof(1), "event queue");
     end
     check(timeouts == 96 && bitmaps == 24, $sformatf(
@@ -860,7 +860,7 @@ module tb_clm_chan_access;
     check(last_ctrl.duration_us == 16'(16 + BA_US), "BlockAckReq duration");
     check(events.size() == 2, "event after the block ack");
     if (events.size() == 2) begin
-      check(events[1].kind == TBA_EV_BITMAP && events[1].txq == b.txq && events[1].ssn == 12'd4090,
+      check(events[1].kind == TBA_EV_BLOCK_ACK && events[1].txq == b.txq && events[1].ssn == 12'd4090,
             "block ack after BlockAckReq forwarded");
     end
   endtask

@@ -27,6 +27,7 @@ package ror_model_pkg;
     bit          valid;
     int          start;
     int          head;
+    int          win;
     bit          acked[SPACE];
     slot_state_e slot_state[WINDOW];
     int          slot_sn[WINDOW];
@@ -103,8 +104,10 @@ package ror_model_pkg;
 
     function void setup(int s, rx_sess_entry_t entry, int now);
       sessions[s].valid = entry.valid;
+      sessions[s].win = (entry.win_size == 0) ? 1 : (entry.win_size > WINDOW) ? WINDOW :
+          int'(entry.win_size);
       sessions[s].start = entry.ssn;
-      sessions[s].head  = entry.ssn;
+      sessions[s].head = entry.ssn;
       foreach (sessions[s].acked[i]) sessions[s].acked[i] = 0;
       foreach (sessions[s].slot_state[k]) sessions[s].slot_state[k] = SLOT_EMPTY;
       sessions[s].mark = now;
@@ -124,12 +127,13 @@ package ror_model_pkg;
       distance = sn_diff(sn, sessions[s].start);
       if (distance >= HALF) return ROR_OLD;
       new_start = sessions[s].start;
-      if (distance >= WINDOW) begin
-        new_start = sn_diff(sn, WINDOW - 1);
+      if (distance >= sessions[s].win) begin
+        new_start = sn_diff(sn, sessions[s].win - 1);
         if (!lag_allows(s, new_start)) return ROR_REFUSE;
       end
       if (commit) move_start(s, new_start);
-      if ((distance < WINDOW) && sessions[s].acked[sn]) return ROR_DUPLICATE;
+      if ((distance < sessions[s].win) && sessions[s].acked[sn]) return ROR_DUPLICATE;
+      // Slots are indexed modulo 64 whatever the window, so the head limit stays at 64
       if (sn_diff(sn, sessions[s].head) >= WINDOW) return ROR_REFUSE;
       if (!commit) return ROR_STORE;
 
@@ -218,6 +222,20 @@ package ror_model_pkg;
         bits[i] = sessions[s].acked[(sessions[s].start+i)%SPACE];
       end
       return bits;
+    endfunction
+
+    // Session entry as read back, WinStartR in the SSN field
+    function rx_sess_entry_t entry(int s, bit in_range);
+      rx_sess_entry_t e;
+      e = '0;
+      if (!in_range || !sessions[s].valid) return e;
+      e.valid = 1'b1;
+      e.station = STA_W'(sessions[s].station);
+      e.tid = TID_W'(sessions[s].tid);
+      e.win_size = 7'(sessions[s].win);
+      e.ssn = SN_W'(sessions[s].start);
+      e.hole_timeout_us = 16'(sessions[s].timeout);
+      return e;
     endfunction
 
     function bit releasable(int s);

@@ -16,28 +16,33 @@ module tb_clm_rx_reorder #(
   localparam int RANDOM_SESSIONS = SMALL_BUILD ? SESSIONS : 32;
   localparam int SEEDS[3] = '{11, 2026, 90210};
 
-  logic                     clk;
-  logic                     rst_n;
+  logic                          clk;
+  logic                          rst_n;
 
-  logic                     reg_ror_tbl_wr_valid;
-  tbl_wr_t                  reg_ror_tbl_wr;
-  logic                     ror_reg_tbl_wr_ready;
-  logic                     dag_ror_req_valid;
-  ror_req_t                 dag_ror_req;
-  logic                     ror_dag_answer_valid;
-  ror_answer_e              ror_dag_answer;
-  logic                     rsp_ror_ba_req_valid;
-  logic        [SESS_W-1:0] rsp_ror_ba_req_session;
-  logic                     ror_rsp_ba_valid;
-  logic        [  SN_W-1:0] ror_rsp_ba_ssn;
-  logic        [      63:0] ror_rsp_ba_bitmap;
-  logic                     dma_ror_result_valid;
-  ror_result_t              dma_ror_result;
-  ror_key_t                 dma_ror_result_key;
-  logic                     ror_dma_release_valid;
-  logic                     dma_ror_release_ready;
-  rx_cpl_t                  ror_dma_release;
-  ror_key_t                 ror_dma_release_key;
+  logic                          reg_ror_tbl_wr_valid;
+  tbl_wr_t                       reg_ror_tbl_wr;
+  logic                          ror_reg_tbl_wr_ready;
+  logic                          reg_ror_tbl_rd_valid;
+  logic        [TBL_INDEX_W-1:0] reg_ror_tbl_rd_index;
+  logic                          ror_reg_tbl_rd_ready;
+  logic                          ror_reg_tbl_rd_valid;
+  logic        [ TBL_DATA_W-1:0] ror_reg_tbl_rd_data;
+  logic                          dag_ror_req_valid;
+  ror_req_t                      dag_ror_req;
+  logic                          ror_dag_answer_valid;
+  ror_answer_e                   ror_dag_answer;
+  logic                          rsp_ror_ba_req_valid;
+  logic        [     SESS_W-1:0] rsp_ror_ba_req_session;
+  logic                          ror_rsp_ba_valid;
+  logic        [       SN_W-1:0] ror_rsp_ba_ssn;
+  logic        [           63:0] ror_rsp_ba_bitmap;
+  logic                          dma_ror_result_valid;
+  ror_result_t                   dma_ror_result;
+  ror_key_t                      dma_ror_result_key;
+  logic                          ror_dma_release_valid;
+  logic                          dma_ror_release_ready;
+  rx_cpl_t                       ror_dma_release;
+  ror_key_t                      ror_dma_release_key;
 
   clm_rx_reorder #(
       .SMALL_BUILD   (SMALL_BUILD),
@@ -48,6 +53,11 @@ module tb_clm_rx_reorder #(
       .reg_ror_tbl_wr_valid  (reg_ror_tbl_wr_valid),
       .reg_ror_tbl_wr        (reg_ror_tbl_wr),
       .ror_reg_tbl_wr_ready  (ror_reg_tbl_wr_ready),
+      .reg_ror_tbl_rd_valid  (reg_ror_tbl_rd_valid),
+      .reg_ror_tbl_rd_index  (reg_ror_tbl_rd_index),
+      .ror_reg_tbl_rd_ready  (ror_reg_tbl_rd_ready),
+      .ror_reg_tbl_rd_valid  (ror_reg_tbl_rd_valid),
+      .ror_reg_tbl_rd_data   (ror_reg_tbl_rd_data),
       .dag_ror_req_valid     (dag_ror_req_valid),
       .dag_ror_req           (dag_ror_req),
       .ror_dag_answer_valid  (ror_dag_answer_valid),
@@ -85,25 +95,28 @@ module tb_clm_rx_reorder #(
     record_t record;
   } drain_t;
 
-  ror_model model;
-  answer_t  expect_answers   [$];
-  answer_t  last_answer;
-  bit       last_answer_seen;
-  ba_t      expect_bas       [$];
-  release_t expect_releases  [$];
-  drain_t   drains           [$];
-  bit       hold_drain       [int];
-  int       cycle;
-  int       open_cycles;
-  int       now_us;
-  int       errors;
-  int       released_count;
-  int       answered_count;
-  int       next_buffer;
-  int       drain_next_cycle;
-  int       ready_percent;
-  int       setup_wait_max;
-  int       setup_wait;
+  ror_model       model;
+  answer_t        expect_answers   [$];
+  answer_t        last_answer;
+  bit             last_answer_seen;
+  ba_t            expect_bas       [$];
+  rx_sess_entry_t expect_reads     [$];
+  int             reads_taken;
+  int             reads_seen;
+  release_t       expect_releases  [$];
+  drain_t         drains           [$];
+  bit             hold_drain       [int];
+  int             cycle;
+  int             open_cycles;
+  int             now_us;
+  int             errors;
+  int             released_count;
+  int             answered_count;
+  int             next_buffer;
+  int             drain_next_cycle;
+  int             ready_percent;
+  int             setup_wait_max;
+  int             setup_wait;
 
   // Clock, watchdog
   initial begin
@@ -167,6 +180,12 @@ module tb_clm_rx_reorder #(
           b.bitmap = model.bitmap(s);
           expect_bas.push_back(b);
         end
+        EV_TBL_READ: begin
+          reads_taken++;
+          expect_reads.push_back(
+              model.entry(
+              int'(reg_ror_tbl_rd_index) % SESSIONS, int'(reg_ror_tbl_rd_index) < SESSIONS));
+        end
         EV_SETUP: begin
           model.setup(s, rx_sess_entry_t'(reg_ror_tbl_wr.data[$bits(rx_sess_entry_t)-1:0]), now_us);
         end
@@ -201,6 +220,9 @@ module tb_clm_rx_reorder #(
         if (setup_wait > setup_wait_max) setup_wait_max = setup_wait;
       end else begin
         setup_wait = 0;
+      end
+      if (reg_ror_tbl_rd_valid && !ror_reg_tbl_rd_ready) begin
+        check(dag_ror_req_valid || dut.ba_wait_q || reg_ror_tbl_wr_valid, "table read passed over");
       end
       check(int'(dut.now_us_q) == (open_cycles / CYC_PER_US) % 65536, "microsecond count");
     end
@@ -244,6 +266,17 @@ module tb_clm_rx_reorder #(
                 b.ssn,
                 b.bitmap
                 ));
+        end
+      end
+      if (ror_reg_tbl_rd_valid) begin
+        if (expect_reads.size() == 0) begin
+          check(0, "table read answered without a request");
+        end else begin
+          rx_sess_entry_t e;
+          e = expect_reads.pop_front();
+          reads_seen++;
+          check(ror_reg_tbl_rd_data == TBL_DATA_W'(e), $sformatf(
+                "table read %h, model %h", ror_reg_tbl_rd_data, TBL_DATA_W'(e)));
         end
       end
       if (ror_dma_release_valid && dma_ror_release_ready) begin
@@ -375,13 +408,13 @@ module tb_clm_rx_reorder #(
     rsp_ror_ba_req_valid <= 1'b0;
   endtask
 
-  task automatic setup(int s, int ssn, int timeout_us, bit valid = 1);
+  task automatic setup(int s, int ssn, int timeout_us, bit valid = 1, int win = WIN_SIZE);
     rx_sess_entry_t entry;
     entry = '0;
     entry.valid = valid;
     entry.station = STA_W'(s);
     entry.tid = TID_W'(s);
-    entry.win_size = 7'(WIN_SIZE);
+    entry.win_size = 7'(win);
     entry.ssn = SN_W'(ssn % 4096);
     entry.hole_timeout_us = 16'(timeout_us);
     @(posedge clk);
@@ -392,6 +425,16 @@ module tb_clm_rx_reorder #(
     do @(negedge clk); while (!ror_reg_tbl_wr_ready);
     @(posedge clk);
     reg_ror_tbl_wr_valid <= 1'b0;
+  endtask
+
+  // Table read, held until the engine takes it
+  task automatic table_read(int index);
+    @(posedge clk);
+    reg_ror_tbl_rd_valid <= 1'b1;
+    reg_ror_tbl_rd_index <= TBL_INDEX_W'(index);
+    do @(negedge clk); while (!ror_reg_tbl_rd_ready);
+    @(posedge clk);
+    reg_ror_tbl_rd_valid <= 1'b0;
   endtask
 
   task automatic idle(int cycles);
@@ -411,7 +454,7 @@ module tb_clm_rx_reorder #(
     quiet = 0;
     while (quiet < 40) begin
       @(negedge clk);
-      if ((expect_answers.size() == 0) && (expect_bas.size() == 0) &&
+      if ((expect_answers.size() == 0) && (expect_bas.size() == 0) && (expect_reads.size() == 0) &&
           (expect_releases.size() == 0) && drains_held() && !ror_dma_release_valid &&
           (dut.release_due_q == '0)) begin
         quiet++;
@@ -439,9 +482,11 @@ module tb_clm_rx_reorder #(
     dag_ror_req_valid <= 1'b0;
     rsp_ror_ba_req_valid <= 1'b0;
     reg_ror_tbl_wr_valid <= 1'b0;
+    reg_ror_tbl_rd_valid <= 1'b0;
     repeat (3) @(posedge clk);
     expect_answers.delete();
     expect_bas.delete();
+    expect_reads.delete();
     expect_releases.delete();
     drains.delete();
     hold_drain.delete();
@@ -458,21 +503,24 @@ module tb_clm_rx_reorder #(
 
   task automatic random_traffic(int seed, int frames, int sessions_used, bit reset_midway);
     int ssn[];
+    int win[];
     int pending_commit[$];
     int s;
     int sn;
     int choice;
     void'($urandom(seed));
     ssn = new[sessions_used];
+    win = new[sessions_used];
     foreach (ssn[i]) begin
       ssn[i] = $urandom_range(0, 4095);
-      setup(session_of(i), ssn[i], HOLE_TIMEOUT_US);
+      win[i] = ($urandom_range(0, 2) == 0) ? $urandom_range(1, 64) : WIN_SIZE;
+      setup(session_of(i), ssn[i], HOLE_TIMEOUT_US, 1, win[i]);
     end
     for (int f = 0; f < frames; f++) begin
       if (reset_midway && (f == frames / 2)) begin
         $display("random seed %0d: reset in mid-traffic at frame %0d", seed, f);
         apply_reset();
-        foreach (ssn[i]) setup(session_of(i), ssn[i], HOLE_TIMEOUT_US);
+        foreach (ssn[i]) setup(session_of(i), ssn[i], HOLE_TIMEOUT_US, 1, win[i]);
       end
       s = $urandom_range(0, sessions_used - 1);
       choice = $urandom_range(0, 99);
@@ -483,6 +531,8 @@ module tb_clm_rx_reorder #(
       end else if (choice < 6) begin
         ba_read(session_of(s));
       end else if (choice < 7) begin
+        table_read($urandom_range(0, SESSIONS));
+      end else if (choice < 8) begin
         // Stale frame from an earlier lap
         offer(session_of(s), ssn[s] + 2048 + $urandom_range(0, 2000));
       end else begin
@@ -648,6 +698,71 @@ module tb_clm_rx_reorder #(
     settle();
   endtask
 
+  task automatic test_window_size();
+    $display("test: window of 8 and of 1 from the session entry");
+    setup(14, 100, 0, 1, 8);
+    for (int sn = 100; sn < 108; sn++) expect_answer(ROR_REQ_COMMIT, 14, sn, ROR_STORE, "window 8");
+    expect_answer(ROR_REQ_OFFER, 14, 107, ROR_DUPLICATE, "window 8 last entry");
+    expect_answer(ROR_REQ_COMMIT, 14, 108, ROR_STORE, "window 8 move by one");
+    expect_window(14, 101, "window 8 after SN 108");
+    expect_answer(ROR_REQ_COMMIT, 14, 100, ROR_OLD, "window 8 below");
+    expect_answer(ROR_REQ_COMMIT, 14, 120, ROR_STORE, "window 8 jump");
+    expect_window(14, 113, "window 8 after SN 120");
+    check(model.bitmap(14) == 64'h80, "window 8 bitmap holds SN 120 only");
+    setup(15, 4095, 0, 1, 1);
+    expect_answer(ROR_REQ_COMMIT, 15, 4095, ROR_STORE, "window 1");
+    expect_answer(ROR_REQ_OFFER, 15, 4095, ROR_DUPLICATE, "window 1 duplicate");
+    expect_answer(ROR_REQ_COMMIT, 15, 0, ROR_STORE, "window 1 across the wrap");
+    expect_window(15, 0, "window 1 after SN 0");
+    expect_answer(ROR_REQ_COMMIT, 15, 4095, ROR_OLD, "window 1 below");
+    setup(15, 10, 0, 1, 0);
+    expect_answer(ROR_REQ_COMMIT, 15, 11, ROR_STORE, "window 0 taken as 1");
+    expect_window(15, 11, "window 0 after SN 11");
+    setup(15, 10, 0, 1, 100);
+    expect_answer(ROR_REQ_COMMIT, 15, 73, ROR_STORE, "window above 64 taken as 64");
+    expect_window(15, 10, "window 100 after SN 73");
+    expect_answer(ROR_REQ_COMMIT, 15, 74, ROR_REFUSE, "SN 64 ahead of the head");
+    expect_window(15, 11, "window 100 after SN 74");
+    settle();
+  endtask
+
+  task automatic test_table_read();
+    int reads_before;
+    $display("test: table read of the session entry");
+    reads_before = reads_seen;
+    setup(14, 3000, 77, 1, 24);
+    table_read(14);
+    table_read(SESSIONS);
+    table_read(1023);
+    commit(14, 3030);
+    table_read(14);
+    settle();
+    check(model.sessions[14].start == 3007, "WinStartR after SN 3030");
+    // Read in the cycle behind a commit and behind a BlockAckReq
+    fork
+      request_pair(ROR_REQ_COMMIT, 14, 3040, ROR_REQ_BAR, 14, 3050);
+      begin
+        idle(1);
+        table_read(14);
+      end
+    join
+    settle();
+    setup(14, 0, 0, 0);
+    table_read(14);
+    settle();
+    check(reads_seen == reads_before + 6, $sformatf(
+          "%0d table reads answered", reads_seen - reads_before));
+  endtask
+
+  task automatic test_read_after_reset();
+    $display("test: table read in the first cycle after reset");
+    apply_reset();
+    table_read(0);
+    setup(0, 5, 9, 1, 64);
+    table_read(0);
+    settle();
+  endtask
+
   // Murphi counterexamples
   task automatic test_head_lag();
     $display("test: head held by a pending slot while the window runs ahead");
@@ -719,6 +834,10 @@ module tb_clm_rx_reorder #(
     rsp_ror_ba_req_session = '0;
     reg_ror_tbl_wr_valid = 1'b0;
     reg_ror_tbl_wr = '0;
+    reg_ror_tbl_rd_valid = 1'b0;
+    reg_ror_tbl_rd_index = '0;
+    reads_taken = 0;
+    reads_seen = 0;
     dma_ror_result_valid = 1'b0;
     dma_ror_result = '0;
     dma_ror_result_key = '0;
@@ -745,6 +864,9 @@ module tb_clm_rx_reorder #(
     test_head_lag();
     test_slot_lap();
     test_forwarding();
+    test_window_size();
+    test_table_read();
+    test_read_after_reset();
     $display("directed: %0d answers, %0d releases, %0d errors", answered_count, released_count,
              errors + model.error_count);
 
@@ -758,8 +880,8 @@ module tb_clm_rx_reorder #(
     end
 
     if (errors + model.error_count == 0) begin
-      $display("PASS tb_clm_rx_reorder, %s: %0d answers, %0d releases", BUILD_NAME, answered_count,
-               released_count);
+      $display("PASS tb_clm_rx_reorder, %s: %0d answers, %0d releases, %0d table reads",
+               BUILD_NAME, answered_count, released_count, reads_seen);
       $finish;
     end else begin
       $display("FAIL tb_clm_rx_reorder, %s: %0d errors", BUILD_NAME, errors + model.error_count);

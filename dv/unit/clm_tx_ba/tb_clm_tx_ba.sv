@@ -44,38 +44,44 @@ module tb_clm_tx_ba;
   end
 
   // Device ports
-  cfg_t                    cfg;
-  logic                    tbl_valid;
-  tbl_wr_t                 tbl;
-  logic                    tbl_ready;
-  logic                    new_valid;
-  queue_t                  new_txq;
-  logic         [SN_W-1:0] new_sn;
-  mpdu_rec_t               new_rec;
-  logic                    plan_valid;
-  queue_t                  plan_txq;
-  logic                    plan_ready;
-  logic                    retry_valid;
-  logic         [SN_W-1:0] retry_sn;
-  mpdu_rec_t               retry_rec;
-  logic                    retry_last;
-  logic                    retry_ready;
-  logic         [SN_W-1:0] room_sn;
-  logic         [ WIN_W:0] room_count;
-  logic                    merge_valid;
-  queue_t                  merge;
-  logic                    agg_valid;
-  tba_event_t              agg_event;
-  logic                    ca_valid;
-  tba_event_t              ca_event;
-  logic                    qevent_valid;
-  queue_event_t            qevent;
-  logic                    bar_valid;
-  bar_req_t                bar;
-  logic                    bar_ready;
-  logic                    cpl_valid;
-  tx_cpl_req_t             cpl;
-  logic                    cpl_ready;
+  cfg_t                            cfg;
+  logic                            tbl_valid;
+  tbl_wr_t                         tbl;
+  logic                            tbl_ready;
+  logic                            new_valid;
+  queue_t                          new_txq;
+  logic         [        SN_W-1:0] new_sn;
+  mpdu_rec_t                       new_rec;
+  logic                            plan_valid;
+  queue_t                          plan_txq;
+  logic                            plan_ready;
+  logic                            retry_valid;
+  logic         [        SN_W-1:0] retry_sn;
+  mpdu_rec_t                       retry_rec;
+  logic                            retry_last;
+  logic                            retry_ready;
+  logic         [        SN_W-1:0] room_sn;
+  logic         [         WIN_W:0] room_count;
+  logic                            merge_valid;
+  queue_t                          merge;
+  logic                            agg_valid;
+  tba_event_t                      agg_event;
+  logic                            ca_valid;
+  tba_event_t                      ca_event;
+  logic                            qevent_valid;
+  queue_event_t                    qevent;
+  logic                            bar_valid;
+  bar_req_t                        bar;
+  logic                            bar_ready;
+  logic                            cpl_valid;
+  tx_cpl_req_t                     cpl;
+  logic                            cpl_ready;
+  logic                            rd_valid;
+  logic         [ TBL_INDEX_W-1:0] rd_index;
+  logic                            rd_ready;
+  logic                            rd_rsp_valid;
+  logic         [  TBL_DATA_W-1:0] rd_rsp_data;
+  logic         [TBA_REG_EV_W-1:0] reg_event;
 
   clm_tx_ba #(
       .SMALL_BUILD(1'b1)
@@ -87,6 +93,11 @@ module tb_clm_tx_ba;
       .reg_tba_tbl_wr_valid  (tbl_valid),
       .reg_tba_tbl_wr        (tbl),
       .tba_reg_tbl_wr_ready  (tbl_ready),
+      .reg_tba_tbl_rd_valid  (rd_valid),
+      .reg_tba_tbl_rd_index  (rd_index),
+      .tba_reg_tbl_rd_ready  (rd_ready),
+      .tba_reg_tbl_rd_valid  (rd_rsp_valid),
+      .tba_reg_tbl_rd_data   (rd_rsp_data),
       .agg_tba_new_valid     (new_valid),
       .agg_tba_new_txq       (new_txq),
       .agg_tba_new_sn        (new_sn),
@@ -114,27 +125,33 @@ module tb_clm_tx_ba;
       .ca_tba_bar_ready      (bar_ready),
       .tba_dma_cpl_valid     (cpl_valid),
       .tba_dma_cpl           (cpl),
-      .dma_tba_cpl_ready     (cpl_ready)
+      .dma_tba_cpl_ready     (cpl_ready),
+      .tba_reg_event         (reg_event)
   );
 
   // ------------------------------------------------------------------
   // Reference model of the originator, kept per absolute SN
   // ------------------------------------------------------------------
 
-  bit           m_valid      [QUEUES];
-  int unsigned  m_win        [QUEUES];
-  int unsigned  m_ssn        [QUEUES];
-  int unsigned  m_next       [QUEUES];
-  bit           m_bar_due    [QUEUES];
-  model_state_e m_state      [QUEUES] [SN_MOD];
-  int unsigned  m_retries    [QUEUES] [SN_MOD];
-  int unsigned  m_expiry     [QUEUES] [SN_MOD];
-  bit           m_expires    [QUEUES] [SN_MOD];
-  cpl_exp_t     m_cpl        [QUEUES] [     $];
-  int unsigned  m_bar        [     $];
-  int unsigned  m_bar_ssn    [     $];
+  bit           m_valid            [QUEUES];
+  int unsigned  m_win              [QUEUES];
+  int unsigned  m_ssn              [QUEUES];
+  int unsigned  m_next             [QUEUES];
+  bit           m_bar_due          [QUEUES];
+  model_state_e m_state            [QUEUES] [SN_MOD];
+  int unsigned  m_retries          [QUEUES] [SN_MOD];
+  int unsigned  m_expiry           [QUEUES] [SN_MOD];
+  bit           m_expires          [QUEUES] [SN_MOD];
+  cpl_exp_t     m_cpl              [QUEUES] [     $];
+  int unsigned  m_bar              [     $];
+  int unsigned  m_bar_ssn          [     $];
+  int unsigned  m_station          [QUEUES];
+  int unsigned  m_tid              [QUEUES];
+  int unsigned  m_lifetime         [QUEUES];
+  int unsigned  m_retry_events = 0;
+  int unsigned  m_drop_events = 0;
   int unsigned  cpl_seen = 0;
-  int unsigned  plan_retries [     $];
+  int unsigned  plan_retries       [     $];
 
   function automatic int unsigned mod_sn(input int value);
     return unsigned'(value) % SN_MOD;
@@ -171,11 +188,14 @@ module tb_clm_tx_ba;
     end
     m_bar.delete();
     m_bar_ssn.delete();
+    m_retry_events = 0;
+    m_drop_events  = 0;
   endfunction
 
   // Count one failure, dropping at the limit
   function automatic void model_fail(input int unsigned q, input int unsigned sn);
     if (m_retries[q][sn] < 15) m_retries[q][sn]++;
+    m_retry_events++;
     m_state[q][sn] = (m_retries[q][sn] >= limit_of(q)) ? M_DROPPED : M_FAILED;
   endfunction
 
@@ -193,6 +213,7 @@ module tb_clm_tx_ba;
         e.status = (m_state[q][sn] == M_ACKED) ? ok_status : drop_status;
         e.retries = m_retries[q][sn];
         m_cpl[q].push_back(e);
+        if (e.status inside {TXS_RETRY_LIMIT, TXS_LIFETIME}) m_drop_events++;
       end
     end
     passed_drop = 0;
@@ -238,7 +259,8 @@ module tb_clm_tx_ba;
 
   // Merge a block ack or ACK
   function automatic void model_bitmap(input int unsigned q, input int unsigned ba,
-                                       input logic [63:0] bitmap, input tx_status_e status);
+                                       input logic [63:0] bitmap, input tx_status_e status,
+                                       input bit block_ack);
     model_state_e prior[SN_MOD];
     bit ahead;
     bit was_due;
@@ -251,7 +273,9 @@ module tb_clm_tx_ba;
       bit below;
       sn = mod_sn(m_ssn[q] + k);
       d = mod_sn(sn - ba);
-      below = ahead && (bitmap != 64'h1) && (mod_sn(ba - sn) >= 1) && (mod_sn(ba - sn) < 2048);
+      // A one-bit bitmap that is not flagged as a block ack is an ACK and flushes nothing
+      below = ahead && (block_ack || (bitmap != 64'h1)) && (mod_sn(ba - sn) >= 1) &&
+          (mod_sn(ba - sn) < 2048);
       if (d < 64 && bitmap[d] && m_state[q][sn] inside {M_INFLIGHT, M_FAILED}) begin
         m_state[q][sn] = M_ACKED;
       end else if (below && m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED}) begin
@@ -329,7 +353,8 @@ module tb_clm_tx_ba;
     end
   endtask
 
-  task automatic setup(input int unsigned s, input int unsigned ssn, input int unsigned win);
+  task automatic setup(input int unsigned s, input int unsigned ssn, input int unsigned win,
+                       input int unsigned lifetime = 0);
     tx_sess_entry_t e;
     e = '0;
     e.valid = 1'b1;
@@ -337,6 +362,7 @@ module tb_clm_tx_ba;
     e.tid = 4'(s % 8);
     e.win_size = 7'(win);
     e.ssn = SN_W'(ssn);
+    e.lifetime_us = 16'(lifetime);
     drive_begin();
     tbl_valid = 1'b1;
     tbl.table_id = TBL_TX_SESS;
@@ -351,6 +377,9 @@ module tb_clm_tx_ba;
     m_ssn[AC_NUM+s] = ssn;
     m_next[AC_NUM+s] = ssn;
     m_bar_due[AC_NUM+s] = 0;
+    m_station[AC_NUM+s] = s + 1;
+    m_tid[AC_NUM+s] = s % 8;
+    m_lifetime[AC_NUM+s] = lifetime;
   endtask
 
   task automatic send_new(input int unsigned q, input int unsigned sn, input int lifetime);
@@ -393,7 +422,20 @@ module tb_clm_tx_ba;
     ca_event.ssn = SN_W'(ba);
     ca_event.bitmap = bitmap;
     ca_event.status = status;
-    model_bitmap(q, ba, bitmap, status);
+    model_bitmap(q, ba, bitmap, status, 1'b0);
+  endtask
+
+  task automatic send_block_ack(input int unsigned q, input int unsigned ba,
+                                input logic [63:0] bitmap);
+    drive_begin();
+    ca_valid = 1'b1;
+    ca_event = '0;
+    ca_event.kind = TBA_EV_BLOCK_ACK;
+    ca_event.txq = qof(q);
+    ca_event.ssn = SN_W'(ba);
+    ca_event.bitmap = bitmap;
+    ca_event.status = TXS_OK;
+    model_bitmap(q, ba, bitmap, TXS_OK, 1'b1);
   endtask
 
   task automatic send_timeout(input int unsigned q);
@@ -418,7 +460,27 @@ module tb_clm_tx_ba;
     end while (pending != 0 && cycle < deadline);
     check(pending == 0, $sformatf("%0d completions missing", pending));
     repeat (16) tick();
+    check(rd_expect.size() == 0, $sformatf("%0d session reads unanswered", rd_expect.size()));
+    while ((retry_seen != m_retry_events || drop_seen != m_drop_events) && cycle < deadline) tick();
+    check(retry_seen == m_retry_events && drop_seen == m_drop_events, $sformatf(
+          "counter events: %0d retries %0d drops, expected %0d %0d",
+          retry_seen,
+          drop_seen,
+          m_retry_events,
+          m_drop_events
+          ));
   endtask
+
+  // Count the retry and drop pulses
+  int unsigned retry_seen = 0;
+  int unsigned drop_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (reg_event[TBA_REG_EV_RETRY]) retry_seen++;
+      if (reg_event[TBA_REG_EV_DROP]) drop_seen++;
+    end
+  end
 
   // Compare completions with the model
   bit random_ready = 1'b0;
@@ -451,6 +513,68 @@ module tb_clm_tx_ba;
     cpl_ready <= random_ready ? ($urandom % 10 < 7) : 1'b1;
   end
 
+  // Expected session reads, taken from the model as each request is accepted
+  logic [TBL_DATA_W-1:0] rd_expect[$];
+  int unsigned reads_taken = 0;
+  int unsigned reads_seen = 0;
+
+  function automatic logic [TBL_DATA_W-1:0] model_entry(input int unsigned index);
+    tx_sess_entry_t e;
+    e = '0;
+    if (index < SESSIONS && m_valid[AC_NUM+index]) begin
+      e.valid = 1'b1;
+      e.station = STA_W'(m_station[AC_NUM+index]);
+      e.tid = TID_W'(m_tid[AC_NUM+index]);
+      e.win_size = 7'(m_win[AC_NUM+index]);
+      e.ssn = SN_W'(m_ssn[AC_NUM+index]);
+      e.lifetime_us = 16'(m_lifetime[AC_NUM+index]);
+    end
+    return TBL_DATA_W'(e);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_rsp_valid) begin
+        reads_seen++;
+        if (rd_expect.size() == 0) begin
+          check(0, "session read answered without a request");
+        end else begin
+          logic [TBL_DATA_W-1:0] expected;
+          expected = rd_expect.pop_front();
+          check(rd_rsp_data == expected, $sformatf(
+                "session read %h, expected %h", rd_rsp_data, expected));
+        end
+      end
+      if (rd_valid && rd_ready) begin
+        reads_taken++;
+        rd_expect.push_back(model_entry(int'(rd_index)));
+      end
+    end
+  end
+
+  task automatic read_session(input int unsigned index);
+    int unsigned taken;
+    drive_begin();
+    taken = reads_taken;
+    rd_valid = 1'b1;
+    rd_index = TBL_INDEX_W'(index);
+    do @(negedge clk); while (reads_taken == taken);
+    rd_valid = 1'b0;
+  endtask
+
+  // Hold the request valid and step the index as each one is taken
+  task automatic read_burst(input int unsigned first, input int unsigned count);
+    int unsigned taken;
+    drive_begin();
+    for (int k = 0; k < int'(count); k++) begin
+      taken = reads_taken;
+      rd_valid = 1'b1;
+      rd_index = TBL_INDEX_W'(first + k);
+      do @(negedge clk); while (reads_taken == taken);
+    end
+    rd_valid = 1'b0;
+  endtask
+
   // Compare BlockAckReqs with the model
   int unsigned bar_seen = 0;
 
@@ -470,17 +594,15 @@ module tb_clm_tx_ba;
     end
   end
 
-  // Ask for a plan and compare the retry stream and room with the model
-  task automatic plan(input int unsigned q, output int unsigned room, output int unsigned next_sn);
-    int unsigned exp_sn[$];
-    int unsigned got;
-    int unsigned exp_room;
-    int unsigned exp_next;
+  // Predict the retry list and room of a plan, dropping expired retries
+  function automatic void plan_expect(input int unsigned q, output int unsigned exp_sn[$],
+                                      output int unsigned exp_room, output int unsigned exp_next);
     int unsigned base;
     int unsigned used;
     bit due;
 
     // Take the room before any lifetime drop moves the window
+    exp_sn.delete();
     due = m_bar_due[q];
     if (!m_valid[q] || due) begin
       exp_room = 0;
@@ -506,6 +628,16 @@ module tb_clm_tx_ba;
         end
       end
     end
+  endfunction
+
+  // Ask for a plan and compare the retry stream and room with the model
+  task automatic plan(input int unsigned q, output int unsigned room, output int unsigned next_sn);
+    int unsigned exp_sn[$];
+    int unsigned got;
+    int unsigned exp_room;
+    int unsigned exp_next;
+
+    plan_expect(q, exp_sn, exp_room, exp_next);
     drive_begin();
     plan_valid = 1'b1;
     plan_txq   = qof(q);
@@ -557,7 +689,12 @@ module tb_clm_tx_ba;
     agg_event = '0;
     ca_valid = 1'b0;
     ca_event = '0;
+    rd_valid = 1'b0;
+    rd_index = '0;
     model_reset();
+    retry_seen = 0;
+    drop_seen  = 0;
+    rd_expect.delete();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -724,6 +861,185 @@ module tb_clm_tx_ba;
     settle();
   endtask
 
+  task automatic test_read();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test read: session entries, current SSN, request order, forwarding");
+    setup(4, 3000, 24, 500);
+    setup(5, 4090, 64, 0);
+    setup(6, 7, 1, 65535);
+    read_burst(4, 4);
+    read_session(SESSIONS);
+    read_session(1023);
+    settle();
+    check(reads_seen == reads_taken, "every read answered");
+
+    // Move the window and read back the new SSN
+    q = AC_NUM + 4;
+    plan(q, room, next_sn);
+    for (int k = 0; k < 20; k++) send_new(q, 3000 + k, -1);
+    for (int k = 0; k < 20; k++) send_agg(q, TBA_EV_SENT, 3000 + k, TXS_OK);
+    send_block_ack(q, 3000, 64'h3F);
+    settle();
+    check(m_ssn[q] == 3006, $sformatf("model SSN %0d after the block ack", m_ssn[q]));
+    read_session(4);
+    settle();
+
+    // Read one to five cycles behind a merge of the same session
+    for (int gap = 1; gap <= 5; gap++) begin
+      send_block_ack(q, m_ssn[q], 64'h3);
+      release_inputs();
+      repeat (gap - 1) @(negedge clk);
+      read_session(4);
+      settle();
+    end
+    check(m_ssn[q] == 3016, $sformatf("model SSN %0d after the merges", m_ssn[q]));
+  endtask
+
+  task automatic test_block_ack_flag();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned retries_before;
+    int unsigned drops_before;
+    $display("test block ack flag: a one-bit block ack flushes below its SSN, an ACK does not");
+    q = AC_NUM + 7;
+    setup(7, 200, 16);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 10; k++) send_new(q, 200 + k, -1);
+    for (int k = 0; k < 10; k++) send_agg(q, TBA_EV_SENT, 200 + k, TXS_OK);
+    retries_before = m_retry_events;
+    drops_before   = m_drop_events;
+    send_bitmap(q, 205, 64'h1, TXS_OK);
+    settle();
+    check(m_ssn[q] == 200 && m_retry_events == retries_before + 9 && m_drop_events == drops_before,
+          "ACK of 205 fails the other nine");
+
+    plan(q, room, next_sn);
+    foreach (plan_retries[i]) send_agg(q, TBA_EV_SENT, plan_retries[i], TXS_OK);
+    retries_before = m_retry_events;
+    drops_before   = m_drop_events;
+    send_block_ack(q, 206, 64'h1);
+    settle();
+    check(
+        m_ssn[q] == 207 && m_retry_events == retries_before + 3 &&
+          m_drop_events == drops_before + 5 && m_bar_due[q],
+        "block ack at 206 drops 200 to 204 and fails 207 to 209");
+    read_session(7);
+    send_block_ack(q, 207, 64'h7);
+    settle();
+    read_session(7);
+    settle();
+  endtask
+
+  // Collect one retry list and compare it with the model
+  task automatic collect_list(input int unsigned q, input int unsigned exp_sn[$],
+                              input int unsigned exp_room, input int unsigned exp_next,
+                              input longint unsigned deadline);
+    int unsigned got;
+    bit last;
+    got  = 0;
+    last = 0;
+    while (!last && cycle < deadline) begin
+      tick();
+      if (retry_valid && retry_ready) begin
+        if (retry_last) begin
+          last = 1;
+          check(int'(room_count) == exp_room, $sformatf(
+                "q %0d: room %0d, expected %0d", q, room_count, exp_room));
+          check(int'(room_sn) == exp_next, $sformatf(
+                "q %0d: room SN %0d, expected %0d", q, room_sn, exp_next));
+        end else begin
+          check(
+              got < exp_sn.size() && int'(retry_sn) == exp_sn[got] &&
+                retry_rec.desc_index == desc_of(
+              q, retry_sn), $sformatf("retry %0d of q %0d: sn %0d", got, q, retry_sn));
+          got++;
+        end
+      end
+    end
+    check(last, $sformatf("q %0d: no last beat for an accepted plan request", q));
+    check(got == exp_sn.size(), $sformatf("q %0d: %0d retries, expected %0d", q, got, exp_sn.size()
+          ));
+  endtask
+
+  // Hold a second plan request while the first is still in the pipeline
+  task automatic test_plan_overlap();
+    int unsigned qa;
+    int unsigned qb;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned exp_a[$];
+    int unsigned exp_b[$];
+    int unsigned room_a;
+    int unsigned room_b;
+    int unsigned next_a;
+    int unsigned next_b;
+    longint unsigned deadline;
+    $display("test plan overlap: a plan behind a merge, a second request held behind it");
+    qa = AC_NUM + 12;
+    qb = AC_NUM + 13;
+    setup(12, 1000, 16);
+    setup(13, 4092, 8);
+
+    // Put ten MPDUs of one session and six of the other on air
+    plan(qa, room, next_sn);
+    for (int k = 0; k < 10; k++) send_new(qa, 1000 + k, -1);
+    for (int k = 0; k < 10; k++) send_agg(qa, TBA_EV_SENT, 1000 + k, TXS_OK);
+    plan(qb, room, next_sn);
+    for (int k = 0; k < 6; k++) send_new(qb, mod_sn(4092 + k), -1);
+    for (int k = 0; k < 6; k++) send_agg(qb, TBA_EV_SENT, mod_sn(4092 + k), TXS_OK);
+    send_block_ack(qb, 4092, 64'h2D);
+    settle();
+
+    // Fail every MPDU of the first session, then ask for both plans at once
+    send_bitmap(qa, 1000, 64'h0, TXS_OK);
+    plan_expect(qa, exp_a, room_a, next_a);
+    plan_expect(qb, exp_b, room_b, next_b);
+    check(exp_a.size() == 10 && exp_b.size() == 2 && room_a == 6 && room_b == 3, $sformatf(
+          "model lists %0d and %0d, rooms %0d and %0d", exp_a.size(), exp_b.size(), room_a, room_b
+          ));
+    // The second request must wait until the first has loaded the retry stream, or it is
+    // taken and never answered
+    drive_begin();
+    plan_valid = 1'b1;
+    plan_txq   = qof(qa);
+    deadline   = cycle + 4000;
+    fork
+      begin
+        tick();
+        while (!plan_ready) tick();
+        @(negedge clk);
+        plan_txq = qof(qb);
+        tick();
+        while (!plan_ready && cycle < deadline) tick();
+        @(negedge clk);
+        plan_valid = 1'b0;
+      end
+      begin
+        collect_list(qa, exp_a, room_a, next_a, deadline);
+        collect_list(qb, exp_b, room_b, next_b, deadline);
+      end
+    join
+    plan_valid = 1'b0;
+    settle();
+  endtask
+
+  task automatic test_reset_read();
+    int unsigned taken;
+    $display("test read after reset: a read in the first cycle, then a set-up and a read");
+    reset_all();
+    taken = reads_taken;
+    rd_valid = 1'b1;
+    rd_index = TBL_INDEX_W'(2);
+    do @(negedge clk); while (reads_taken == taken);
+    rd_valid = 1'b0;
+    setup(2, 4095, 64, 3);
+    read_session(2);
+    settle();
+  endtask
+
   // Random exchanges on fixed seeds
   int unsigned rng;
 
@@ -813,10 +1129,15 @@ module tb_clm_tx_ba;
           if (m_state[q][sn] == M_INFLIGHT && rand_below(10) < 8) bits[d] = 1'b1;
           if (rand_below(20) == 0) bits[d] = 1'b1;
         end
-        send_bitmap(q, base, bits, TXS_OK);
+        if (rand_below(2) == 0) send_block_ack(q, base, bits);
+        else send_bitmap(q, base, bits, TXS_OK);
         if (rand_below(4) == 0) send_bitmap(q, base, bits | 64'h3, TXS_OK);
       end
       settle();
+      if (rand_below(4) == 0) begin
+        read_session(rand_below(SESSIONS + 2));
+        settle();
+      end
     end
     $display("  %0d exchanges, %0d completions, %0d BlockAckReqs, %0d errors", exchanges, cpl_seen,
              bar_seen, errors);
@@ -824,6 +1145,8 @@ module tb_clm_tx_ba;
   endtask
 
   initial begin
+    rd_valid = 1'b0;
+    rd_index = '0;
     cfg = '0;
     cfg.short_retry_limit = 8'd4;
     cfg.long_retry_limit = 8'd2;
@@ -836,6 +1159,10 @@ module tb_clm_tx_ba;
     test_rings();
     test_lifetime();
     test_bar_timeout();
+    test_read();
+    test_block_ack_flag();
+    test_plan_overlap();
+    test_reset_read();
     test_random(1, 1000, 500);
     test_random(2, 1000, -1);
     test_random(3, 1000, 250);
@@ -843,7 +1170,8 @@ module tb_clm_tx_ba;
       $display("FAIL tb_clm_tx_ba: %0d errors", errors);
       $fatal(1);
     end
-    $display("PASS tb_clm_tx_ba: %0d completions, %0d BlockAckReqs", cpl_seen, bar_seen);
+    $display("PASS tb_clm_tx_ba: %0d completions, %0d BlockAckReqs, %0d session reads", cpl_seen,
+             bar_seen, reads_seen);
     $finish;
   end
 
