@@ -371,7 +371,7 @@ are completed in sequence order after reordering, others as they drain.
 field           bits      meaning
 ==============  ========  ======================================================
 ``buf_index``   15:0      buffer holding the MPDU, from its ring entry
-``length``      29:16     MPDU octets written, MAC header to the last body octet
+``length``      29:16     MPDU octets from the MAC header to the last body octet
 ``status``      35:32     ``rx_status_e``, below
 ``in_session``  36        the MPDU belongs to a receive session
 ``phase``       39        ring pass
@@ -383,7 +383,9 @@ field           bits      meaning
 ``tsf_low``     127:96    TSF bits 31:0 at the receive start
 ==============  ========  ======================================================
 
-A completion with a status other than ``RXS_OK`` returns its buffer. For
+The buffer receives the whole MPDU, FCS included, so ``length`` plus 4 octets
+are written. A completion with a status other than ``RXS_OK`` returns its
+buffer. For
 ``RXS_FLUSHED`` and ``RXS_REPLAY`` no data is valid.
 
 =================  =====  =============================================

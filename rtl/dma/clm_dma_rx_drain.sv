@@ -130,6 +130,11 @@ module clm_dma_rx_drain
   // Accept a header once a buffer and a pending slot are free
   assign hdr = rx_stage_hdr_t'(stg_dma_rx_data);
   assign skip_header = hdr.skip;
+  // Count the MPDU without its FCS, which is written to the buffer too
+  function automatic logic [MPDU_LEN_W-1:0] body_length(input logic [MPDU_LEN_W-1:0] length);
+    return (length > MPDU_LEN_W'(FCS_LEN)) ? length - MPDU_LEN_W'(FCS_LEN) : '0;
+  endfunction
+
   assign too_long = (32'(hdr.length) > 32'(cfg_rx_buf_size));
   assign pend_full = (wr_ptr_q[PTR_W] != rd_ptr_q[PTR_W]) && (wr_ptr_q[PTR_W-1:0] == rd_ptr_q[PTR_W-1:0]);
   assign header_bursts = too_long ? '0
@@ -367,7 +372,7 @@ module clm_dma_rx_drain
     drain_rxcpl.tid = rd_entry.hdr.tid;
     drain_rxcpl.station = rd_entry.hdr.station;
     drain_rxcpl.status = rd_status;
-    drain_rxcpl.length = rd_entry.hdr.length;
+    drain_rxcpl.length = body_length(rd_entry.hdr.length);
     drain_rxcpl.buf_index = rd_entry.buf_index;
   end
 
@@ -390,7 +395,7 @@ module clm_dma_rx_drain
       dma_ror_result.session <= rd_entry.hdr.session;
       dma_ror_result.sn <= rd_entry.hdr.sn;
       dma_ror_result.buf_index <= rd_entry.buf_index;
-      dma_ror_result.length <= rd_entry.hdr.length;
+      dma_ror_result.length <= body_length(rd_entry.hdr.length);
       dma_ror_result.status <= rd_status;
     end
   end

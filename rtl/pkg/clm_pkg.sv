@@ -68,6 +68,7 @@ package clm_pkg;
   localparam int unsigned RTS_LEN = 20;
   localparam int unsigned BA_LEN = 32;
   localparam int unsigned BAR_LEN = 24;
+  localparam int unsigned FCS_LEN = 4;
 
   // ---------------------------------------------------------------------
   // PHY interface
@@ -587,6 +588,7 @@ package clm_pkg;
 
   // Per-MPDU record of the transmit scoreboard
   typedef struct packed {
+    logic [31:0]           cookie;      // cookie of the first descriptor
     logic [15:0]           desc_index;  // first descriptor in its ring
     logic [5:0]            msdus;       // descriptors of the MPDU
     logic [MPDU_LEN_W-1:0] mpdu_len;

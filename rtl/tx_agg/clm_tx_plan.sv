@@ -156,10 +156,12 @@ module clm_tx_plan
   logic                                open_valid_q;
   logic           [    MPDU_LEN_W-1:0] open_len_q;
   logic           [              15:0] open_index_q;
+  logic           [              31:0] open_cookie_q;
   logic           [               3:0] open_descs_q;
   logic           [               1:0] open_pad_q;
   logic                                msdu_open_q;
   logic           [              15:0] msdu_index_q;
+  logic           [              31:0] msdu_cookie_q;
   logic           [              15:0] msdu_len_q;
   logic           [               3:0] msdu_descs_q;
   logic           [               5:0] msdu_hdr_q;
@@ -174,6 +176,7 @@ module clm_tx_plan
   logic           [              15:0] msdu_len_now;
   logic           [               3:0] msdu_descs_now;
   logic           [              15:0] msdu_index_now;
+  logic           [              31:0] msdu_cookie_now;
   logic           [               5:0] msdu_hdr_now;
   logic           [    MPDU_LEN_W-1:0] grown_len;
   logic           [    MPDU_LEN_W-1:0] single_len;
@@ -341,6 +344,7 @@ module clm_tx_plan
   always_comb begin
     if (desc.first || !msdu_open_q) begin
       msdu_index_now = dma_pln_desc.index;
+      msdu_cookie_now = desc.cookie;
       msdu_len_now   = desc.buf_len;
       msdu_descs_now = 4'd1;
       unique case (desc.kind)
@@ -349,6 +353,7 @@ module clm_tx_plan
       endcase
     end else begin
       msdu_index_now = msdu_index_q;
+      msdu_cookie_now = msdu_cookie_q;
       msdu_len_now   = msdu_len_q + desc.buf_len;
       msdu_descs_now = msdu_descs_q + 4'd1;
       msdu_hdr_now   = msdu_hdr_q;
@@ -464,6 +469,7 @@ module clm_tx_plan
         new_q.sn <= drop_sn;
         new_q.rec <= '0;
         new_q.rec.desc_index <= msdu_index_now;
+        new_q.rec.cookie <= msdu_cookie_now;
         new_q.rec.msdus <= 6'(msdu_descs_now);
         new_q.rec.mpdu_len <= single_len;
         new_q.rec.pad <= 2'd0 - single_len[1:0];
@@ -473,6 +479,7 @@ module clm_tx_plan
         new_q.sn <= commit_rec.sn;
         new_q.rec <= '0;
         new_q.rec.desc_index <= commit_rec.desc_index;
+        new_q.rec.cookie <= open_cookie_q;
         new_q.rec.msdus <= 6'(commit_rec.descs);
         new_q.rec.mpdu_len <= commit_rec.mpdu_len;
         new_q.rec.pad <= (~commit_rec.mpdu_len[1:0] + 2'd1) & 2'd3;
@@ -676,10 +683,12 @@ module clm_tx_plan
       open_valid_q <= 1'b0;
       open_len_q <= '0;
       open_index_q <= '0;
+      open_cookie_q <= '0;
       open_descs_q <= '0;
       open_pad_q <= '0;
       msdu_open_q <= 1'b0;
       msdu_index_q <= '0;
+      msdu_cookie_q <= '0;
       msdu_len_q <= '0;
       msdu_descs_q <= '0;
       msdu_hdr_q <= '0;
@@ -773,6 +782,7 @@ module clm_tx_plan
         if (!stop_q) begin
           msdu_open_q  <= !desc.last;
           msdu_index_q <= msdu_index_now;
+          msdu_cookie_q <= msdu_cookie_now;
           msdu_len_q   <= msdu_len_now;
           msdu_descs_q <= msdu_descs_now;
           msdu_hdr_q   <= msdu_hdr_now;
@@ -789,6 +799,7 @@ module clm_tx_plan
         open_valid_q <= 1'b1;
         open_len_q   <= single_len;
         open_index_q <= msdu_index_now;
+        open_cookie_q <= msdu_cookie_now;
         open_descs_q <= msdu_descs_now;
         open_pad_q   <= 2'd0 - (msdu_len_now[1:0] + 2'd2);
       end else if (commit_open) begin

@@ -161,6 +161,7 @@ module clm_tba_cpl
       tba_dma_cpl.desc_index <= rec_rd_data.desc_index;
       tba_dma_cpl.msdus <= rec_rd_data.msdus;
       tba_dma_cpl.cpl.tsf_low <= tsf_low;
+      tba_dma_cpl.cpl.cookie <= rec_rd_data.cookie;
       tba_dma_cpl.cpl.msdus <= 16'(rec_rd_data.msdus);
       tba_dma_cpl.cpl.ring <= 9'(job.session);
       tba_dma_cpl.cpl.retries <= job.retries[index_q];

@@ -6,6 +6,12 @@ module tb_clm_dma
     parameter bit SMALL_BUILD = 1'b0
 );
 
+  // Completion length counts the MPDU without its FCS
+  function automatic logic [MPDU_LEN_W-1:0] body_octets(input logic [MPDU_LEN_W-1:0] length);
+    return (length > MPDU_LEN_W'(FCS_LEN)) ? length - MPDU_LEN_W'(FCS_LEN) : '0;
+  endfunction
+
+
   localparam int unsigned WATCHDOG = 600000;
   localparam int unsigned READS_MAX = 32;
   // Cycles per 64-octet MSDU at the peak PHY rate, as 80-octet A-MSDU subframes
@@ -1099,7 +1105,7 @@ module tb_clm_dma
           r = ror_seen.pop_front();
           check(
               r.session == entries[i].hdr.session && r.sn == entries[i].hdr.sn
-                && r.buf_index == 16'(b.index) && r.length == entries[i].hdr.length && r.status == status,
+                && r.buf_index == 16'(b.index) && r.length == body_octets(entries[i].hdr.length) && r.status == status,
               $sformatf("entry %0d reorder result %p", i, r));
         end
       end else begin
@@ -1118,7 +1124,7 @@ module tb_clm_dma
           end
         end while (c.in_session && cpl_n < 32);
         check(
-            c.buf_index == 16'(b.index) && c.length == entries[i].hdr.length && c.status == status
+            c.buf_index == 16'(b.index) && c.length == body_octets(entries[i].hdr.length) && c.status == status
               && c.sn == entries[i].hdr.sn && c.station == entries[i].hdr.station && c.rssi == entries[i].hdr.rssi,
             $sformatf("entry %0d completion %p", i, c));
       end

@@ -1,0 +1,23 @@
+-F rtl/clm_lmac.f
++incdir+dv/top
+dv/chk/clm_airtime_chk.sv
+dv/chk/clm_arb_rr_chk.sv
+dv/chk/clm_chan_access_chk.sv
+dv/chk/clm_crc32_64_chk.sv
+dv/chk/clm_dma_chk.sv
+dv/chk/clm_fifo_chk.sv
+dv/chk/clm_ram_1r1w_chk.sv
+dv/chk/clm_ram_sp_chk.sv
+dv/chk/clm_regs_chk.sv
+dv/chk/clm_resp_chk.sv
+dv/chk/clm_rst_sync_chk.sv
+dv/chk/clm_rx_deagg_chk.sv
+dv/chk/clm_skid_chk.sv
+dv/chk/clm_stage_chk.sv
+dv/chk/clm_tx_agg_chk.sv
+dv/chk/clm_tx_ba_chk.sv
+dv/chk/clm_tx_framer_chk.sv
+dv/top/tb_air_pkg.sv
+dv/top/tb_axi_mem.sv
+dv/top/tb_phy_model.sv
+dv/top/tb_top.sv

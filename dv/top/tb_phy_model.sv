@@ -1,0 +1,493 @@
+// PHY and peer station model
+
+module tb_phy_model
+  import clm_pkg::*;
+  import tb_air_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic             mac_phy_txstart_valid,
+    input  txvector_t        mac_phy_txvector,
+    output logic             phy_mac_txstart_ready,
+    input  logic             mac_phy_tx_valid,
+    input  logic      [63:0] mac_phy_tx_data,
+    input  logic             mac_phy_tx_last,
+    output logic             phy_mac_tx_ready,
+    output logic             phy_mac_txend,
+
+    output logic                phy_mac_rxstart,
+    output rxvector_t           phy_mac_rxvector,
+    output logic                phy_mac_rx_valid,
+    output logic         [63:0] phy_mac_rx_data,
+    input  logic                mac_phy_rx_ready,
+    output logic                phy_mac_rxend,
+    output rxend_error_e        phy_mac_rxend_error,
+    output logic                phy_mac_cca_busy
+);
+
+  localparam int unsigned RESPONSE_BOUND_CYC = 640;
+  localparam int unsigned PHY_LEAD_CYC = SIFS_CYC - RESPONSE_BOUND_CYC;
+
+  typedef enum logic [1:0] {
+    TX_IDLE,
+    TX_DATA,
+    TX_TAIL
+  } tx_state_e;
+
+  // Peer identity and behaviour
+  logic        [47:0] peer_addr = 48'h02_00_00_00_11_02;
+  logic        [47:0] mac_addr = 48'h02_00_00_00_11_01;
+  logic        [ 7:0] peer_basic_rates = 8'hFF;
+  bit                 peer_answers = 1'b1;
+  int unsigned        lost_response_percent = 0;
+  int unsigned        corrupt_response_percent = 0;
+  int unsigned        cca_external = 0;
+  bit                 collide_next = 1'b0;
+
+  // Peer recipient scoreboard per TID
+  logic        [11:0] peer_win_start                    [16];
+  logic        [63:0] peer_bitmap                       [16];
+  bit                 peer_session                      [16];
+
+  // Counters and checks
+  int unsigned        psdus_sent = 0;
+  int unsigned        responses_sent = 0;
+  int unsigned        underruns = 0;
+  int unsigned        errors = 0;
+  int unsigned        peer_mpdus_good = 0;
+  int unsigned        peer_mpdus_bad = 0;
+  longint             cycle = 0;
+  longint             last_rxend_cycle = -1000000;
+  longint             last_txreq_rise = -1;
+  longint             last_txstart_latency = -1;
+  longint             last_txend_cycle = -1;
+  bit                 rx_active = 1'b0;
+  bit                 tx_active = 1'b0;
+  int                 events_fd = 0;
+  int                 psdu_fd = 0;
+  int                 peer_fd = 0;
+
+  // Last transmitted PSDU
+  txvector_t          tx_vector;
+  octets_t            tx_psdu;
+  longint             tx_preamble_start;
+  longint             tx_request_cycle;
+  tx_state_e          tx_state;
+  longint             tx_data_start;
+  int unsigned        tx_beats_total;
+  int unsigned        tx_beats_taken;
+  bit                 tx_valid_prev = 1'b0;
+
+  semaphore           air = new(1);
+
+  function automatic void fail(input string what);
+    errors++;
+    $display("[%0d] phy: ERROR %s", cycle, what);
+    if (events_fd != 0) $fwrite(events_fd, "ERROR %0d %s\n", cycle, what);
+  endfunction
+
+  function automatic void note(input string what);
+    if (events_fd != 0) $fwrite(events_fd, "%s\n", what);
+  endfunction
+
+  function automatic void open_files(input string out_dir);
+    events_fd = $fopen({out_dir, "/phy_events.txt"}, "w");
+    psdu_fd   = $fopen({out_dir, "/tx_psdu.txt"}, "w");
+    peer_fd   = $fopen({out_dir, "/peer_rx.txt"}, "w");
+  endfunction
+
+  function automatic void close_files();
+    if (events_fd != 0) $fclose(events_fd);
+    if (psdu_fd != 0) $fclose(psdu_fd);
+    if (peer_fd != 0) $fclose(peer_fd);
+    events_fd = 0;
+    psdu_fd   = 0;
+    peer_fd   = 0;
+  endfunction
+
+  function automatic void peer_open_session(input logic [3:0] tid, input logic [11:0] ssn);
+    peer_session[tid] = 1'b1;
+    peer_win_start[tid] = ssn;
+    peer_bitmap[tid] = '0;
+  endfunction
+
+  // Update the peer scoreboard with one good MPDU
+  function automatic void peer_score(input logic [3:0] tid, input logic [11:0] sn);
+    logic [11:0] offset;
+    logic [11:0] shift;
+    offset = sn - peer_win_start[tid];
+    if (offset < 12'd64) begin
+      peer_bitmap[tid][offset[5:0]] = 1'b1;
+    end else if (offset < 12'd2048) begin
+      shift = offset - 12'd63;
+      peer_bitmap[tid] = (shift >= 12'd64) ? '0 : peer_bitmap[tid] >> shift;
+      peer_win_start[tid] = sn - 12'd63;
+      peer_bitmap[tid][63] = 1'b1;
+    end
+  endfunction
+
+  function automatic void peer_bar(input logic [3:0] tid, input logic [11:0] ssn);
+    logic [11:0] shift;
+    shift = ssn - peer_win_start[tid];
+    if (shift != 0 && shift < 12'd2048) begin
+      peer_bitmap[tid] = (shift >= 12'd64) ? '0 : peer_bitmap[tid] >> shift;
+      peer_win_start[tid] = ssn;
+    end
+  endfunction
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+  assign phy_mac_cca_busy = rx_active || (cca_external != 0);
+
+  // Receive a PPDU from the peer. Beats follow the air rate unless fast is
+  // set. A nonzero error_code ends the reception after error_octet octets.
+  task automatic send_ppdu(input phy_rate_t rate, input octets_t psdu, input bit fast = 1'b0,
+                           input int error_octet = -1, input rxend_error_e error_code = RXEND_OK,
+                           input logic signed [7:0] rssi = -8'sd40);
+    longint start;
+    longint data_start;
+    longint end_cycle;
+    int unsigned beats;
+    int unsigned sent_octets;
+    air.get(1);
+    @(posedge clk);
+    start = cycle;
+    rx_active = 1'b1;
+    data_start = start + preamble_cycles(rate);
+    end_cycle = start + ppdu_cycles(rate, psdu.size());
+    repeat (preamble_cycles(rate) - 1) @(posedge clk);
+    phy_mac_rxvector <= '{rate: rate, psdu_length: PSDU_LEN_W'(psdu.size()), rssi: rssi};
+    phy_mac_rxstart  <= 1'b1;
+    @(posedge clk);
+    phy_mac_rxstart <= 1'b0;
+    beats = (psdu.size() + 7) / 8;
+    sent_octets = 0;
+    for (int b = 0; b < beats; b++) begin
+      logic [63:0] data;
+      longint due;
+      if (error_code != RXEND_OK && error_octet >= 0 && sent_octets >= error_octet) break;
+      if (!fast) begin
+        due = data_start + ((longint'(b + 1) * 64 + 16 + ndbps(rate) - 1) / ndbps(rate)) *
+            symbol_cycles(rate) - symbol_cycles(rate);
+        if (cycle < due) begin
+          phy_mac_rx_valid <= 1'b0;
+          while (cycle < due) @(posedge clk);
+        end
+      end
+      data = '0;
+      for (int i = 0; i < 8; i++) begin
+        if (8 * b + i < psdu.size()) data[8*i+:8] = psdu[8*b+i];
+      end
+      if (!mac_phy_rx_ready) fail("receive beat while mac_phy_rx_ready is low");
+      phy_mac_rx_valid <= 1'b1;
+      phy_mac_rx_data  <= data;
+      sent_octets += 8;
+      @(posedge clk);
+    end
+    phy_mac_rx_valid <= 1'b0;
+    if (error_code == RXEND_OK) begin
+      while (cycle < end_cycle - 1) @(posedge clk);
+    end
+    phy_mac_rxend <= 1'b1;
+    phy_mac_rxend_error <= error_code;
+    @(posedge clk);
+    last_rxend_cycle = cycle - 1;
+    phy_mac_rxend <= 1'b0;
+    phy_mac_rxend_error <= RXEND_OK;
+    rx_active = 1'b0;
+    note($sformatf(
+         "RXEND %0d %0d %0d %0d",
+         last_rxend_cycle,
+         error_code,
+         psdu.size(),
+         error_code == RXEND_OK ? psdu.size() : sent_octets
+         ));
+    air.put(1);
+  endtask
+
+  // Record one transmitted PSDU
+  function automatic void record_psdu();
+    string line;
+    line = $sformatf(
+        "%0d %0d %0d %h %0d %0d %0d ",
+        psdus_sent,
+        tx_request_cycle,
+        tx_preamble_start,
+        tx_vector.rate,
+        tx_vector.apep_length,
+        tx_vector.psdu_length,
+        tx_vector.sifs_start
+    );
+    if (psdu_fd != 0) begin
+      $fwrite(psdu_fd, "%s", line);
+      foreach (tx_psdu[i]) $fwrite(psdu_fd, "%02h", tx_psdu[i]);
+      $fwrite(psdu_fd, "\n");
+    end
+  endfunction
+
+  // Peer reception of one PSDU from the block
+  task automatic peer_receive();
+    octets_t response;
+    phy_rate_t response_rate_value;
+    bit solicit_ba;
+    bit solicit_ack;
+    logic [3:0] ba_tid;
+    logic [15:0] rx_duration;
+    int unsigned pos;
+    solicit_ba = 1'b0;
+    solicit_ack = 1'b0;
+    ba_tid = '0;
+    rx_duration = '0;
+    if (tx_vector.rate.format == FMT_NON_HT) begin
+      if (tx_psdu.size() >= 10 && get_addr(
+              tx_psdu, 4
+          ) == peer_addr && fcs_good(
+              tx_psdu, 0, tx_psdu.size()
+          )) begin
+        rx_duration = get16(tx_psdu, 2);
+        case (tx_psdu[0])
+          8'hB4: response = cts_frame(mac_addr, 16'd0);
+          8'h84: begin
+            ba_tid = tx_psdu[17][7:4];
+            peer_bar(ba_tid, get16(tx_psdu, 18) >> 4);
+            solicit_ba = 1'b1;
+          end
+          8'hD4, 8'hC4, 8'h94: ;
+          default: solicit_ack = 1'b1;
+        endcase
+        peer_mpdus_good++;
+        if (peer_fd != 0)
+          $fwrite(peer_fd, "MPDU %0d 0 %0d 1 %h\n", psdus_sent, tx_psdu.size(), tx_psdu[0]);
+      end
+    end else begin
+      pos = 0;
+      while (pos + 4 <= tx_psdu.size()) begin
+        logic [31:0] word;
+        int unsigned length;
+        for (int i = 0; i < 4; i++) word[8*i+:8] = tx_psdu[pos+i];
+        length = int'(word[15:2]);
+        if (word[31:24] != DELIM_SIGNATURE || word[23:16] != crc8(
+                word[15:0]
+            ) || pos + 4 + length > tx_psdu.size()) begin
+          fail($sformatf("bad delimiter %h at octet %0d of PSDU %0d", word, pos, psdus_sent));
+          pos += 4;
+          continue;
+        end
+        if (length == 0) begin
+          pos += 4;
+          continue;
+        end
+        begin
+          bit good;
+          logic [3:0] tid;
+          logic [11:0] sn;
+          good = fcs_good(tx_psdu, pos + 4, length);
+          tid  = tx_psdu[pos+4+24][3:0];
+          sn   = get16(tx_psdu, pos + 4 + 22) >> 4;
+          if (peer_fd != 0) begin
+            $fwrite(peer_fd, "MPDU %0d %0d %0d %0d %h %0d %0d\n", psdus_sent, pos + 4, length,
+                    good, tx_psdu[pos+4], tid, sn);
+          end
+          if (good && get_addr(tx_psdu, pos + 4 + 4) == peer_addr) begin
+            peer_mpdus_good++;
+            rx_duration = get16(tx_psdu, pos + 4 + 2);
+            if (tx_psdu[pos+4] == 8'h88) begin
+              peer_score(tid, sn);
+              if (tx_psdu[pos+4+24][6:5] == 2'b00) begin
+                if (word[0]) solicit_ack = 1'b1;
+                else solicit_ba = 1'b1;
+                ba_tid = tid;
+              end
+            end else if (tx_psdu[pos+4] == 8'h84) begin
+              ba_tid = tx_psdu[pos+4+17][7:4];
+              peer_bar(ba_tid, get16(tx_psdu, pos + 4 + 18) >> 4);
+              solicit_ba = 1'b1;
+            end
+          end else if (!good) begin
+            peer_mpdus_bad++;
+          end
+        end
+        pos += 4 + length;
+        while (pos % 4 != 0) pos++;
+      end
+    end
+
+    if (!peer_answers) return;
+    if (solicit_ba) begin
+      response = block_ack_frame(mac_addr, peer_addr, ba_tid, peer_win_start[ba_tid],
+                                 peer_bitmap[ba_tid], 16'd0);
+    end else if (solicit_ack) begin
+      response = ack_frame(mac_addr, 16'd0);
+    end
+    if (response.size() == 0) return;
+    if ($urandom_range(99) < lost_response_percent) begin
+      note($sformatf("LOST %0d", cycle));
+      return;
+    end
+    if ($urandom_range(99) < corrupt_response_percent) response[response.size()-1] ^= 8'h01;
+    response_rate_value = nonht_rate(response_rate(tx_vector.rate, peer_basic_rates));
+    begin
+      longint unsigned response_time;
+      response_time = ppdu_cycles(response_rate_value, response.size());
+      if (longint'(rx_duration) * CYC_PER_US > SIFS_CYC + response_time) begin
+        longint unsigned left;
+        left = longint'(rx_duration) * CYC_PER_US - SIFS_CYC - response_time;
+        {response[3], response[2]} = 16'((left + CYC_PER_US - 1) / CYC_PER_US);
+        repeat (4) void'(response.pop_back());
+        append_fcs(response);
+      end
+    end
+    while (cycle < last_txend_cycle + SIFS_CYC - 1) @(posedge clk);
+    responses_sent++;
+    note($sformatf("RESPONSE %0d %0d %0d", cycle + 1, response.size(), response_rate_value.mcs));
+    send_ppdu(response_rate_value, response, 1'b0);
+  endtask
+
+  // Transmit side: start handshake, paced data pull, transmit end
+  initial begin
+    phy_mac_txstart_ready = 1'b0;
+    phy_mac_tx_ready = 1'b0;
+    phy_mac_txend = 1'b0;
+    phy_mac_rxstart = 1'b0;
+    phy_mac_rxvector = '0;
+    phy_mac_rx_valid = 1'b0;
+    phy_mac_rx_data = '0;
+    phy_mac_rxend = 1'b0;
+    phy_mac_rxend_error = RXEND_OK;
+    tx_state = TX_IDLE;
+    for (int t = 0; t < 16; t++) begin
+      peer_session[t] = 1'b0;
+      peer_win_start[t] = '0;
+      peer_bitmap[t] = '0;
+    end
+    forever begin
+      @(posedge clk);
+      phy_mac_txend <= 1'b0;
+      if (!rst_n) begin
+        if (mac_phy_txstart_valid) fail("transmit start request during reset");
+        phy_mac_txstart_ready <= 1'b0;
+        phy_mac_tx_ready <= 1'b0;
+        tx_state = TX_IDLE;
+        tx_active = 1'b0;
+        tx_valid_prev = 1'b0;
+        continue;
+      end
+
+      // Watch the request edge for the response bound and the CCA rule
+      if (mac_phy_txstart_valid && !tx_valid_prev) begin
+        last_txreq_rise = cycle;
+        if (mac_phy_txvector.sifs_start) begin
+          last_txstart_latency = cycle - last_rxend_cycle;
+          note($sformatf("TXREQ %0d 1 %0d", cycle, last_txstart_latency));
+        end else begin
+          note($sformatf("TXREQ %0d 0 -1", cycle));
+          if (phy_mac_cca_busy) fail("transmit start requested while CCA is busy");
+        end
+      end
+      tx_valid_prev = mac_phy_txstart_valid && !(mac_phy_txstart_valid && phy_mac_txstart_ready);
+
+      case (tx_state)
+        TX_IDLE: begin
+          if (mac_phy_txstart_valid && phy_mac_txstart_ready) begin
+            tx_vector = mac_phy_txvector;
+            tx_request_cycle = last_txreq_rise;
+            tx_psdu.delete();
+            if (tx_vector.sifs_start) begin
+              tx_preamble_start = last_rxend_cycle + SIFS_CYC;
+              if (cycle > tx_preamble_start - PHY_LEAD_CYC) begin
+                fail($sformatf(
+                     "SIFS start taken %0d cycles after receive end, bound %0d",
+                     cycle - last_rxend_cycle,
+                     RESPONSE_BOUND_CYC
+                     ));
+                tx_preamble_start = cycle + PHY_LEAD_CYC;
+              end
+            end else begin
+              tx_preamble_start = cycle + 1;
+            end
+            if (tx_vector.psdu_length == 0) fail("transmit start with a zero PSDU length");
+            tx_data_start = tx_preamble_start + preamble_cycles(tx_vector.rate);
+            tx_beats_total = (int'(tx_vector.psdu_length) + 7) / 8;
+            tx_beats_taken = 0;
+            tx_active = 1'b1;
+            phy_mac_txstart_ready <= 1'b0;
+            tx_state = TX_DATA;
+          end else begin
+            phy_mac_txstart_ready <= !tx_active && !rx_active;
+          end
+        end
+        TX_DATA: begin
+          longint unsigned symbols_due;
+          longint unsigned octets_due;
+          if (phy_mac_tx_ready) begin
+            if (!mac_phy_tx_valid) begin
+              if (tx_beats_taken != 0) begin
+                underruns++;
+                fail($sformatf(
+                     "transmit underrun at beat %0d of %0d", tx_beats_taken, tx_beats_total));
+              end else if (cycle >= tx_data_start) begin
+                underruns++;
+                fail("first transmit beat missing when the data field starts");
+              end
+            end else begin
+              for (int i = 0; i < 8; i++) begin
+                if (8 * tx_beats_taken + i < tx_vector.psdu_length) begin
+                  tx_psdu.push_back(mac_phy_tx_data[8*i+:8]);
+                end else if (mac_phy_tx_data[8*i+:8] != 8'h00) begin
+                  fail("nonzero octet past the PSDU end");
+                end
+              end
+              tx_beats_taken++;
+              if (mac_phy_tx_last != (tx_beats_taken == tx_beats_total)) begin
+                fail($sformatf(
+                     "TX last %0d on beat %0d of %0d",
+                     mac_phy_tx_last,
+                     tx_beats_taken,
+                     tx_beats_total
+                     ));
+              end
+            end
+          end
+
+          // Pull one symbol ahead of the air
+          if (cycle + symbol_cycles(tx_vector.rate) < tx_data_start) begin
+            symbols_due = 0;
+          end else begin
+            symbols_due = (cycle + symbol_cycles(tx_vector.rate) - tx_data_start) /
+                symbol_cycles(tx_vector.rate) + 1;
+          end
+          octets_due = (symbols_due * ndbps(tx_vector.rate) + 7) / 8;
+          if (tx_beats_taken >= tx_beats_total) begin
+            phy_mac_tx_ready <= 1'b0;
+            tx_state = TX_TAIL;
+          end else begin
+            phy_mac_tx_ready <= longint'(tx_beats_taken) * 8 < octets_due;
+          end
+        end
+        TX_TAIL: begin
+          if (cycle >= tx_preamble_start + ppdu_cycles(
+                  tx_vector.rate, tx_vector.psdu_length
+              ) - 1) begin
+            phy_mac_txend <= 1'b1;
+            last_txend_cycle = cycle + 1;
+            note($sformatf("TXEND %0d %0d", cycle + 1, tx_vector.psdu_length));
+            record_psdu();
+            psdus_sent++;
+            tx_active = 1'b0;
+            tx_state  = TX_IDLE;
+            if (collide_next) begin
+              collide_next = 1'b0;
+              note($sformatf("COLLISION %0d", cycle + 1));
+            end else begin
+              fork
+                peer_receive();
+              join_none
+            end
+          end
+        end
+        default: tx_state = TX_IDLE;
+      endcase
+    end
+  end
+
+endmodule
