@@ -54,6 +54,6 @@ synth:
 	@syn/synth.sh $(BUILD_DIR)/synth large
 
 # Planted one-line faults of the units whose own tests pass
-MUTANT_UNITS := lib airtime
+MUTANT_UNITS := lib airtime chan_access tx_ba rx_reorder dma tx_agg resp rx_deagg regs stage
 mutants:
 	@$(PYTHON) dv/mutants/run.py $(BUILD_DIR)/mutants $(JOBS) $(MUTANT_UNITS)

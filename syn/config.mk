@@ -22,3 +22,7 @@ export CORNER            = WC
 export CORNERS           = WC BC
 export GDS_ALLOW_EMPTY   = fake.*
 export MACRO_PLACE_HALO  = 2 2
+
+# The receive station-address match compares every entry in parallel, so its
+# 128 x 48 table is built from flops and not from a macro.
+export SYNTH_MEMORY_MAX_BITS = 6144
