@@ -27,7 +27,7 @@ or run that covers the case, and says so where that test does not exist yet.
        slot and generation. A staged MPDU never on air is rebuilt with a fresh
        PN, one already on air is dropped with key-replaced status. Reorder
        slots keep the generation and an older one is released as dropped.
-     - not built yet (crypto)
+     - not built yet (crypto), rule in the interface specification
    * - DR-2
      - A BlockAckReq moves SSN to 120 while the head waits at pending SN 111.
        SN 175 is committed to staging, then refused for slot 47, and the drain
@@ -36,14 +36,16 @@ or run that covers the case, and says so where that test does not exist yet.
      - A session MPDU is classified by the reorder engine, and only a good FCS
        with a store answer commits. Any other MPDU is skipped by the drain
        without taking a host buffer.
-     - ``clm_rx_reorder`` unit test, slot conflict and duplicate cases
+     - ``clm_rx_reorder`` unit test, slot conflict and duplicate cases, and
+       the top-level test ``rx_bar``
    * - DR-3
      - The window straddles 4,095 and SN 4,070 fails. After the hole timeout
        its resend lands in an empty slot one lap late.
      - serious
      - Each slot keeps its 12-bit SN and a hole timeout moves WinStartR up to
        the head, so a flushed SN is never acknowledged later.
-     - ``clm_rx_reorder`` unit test, wrap case
+     - ``clm_rx_reorder`` unit test, wrap case, and the top-level test
+       ``rx_hole``
    * - DR-4
      - With fewer host buffers than one window and a hole, staging fills and
        the drain waits for a buffer behind the hole, which deadlocks.
@@ -72,7 +74,8 @@ or run that covers the case, and says so where that test does not exist yet.
      - serious
      - The block-ack read is an event in the reorder pipeline issued at
        receive end, ordered after every earlier update.
-     - ``clm_resp`` and ``clm_rx_reorder`` unit tests
+     - ``clm_resp`` and ``clm_rx_reorder`` unit tests, and the
+       ``clm_rx_respond`` test of both units with the air-time unit
    * - DR-8
      - A continuation plan built before a block ack goes out without the
        MPDU that the block ack reports missing.
@@ -115,14 +118,16 @@ or run that covers the case, and says so where that test does not exist yet.
      - ``rst_n`` is applied with the interconnect's reset, as the
        specification says. The host-memory model drops transactions in flight
        on reset.
-     - ``clm_dma`` unit test, reset in mid-traffic
+     - ``clm_dma`` unit test, reset in mid-traffic, and the top-level test
+       ``reset_mid``
    * - DR-14
      - Transmit data held on R by slow crypto stalls descriptor and ring reads
        on other IDs.
      - minor
      - Transmit data lands in a FIFO ahead of crypto, and a read is issued only
        with its space reserved.
-     - ``clm_dma`` assertion that RREADY is high whenever RVALID is
+     - ``clm_dma`` assertion that RREADY is high whenever RVALID is, and the
+       top-level test ``rready_heavy``
    * - DR-15
      - Three reads per small MSDU tolerate only 2 µs of host latency.
      - minor

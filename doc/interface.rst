@@ -224,11 +224,38 @@ The block-ack bitmap reflects every MPDU of the solicitation whose FCS was
 good and that was stored or found to be a duplicate, including an MPDU that
 ends one cycle before the receive end.
 
+The block-ack SSN is the session's WinStartR, and bit k of the bitmap reports
+SN WinStartR + k modulo 4,096. A hole timeout moves WinStartR to the first held
+SN after the flushed hole and no further. The hole timer restarts when the
+release head moves or an MPDU is stored while none is held, and it also runs
+during a reception, so a ``hole_timeout_us`` shorter than the PPDU can flush a
+hole before the block ack that would report it.
+
 The NAV is set from the Duration of a good frame whose RA is not the own
 address, when that value is longer than the NAV left. It counts down in
 microseconds. A CF-End resets it, and so does the RTS rule: when an RTS set
 the NAV and no reception starts within 2 x SIFS + CTS time + 2 slots of its
 end, the NAV is reset.
+
+Receive reordering
+^^^^^^^^^^^^^^^^^^
+
+Each receive session keeps WinStartR, a 64-bit scoreboard and a release head.
+An MPDU changes this state only when its FCS is good. An SN is classified
+modulo 4,096 against WinStartR. Below it, by up to 2,048, the SN is old and is
+neither stored nor acknowledged. Inside the window it is stored, or
+acknowledged as a duplicate if it is already held. Beyond the window end by
+less than 2,048 it first moves WinStartR to SN less ``win_size`` plus one. An
+SN is stored only when it lies less than 64 ahead of the release head, so a
+slot is never reused before its earlier SN is released. Any other SN is
+refused and is not acknowledged, so the originator sends it again. A commit or
+BlockAckReq that would leave the head 2,048 or more behind WinStartR does not
+move the window, and the MPDU is refused. The head releases stored and dropped
+slots in SN order, passes empty slots below WinStartR in one step, and waits at
+a hole until a BlockAckReq moves the window past it or the session's hole
+timeout expires. A timeout moves WinStartR up to the new head, so a flushed SN
+is never acknowledged later. These rules were checked by the Murphi models
+described in ``models.rst``.
 
 Host memory
 -----------
@@ -461,6 +488,26 @@ A ring must be disabled (``valid`` clear) before its base or size is changed,
 and its indices restart at zero when it is enabled.
 
 .. include:: registers.rst
+
+Rules of later units
+--------------------
+
+The crypto unit is not built yet. These rules are part of the specification
+already, because they change what the peer sees.
+
+* The PN of an MPDU is taken when it is first built, with its key slot and
+  generation. After a key write, no MPDU of a session takes a new PN until
+  every never-sent MPDU with a lower SN has taken its PN under the new key, so
+  PNs rise with SN within a session.
+* A staged MPDU whose key generation has changed is sent as zero-length
+  delimiters. If it was never on air it is built again with a fresh PN. If it
+  was, it is completed with ``TXS_KEY_REPLACED``.
+* Receive replay counters are kept per pairwise slot and TID and per group
+  slot and TID. Protected group frames without a TID are sent through one
+  category ring only, so that their PNs stay in order.
+* When the first MPDU of a plan finds no staging room, staged copies are freed
+  from the end of that category's plan until it fits. The evicted MPDUs keep
+  their SN and PN and are fetched again.
 
 Where requests meet
 -------------------

@@ -62,6 +62,26 @@ error soak over 5,000 MSDUs on 16 sessions        delivered once and in order or
                                                   reported dropped, resync 99%
 ================================================  ====================================  ======================
 
+Review cases without a test yet
+-------------------------------
+
+These cases of the design review wait for the units that own them. Each will
+get a top-level test when its unit lands.
+
+=====  ==================================================================
+case   test to add
+=====  ==================================================================
+DR-1   rekey of key ID 0 with a ready plan, staged MPDUs and pending
+       retries, rekey through key ID 1 without loss, receive rekey with
+       MPDUs held in reorder
+R-2    one saturated BE session of 11,454-octet MPDUs, a block ack
+       reporting an early SN missing, the category keeps contending
+R-3    key write with SNs 0 to 9 staged and 10 to 63 planned, every MPDU
+       delivered at the receiver
+R-4    group frames under one key from two categories in reverse order,
+       both delivered
+=====  ==================================================================
+
 Mutants
 -------
 
