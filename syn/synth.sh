@@ -13,12 +13,12 @@ export TMPDIR=/tmp
 make -C "$FLOW_HOME" DESIGN_CONFIG="$repo/syn/config.mk" REPO="$repo" SMALL=$small BUILD="$build" \
   WORK_HOME="$out" synth 2>&1 | tee "$out/synth.log" | grep -E "^(Error|ERROR)|Chip area|Number of cells" || true
 
-netlist=$(ls "$out"/results/asap7/clm_lmac_$build/base/1_2_yosys.v 2>/dev/null || true)
-if [ -z "$netlist" ]; then
+odb=$(ls "$out"/results/asap7/clm_lmac_$build/base/1_synth.odb 2>/dev/null || true)
+if [ -z "$odb" ]; then
   echo "synth: FAIL, no netlist, see $out/synth.log"
   exit 1
 fi
 
-echo "synth: timing at the slow corner"
-REPO="$repo" NETLIST="$netlist" sta -no_init -exit "$repo/syn/timing.tcl" 2>&1 | grep -v "1212" | tee "$out/timing.rpt"
+echo "synth: buffering and timing at the slow corner"
+REPO="$repo" ODB="$odb" openroad -no_init -exit "$repo/syn/timing.tcl" 2>&1 | grep -v "1212" | tee "$out/timing.rpt"
 grep -q "^wns" "$out/timing.rpt" || { echo "synth: FAIL, no timing summary"; exit 1; }

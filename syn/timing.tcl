@@ -1,4 +1,4 @@
-# Time the synthesized netlist at the slow corner
+# Buffer high-fanout nets of the synthesized netlist and time it again
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach lib [concat \
@@ -7,12 +7,12 @@ foreach lib [concat \
     [glob $lib_dir/fakeregfile*.lib]] {
   read_liberty $lib
 }
-read_verilog $::env(NETLIST)
-link_design clm_lmac
+read_db $::env(ODB)
 read_sdc $::env(REPO)/syn/constraint.sdc
 
-# Report the worst paths and the summary
-report_checks -path_delay max -group_path_count 10 -format end
-report_checks -path_delay max -fields {slew cap fanout} -digits 1
+# Buffer before timing, since the netlist has no placement the wires count zero
+repair_design
+report_checks -path_delay max -path_group clk -group_path_count 20 -format end
+report_checks -path_delay max -path_group clk -fields {fanout} -digits 1
 report_wns
 report_tns
