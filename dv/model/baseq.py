@@ -154,14 +154,17 @@ class Recipient:
 
     def hole_timeout(self):
         """The hole at the head timed out: pass the empty slots up to the next
-        held MPDU and move WinStartR up to the new head."""
+        held MPDU, move WinStartR up to that MPDU, then release from it.
+
+        WinStartR stops at the first held SN after the hole. The releases that
+        follow move the head only."""
         if self._holds(self.head) or not self._holds_later():
             return False
         while not self._holds(self.head) and self._holds_later():
             self._pass_hole()
-        self._release()
         if before(self.win_start, self.head):
             self._move_window(self.head)
+        self._release()
         return True
 
     def teardown(self):

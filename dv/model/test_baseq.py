@@ -105,9 +105,9 @@ def test_dr3():
     out = rx.take_released()
     check("4070 flushed, the rest released", (sns(out, bq.RXS_FLUSHED), sns(out, bq.RXS_OK)),
           ([4070], sent[7:]))
-    check("window start moved up to the head", rx.bitmap()[0], 32)
+    check("window start moved up to the first held SN", rx.bitmap(), (4071, (1 << 57) - 1))
     check("late retry of 4070 is old", rx.commit(4070), bq.OLD)
-    check("4070 never acknowledged", rx.bitmap()[1], 0)
+    check("4070 never acknowledged", rx.bitmap(), (4071, (1 << 57) - 1))
     check("real SN 38 stored in slot 38", rx.commit(38), bq.STORE)
     rx.drain_result(38)
     check("nothing released past the hole at 32", sns(rx.take_released()), [])

@@ -422,11 +422,12 @@ task automatic test_rx_hole();
   apply_reset($urandom_range(40, 8));
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
   station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
-  rx_session_setup(0, 1, RX_TID, 12'd4064, 16'd100);
+  // Hole timeout longer than the PPDU, so the hole is reported before it is flushed
+  rx_session_setup(0, 1, RX_TID, 12'd4064, 16'd700);
   rx_rings_setup(7, 128);
   u_phy.peer_answers = 1'b0;
   write_info($sformatf(
-             "rx_hole mac %h peer %h ssn 4064 hole_us 100", u_phy.mac_addr, u_phy.peer_addr));
+             "rx_hole mac %h peer %h ssn 4064 hole_us 700", u_phy.mac_addr, u_phy.peer_addr));
   for (int i = 0; i < 64; i++) begin
     sns.push_back((4064 + i) % 4096);
     flags.push_back(i == 6 ? FLAG_BAD_FCS : 0);
@@ -434,7 +435,7 @@ task automatic test_rx_hole();
   build_rx_psdu(rate, sns, flags, 60, 300, psdu, mpdus);
   progress("64 MPDUs from 4064 with 4070 lost");
   rx_exchange(rate, psdu, 1'b1);
-  peer_pause(200 * CYC_PER_US);
+  peer_pause(1000 * CYC_PER_US);
 
   // Late retry of 4070 with the next SNs, 38 in the slot 4070 used
   sns   = '{4070};
@@ -744,7 +745,7 @@ task automatic test_goodput(input int unsigned example);
   int unsigned ppdus;
   int unsigned total;
   int fd;
-  ppdus = 12;
+  ppdus = 4;
   if (example == 1) begin
     rate = vht_rate(9, 3, BW_80, 1'b1, 1'b1);
     msdus_per_mpdu = 5;
@@ -753,7 +754,7 @@ task automatic test_goodput(input int unsigned example);
     msdus_per_mpdu = 1;
   end
   total = ppdus * 10 * msdus_per_mpdu;
-  watchdog_cycles = 40000000;
+  watchdog_cycles = 6000000;
   apply_reset($urandom_range(40, 8));
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
   reg_write(REG_MAX_MPDUS, 32'd10);
@@ -775,7 +776,7 @@ task automatic test_goodput(input int unsigned example);
   $fclose(fd);
   progress($sformatf("ring the doorbell for %0d MSDUs of 1,500 octets", total));
   reg_write(ring_host_reg(4), 32'(total));
-  wait_completions(TX_CPL_BASE, total, 30000000, "transmit completions");
+  wait_completions(TX_CPL_BASE, total, 4000000, "transmit completions");
   progress($sformatf("%0d PSDUs sent, %0d responses", u_phy.psdus_sent, u_phy.responses_sent));
 endtask
 

@@ -9,7 +9,7 @@ module tb_top
 
   localparam int unsigned STATIONS = build_stations(SMALL_BUILD);
   localparam int unsigned SESSIONS = build_sessions(SMALL_BUILD);
-  localparam int unsigned TABLE_RING_TX_CPL = SMALL_BUILD ? 20 : 260;
+  localparam int unsigned TABLE_RING_TX_CPL = 260;
   localparam int unsigned TABLE_RING_RX_BUF = TABLE_RING_TX_CPL + 1;
   localparam int unsigned TABLE_RING_RX_CPL = TABLE_RING_TX_CPL + 2;
   localparam int unsigned REG_RING_TX_CPL = 260;
