@@ -108,91 +108,95 @@ module clm_tx_agg
   localparam int unsigned OWNER_DEPTH = 4;
 
   // Ports open one cycle after reset ends
-  logic                               active_q;
-  logic                               tbl_wr_valid;
-  logic                               tbl_wr_ready;
-  logic                               tbl_rd_valid;
-  logic                               tbl_rd_ready;
-  logic                               plan_req_valid;
-  logic                               plan_req_ready;
-  logic                               start_valid;
-  logic                               ca_ctrl_valid;
-  logic                               ca_ctrl_ready;
-  logic                               rsp_ctrl_valid;
-  logic                               rsp_ctrl_ready;
-  logic                               retry_valid;
-  logic                               retry_ready;
-  logic                               desc_valid;
-  logic                               data_valid;
-  logic                               data_ready;
-  logic                               at_rsp_valid;
+  logic                                      active_q;
+  logic                                      tbl_wr_valid;
+  logic                                      tbl_wr_ready;
+  logic                                      tbl_rd_valid;
+  logic                                      tbl_rd_ready;
+  logic                                      plan_req_valid;
+  logic                                      plan_req_ready;
+  logic                                      start_valid;
+  logic                                      ca_ctrl_valid;
+  logic                                      ca_ctrl_ready;
+  logic                                      rsp_ctrl_valid;
+  logic                                      rsp_ctrl_ready;
+  logic                                      retry_valid;
+  logic                                      retry_ready;
+  logic                                      desc_valid;
+  logic                                      data_valid;
+  logic                                      data_ready;
+  logic                                      at_rsp_valid;
 
   // Planner and plan buffers
-  logic                               pln_str_rec_wr_valid;
-  ac_e                                pln_str_rec_wr_ac;
-  logic       [     PLAN_INDEX_W-1:0] pln_str_rec_wr_index;
-  pln_rec_t                           pln_str_rec_wr;
-  logic                               pln_str_hdr_valid;
-  ac_e                                pln_str_hdr_ac;
-  pln_hdr_t                           pln_str_hdr;
-  logic       [           AC_NUM-1:0] str_pln_free;
+  logic                                      pln_str_rec_wr_valid;
+  ac_e                                       pln_str_rec_wr_ac;
+  logic        [     PLAN_INDEX_W-1:0]       pln_str_rec_wr_index;
+  pln_rec_t                                  pln_str_rec_wr;
+  logic                                      pln_str_hdr_valid;
+  ac_e                                       pln_str_hdr_ac;
+  pln_hdr_t                                  pln_str_hdr;
+  logic        [           AC_NUM-1:0]       str_pln_free;
 
   // Framer feed
-  logic                               pln_frm_start_valid;
-  logic                               frm_pln_start_ready;
-  frm_start_t                         pln_frm_start;
-  logic                               pln_frm_mpdu_valid;
-  logic                               frm_pln_mpdu_ready;
-  frm_mpdu_t                          pln_frm_mpdu;
-  logic                               frm_pln_done_valid;
+  logic                                      pln_frm_start_valid;
+  logic                                      frm_pln_start_ready;
+  frm_start_t                                pln_frm_start;
+  logic                                      pln_frm_mpdu_valid;
+  logic                                      frm_pln_mpdu_ready;
+  frm_mpdu_t                                 pln_frm_mpdu;
+  logic                                      frm_pln_done_valid;
 
   // Builder
-  logic                               str_bld_job_valid;
-  logic                               bld_str_job_ready;
-  ac_e                                str_bld_job_ac;
-  logic       [     PLAN_INDEX_W-1:0] str_bld_job_index;
-  pln_rec_t                           str_bld_job_rec;
-  pln_hdr_t                           str_bld_job_hdr;
-  logic                               bld_str_busy;
-  ac_e                                bld_str_busy_ac;
-  logic                               bld_str_done_valid;
-  ac_e                                bld_str_done_ac;
-  logic       [     PLAN_INDEX_W-1:0] bld_str_done_index;
-  logic                               bld_str_done_ok;
-  logic       [      STG_BLOCK_W-1:0] bld_str_done_block;
-  logic                               str_bld_done_keep;
+  logic                                      str_bld_job_valid;
+  logic                                      bld_str_job_ready;
+  ac_e                                       str_bld_job_ac;
+  logic        [     PLAN_INDEX_W-1:0]       str_bld_job_index;
+  pln_rec_t                                  str_bld_job_rec;
+  pln_hdr_t                                  str_bld_job_hdr;
+  logic                                      bld_str_busy;
+  ac_e                                       bld_str_busy_ac;
+  logic                                      bld_str_done_valid;
+  ac_e                                       bld_str_done_ac;
+  logic        [     PLAN_INDEX_W-1:0]       bld_str_done_index;
+  logic                                      bld_str_done_ok;
+  logic        [      STG_BLOCK_W-1:0]       bld_str_done_block;
+  logic                                      str_bld_done_keep;
 
   // Descriptor port sharing
-  logic                               pln_dma_desc_req_valid;
-  logic                               dma_pln_desc_req_ready;
-  desc_req_t                          pln_dma_desc_req;
-  logic                               bld_dma_desc_req_valid;
-  logic                               dma_bld_desc_req_ready;
-  desc_req_t                          bld_dma_desc_req;
-  logic                               owner_in_ready;
-  logic                               owner_out_valid;
-  logic                               owner_is_builder;
-  logic                               owner_pop;
-  logic       [$clog2(OWNER_DEPTH):0] owner_fifo_count;
+  logic                                      pln_dma_desc_req_valid;
+  logic                                      dma_pln_desc_req_ready;
+  desc_req_t                                 pln_dma_desc_req;
+  logic                                      bld_dma_desc_req_valid;
+  logic                                      dma_bld_desc_req_ready;
+  desc_req_t                                 bld_dma_desc_req;
+  logic                                      owner_in_ready;
+  logic                                      owner_out_valid;
+  logic                                      owner_is_builder;
+  logic                                      owner_pop;
+  logic        [$clog2(OWNER_DEPTH):0]       owner_fifo_count;
 
   // Block links and returns
-  logic                               frm_bld_link_rd_valid;
-  logic       [      STG_BLOCK_W-1:0] frm_bld_link_rd_block;
-  logic       [      STG_BLOCK_W-1:0] bld_frm_link_next;
-  logic                               frm_bld_free_valid;
-  logic       [      STG_BLOCK_W-1:0] frm_bld_free_block;
-  logic                               bld_free_valid;
-  logic                               free_bld_ready;
-  logic       [      STG_BLOCK_W-1:0] bld_free_block;
-  ac_e                                bld_free_ac;
-  ac_e                                frm_ac_q;
+  logic                                      frm_bld_link_rd_valid;
+  logic        [      STG_BLOCK_W-1:0]       frm_bld_link_rd_block;
+  logic        [      STG_BLOCK_W-1:0]       bld_frm_link_next;
+  logic                                      frm_bld_free_valid;
+  logic        [      STG_BLOCK_W-1:0]       frm_bld_free_block;
+  logic                                      bld_free_valid;
+  logic                                      free_bld_ready;
+  logic        [      STG_BLOCK_W-1:0]       bld_free_block;
+  ac_e                                       bld_free_ac;
+  ac_e                                       frm_ac_q;
 
   // Scoreboard reports
-  logic                               frm_tba_event_valid;
-  tba_event_t                         frm_tba_event;
-  logic                               pln_tba_event_valid;
-  logic                               tba_pln_event_ready;
-  tba_event_t                         pln_tba_event;
+  logic                                      frm_tba_event_valid;
+  tba_event_t                                frm_tba_event;
+  logic                                      pln_tba_event_valid;
+  logic                                      tba_pln_event_ready;
+  tba_event_t                                pln_tba_event;
+
+  // Receiver address of each head plan, for its RTS
+  logic        [           AC_NUM-1:0][47:0] plan_ra_q;
+  ctrl_frame_t                               ca_ctrl_frame;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,6 +223,25 @@ module clm_tx_agg
   assign data_valid = dma_agg_data_valid && active_q;
   assign agg_dma_data_ready = data_ready && active_q;
   assign at_rsp_valid = at_agg_rsp_valid && active_q;
+
+  // Keep the station address of each head plan
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_ra_q <= '0;
+    end else if (pln_str_hdr_valid) begin
+      plan_ra_q[pln_str_hdr_ac] <= pln_str_hdr.ra;
+    end
+  end
+
+  // Address the RTS to the station of the plan it protects.
+  // Channel access has no station table, so it leaves the RA zero and holds the
+  // category on ca_agg_start.ac while it offers the RTS.
+  always_comb begin
+    ca_ctrl_frame = ca_agg_ctrl;
+    if (ca_agg_ctrl.kind == CTRL_RTS) begin
+      ca_ctrl_frame.ra = plan_ra_q[ca_agg_start.ac];
+    end
+  end
 
   clm_tx_plan #(
       .SMALL_BUILD(SMALL_BUILD)
@@ -370,7 +393,7 @@ module clm_tx_agg
       .rsp_agg_ctrl         (rsp_agg_ctrl),
       .ca_agg_ctrl_valid    (ca_ctrl_valid),
       .agg_ca_ctrl_ready    (ca_ctrl_ready),
-      .ca_agg_ctrl          (ca_agg_ctrl),
+      .ca_agg_ctrl          (ca_ctrl_frame),
       .agg_stg_rd_valid     (agg_stg_rd_valid),
       .agg_stg_rd_addr      (agg_stg_rd_addr),
       .stg_agg_rd_valid     (stg_agg_rd_valid),
