@@ -46,13 +46,15 @@ parameter `SMALL_BUILD`.
 The test command, which CI runs, is
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make test` builds
 and runs every unit, model and top-level test and ends with one
 `N passed, N failed` line, and `make elab` has Yosys read both builds and check
-for latches, loops and driver faults. `make model` runs the Murphi models
+for latches, loops and driver faults. `make mutants` applies each planted
+fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test.
+`make model` runs the Murphi models
 (outside CI, needs `rumur`), and `make synth` synthesizes the large build with
 the OpenROAD flow on ASAP7 and times the netlist. `make test-one T=<name>` runs
 one test.
@@ -62,6 +64,68 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
 
 ## Features
 
+- Air-time unit: N_SYM for BCC and LDPC over every VHT-MCS, stream count and
+  width of the build and every non-HT rate, preambles with 1 to 8 LTFs, PPDU
+  and control-frame times, Duration fields and the largest PSDU for a time
+  budget, pipelined at one request a cycle with a fixed 17-cycle latency.
+- Transmit aggregator: planner trimmed by the TXOP, PPDU, A-MPDU, peer and
+  window limits, A-MSDU builder, and a framer with VHT delimiters, CRC-8,
+  CRC-32 at 64 bits a cycle, padding, EOF padding, zero-length delimiters for
+  late MPDUs and the control-frame port with responses first.
+- Receive deaggregator: delimiter scan with resynchronization on every
+  4-octet boundary behind a header check, FCS per MPDU, header parse, address
+  filter, station match in parallel, duplicate cache, staging and host buffer
+  reserved at each delimiter.
+- Response generator: ACK, CTS and compressed block ack at the non-HT
+  reference rate lowered to the basic rate set, Duration, NAV with CF-End and
+  the RTS rule.
+- Transmit scoreboard and receive reorder engine: one event a cycle through a
+  read, compute and write pipeline with forwarding, modulo-4,096 windows of 64,
+  retries, retry limit and lifetime, BlockAckReq, hole timeout, in-order
+  release.
+- Channel access: EDCA for four categories with internal collisions, EIFS,
+  TXOP continuation, RTS/CTS, response timeouts with CW doubling, 64-bit TSF
+  and deficit round robin over each category's queues.
+- Host DMA: AXI4 manager with one ID per client, at most 32 reads, reads issued
+  only with landing space reserved, descriptor bursts of eight, completion
+  rings with phase bits, receive buffer ring and drain.
+- Staging: transmit block pool and receive circular buffer on ASAP7 SRAM
+  macros, word-interleaved banks, SECDED, reset sweep, background scrub and an
+  error log.
+- Registers: AXI4-Lite map with a C header, table-access window, interrupts
+  with coalescing and error counters.
+
 ## Measured results
 
 ## Known issues
+
+Each line is a missed target, an unbuilt feature, a failing test or a known
+weakness, with its reason.
+
+| item | reason |
+|---|---|
+| Crypto (CCMP-128, GCMP-256, key cache, PN, replay check) is not built | later work; MPDUs are sent and received unprotected, and the review cases DR-1, R-3 and R-4 are in the specification and test plan only |
+| Plan rebuild after a merge (DR-8) is not built | the aggregator ignores `tba_agg_merge_valid`; a waiting plan goes out without the newly failed MPDUs, which are retried in a later plan |
+| Staging eviction for a retry that finds no room (second review case 2) is not built | it depends on the plan rebuild; a saturated category with 11,454-octet MPDUs can stall |
+| Group frame with an uncorrectable staging word is reported as sent (DR-17) | the framer does not pass the ECC status of a group frame to the scoreboard |
+| SymbiYosys proofs, coverage and layout are not run | they join once every unit runs at the top level; the properties exist as Verilator SVA only |
+| Per-station and per-category counters are not built | only the global error and response counters exist |
+| `CNT_RETRY` is not counted | the scoreboard reports drops, not retries, to the registers |
+| The peak-rate host read latency (4 µs, large build) has about 2% margin | measured 55 to 58 cycles per 64-octet MSDU against 59 needed in the DMA unit test |
+| Receive completions from the drain carry rate 0 and the TSF at drain time | the staging header does not carry the RXVECTOR rate or the receive-start TSF |
+| Transmit consumer index is exact only for completions in ring order | the DMA sets it from the last completion written |
+| Staging keeps room for an 11,454-octet MPDU at every reservation | the reservation flag is computed a cycle before the length is known, so the small build loses about 11 KB of receive staging |
+| Entries behind a receive staging header with an uncorrectable error get no completion and their host buffers are not returned | the drain cannot frame them |
+| The receive window size of a session is fixed at 64 | `win_size` of the receive session entry is ignored |
+| A drain result that arrives after its session was set up again can complete a new slot of the same SN | no session generation tag |
+| The deaggregator checks the peer MPDU limit only from the second delimiter after the station is known | the first delimiter is checked against 11,454 octets |
+| A received PPDU whose receive end reports an error gets no response, even with good MPDUs | the response generator treats any errored reception as unanswerable |
+| CTS is also withheld while CCA is busy | stricter than the standard's NAV-only rule |
+| Group-addressed frames are accepted without a BSSID check | the address filter matches RA only |
+| Non-QoS and management frames share TID slot 15 of the duplicate cache | the cache is indexed by station and TID |
+| Table writes to the deaggregator wait for the end of a PPDU (up to 5,484 µs), and station reads wait while the planner builds a plan | tables are written between uses |
+| The transmit record RAM of the large build is 16,640 x 111 bits on register-file macros, and the reorder slot RAM 16,384 x 98 bits | area not yet checked |
+| Lifetime is checked only when a failed MPDU comes up for retry | the scoreboard has no sweep of in-flight records |
+| A CTS timeout counts a retry but ages no MPDU | a peer that never answers RTS loses its MPDUs by lifetime only |
+| Channel access does not compare a block ack's TA or TID with the exchange | any ACK or block ack of the expected kind inside the timeout is taken |
+| Mutant M20 survives and is waived | equivalent, see `dv/mutants/waivers.tsv` |
