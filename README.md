@@ -36,6 +36,8 @@ parameter `SMALL_BUILD`.
 | `doc/interface.rst` | ports, PHY and host interfaces, descriptor and completion layouts, tables, registers, reset and errors |
 | `doc/registers.rst` | register map, included in the interface specification |
 | `doc/design.rst` | units and the connections between them |
+| `doc/airtime.rst` | air-time unit guide |
+| `doc/tx_agg.rst` | transmit aggregator guide |
 | `doc/design_review.rst` | the design review's cases, fixes and covering tests |
 | `doc/models.rst` | the Murphi models and what they found |
 | `doc/verification.rst` | test plan and how the tests are run |
@@ -54,8 +56,7 @@ and runs every unit, model and top-level test and ends with one
 `N passed, N failed` line, and `make elab` has Yosys read both builds and check
 for latches, loops and driver faults. `make mutants` applies each planted
 fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test.
-`make model` runs the Murphi models
-(outside CI, needs `rumur`), and `make synth` synthesizes the large build with
+`make model` runs the Murphi models (outside CI, needs `rumur`), and `make synth` synthesizes the large build with
 the OpenROAD flow on ASAP7 and times the netlist. `make test-one T=<name>` runs
 one test.
 
@@ -97,6 +98,17 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
 
 ## Measured results
 
+| figure | target | measured | measured by |
+|---|---|---|---|
+| RTS/CTS/ACK/block-ack time table, 40 entries | exact | all 40 exact | `make test` (`clm_airtime`, `py_airtime`) |
+| worked examples 1 to 4 (523.6, 576, 458, 1,073.6 µs) | exact | exact, also for the design's 76,160-octet PSDU | `make test` (`clm_airtime`) |
+| air-time result latency | 40 cycles | 17 cycles, fixed | `make test` (`clm_airtime`) |
+| block-ack TXSTART after receive end, 64 MPDUs of 11,454 octets (7,991 in the small build) | 640 cycles with CCMP on | 39 cycles in both builds, with CCMP off because crypto is not built | `make test` (`top_large_ba_latency`, `top_small_ba_latency`) |
+| host read latency at peak rate, 64-octet MSDUs | stated | 1,280 cycles (4 µs), 55 to 58 cycles per MSDU against 59 needed | `make test` (`clm_dma`) |
+| Murphi block-ack exchange | no error | 3,609,063 states, 23 s, no error | `make model` |
+| Murphi reorder pipeline | no error | 1,419,911 states, 70 s, no error | `make model` |
+| synthesis, large build | 320 MHz on ASAP7 | 467,198 cells, 306,623 µm², 24 `fakeram7_2048x39`, 597 `fakeregfile_128x64`, 6 `fakeregfile_32x46`; worst data path 6.0 ns (slack -2.90 ns) after buffering, before placement, reset tree excluded | `make synth` |
+
 ## Known issues
 
 Each line is a missed target, an unbuilt feature, a failing test or a known
@@ -110,22 +122,27 @@ weakness, with its reason.
 | Group frame with an uncorrectable staging word is reported as sent (DR-17) | the framer does not pass the ECC status of a group frame to the scoreboard |
 | SymbiYosys proofs, coverage and layout are not run | they join once every unit runs at the top level; the properties exist as Verilator SVA only |
 | Per-station and per-category counters are not built | only the global error and response counters exist |
-| `CNT_RETRY` is not counted | the scoreboard reports drops, not retries, to the registers |
 | The peak-rate host read latency (4 µs, large build) has about 2% margin | measured 55 to 58 cycles per 64-octet MSDU against 59 needed in the DMA unit test |
 | Receive completions from the drain carry rate 0 and the TSF at drain time | the staging header does not carry the RXVECTOR rate or the receive-start TSF |
 | Transmit consumer index is exact only for completions in ring order | the DMA sets it from the last completion written |
 | Staging keeps room for an 11,454-octet MPDU at every reservation | the reservation flag is computed a cycle before the length is known, so the small build loses about 11 KB of receive staging |
 | Entries behind a receive staging header with an uncorrectable error get no completion and their host buffers are not returned | the drain cannot frame them |
-| The receive window size of a session is fixed at 64 | `win_size` of the receive session entry is ignored |
 | A drain result that arrives after its session was set up again can complete a new slot of the same SN | no session generation tag |
 | The deaggregator checks the peer MPDU limit only from the second delimiter after the station is known | the first delimiter is checked against 11,454 octets |
 | A received PPDU whose receive end reports an error gets no response, even with good MPDUs | the response generator treats any errored reception as unanswerable |
 | CTS is also withheld while CCA is busy | stricter than the standard's NAV-only rule |
 | Group-addressed frames are accepted without a BSSID check | the address filter matches RA only |
 | Non-QoS and management frames share TID slot 15 of the duplicate cache | the cache is indexed by station and TID |
-| Table writes to the deaggregator wait for the end of a PPDU (up to 5,484 µs), and station reads wait while the planner builds a plan | tables are written between uses |
+| Table writes to the deaggregator wait for the end of a PPDU (up to 5,484 µs), and station-table reads wait while the planner builds a plan | tables are written and read between uses |
 | The transmit record RAM of the large build is 16,640 x 111 bits on register-file macros, and the reorder slot RAM 16,384 x 98 bits | area not yet checked |
 | Lifetime is checked only when a failed MPDU comes up for retry | the scoreboard has no sweep of in-flight records |
 | A CTS timeout counts a retry but ages no MPDU | a peer that never answers RTS loses its MPDUs by lifetime only |
 | Channel access does not compare a block ack's TA or TID with the exchange | any ACK or block ack of the expected kind inside the timeout is taken |
-| Mutant M20 survives and is waived | equivalent, see `dv/mutants/waivers.tsv` |
+| Mutants M20 and M21 survive and are waived | equivalent in reachable states, see `dv/mutants/waivers.tsv` |
+| 320 MHz is not met after synthesis (worst data path 6.0 ns, slack -2.90 ns, first attempt) | the reorder compute stage (session RAM read, slot bypass compare) and the path from the planner's sequence-number RAM into the scoreboard's new-MPDU queue need another pipeline stage |
+| The block-ack TXSTART target with CCMP on is not measured | crypto is not built, so the 39-cycle figure is without CCMP |
+| The 5,000-MSDU error soak on 16 sessions and the resync rate are not measured | the soak test is not written |
+| The top-level testbench builds with C++ optimization off | one testbench coroutine is about 200,000 lines and takes over 20 minutes to compile optimized; simulation is slower as a result |
+| The interface specification does not give the Duration of data frames, the address fields and HT Control of transmitted data, or the rate of management frames | these follow the aggregator's guide in `doc/tx_agg.rst` for now |
+| A descriptor read error on the first descriptor of an MSDU lets its continuation go out as a new MSDU | the planner keeps taking the good descriptors of a burst after an error |
+| The hole timer runs during a reception, so a hole timeout shorter than a PPDU flushes a hole before its block ack | the timer restarts only when the head moves or an MPDU is stored |
