@@ -132,6 +132,13 @@ Control frames are built from ``ctrl_frame_t``. BlockAckReq and block ack
 carry a control field of 0x0004 with the TID in bits 15 to 12, and the
 starting sequence control is the SSN shifted left by 4.
 
+Channel access has no station table. It sends an RTS with a zero RA and a
+BlockAckReq with the station index in ``ra[6:0]``. The RTS takes the RA of the
+head plan of its category, and the BlockAckReq is held until the station's
+address has been read through the table read port, which it takes ahead of
+register reads. A BlockAckReq withdrawn while the medium is busy is looked up
+again when it is offered next, and an unwritten station gives a zero RA.
+
 =========  ======  =====================================================
 frame      octets  fields after Frame Control and Duration
 =========  ======  =====================================================

@@ -43,7 +43,11 @@ module clm_tx_agg_chk
     input logic                           sta_rd_planner,
     input logic                           sta_rd_register,
     input logic                           sn_clear,
-    input logic                           sn_write_back
+    input logic                           sn_write_back,
+    input logic                           bar_wait,
+    input logic                           bar_rsp_valid,
+    input logic                           bar_ctrl_valid,
+    input logic                           bar_ready
 );
 
   // Held requests stay stable until taken
@@ -116,6 +120,14 @@ module clm_tx_agg_chk
   ))
   else $error("station read answer without a request");
 
+  // Answer the BlockAckReq address read in the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n) bar_wait |-> bar_rsp_valid)
+  else $error("BlockAckReq address read not answered");
+
+  // Offer a BlockAckReq to the framer only with its address
+  assert property (@(posedge clk) disable iff (!rst_n) bar_ctrl_valid |-> bar_ready)
+  else $error("BlockAckReq offered before its address lookup");
+
   // Bits above the station entry read as zero
   assert property (@(posedge clk) disable iff (!rst_n)
                    agg_reg_tbl_rd_valid |->
@@ -173,5 +185,9 @@ bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
     .sta_rd_planner        (u_plan.u_tables.pln_tbl_sta_rd_valid),
     .sta_rd_register       (u_plan.u_tables.pln_tbl_reg_rd_valid),
     .sn_clear              (u_plan.u_sn.station_new),
-    .sn_write_back         (u_plan.u_sn.spend_q && u_plan.u_sn.qos_q)
+    .sn_write_back         (u_plan.u_sn.spend_q && u_plan.u_sn.qos_q),
+    .bar_wait              (bar_wait_q),
+    .bar_rsp_valid         (plan_tbl_rd_rsp_valid),
+    .bar_ctrl_valid        (ca_ctrl_valid && (ca_agg_ctrl.kind == CTRL_BAR)),
+    .bar_ready             (bar_ready_q)
 );

@@ -305,6 +305,9 @@ module tb_phy_model
               ba_tid = tx_psdu[pos+4+17][7:4];
               peer_bar(ba_tid, get16(tx_psdu, pos + 4 + 18) >> 4);
               solicit_ba = 1'b1;
+            end else if (word[0]) begin
+              // Any other individually addressed VHT single MPDU asks for an ACK
+              solicit_ack = 1'b1;
             end
           end else if (!good) begin
             peer_mpdus_bad++;

@@ -106,6 +106,7 @@ module clm_tx_agg
 );
 
   localparam int unsigned OWNER_DEPTH = 4;
+  localparam int unsigned STA_ADDR_LSB = $bits(sta_entry_t) - 1 - 48;
 
   // Ports open one cycle after reset ends
   logic                                      active_q;
@@ -198,6 +199,21 @@ module clm_tx_agg
   logic        [           AC_NUM-1:0][47:0] plan_ra_q;
   ctrl_frame_t                               ca_ctrl_frame;
 
+  // Station address lookup for BlockAckReq
+  logic                                      bar_offered;
+  logic                                      bar_start;
+  logic                                      bar_issue;
+  logic                                      bar_req_q;
+  logic                                      bar_wait_q;
+  logic                                      bar_ready_q;
+  logic        [            STA_W-1:0]       bar_station_q;
+  logic        [                 47:0]       bar_ra_q;
+  logic                                      bar_hold;
+  logic                                      plan_tbl_rd_valid;
+  logic        [      TBL_INDEX_W-1:0]       plan_tbl_rd_index;
+  logic                                      plan_tbl_rd_rsp_valid;
+  logic        [       TBL_DATA_W-1:0]       plan_tbl_rd_rsp_data;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -208,13 +224,13 @@ module clm_tx_agg
 
   assign tbl_wr_valid = reg_agg_tbl_wr_valid && active_q;
   assign agg_reg_tbl_wr_ready = tbl_wr_ready && active_q;
-  assign tbl_rd_valid = reg_agg_tbl_rd_valid && active_q;
-  assign agg_reg_tbl_rd_ready = tbl_rd_ready && active_q;
+  assign tbl_rd_valid = reg_agg_tbl_rd_valid && active_q && !bar_req_q;
+  assign agg_reg_tbl_rd_ready = tbl_rd_ready && active_q && !bar_req_q;
   assign plan_req_valid = ca_agg_plan_req_valid && active_q;
   assign agg_ca_plan_req_ready = plan_req_ready && active_q;
   assign start_valid = ca_agg_start_valid && active_q;
-  assign ca_ctrl_valid = ca_agg_ctrl_valid && active_q;
-  assign agg_ca_ctrl_ready = ca_ctrl_ready && active_q;
+  assign ca_ctrl_valid = ca_agg_ctrl_valid && active_q && !bar_hold;
+  assign agg_ca_ctrl_ready = ca_ctrl_ready && active_q && !bar_hold;
   assign rsp_ctrl_valid = rsp_agg_ctrl_valid && active_q;
   assign agg_rsp_ctrl_ready = rsp_ctrl_ready && active_q;
   assign retry_valid = tba_agg_retry_valid && active_q;
@@ -241,7 +257,62 @@ module clm_tx_agg
     if (ca_agg_ctrl.kind == CTRL_RTS) begin
       ca_ctrl_frame.ra = plan_ra_q[ca_agg_start.ac];
     end
+    if (ca_agg_ctrl.kind == CTRL_BAR) begin
+      ca_ctrl_frame.ra = bar_ra_q;
+    end
   end
+
+  // Hold a BlockAckReq until its station address is known.
+  // Channel access puts the station index in ra[6:0] and may withdraw the offer when
+  // the medium turns busy, so the lookup is dropped and repeated on a withdrawn offer.
+  assign bar_offered = ca_agg_ctrl_valid && active_q && (ca_agg_ctrl.kind == CTRL_BAR);
+  assign bar_hold = (ca_agg_ctrl.kind == CTRL_BAR) && !bar_ready_q;
+  assign bar_start = bar_offered && !bar_req_q && !bar_wait_q && !bar_ready_q;
+  assign bar_issue = bar_req_q && tbl_rd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_req_q   <= 1'b0;
+      bar_wait_q  <= 1'b0;
+      bar_ready_q <= 1'b0;
+    end else begin
+      if (bar_start) begin
+        bar_req_q <= 1'b1;
+      end else if (bar_issue) begin
+        bar_req_q <= 1'b0;
+      end
+      bar_wait_q <= bar_issue;
+      if (bar_wait_q) begin
+        bar_ready_q <= bar_offered;
+      end else if (bar_ready_q && (!bar_offered || ca_ctrl_ready)) begin
+        bar_ready_q <= 1'b0;
+      end
+    end
+  end
+
+  // Capture the station index
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_station_q <= '0;
+    end else if (bar_start) begin
+      bar_station_q <= ca_agg_ctrl.ra[STA_W-1:0];
+    end
+  end
+
+  // Capture the station address, zero for an unwritten entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_ra_q <= '0;
+    end else if (bar_wait_q) begin
+      bar_ra_q <= plan_tbl_rd_rsp_data[STA_ADDR_LSB+:48];
+    end
+  end
+
+  // Share the planner's register read port, the lookup first
+  assign plan_tbl_rd_valid = bar_req_q || tbl_rd_valid;
+  assign plan_tbl_rd_index = bar_req_q ? TBL_INDEX_W'(bar_station_q) : reg_agg_tbl_rd_index;
+  assign agg_reg_tbl_rd_valid = plan_tbl_rd_rsp_valid && !bar_wait_q;
+  assign agg_reg_tbl_rd_data = plan_tbl_rd_rsp_data;
 
   clm_tx_plan #(
       .SMALL_BUILD(SMALL_BUILD)
@@ -252,11 +323,11 @@ module clm_tx_agg
       .reg_agg_tbl_wr_valid    (tbl_wr_valid),
       .agg_reg_tbl_wr_ready    (tbl_wr_ready),
       .reg_agg_tbl_wr          (reg_agg_tbl_wr),
-      .reg_agg_tbl_rd_valid    (tbl_rd_valid),
-      .reg_agg_tbl_rd_index    (reg_agg_tbl_rd_index),
+      .reg_agg_tbl_rd_valid    (plan_tbl_rd_valid),
+      .reg_agg_tbl_rd_index    (plan_tbl_rd_index),
       .agg_reg_tbl_rd_ready    (tbl_rd_ready),
-      .agg_reg_tbl_rd_valid    (agg_reg_tbl_rd_valid),
-      .agg_reg_tbl_rd_data     (agg_reg_tbl_rd_data),
+      .agg_reg_tbl_rd_valid    (plan_tbl_rd_rsp_valid),
+      .agg_reg_tbl_rd_data     (plan_tbl_rd_rsp_data),
       .ca_agg_plan_req_valid   (plan_req_valid),
       .agg_ca_plan_req_ready   (plan_req_ready),
       .ca_agg_plan_req         (ca_agg_plan_req),
