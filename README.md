@@ -139,8 +139,7 @@ weakness, with its reason.
 | Lifetime is checked only when a failed MPDU comes up for retry | the scoreboard has no sweep of in-flight records |
 | A CTS timeout counts a retry but ages no MPDU | a peer that never answers RTS loses its MPDUs by lifetime only |
 | Channel access does not compare a block ack's TA or TID with the exchange | any ACK or block ack of the expected kind inside the timeout is taken |
-| Top-level tests `tx_mgmt` fail in both builds (known failures) | a management frame on a category ring reaches the peer but is not acknowledged, so no completion is written; the category-ring path (DR-6) does not yet work end to end |
-| Top-level tests `tx_lost_ba` fail in both builds (known failures) | the BlockAckReq sent after a lost block ack carries a station index in place of the peer's address, so the peer never answers and the test reaches its watchdog |
+| Top-level tests `tx_mgmt` fail in both builds (known failures) | a management frame on a category ring is sent, acknowledged and completed, but after a lost ACK it is completed with no retry; the ACK-timeout retry of a category-ring entry (DR-6) does not work at the top level |
 | In the saturated AC_BE runs the measured mean backoff is -2.00 slots | the next PPDU starts about 18 µs before AIFS plus backoff would allow after the block ack; the cause is not found, so the goodput figures below are met against S_max at the measured backoff only |
 | Mutants M20 and M21 survive and are waived | equivalent in reachable states, see `dv/mutants/waivers.tsv` |
 | 320 MHz is not met after synthesis (worst data path 6.0 ns, slack -2.90 ns, first attempt) | the reorder compute stage (session RAM read, slot bypass compare) and the path from the planner's sequence-number RAM into the scoreboard's new-MPDU queue need another pipeline stage |
