@@ -9,6 +9,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 WAIVERS = pathlib.Path("dv/mutants/waivers.tsv")
+EQUIVALENT = pathlib.Path("dv/mutants/equivalent.tsv")
 
 
 def run_mutant(build, row):
@@ -50,16 +51,24 @@ def main():
     if len(waived) > 2:
         print("mutants: more than two waivers")
         sys.exit(1)
-    counts = {"killed": 0, "survived": 0, "invalid": 0, "waived": 0}
+    proofs = dict(line.split("\t")[:2] for line in EQUIVALENT.read_text().splitlines()[1:] if line.strip())
+    counts = {"killed": 0, "survived": 0, "invalid": 0, "waived": 0, "proved": 0}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, (outcome, message) in zip(rows, pool.map(lambda row: run_mutant(build, row), rows)):
+            if outcome == "survived" and row[0] in proofs:
+                proof = subprocess.run(["yosys", "-q", "-s", proofs[row[0]]], capture_output=True, text=True)
+                if proof.returncode == 0:
+                    outcome = "proved"
+                    message += f", proved equivalent by {proofs[row[0]]}"
+                else:
+                    message += f", equivalence proof {proofs[row[0]]} failed"
             if outcome == "survived" and row[0] in waived:
                 outcome = "waived"
                 message += ", waived in dv/mutants/waivers.tsv"
             print(message, flush=True)
             counts[outcome] += 1
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
-          f"{counts['waived']} waived, {counts['invalid']} invalid")
+          f"{counts['proved']} proved equivalent, {counts['waived']} waived, {counts['invalid']} invalid")
     sys.exit(1 if counts["survived"] or counts["invalid"] else 0)
 
 

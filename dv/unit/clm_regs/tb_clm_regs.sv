@@ -653,6 +653,17 @@ module tb_clm_regs
       $display("error: TSF pair %h %h around %h", high, low, tsf_start);
       errors++;
     end
+
+    // Take the high word as it was at the low read
+    tsf = 64'h0000_0005_FFFF_FFF0;
+    read(ADDR_TSF_LO, low);
+    tsf = 64'h0000_0006_0000_0010;
+    read(ADDR_TSF_HI, high);
+    if (high != 32'd5) begin
+      $display("error: TSF high word %h not the one captured at the low read", high);
+      errors++;
+    end
+
     write(ADDR_TSF_LO, 32'h89AB_CDEF);
     write(ADDR_TSF_HI, 32'h0123_4567);
     repeat (2) @(posedge clk);

@@ -140,8 +140,9 @@ weakness, with its reason.
 | A CTS timeout counts a retry but ages no MPDU | a peer that never answers RTS loses its MPDUs by lifetime only |
 | Channel access does not compare a block ack's TA or TID with the exchange | any ACK or block ack of the expected kind inside the timeout is taken |
 | Top-level tests `tx_mgmt` fail in both builds (known failures) | a management frame on a category ring is sent, acknowledged and completed, but after a lost ACK it is completed with no retry; the ACK-timeout retry of a category-ring entry (DR-6) does not work at the top level |
+| Top-level test `goodput_ex1` fails (known failure), so the worked-example-1 goodput target is not measured | with A-MSDUs of five 1,500-octet MSDUs at three streams the transmit path stops after 40 of 200 completions (5 PPDUs); the cause is not found. The test also takes about 30 minutes |
 | In the saturated AC_BE runs the measured mean backoff is -2.00 slots | the next PPDU starts about 18 µs before AIFS plus backoff would allow after the block ack; the cause is not found, so the goodput figures below are met against S_max at the measured backoff only |
-| Mutants M20 and M21 survive and are waived | equivalent in reachable states, see `dv/mutants/waivers.tsv` |
+| Mutants M20 and M21 survive and are waived | equivalent in reachable states, see `dv/mutants/waivers.tsv`; M27 survives and is proved equivalent by `dv/mutants/equiv_m27.ys` |
 | 320 MHz is not met after synthesis (worst data path 6.0 ns, slack -2.90 ns, first attempt) | the reorder compute stage (session RAM read, slot bypass compare) and the path from the planner's sequence-number RAM into the scoreboard's new-MPDU queue need another pipeline stage |
 | The block-ack TXSTART target with CCMP on is not measured | crypto is not built, so the 39-cycle figure is without CCMP |
 | The 5,000-MSDU error soak on 16 sessions and the resync rate are not measured | the soak test is not written |
