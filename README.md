@@ -60,6 +60,9 @@ fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test.
 the OpenROAD flow on ASAP7 and times the netlist. `make test-one T=<name>` runs
 one test.
 
+On an 8-core machine `make test` takes about 40 minutes, most of it the
+example-1 goodput run, which is over the ten-minute aim.
+
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
 scapy and cryptography, and tshark. `.ci/run` installs the packages.
 
@@ -108,6 +111,7 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
 | saturated AC_BE goodput, worked example 3 (4 PPDUs) | within 1% of S_max at the measured mean backoff (198.84 Mb/s at 7.5) | 231.66 Mb/s against 231.66 Mb/s at a measured mean backoff of -2.00 slots, 0.00%, in both builds; see the known issues | `make test` (`top_large_goodput_ex3`, `top_small_goodput_ex3`) |
 | Murphi block-ack exchange | no error | 3,609,063 states, 23 s, no error | `make model` |
 | Murphi reorder pipeline | no error | 1,419,911 states, 70 s, no error | `make model` |
+| planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 27 killed, M27 proved equivalent, M20 and M21 waived | `make mutants` |
 | synthesis, large build | 320 MHz on ASAP7 | 467,198 cells, 306,623 µm², 24 `fakeram7_2048x39`, 597 `fakeregfile_128x64`, 6 `fakeregfile_32x46`; worst data path 6.0 ns (slack -2.90 ns) after buffering, before placement, reset tree excluded | `make synth` |
 
 ## Known issues
