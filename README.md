@@ -60,7 +60,7 @@ fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test.
 the OpenROAD flow on ASAP7 and times the netlist. `make test-one T=<name>` runs
 one test.
 
-On an 8-core machine `make test` takes about 40 minutes, most of it the
+In the last run here, on 8 cores, `make lint test` took about 31 minutes, most of it the
 example-1 goodput run, which is over the ten-minute aim.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
