@@ -123,7 +123,7 @@ weakness, with its reason.
 |---|---|
 | Crypto (CCMP-128, GCMP-256, key cache, PN, replay check) is not built | later work; MPDUs are sent and received unprotected, and the review cases DR-1, R-3 and R-4 are in the specification and test plan only |
 | Plan rebuild after a merge (DR-8) is not built | the aggregator ignores `tba_agg_merge_valid`; a waiting plan goes out without the newly failed MPDUs, which are retried in a later plan |
-| Staging eviction for a retry that finds no room (second review case 2) is not built | it depends on the plan rebuild; a saturated category with 11,454-octet MPDUs can stall |
+| Staging eviction for a retry that finds no room (review case R-2) is not built | it depends on the plan rebuild; a saturated category with 11,454-octet MPDUs can stall |
 | Group frame with an uncorrectable staging word is reported as sent (DR-17) | the framer does not pass the ECC status of a group frame to the scoreboard |
 | SymbiYosys proofs, coverage and layout are not run | they join once every unit runs at the top level; the properties exist as Verilator SVA only |
 | Per-station and per-category counters are not built | only the global error and response counters exist |
