@@ -112,7 +112,7 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
 | Murphi block-ack exchange | no error | 3,609,063 states, 23 s, no error | `make model` |
 | Murphi reorder pipeline | no error | 1,419,911 states, 70 s, no error | `make model` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 27 killed, M27 proved equivalent, M20 and M21 waived | `make mutants` |
-| synthesis, large build | 320 MHz on ASAP7 | 467,198 cells, 306,623 µm², 24 `fakeram7_2048x39`, 597 `fakeregfile_128x64`, 6 `fakeregfile_32x46`; worst data path 6.0 ns (slack -2.90 ns) after buffering, before placement, reset tree excluded | `make synth` |
+| synthesis, large build | 320 MHz on ASAP7 | 467,198 cells, 306,623 µm², 24 `fakeram7_2048x39`, 597 `fakeregfile_128x64`, 6 `fakeregfile_32x46`; after buffering, before placement, the reported worst slack is -23.9 ns on the path through the unbuffered reset tree, and the worst other path is 6.0 ns (slack -2.90 ns) | `make synth` |
 
 ## Known issues
 
