@@ -111,11 +111,11 @@ package clm_pkg;
   } phy_rate_t;
 
   typedef struct packed {
-    phy_rate_t                 rate;
-    logic [19:0]               apep_length;
-    logic [PSDU_LEN_W-1:0]     psdu_length;
-    logic                      sifs_start;
-    logic [7:0]                tx_power;
+    phy_rate_t             rate;
+    logic [19:0]           apep_length;
+    logic [PSDU_LEN_W-1:0] psdu_length;
+    logic                  sifs_start;
+    logic [7:0]            tx_power;
   } txvector_t;
 
   typedef struct packed {
@@ -212,27 +212,27 @@ package clm_pkg;
   localparam int unsigned AT_TAG_W = 4;
 
   typedef enum logic [1:0] {
-    AT_OP_TIME     = 2'd0,  // PPDU time of a PSDU length
-    AT_OP_FIT      = 2'd1,  // largest PSDU within a time budget
-    AT_OP_DUR_ADD  = 2'd2,  // Duration = ceil_us(extra + PPDU time)
-    AT_OP_DUR_SUB  = 2'd3   // Duration = ceil_us(max(0, extra - PPDU time))
+    AT_OP_TIME    = 2'd0,  // PPDU time of a PSDU length
+    AT_OP_FIT     = 2'd1,  // largest PSDU within a time budget
+    AT_OP_DUR_ADD = 2'd2,  // Duration = ceil_us(extra + PPDU time)
+    AT_OP_DUR_SUB = 2'd3   // Duration = ceil_us(max(0, extra - PPDU time))
   } at_op_e;
 
   typedef struct packed {
     at_op_e                op;
     logic [AT_TAG_W-1:0]   tag;
     phy_rate_t             rate;
-    logic [PSDU_LEN_W-1:0] length;   // PSDU octets (TIME, DUR_*)
-    logic [CYC_W-1:0]      cycles;   // budget (FIT) or extra time (DUR_*)
+    logic [PSDU_LEN_W-1:0] length;  // PSDU octets (TIME, DUR_*)
+    logic [CYC_W-1:0]      cycles;  // budget (FIT) or extra time (DUR_*)
   } at_req_t;
 
   typedef struct packed {
     logic [AT_TAG_W-1:0]   tag;
     logic [15:0]           nsym;
-    logic [CYC_W-1:0]      ppdu_cycles;   // preamble plus data symbols
-    logic [PSDU_LEN_W-1:0] psdu_padded;   // VHT PSDU filling N_SYM, else length
-    logic [PSDU_LEN_W-1:0] fit_length;    // AT_OP_FIT result, 0 if nothing fits
-    logic [US_W-1:0]       duration_us;   // AT_OP_DUR_* result
+    logic [CYC_W-1:0]      ppdu_cycles;  // preamble plus data symbols
+    logic [PSDU_LEN_W-1:0] psdu_padded;  // VHT PSDU filling N_SYM, else length
+    logic [PSDU_LEN_W-1:0] fit_length;   // AT_OP_FIT result, 0 if nothing fits
+    logic [US_W-1:0]       duration_us;  // AT_OP_DUR_* result
   } at_rsp_t;
 
   // ---------------------------------------------------------------------
@@ -250,27 +250,27 @@ package clm_pkg;
     logic [3:0]  aifsn;
     logic [3:0]  cwmin_exp;
     logic [3:0]  cwmax_exp;
-    logic [15:0] txop_limit_us;   // 0: one PPDU, PPDU limit applies
+    logic [15:0] txop_limit_us;  // 0: one PPDU, PPDU limit applies
   } edca_cfg_t;
 
   typedef struct packed {
-    logic [47:0]             own_addr;
-    logic [47:0]             bssid;
-    logic [7:0]              basic_rates;      // bit per nonht_rate_e
-    logic                    tx_enable;
-    logic                    rx_enable;
-    logic                    accept_group;
-    logic [15:0]             rts_threshold;    // PSDU octets
-    logic [7:0]              short_retry_limit;
-    logic [7:0]              long_retry_limit;
-    logic [6:0]              max_mpdus;        // A-MPDU cap, 1 to 64
-    logic [15:0]             ack_timeout_us;
-    logic [15:0]             ba_timeout_us;
-    logic [15:0]             bar_timeout_us;   // in flight without block ack
-    logic [15:0]             eifs_us;
-    logic [15:0]             rx_buf_size;      // octets per host receive buffer
-    edca_cfg_t [AC_NUM-1:0]  edca;
-    logic [15:0]             drr_quantum_us;
+    logic [47:0]            own_addr;
+    logic [47:0]            bssid;
+    logic [7:0]             basic_rates;        // bit per nonht_rate_e
+    logic                   tx_enable;
+    logic                   rx_enable;
+    logic                   accept_group;
+    logic [15:0]            rts_threshold;      // PSDU octets
+    logic [7:0]             short_retry_limit;
+    logic [7:0]             long_retry_limit;
+    logic [6:0]             max_mpdus;          // A-MPDU cap, 1 to 64
+    logic [15:0]            ack_timeout_us;
+    logic [15:0]            ba_timeout_us;
+    logic [15:0]            bar_timeout_us;     // in flight without block ack
+    logic [15:0]            eifs_us;
+    logic [15:0]            rx_buf_size;        // octets per host receive buffer
+    edca_cfg_t [AC_NUM-1:0] edca;
+    logic [15:0]            drr_quantum_us;
   } cfg_t;
 
   typedef enum logic [1:0] {
@@ -285,37 +285,37 @@ package clm_pkg;
     logic [47:0] addr;
     logic [11:0] aid;
     max_mpdu_e   max_mpdu;
-    logic [2:0]  max_ampdu_exp;   // A-MPDU limit 2^(13+exp)-1 octets
+    logic [2:0]  max_ampdu_exp;  // A-MPDU limit 2^(13+exp)-1 octets
     logic        amsdu_ok;
-    phy_rate_t   rate;            // data rate toward the peer
+    phy_rate_t   rate;           // data rate toward the peer
     logic        qos;
   } sta_entry_t;
 
   // Transmit session entry
   typedef struct packed {
-    logic              valid;
-    logic [STA_W-1:0]  station;
-    logic [TID_W-1:0]  tid;
-    logic [WIN_W:0]    win_size;     // 1 to 64
-    logic [SN_W-1:0]   ssn;
-    logic [15:0]       lifetime_us;  // 0: no limit
+    logic             valid;
+    logic [STA_W-1:0] station;
+    logic [TID_W-1:0] tid;
+    logic [WIN_W:0]   win_size;     // 1 to 64
+    logic [SN_W-1:0]  ssn;
+    logic [15:0]      lifetime_us;  // 0: no limit
   } tx_sess_entry_t;
 
   // Receive session entry
   typedef struct packed {
-    logic              valid;
-    logic [STA_W-1:0]  station;
-    logic [TID_W-1:0]  tid;
-    logic [WIN_W:0]    win_size;
-    logic [SN_W-1:0]   ssn;
-    logic [15:0]       hole_timeout_us;
+    logic             valid;
+    logic [STA_W-1:0] station;
+    logic [TID_W-1:0] tid;
+    logic [WIN_W:0]   win_size;
+    logic [SN_W-1:0]  ssn;
+    logic [15:0]      hole_timeout_us;
   } rx_sess_entry_t;
 
   // Host ring entry (transmit, receive buffer and completion rings)
   typedef struct packed {
     logic                  valid;
     logic [AXI_ADDR_W-1:0] base;
-    logic [3:0]            size_exp;    // 2^size_exp entries, 4 to 15
+    logic [3:0]            size_exp;  // 2^size_exp entries, 4 to 15
   } ring_entry_t;
 
   typedef enum logic [2:0] {
@@ -392,14 +392,14 @@ package clm_pkg;
   } tx_cpl_t;
 
   typedef enum logic [3:0] {
-    RXS_OK         = 4'd0,
-    RXS_WRITE_ERR  = 4'd1,
-    RXS_MIC        = 4'd2,
-    RXS_REPLAY     = 4'd3,
-    RXS_ECC        = 4'd4,
-    RXS_FLUSHED    = 4'd5,
-    RXS_KEY_OLD    = 4'd6,
-    RXS_TOO_LONG   = 4'd7
+    RXS_OK        = 4'd0,
+    RXS_WRITE_ERR = 4'd1,
+    RXS_MIC       = 4'd2,
+    RXS_REPLAY    = 4'd3,
+    RXS_ECC       = 4'd4,
+    RXS_FLUSHED   = 4'd5,
+    RXS_KEY_OLD   = 4'd6,
+    RXS_TOO_LONG  = 4'd7
   } rx_status_e;
 
   // Receive completion, 16 octets
@@ -424,11 +424,11 @@ package clm_pkg;
 
   // Receive buffer ring entry, 16 octets, written by the host
   typedef struct packed {
-    logic [63:0]           reserved1;
-    logic [15:0]           reserved0;
-    logic [15:0]           buf_index;
-    logic [31:0]           addr_high;   // bits 39:32 used
-    logic [31:0]           addr_low;
+    logic [63:0] reserved1;
+    logic [15:0] reserved0;
+    logic [15:0] buf_index;
+    logic [31:0] addr_high;  // bits 39:32 used
+    logic [31:0] addr_low;
   } rx_buf_entry_t;
 
   // ---------------------------------------------------------------------
@@ -439,24 +439,24 @@ package clm_pkg;
   localparam int unsigned QUEUE_W = 9;
 
   typedef struct packed {
-    logic               is_session;
-    logic [SESS_W-1:0]  session;   // session, or ac_e in bits 1:0
+    logic              is_session;
+    logic [SESS_W-1:0] session;     // session, or ac_e in bits 1:0
   } queue_t;
 
   // Doorbell and queue state toward channel access
   typedef struct packed {
-    queue_t            txq;
-    logic [STA_W-1:0]  station;
-    ac_e               ac;
-    logic              has_work;
+    queue_t           txq;
+    logic [STA_W-1:0] station;
+    ac_e              ac;
+    logic             has_work;
   } queue_event_t;
 
   // One MPDU of a plan
   typedef struct packed {
     logic [SN_W-1:0]       sn;
-    logic [MPDU_LEN_W-1:0] mpdu_len;   // MAC header to FCS
-    logic [1:0]            pad;        // to 4 octets, last subframe included
-    logic [15:0]           desc_index; // first descriptor in its ring
+    logic [MPDU_LEN_W-1:0] mpdu_len;    // MAC header to FCS
+    logic [1:0]            pad;         // to 4 octets, last subframe included
+    logic [15:0]           desc_index;  // first descriptor in its ring
     logic [5:0]            msdus;
     logic                  retry;
     logic [47:0]           pn;
@@ -466,14 +466,14 @@ package clm_pkg;
 
   // Head plan summary toward channel access
   typedef struct packed {
-    queue_t                txq;
-    txvector_t             txvector;
-    logic [15:0]           duration_us;
-    logic [CYC_W-1:0]      ppdu_cycles;
-    logic                  needs_rts;
-    logic                  needs_ba;      // A-MPDU soliciting a block ack
-    logic                  needs_ack;
-    logic [6:0]            mpdus;
+    queue_t           txq;
+    txvector_t        txvector;
+    logic [15:0]      duration_us;
+    logic [CYC_W-1:0] ppdu_cycles;
+    logic             needs_rts;
+    logic             needs_ba;     // A-MPDU soliciting a block ack
+    logic             needs_ack;
+    logic [6:0]       mpdus;
   } plan_info_t;
 
   // Control frame into the framer (ACK, CTS, block ack, RTS, BlockAckReq)
@@ -486,31 +486,31 @@ package clm_pkg;
   } ctrl_kind_e;
 
   typedef struct packed {
-    ctrl_kind_e     kind;
-    txvector_t      txvector;
-    logic [15:0]    duration_us;
-    logic [47:0]    ra;
-    logic [47:0]    ta;
+    ctrl_kind_e       kind;
+    txvector_t        txvector;
+    logic [15:0]      duration_us;
+    logic [47:0]      ra;
+    logic [47:0]      ta;
     logic [TID_W-1:0] tid;
-    logic [SN_W-1:0] ssn;
-    logic [63:0]    bitmap;
+    logic [SN_W-1:0]  ssn;
+    logic [63:0]      bitmap;
   } ctrl_frame_t;
 
   // Transmit scoreboard events from the framer and receiver
   typedef enum logic [2:0] {
-    TBA_EV_BITMAP   = 3'd0,  // block ack or ACK merged
-    TBA_EV_SENT     = 3'd1,  // MPDU on air
-    TBA_EV_LATE     = 3'd2,  // sent as zero-length delimiters
-    TBA_EV_TIMEOUT  = 3'd3,  // response timeout for the session
-    TBA_EV_ERROR    = 3'd4   // fetch error or key replaced
+    TBA_EV_BITMAP  = 3'd0,  // block ack or ACK merged
+    TBA_EV_SENT    = 3'd1,  // MPDU on air
+    TBA_EV_LATE    = 3'd2,  // sent as zero-length delimiters
+    TBA_EV_TIMEOUT = 3'd3,  // response timeout for the session
+    TBA_EV_ERROR   = 3'd4   // fetch error or key replaced
   } tba_event_e;
 
   typedef struct packed {
-    tba_event_e       kind;
-    queue_t           txq;
-    logic [SN_W-1:0]  ssn;      // bitmap start, or the MPDU's SN
-    logic [63:0]      bitmap;
-    tx_status_e       status;
+    tba_event_e      kind;
+    queue_t          txq;
+    logic [SN_W-1:0] ssn;     // bitmap start, or the MPDU's SN
+    logic [63:0]     bitmap;
+    tx_status_e      status;
   } tba_event_t;
 
   // ---------------------------------------------------------------------
@@ -561,23 +561,23 @@ package clm_pkg;
   typedef struct packed {
     rxvector_t         rxvector;
     logic              vht;
-    logic              any_good;      // at least one good MPDU
-    logic              ack_needed;    // single MPDU, normal ack policy
-    logic              ba_needed;     // A-MPDU soliciting a block ack
+    logic              any_good;    // at least one good MPDU
+    logic              ack_needed;  // single MPDU, normal ack policy
+    logic              ba_needed;   // A-MPDU soliciting a block ack
     logic              rts_to_us;
     logic              bar_to_us;
-    logic [15:0]       duration;      // Duration of the soliciting frame
+    logic [15:0]       duration;    // Duration of the soliciting frame
     logic [47:0]       ta;
     logic              sess_hit;
     logic [SESS_W-1:0] session;
     logic [TID_W-1:0]  tid;
     logic [SN_W-1:0]   bar_ssn;
-    logic              error;         // erroneous reception, EIFS
+    logic              error;       // erroneous reception, EIFS
   } rx_end_info_t;
 
   // Received control frame toward the transmit side
   typedef struct packed {
-    rx_frame_e        frame;       // RXF_CTS, RXF_ACK or RXF_BA
+    rx_frame_e        frame;    // RXF_CTS, RXF_ACK or RXF_BA
     logic [47:0]      ta;
     logic             sta_hit;
     logic [STA_W-1:0] station;
@@ -611,33 +611,33 @@ package clm_pkg;
 
   // Start of a ready plan
   typedef struct packed {
-    ac_e   ac;
-    logic  with_rts;
-    logic  sifs_start;
+    ac_e  ac;
+    logic with_rts;
+    logic sifs_start;
   } plan_start_t;
 
   // Transmit end report from the framer
   typedef struct packed {
-    ac_e   ac;
-    logic  ctrl;          // control frame, not a plan
+    ac_e        ac;
+    logic       ctrl;       // control frame, not a plan
     ctrl_kind_e ctrl_kind;
-    logic  aborted;       // the PHY ended the PPDU early
+    logic       aborted;    // the PHY ended the PPDU early
   } tx_end_t;
 
   // Descriptor fetch
   typedef struct packed {
-    queue_t       txq;
-    logic [15:0]  index;     // ring index of the first descriptor
-    logic [3:0]   count;     // 1 to 8
-    logic         refetch;   // index given, else next new descriptors
+    queue_t      txq;
+    logic [15:0] index;    // ring index of the first descriptor
+    logic [3:0]  count;    // 1 to 8
+    logic        refetch;  // index given, else next new descriptors
   } desc_req_t;
 
   typedef struct packed {
-    queue_t       txq;
-    logic [15:0]  index;
-    tx_desc_t     desc;
-    logic         error;     // SLVERR or DECERR on the read
-    logic         last;      // last of the request
+    queue_t      txq;
+    logic [15:0] index;
+    tx_desc_t    desc;
+    logic        error;  // SLVERR or DECERR on the read
+    logic        last;   // last of the request
   } desc_rsp_t;
 
   // Buffer data fetch
@@ -651,7 +651,7 @@ package clm_pkg;
 
   typedef struct packed {
     logic [127:0]          data;
-    logic [4:0]            bytes;   // valid octets from bit 0, 1 to 16
+    logic [4:0]            bytes;  // valid octets from bit 0, 1 to 16
     logic [DATA_TAG_W-1:0] tag;
     logic                  error;
     logic                  last;
@@ -659,8 +659,8 @@ package clm_pkg;
 
   // Transmit staging block pool
   localparam int unsigned STG_BLOCK_BYTES = 256;
-  localparam int unsigned STG_BLOCK_W = 9;      // up to 512 blocks
-  localparam int unsigned STG_WORD_W = 5;       // 32 words of 8 octets
+  localparam int unsigned STG_BLOCK_W = 9;  // up to 512 blocks
+  localparam int unsigned STG_WORD_W = 5;  // 32 words of 8 octets
 
   typedef struct packed {
     logic [STG_BLOCK_W-1:0] block;
@@ -674,16 +674,16 @@ package clm_pkg;
 
   // Transmit completion request toward the DMA
   typedef struct packed {
-    queue_t     txq;
+    queue_t      txq;
     logic [15:0] desc_index;
     logic [5:0]  msdus;
-    tx_cpl_t    cpl;
+    tx_cpl_t     cpl;
   } tx_cpl_req_t;
 
   // Receive staging entry header, written last at the entry start
   typedef struct packed {
     logic [MPDU_LEN_W-1:0] length;
-    logic                  skip;       // drain returns no buffer
+    logic                  skip;             // drain returns no buffer
     logic                  in_session;
     logic [SESS_W-1:0]     session;
     logic [STA_W-1:0]      station;
@@ -746,10 +746,10 @@ package clm_pkg;
 
   // Event bits of dma_reg_event
   localparam int unsigned DMA_EV_W = 7;
-  localparam int unsigned DMA_EV_TX_CPL = 0;       // transmit completion written
-  localparam int unsigned DMA_EV_RX_CPL = 1;       // receive completion written
-  localparam int unsigned DMA_EV_DESC_ERR = 2;     // descriptor read error, ring halted
-  localparam int unsigned DMA_EV_CPL_WR_ERR = 3;   // completion write error
+  localparam int unsigned DMA_EV_TX_CPL = 0;  // transmit completion written
+  localparam int unsigned DMA_EV_RX_CPL = 1;  // receive completion written
+  localparam int unsigned DMA_EV_DESC_ERR = 2;  // descriptor read error, ring halted
+  localparam int unsigned DMA_EV_CPL_WR_ERR = 3;  // completion write error
   localparam int unsigned DMA_EV_TX_DATA_ERR = 4;  // buffer read error
   localparam int unsigned DMA_EV_RX_DATA_ERR = 5;  // receive data write error
   localparam int unsigned DMA_EV_RX_RING_ERR = 6;  // buffer ring read error, ring halted
@@ -766,24 +766,24 @@ package clm_pkg;
   // Event bits of dag_reg_event
   localparam int unsigned DAG_EV_W = 8;
   localparam int unsigned DAG_EV_BAD_DELIM = 0;  // delimiter failed, resync started
-  localparam int unsigned DAG_EV_BAD_FCS = 1;    // MPDU with a bad FCS
-  localparam int unsigned DAG_EV_CUT = 2;        // MPDU cut by receive end or PHY error
-  localparam int unsigned DAG_EV_NO_SPACE = 3;   // no staging space or host buffer
+  localparam int unsigned DAG_EV_BAD_FCS = 1;  // MPDU with a bad FCS
+  localparam int unsigned DAG_EV_CUT = 2;  // MPDU cut by receive end or PHY error
+  localparam int unsigned DAG_EV_NO_SPACE = 3;  // no staging space or host buffer
   localparam int unsigned DAG_EV_DUPLICATE = 4;  // duplicate or old MPDU, not stored
-  localparam int unsigned DAG_EV_REFUSED = 5;    // reorder slot still held
-  localparam int unsigned DAG_EV_STORED = 6;     // MPDU committed to staging
+  localparam int unsigned DAG_EV_REFUSED = 5;  // reorder slot still held
+  localparam int unsigned DAG_EV_STORED = 6;  // MPDU committed to staging
   localparam int unsigned DAG_EV_PHY_ERROR = 7;  // receive end with an error code
 
   // Event bits of rsp_reg_event
   localparam int unsigned RSP_EV_W = 4;
-  localparam int unsigned RSP_EV_ACK = 0;        // ACK started
-  localparam int unsigned RSP_EV_CTS = 1;        // CTS started
-  localparam int unsigned RSP_EV_BA = 2;         // block ack started
-  localparam int unsigned RSP_EV_CTS_NAV = 3;    // CTS withheld, NAV busy
+  localparam int unsigned RSP_EV_ACK = 0;  // ACK started
+  localparam int unsigned RSP_EV_CTS = 1;  // CTS started
+  localparam int unsigned RSP_EV_BA = 2;  // block ack started
+  localparam int unsigned RSP_EV_CTS_NAV = 3;  // CTS withheld, NAV busy
 
   // Transmit aggregator and scoreboard exchange at planning
   typedef struct packed {
-    logic            last;     // end of the retries, no MPDU in this beat
+    logic            last;  // end of the retries, no MPDU in this beat
     logic [SN_W-1:0] sn;
     mpdu_rec_t       rec;
   } tba_retry_t;
@@ -801,15 +801,15 @@ package clm_pkg;
 
   // Event bits of tba_reg_event, cry_reg_event and stg_reg_event
   localparam int unsigned TBA_REG_EV_W = 2;
-  localparam int unsigned TBA_REG_EV_RETRY = 0;      // MPDU failed and counted a retry
-  localparam int unsigned TBA_REG_EV_DROP = 1;       // MPDU dropped at the retry limit or lifetime
+  localparam int unsigned TBA_REG_EV_RETRY = 0;  // MPDU failed and counted a retry
+  localparam int unsigned TBA_REG_EV_DROP = 1;  // MPDU dropped at the retry limit or lifetime
   localparam int unsigned CRY_REG_EV_W = 1;
-  localparam int unsigned CRY_REG_EV_MIC_FAIL = 0;   // received MPDU failed its MIC
+  localparam int unsigned CRY_REG_EV_MIC_FAIL = 0;  // received MPDU failed its MIC
   localparam int unsigned STG_REG_EV_W = 1;
-  localparam int unsigned STG_REG_EV_ECC_UNCORR = 0; // uncorrectable staging word read
+  localparam int unsigned STG_REG_EV_ECC_UNCORR = 0;  // uncorrectable staging word read
 
   // Staging error log record
-  localparam int unsigned STG_RX_WORD_W = 14;   // 128 KB of 64-bit words
+  localparam int unsigned STG_RX_WORD_W = 14;  // 128 KB of 64-bit words
 
   typedef struct packed {
     logic                     rx;             // receive buffer, else transmit
@@ -836,16 +836,16 @@ package clm_pkg;
   } tba_entry_t;
 
   typedef struct packed {
-    logic                         valid;
-    logic [STA_W-1:0]             station;
-    logic [TID_W-1:0]             tid;
-    logic [WIN_W:0]               win_size;
-    logic [SN_W-1:0]              ssn;
-    logic [SN_W-1:0]              next_sn;
-    logic                         bar_due;
-    logic                         bar_queued;
-    logic [15:0]                  flight_since;
-    tba_entry_t [WIN_SIZE-1:0]    entries;
+    logic                      valid;
+    logic [STA_W-1:0]          station;
+    logic [TID_W-1:0]          tid;
+    logic [WIN_W:0]            win_size;
+    logic [SN_W-1:0]           ssn;
+    logic [SN_W-1:0]           next_sn;
+    logic                      bar_due;
+    logic                      bar_queued;
+    logic [15:0]               flight_since;
+    tba_entry_t [WIN_SIZE-1:0] entries;
   } tba_sess_word_t;
 
   // Key state of a received MPDU, carried through reordering for the replay check

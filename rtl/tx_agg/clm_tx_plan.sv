@@ -345,7 +345,7 @@ module clm_tx_plan
     if (desc.first || !msdu_open_q) begin
       msdu_index_now = dma_pln_desc.index;
       msdu_cookie_now = desc.cookie;
-      msdu_len_now   = desc.buf_len;
+      msdu_len_now = desc.buf_len;
       msdu_descs_now = 4'd1;
       unique case (desc.kind)
         KIND_QOS_DATA: msdu_hdr_now = desc.ht_control ? 6'd30 : 6'd26;
@@ -354,9 +354,9 @@ module clm_tx_plan
     end else begin
       msdu_index_now = msdu_index_q;
       msdu_cookie_now = msdu_cookie_q;
-      msdu_len_now   = msdu_len_q + desc.buf_len;
+      msdu_len_now = msdu_len_q + desc.buf_len;
       msdu_descs_now = msdu_descs_q + 4'd1;
-      msdu_hdr_now   = msdu_hdr_q;
+      msdu_hdr_now = msdu_hdr_q;
     end
   end
 
@@ -780,12 +780,12 @@ module clm_tx_plan
       end
       if (desc_take) begin
         if (!stop_q) begin
-          msdu_open_q  <= !desc.last;
+          msdu_open_q <= !desc.last;
           msdu_index_q <= msdu_index_now;
           msdu_cookie_q <= msdu_cookie_now;
-          msdu_len_q   <= msdu_len_now;
+          msdu_len_q <= msdu_len_now;
           msdu_descs_q <= msdu_descs_now;
-          msdu_hdr_q   <= msdu_hdr_now;
+          msdu_hdr_q <= msdu_hdr_now;
         end
       end
 
@@ -797,11 +797,11 @@ module clm_tx_plan
       end
       if (start_open) begin
         open_valid_q <= 1'b1;
-        open_len_q   <= single_len;
+        open_len_q <= single_len;
         open_index_q <= msdu_index_now;
         open_cookie_q <= msdu_cookie_now;
         open_descs_q <= msdu_descs_now;
-        open_pad_q   <= 2'd0 - (msdu_len_now[1:0] + 2'd2);
+        open_pad_q <= 2'd0 - (msdu_len_now[1:0] + 2'd2);
       end else if (commit_open) begin
         open_valid_q <= 1'b0;
       end
