@@ -22,3 +22,6 @@ fi
 echo "synth: buffering and timing at the slow corner"
 REPO="$repo" ODB="$odb" openroad -no_init -exit "$repo/syn/timing.tcl" 2>&1 | grep -v "1212" | tee "$out/timing.rpt"
 grep -q "^wns" "$out/timing.rpt" || { echo "synth: FAIL, no timing summary"; exit 1; }
+
+echo "synth: figures per unit"
+python3 "$repo/syn/units.py" "$out"/reports/asap7/clm_lmac_$build/base/synth_stat.txt "$out/timing.rpt" | tee "$out/units.md"
