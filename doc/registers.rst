@@ -100,6 +100,22 @@ offset      name                   access  reset         description
 0x0528      CNT_CTS_NAV            RC      0x00000000    CTS responses withheld because the NAV was busy
 0x0540      ECC_COUNTS             RO      0x00000000    corrected and uncorrectable staging words
 0x0544      ECC_LOST               RO      0x00000000    staging error records lost to a full log
+0x0548      CNT_ECC_UNCORR         RC      0x00000000    uncorrectable staging words found
+0x054C      CNT_REPLAY             RC      0x00000000    received MPDUs released as replayed
+0x0550      CNT_MIC_FAIL           RC      0x00000000    received MPDUs that failed their MIC check
+0x0554      CNT_DMA_ERR            RC      0x00000000    host memory requests answered SLVERR or DECERR
+0x0600      CNT_TXOP_WON(a)        RC      0x00000000    TXOPs won by category a, at 0x0600 + 4 x a
+0x0610      CNT_COLLISION(a)       RC      0x00000000    internal collisions lost by category a
+0x0620      CNT_RTS_FAIL(a)        RC      0x00000000    RTS frames of category a that got no CTS
+0x0630      CNT_RESP_TIMEOUT(a)    RC      0x00000000    ACK and block-ack timeouts of category a
+0x0640      CNT_FOREIGN(a)         RC      0x00000000    responses of category a ignored as not from its peer
+0x2000      CNT_STA_TX_MPDUS(s)    RC      0x00000000    MPDUs delivered to station s, at 0x2000 + 32 x s
+0x2004      CNT_STA_TX_OCTETS(s)   RC      0x00000000    octets of the MPDUs delivered to station s
+0x2008      CNT_STA_TX_RETRIES(s)  RC      0x00000000    retries of the MPDUs completed for station s
+0x200C      CNT_STA_TX_DROPS(s)    RC      0x00000000    MPDUs to station s completed as dropped
+0x2010      CNT_STA_BA_MISSED(s)   RC      0x00000000    responses station s did not send in time
+0x2014      CNT_STA_RX_MPDUS(s)    RC      0x00000000    MPDUs from station s delivered to the host
+0x2018      CNT_STA_RX_OCTETS(s)   RC      0x00000000    octets of the MPDUs from station s delivered
 0x1000      RING_HOST_INDEX(r)     RW      0x00000000    host index of ring r, at 0x1000 + 8 x r
 0x1004      RING_HW_INDEX(r)       RO      0x00000000    hardware index of ring r, at 0x1004 + 8 x r
 ==========  =====================  ======  ============  ==============================================
@@ -180,8 +196,9 @@ fields below.
 ==========  ======  =======  ================================================
 register    bits    field    meaning
 ==========  ======  =======  ================================================
-TBL_TABLE   2:0     TABLE    0 station, 1 transmit session, 2 receive session, 3 ring
-TBL_INDEX   9:0     INDEX    station, session or ring number
+TBL_TABLE   2:0     TABLE    0 station, 1 transmit session, 2 receive session, 3 ring,
+                             4 key half, 5 key slot control
+TBL_INDEX   9:0     INDEX    station, session, ring or key slot number
 TBL_CMD     0       WRITE    1 writes the data words to the entry
 TBL_CMD     1       READ     1 reads the entry into the data words
 TBL_STATUS  0       BUSY     a command is in progress
@@ -194,7 +211,8 @@ the same cycle, when every owning unit has taken the write, or when the read
 data has been placed in TBL_DATA0 to TBL_DATA3. The owning unit applies a
 write between two uses of the entry, never half-way through one. A command is
 refused when it is written while BUSY is set, when both WRITE and READ are
-set, or when the table or index does not exist in this build. A refused
+set, when it reads a key table, or when the table or index does not exist in
+this build. A refused
 command sets ERROR and starts nothing. A command already in progress goes on,
 and BUSY stays set until it ends. A TBL_CMD write with neither bit set does
 nothing. Do not
@@ -210,6 +228,12 @@ category of the session ring), a receive session entry to the reorder engine
 and the deaggregator, and a ring entry to the host DMA. Reads come from the
 transmit aggregator, the transmit scoreboard, the reorder engine and the DMA
 respectively.
+
+Key halves and key slot control words go to the crypto unit. Their layout is
+given under Tables in the interface specification. A key half write is taken
+for any index, because only bit 9 (the half) is used. A key slot control write
+exists for slots 0 to 259 in the large build and 0 to 19 in the small one. The
+key tables are write-only, so a READ of either of them is refused.
 
 Station entry (``sta_entry_t``, 82 bits):
 
@@ -316,13 +340,108 @@ or 1 sets the bit at every completion, and a TIMER of 0 turns the timer off.
 Counters
 ^^^^^^^^
 
-Each counter is 32 bits and wraps. Any write to a counter clears it. An event
-in the same cycle as the clear is counted after it, so the counter then reads
-1 and no event is lost.
+Every counter is 32 bits wide and wraps to zero. Any write to a counter
+clears it, whatever the data. The counters come in four groups.
+
+==============================  ================  ==========================================
+group                           registers         kept in
+==============================  ================  ==========================================
+receive, transmit and response  0x0500 to 0x0528  flops, one counter each
+errors                          0x0548 to 0x0554  flops, one counter each
+per category                    0x0600 to 0x064C  flops, one counter each
+per station                     0x2000 onward     one RAM word of seven counters per station
+==============================  ================  ==========================================
 
 CNT_ACK_SENT, CNT_CTS_SENT and CNT_BA_SENT count the responses that the
 response generator starts, one per response. CNT_CTS_NAV counts RTS frames
 addressed to this block that got no CTS because the NAV was set.
+
+Error counters
+""""""""""""""
+
+CNT_BAD_FCS, CNT_BAD_DELIM and CNT_PHY_ERR count as the error table of this
+specification describes: one per MPDU with a bad FCS, one per bad delimiter
+that starts a resynchronization, and one per MPDU cut by a PHY error or an
+early receive end. CNT_ECC_UNCORR counts the uncorrectable staging words that
+port reads and the scrub find, in both buffers, so one planted double-bit
+error counts once per read of that word. CNT_REPLAY and CNT_MIC_FAIL count
+received MPDUs that fail the replay and MIC checks of the crypto unit.
+CNT_DMA_ERR counts host memory requests answered SLVERR or DECERR, one per
+descriptor read, buffer read, buffer ring read, receive data write or
+completion write that failed. Several of these can end in one cycle, and each
+is counted.
+
+Per-category counters
+"""""""""""""""""""""
+
+Each of these counters exists once per access category, four words apart in
+``ac_e`` order (AC_BK, AC_BE, AC_VI, AC_VO). CNT_TXOP_WON counts the TXOPs that a category
+starts after its backoff, not the PPDUs sent inside a TXOP. CNT_COLLISION
+counts internal collisions that the category lost to a higher one.
+CNT_RTS_FAIL counts RTS frames answered by no CTS within ACK_TIMEOUT, and
+CNT_RESP_TIMEOUT counts ACK and block-ack timeouts, BlockAckReq included.
+CNT_FOREIGN counts ACK and block-ack frames that arrived while the category
+waited for its response but did not come from the peer of the exchange, and
+were ignored.
+
+Per-station counters
+""""""""""""""""""""
+
+Station s has seven counters at 0x2000 + 32 x s, one word apart, for s from 0
+to the build's stations less one. The eighth word of each station, and every
+word past the last station, answers SLVERR.
+
+==========  ==================  ===========================================================
+offset      counter             counts
+==========  ==================  ===========================================================
+0x00        TX_MPDUS            transmit completions with ``TXS_OK``
+0x04        TX_OCTETS           MPDU lengths of those completions, MAC header to FCS
+0x08        TX_RETRIES          the ``retries`` field of every completion, summed
+0x0C        TX_DROPS            transmit completions with any status other than ``TXS_OK``
+0x10        BA_MISSED           exchanges that ended without their block ack, ACK or CTS
+0x14        RX_MPDUS            receive completions with ``RXS_OK``
+0x18        RX_OCTETS           the ``length`` field of those completions, summed
+==========  ==================  ===========================================================
+
+The transmit counters and BA_MISSED count MPDUs and exchanges of transmit
+sessions. The station of a session is the one last written to its transmit
+session entry. Frames from the category rings have no session and are not
+counted per station. The receive counters count the completions of MPDUs
+that belong to a receive session, with the station the completion carries.
+
+The counters of all stations are kept in a RAM and updated by a
+read-modify-write pipeline that takes one update a cycle. Each source has a
+queue of four updates in front of the pipeline, so a transmit completion, a
+receive completion and a session timeout can arrive in the same cycle and
+each is counted. Host reads and clears go first, then transmit completions,
+then session timeouts, then receive completions. Each event waits one
+cycle in a holding register before its queue. While the queue of transmit or
+receive completions is full, a new event of the same session or station is
+added to the held update, up to 255 events in one update. A block ack that
+completes a whole window, or a release of a whole window, therefore costs one
+or two updates. The scoreboard completes
+at most one MPDU every four cycles, and receive completions can come every
+cycle, so the only load that the pipeline cannot take is receive
+completions that change station every cycle for more than a few cycles
+while transmit completions also arrive. No unit of the block produces it.
+
+After reset the block clears every per-station counter before the register
+port opens. This takes one cycle per station, or per transmit session when
+there are more sessions than stations.
+
+When a read meets an update
+"""""""""""""""""""""""""""
+
+Within that load no event is lost. A counter in flops that is read in the cycle of an
+event returns the value before the event, and a clear in the cycle of an
+event leaves the counter at one. A per-station counter counts an event within
+20 cycles of its arrival at the block, while the sources stay within the load
+above. A read returns every event counted before the pipeline serves it, and
+an event still queued at that time is counted after the read, or after the
+clear. A read of a counter in flops answers two cycles after its address is
+taken, and a read of a station counter five or six cycles after. A write to a
+station counter waits, without taking the next write, while an earlier
+station clear has not been served.
 
 Staging ECC
 ^^^^^^^^^^^

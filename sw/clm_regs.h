@@ -117,6 +117,11 @@
 #define CLM_TBL_TX_SESS               1u
 #define CLM_TBL_RX_SESS               2u
 #define CLM_TBL_RING                  3u
+#define CLM_TBL_KEY                   4u
+#define CLM_TBL_KEY_CTRL              5u
+
+/* Key half index: bit 9 selects key octets 16 to 31 */
+#define CLM_TBL_KEY_HIGH_HALF         0x00000200u
 
 #define CLM_TBL_CMD_WRITE             0x00000001u
 #define CLM_TBL_CMD_READ              0x00000002u
@@ -178,6 +183,15 @@
 #define CLM_RING_HALTED_LSB           96
 #define CLM_RING_HALTED_WIDTH         1
 
+#define CLM_KEY_TX_PN_LSB             0
+#define CLM_KEY_TX_PN_WIDTH           48
+#define CLM_KEY_CIPHER_LSB            48
+#define CLM_KEY_CIPHER_WIDTH          1
+#define CLM_KEY_SPP_AMSDU_LSB         49
+#define CLM_KEY_SPP_AMSDU_WIDTH       1
+#define CLM_KEY_VALID_LSB             50
+#define CLM_KEY_VALID_WIDTH           1
+
 /* Interrupts */
 #define CLM_REG_IRQ_STATUS            0x0400u
 #define CLM_REG_IRQ_MASK              0x0404u
@@ -214,6 +228,26 @@
 #define CLM_REG_CNT_CTS_SENT          0x0520u
 #define CLM_REG_CNT_BA_SENT           0x0524u
 #define CLM_REG_CNT_CTS_NAV           0x0528u
+#define CLM_REG_CNT_ECC_UNCORR        0x0548u
+#define CLM_REG_CNT_REPLAY            0x054Cu
+#define CLM_REG_CNT_MIC_FAIL          0x0550u
+#define CLM_REG_CNT_DMA_ERR           0x0554u
+
+/* Per-category counters, a is the access category (0 AC_BK to 3 AC_VO) */
+#define CLM_REG_CNT_TXOP_WON(a)       (0x0600u + 4u * (unsigned)(a))
+#define CLM_REG_CNT_COLLISION(a)      (0x0610u + 4u * (unsigned)(a))
+#define CLM_REG_CNT_RTS_FAIL(a)       (0x0620u + 4u * (unsigned)(a))
+#define CLM_REG_CNT_RESP_TIMEOUT(a)   (0x0630u + 4u * (unsigned)(a))
+#define CLM_REG_CNT_FOREIGN(a)        (0x0640u + 4u * (unsigned)(a))
+
+/* Per-station counters, s is the station table index */
+#define CLM_REG_CNT_STA_TX_MPDUS(s)   (0x2000u + 32u * (unsigned)(s))
+#define CLM_REG_CNT_STA_TX_OCTETS(s)  (0x2004u + 32u * (unsigned)(s))
+#define CLM_REG_CNT_STA_TX_RETRIES(s) (0x2008u + 32u * (unsigned)(s))
+#define CLM_REG_CNT_STA_TX_DROPS(s)   (0x200Cu + 32u * (unsigned)(s))
+#define CLM_REG_CNT_STA_BA_MISSED(s)  (0x2010u + 32u * (unsigned)(s))
+#define CLM_REG_CNT_STA_RX_MPDUS(s)   (0x2014u + 32u * (unsigned)(s))
+#define CLM_REG_CNT_STA_RX_OCTETS(s)  (0x2018u + 32u * (unsigned)(s))
 
 /* Ring index registers */
 #define CLM_REG_RING_HOST_INDEX(r)    (0x1000u + 8u * (unsigned)(r))

@@ -23,6 +23,9 @@ module clm_regs_chk
     input logic             reg_dma_tbl_wr_valid,
     input tbl_wr_t          reg_dma_tbl_wr,
     input logic             dma_reg_tbl_wr_ready,
+    input logic             reg_cry_tbl_wr_valid,
+    input tbl_wr_t          reg_cry_tbl_wr,
+    input logic             cry_reg_tbl_wr_ready,
     input logic             reg_dma_tbl_rd_valid,
     input logic             dma_reg_tbl_rd_ready,
     input logic             mac_host_irq,
@@ -72,6 +75,18 @@ module clm_regs_chk
     reg_dma_tbl_wr_valid && !dma_reg_tbl_wr_ready |=> reg_dma_tbl_wr_valid && $stable(
       reg_dma_tbl_wr
   ));
+
+  a_cry_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_cry_tbl_wr_valid && !cry_reg_tbl_wr_ready |=> reg_cry_tbl_wr_valid && $stable(
+      reg_cry_tbl_wr
+  ));
+
+  // Only key tables reach the crypto unit
+  a_cry_wr_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_cry_tbl_wr_valid |-> (reg_cry_tbl_wr.table_id == TBL_KEY) ||
+        (reg_cry_tbl_wr.table_id == TBL_KEY_CTRL));
 
   a_dma_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -148,14 +148,16 @@ def main():
 
     # Compare the register summary
     summary = [t for t in tables if t and t[0][:2] == ["offset", "name"]][0][1:]
+    indexed = []
     print("test_regs_header: %d registers in the summary" % len(summary))
     doc_names = set()
     for offset_text, name, access, reset, _ in summary:
         offset = int(offset_text, 16)
-        match = re.fullmatch(r"(\w+)\(r\)", name)
+        match = re.fullmatch(r"(\w+)\((\w)\)", name)
         if match:
             value = header_macro("CLM_REG_" + match.group(1), 0)
             check(value == offset, "%s(0) is 0x%04X in the header, %s in the document" % (name, value, offset_text))
+            indexed.append((match.group(1), offset))
             continue
         doc_names.add(name)
         key = "CLM_REG_" + name
@@ -178,6 +180,18 @@ def main():
     offsets = [header["CLM_REG_" + n] for n in doc_names]
     check(len(offsets) == len(set(offsets)), "duplicate offsets")
     check(all(o % 4 == 0 and o < 0x1000 for o in offsets), "misaligned or overlapping offset")
+
+    # Compare the strides of the indexed counters with the document
+    for name, stride, count in (("CNT_TXOP_WON", 4, 4), ("CNT_COLLISION", 4, 4), ("CNT_RTS_FAIL", 4, 4),
+                                ("CNT_RESP_TIMEOUT", 4, 4), ("CNT_FOREIGN", 4, 4), ("CNT_STA_TX_MPDUS", 32, 128),
+                                ("CNT_STA_RX_OCTETS", 32, 128)):
+        check(name in dict(indexed), "%s missing from the document summary" % name)
+        last = header_macro("CLM_REG_" + name, count - 1)
+        check(last == dict(indexed).get(name, 0) + stride * (count - 1),
+              "%s(%d) is 0x%04X in the header" % (name, count - 1, last))
+    station_words = sorted(offset for name, offset in indexed if name.startswith("CNT_STA_"))
+    check(station_words == [0x2000 + 4 * k for k in range(7)], "station counter words %s" % station_words)
+    print("test_regs_header: %d indexed registers compared" % len(indexed))
 
     # Compare the build values
     text = DOC.read_text()
@@ -318,10 +332,16 @@ def check_rtl(header):
 
     addresses = {k[len("ADDR_"):]: v for k, v in consts.items() if k.startswith("ADDR_")}
     plain = {k[len("CLM_REG_"):]: v for k, v in header.items() if k.startswith("CLM_REG_")}
-    same("register names", sorted(set(addresses) - {"RING_BASE"}), sorted(plain))
+    same("register names", sorted(set(addresses) - {"RING_BASE", "CNT_AC_BASE", "CNT_STA_BASE"}),
+         sorted(plain))
     for name, value in plain.items():
         same("ADDR_" + name, addresses.get(name), value)
     same("ADDR_RING_BASE", addresses.get("RING_BASE"), header_macro("CLM_REG_RING_HOST_INDEX", 0))
+    same("ADDR_CNT_AC_BASE", addresses.get("CNT_AC_BASE"), header_macro("CLM_REG_CNT_TXOP_WON", 0))
+    same("ADDR_CNT_STA_BASE", addresses.get("CNT_STA_BASE"), header_macro("CLM_REG_CNT_STA_TX_MPDUS", 0))
+    sta_stride = int(re.search(r"CNT_STA_STRIDE = (\d+);", text).group(1))
+    same("CNT_STA_STRIDE", sta_stride,
+         header_macro("CLM_REG_CNT_STA_TX_MPDUS", 1) - header_macro("CLM_REG_CNT_STA_TX_MPDUS", 0))
     stride = int(re.search(r"RING_STRIDE = (\d+);", text).group(1))
     same("RING_STRIDE", stride, header_macro("CLM_REG_RING_HOST_INDEX", 1) - header_macro("CLM_REG_RING_HOST_INDEX", 0))
     same("ID_VALUE", consts.get("ID_VALUE"), header["CLM_ID_VALUE"])

@@ -44,6 +44,9 @@ module clm_regs
     output logic    reg_dma_tbl_wr_valid,
     output tbl_wr_t reg_dma_tbl_wr,
     input  logic    dma_reg_tbl_wr_ready,
+    output logic    reg_cry_tbl_wr_valid,
+    output tbl_wr_t reg_cry_tbl_wr,
+    input  logic    cry_reg_tbl_wr_ready,
 
     // Table reads
     output logic                   reg_agg_tbl_rd_valid,
@@ -85,6 +88,14 @@ module clm_regs
     input logic [CRY_REG_EV_W-1:0] cry_reg_event,
     input logic [STG_REG_EV_W-1:0] stg_reg_event,
     input logic [    RSP_EV_W-1:0] rsp_reg_event,
+
+    // Counter events
+    input logic           tba_reg_cnt_tx_valid,
+    input cnt_tx_event_t  tba_reg_cnt_tx,
+    input logic           ror_reg_cnt_rx_valid,
+    input cnt_rx_event_t  ror_reg_cnt_rx,
+    input cnt_ac_event_t  ca_reg_cnt_ac,
+    input cnt_err_event_t top_reg_cnt_err,
 
     // Staging ECC
     output logic         [15:0] reg_stg_scrub_interval,
@@ -158,8 +169,18 @@ module clm_regs
   localparam logic [REG_ADDR_W-1:0] ADDR_CNT_CTS_NAV = 16'h0528;
   localparam logic [REG_ADDR_W-1:0] ADDR_ECC_COUNTS = 16'h0540;
   localparam logic [REG_ADDR_W-1:0] ADDR_ECC_LOST = 16'h0544;
+  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_ECC_UNCORR = 16'h0548;
+  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_REPLAY = 16'h054C;
+  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_MIC_FAIL = 16'h0550;
+  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_DMA_ERR = 16'h0554;
+  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_AC_BASE = 16'h0600;
+  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_STA_BASE = 16'h2000;
   localparam logic [REG_ADDR_W-1:0] ADDR_RING_BASE = 16'h1000;
   localparam int unsigned RING_STRIDE = 8;
+  localparam int unsigned CNT_AC_KINDS = 5;
+  localparam int unsigned CNT_STA_STRIDE = 32;
+  localparam int unsigned CNT_STA_COUNTERS = 7;
+  localparam int unsigned CNT_FLAT_AC_FIRST = 4;
 
   // Fixed values and reset values
   localparam logic [31:0] ID_VALUE = 32'h434C4D41;
@@ -184,6 +205,7 @@ module clm_regs
 
   localparam int unsigned STATIONS = build_stations(SMALL_BUILD);
   localparam int unsigned SESSIONS = build_sessions(SMALL_BUILD);
+  localparam int unsigned KEY_SLOTS = 2 * STATIONS + 4;
   localparam int unsigned STREAMS = build_streams(SMALL_BUILD);
   localparam logic [31:0] BUILD_VALUE = {
     16'(SESSIONS), 8'(STATIONS), 2'b00, build_has_160(SMALL_BUILD), SMALL_BUILD, 4'(STREAMS)
@@ -202,6 +224,13 @@ module clm_regs
     logic [7:0]  count;
     logic [15:0] timer_us;
   } coalesce_t;
+
+  typedef struct packed {
+    logic                   known;
+    logic                   station_space;
+    logic [STA_W-1:0]       station;
+    logic [CNT_INDEX_W-1:0] index;
+  } count_sel_t;
 
   // Convert EDCA parameters to and from their register
   function automatic edca_cfg_t edca_from_word(input logic [11:0] params, input logic [15:0] txop);
@@ -229,8 +258,47 @@ module clm_regs
       3'(TBL_STATION): return 32'(index) < STATIONS;
       3'(TBL_TX_SESS), 3'(TBL_RX_SESS): return 32'(index) < SESSIONS;
       3'(TBL_RING): return (index < TBL_INDEX_W'(512)) && ring_exists(RING_W'(index));
+      3'(TBL_KEY): return 1'b1;
+      3'(TBL_KEY_CTRL): return 32'(index) < KEY_SLOTS;
       default: return 1'b0;
     endcase
+  endfunction
+
+  // Take the station of a transmit session entry
+  function automatic logic [STA_W-1:0] sess_station(input logic [TBL_DATA_W-1:0] data);
+    tx_sess_entry_t entry;
+    entry = data[$bits(tx_sess_entry_t)-1:0];
+    return entry.station;
+  endfunction
+
+  // Decode an event counter address
+  function automatic count_sel_t count_decode(input logic [REG_ADDR_W-1:0] addr);
+    count_sel_t sel;
+    logic [REG_ADDR_W-1:0] offset;
+    sel = '0;
+    if ((addr >= ADDR_CNT_STA_BASE)
+        && (addr < ADDR_CNT_STA_BASE + REG_ADDR_W'(CNT_STA_STRIDE * STATIONS))) begin
+      offset = addr - ADDR_CNT_STA_BASE;
+      sel.known = (addr[1:0] == 2'b00) && (32'(offset[4:2]) < CNT_STA_COUNTERS);
+      sel.station_space = 1'b1;
+      sel.station = STA_W'(offset >> 5);
+      sel.index = CNT_INDEX_W'(offset[4:2]);
+    end else if ((addr >= ADDR_CNT_AC_BASE)
+        && (addr < ADDR_CNT_AC_BASE + REG_ADDR_W'(4 * AC_NUM * CNT_AC_KINDS))) begin
+      offset = addr - ADDR_CNT_AC_BASE;
+      sel.known = (addr[1:0] == 2'b00);
+      sel.index = CNT_INDEX_W'(CNT_FLAT_AC_FIRST) + CNT_INDEX_W'(offset >> 2);
+    end else begin
+      sel.known = 1'b1;
+      case (addr)
+        ADDR_CNT_ECC_UNCORR: sel.index = CNT_INDEX_W'(0);
+        ADDR_CNT_REPLAY: sel.index = CNT_INDEX_W'(1);
+        ADDR_CNT_MIC_FAIL: sel.index = CNT_INDEX_W'(2);
+        ADDR_CNT_DMA_ERR: sel.index = CNT_INDEX_W'(3);
+        default: sel.known = 1'b0;
+      endcase
+    end
+    return sel;
   endfunction
 
   // -------------------------------------------------------------------
@@ -238,13 +306,14 @@ module clm_regs
   // -------------------------------------------------------------------
 
   logic open_q;
+  logic count_ready;
 
-  // Open the port one cycle after reset
+  // Open the port one cycle after reset, once the counters are cleared
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b0;
     end else begin
-      open_q <= 1'b1;
+      open_q <= count_ready;
     end
   end
 
@@ -261,13 +330,16 @@ module clm_regs
   axi_resp_e                  b_resp_q;
   logic                       write_fire;
   logic                       ring_read_pending_q;
+  logic                       count_clear_busy;
 
   assign reg_host_aw_ready = open_q && !aw_held_q;
   assign reg_host_w_ready = open_q && !w_held_q;
 
   // Apply a write once address and data are both held and B is free.
-  // Writes wait behind a ring index read, which owns the table engine.
-  assign write_fire = aw_held_q && w_held_q && (!b_valid_q || host_reg_b_ready) && !ring_read_pending_q;
+  // Writes wait behind a ring index read, which owns the table engine, and
+  // behind a station counter clear that the counter pipeline has not taken.
+  assign write_fire = aw_held_q && w_held_q && (!b_valid_q || host_reg_b_ready)
+      && !ring_read_pending_q && !count_clear_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,17 +382,19 @@ module clm_regs
   // Write decode
   // -------------------------------------------------------------------
 
-  logic              write_ring_space;
-  logic [RING_W-1:0] write_ring;
-  logic              write_ring_host;
-  logic              write_known;
-  logic              write_full;
-  logic              write_apply;
+  logic                    write_ring_space;
+  logic       [RING_W-1:0] write_ring;
+  logic                    write_ring_host;
+  logic                    write_known;
+  logic                    write_full;
+  logic                    write_apply;
+  count_sel_t              write_count_sel;
 
   assign write_ring_space = (aw_addr_q >= ADDR_RING_BASE) && (aw_addr_q[1:0] == 2'b00)
       && ((aw_addr_q - ADDR_RING_BASE) < REG_ADDR_W'(RING_STRIDE * 512));
   assign write_ring = RING_W'((aw_addr_q - ADDR_RING_BASE) >> 3);
   assign write_ring_host = (aw_addr_q[2] == 1'b0);
+  assign write_count_sel = count_decode(aw_addr_q);
 
   always_comb begin
     case (aw_addr_q)
@@ -336,7 +410,7 @@ module clm_regs
           ADDR_CNT_DUPLICATE, ADDR_CNT_RETRY, ADDR_CNT_DROP, ADDR_CNT_ACK_SENT, ADDR_CNT_CTS_SENT,
           ADDR_CNT_BA_SENT, ADDR_CNT_CTS_NAV, ADDR_ECC_COUNTS, ADDR_ECC_LOST:
       write_known = 1'b1;
-      default: write_known = write_ring_space && ring_exists(write_ring);
+      default: write_known = (write_ring_space && ring_exists(write_ring)) || write_count_sel.known;
     endcase
   end
 
@@ -458,6 +532,7 @@ module clm_regs
   logic   [ TBL_DATA_W-1:0] tbl_done_data;
   logic                     tbl_command;
   logic                     tbl_command_ok;
+  logic                     tbl_key_read;
   logic                     tbl_start_valid;
   logic                     tbl_start_write;
   table_e                   tbl_start_table;
@@ -468,7 +543,11 @@ module clm_regs
   logic                     window_busy;
 
   assign tbl_command = write_apply && (aw_addr_q == ADDR_TBL_CMD) && (w_data_q[1:0] != 2'b00);
-  assign tbl_command_ok = !tbl_busy && (w_data_q[1:0] != 2'b11) && entry_exists(
+
+  // Refuse reads of the key tables, which are write-only
+  assign tbl_key_read = w_data_q[1] && ((tbl_table_q == 3'(TBL_KEY)) ||
+                                        (tbl_table_q == 3'(TBL_KEY_CTRL)));
+  assign tbl_command_ok = !tbl_busy && (w_data_q[1:0] != 2'b11) && !tbl_key_read && entry_exists(
       tbl_table_q, tbl_index_q
   );
   assign window_busy = tbl_busy && !tbl_ring_owner_q;
@@ -506,6 +585,9 @@ module clm_regs
       .reg_dma_tbl_wr_valid(reg_dma_tbl_wr_valid),
       .reg_dma_tbl_wr(reg_dma_tbl_wr),
       .dma_reg_tbl_wr_ready(dma_reg_tbl_wr_ready),
+      .reg_cry_tbl_wr_valid(reg_cry_tbl_wr_valid),
+      .reg_cry_tbl_wr(reg_cry_tbl_wr),
+      .cry_reg_tbl_wr_ready(cry_reg_tbl_wr_ready),
       .reg_agg_tbl_rd_valid(reg_agg_tbl_rd_valid),
       .reg_agg_tbl_rd_index(reg_agg_tbl_rd_index),
       .agg_reg_tbl_rd_ready(agg_reg_tbl_rd_ready),
@@ -699,9 +781,9 @@ module clm_regs
     tba_reg_event[TBA_REG_EV_RETRY],
     dag_reg_event[DAG_EV_DUPLICATE],
     dag_reg_event[DAG_EV_NO_SPACE],
-    dag_reg_event[DAG_EV_CUT],
-    dag_reg_event[DAG_EV_BAD_DELIM],
-    dag_reg_event[DAG_EV_BAD_FCS]
+    top_reg_cnt_err.phy_error,
+    top_reg_cnt_err.bad_delim,
+    top_reg_cnt_err.bad_fcs
   };
 
   // Count an event after a clear in the same cycle
@@ -717,6 +799,49 @@ module clm_regs
     end
   end
 
+  // Per-station, per-category and error counters
+  logic              count_read_done;
+  logic       [31:0] count_read_data;
+  logic              count_read_pending_q;
+  count_sel_t        read_count_sel;
+  logic              count_read_start;
+  logic              count_clear_start;
+
+  assign count_read_start  = read_take && read_count_sel.known;
+  assign count_clear_start = write_apply && write_count_sel.known;
+
+  clm_regs_count #(
+      .SMALL_BUILD(SMALL_BUILD)
+  ) u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tba_reg_cnt_tx_valid(tba_reg_cnt_tx_valid),
+      .tba_reg_cnt_tx(tba_reg_cnt_tx),
+      .ror_reg_cnt_rx_valid(ror_reg_cnt_rx_valid),
+      .ror_reg_cnt_rx(ror_reg_cnt_rx),
+      .ca_reg_cnt_ac(ca_reg_cnt_ac),
+      .top_count_ecc_uncorr(top_reg_cnt_err.ecc_uncorr),
+      .top_count_replay(top_reg_cnt_err.replay),
+      .top_count_mic_fail(top_reg_cnt_err.mic_fail),
+      .top_count_dma_error(top_reg_cnt_err.dma_error),
+      .top_count_sess_wr_valid      (tbl_start_valid && tbl_start_write
+                                     && (tbl_start_table == TBL_TX_SESS)),
+      .top_count_sess_wr_index($clog2(SESSIONS)'(tbl_start_index)),
+      .top_count_sess_wr_station(sess_station(tbl_data_q)),
+      .top_count_read_valid(count_read_start),
+      .top_count_read_station_space(read_count_sel.station_space),
+      .top_count_read_station(read_count_sel.station),
+      .top_count_read_index(read_count_sel.index),
+      .top_count_clear_valid(count_clear_start),
+      .top_count_clear_station_space(write_count_sel.station_space),
+      .top_count_clear_station(write_count_sel.station),
+      .top_count_clear_index(write_count_sel.index),
+      .count_top_read_done(count_read_done),
+      .count_top_read_data(count_read_data),
+      .count_top_clear_busy(count_clear_busy),
+      .count_top_ready(count_ready)
+  );
+
   // -------------------------------------------------------------------
   // Read channel
   // -------------------------------------------------------------------
@@ -730,7 +855,7 @@ module clm_regs
   axil_r_t                  r_q;
 
   assign reg_host_ar_ready = open_q && (!r_valid_q || host_reg_r_ready) && !ring_read_pending_q
-      && !ecc_log_refill;
+      && !count_read_pending_q && !ecc_log_refill;
   assign read_take = host_reg_ar_valid && reg_host_ar_ready;
   assign read_addr = host_reg_ar.addr;
   assign read_tsf_low = (read_addr == ADDR_TSF_LO);
@@ -738,6 +863,7 @@ module clm_regs
   assign read_ring_space = (read_addr >= ADDR_RING_BASE) && (read_addr[1:0] == 2'b00)
       && ((read_addr - ADDR_RING_BASE) < REG_ADDR_W'(RING_STRIDE * 512));
   assign read_ring = RING_W'((read_addr - ADDR_RING_BASE) >> 3);
+  assign read_count_sel = count_decode(read_addr);
 
   // Select the register read
   always_comb begin
@@ -799,7 +925,7 @@ module clm_regs
       ADDR_CNT_CTS_NAV: read_data = counter_q[10];
       ADDR_ECC_COUNTS: read_data = {stg_reg_uncorrectable_count, stg_reg_corrected_count};
       ADDR_ECC_LOST: read_data = 32'(stg_reg_lost_count);
-      default: read_known = 1'b0;
+      default: read_known = read_count_sel.known;
     endcase
   end
 
@@ -808,14 +934,21 @@ module clm_regs
     if (!rst_n) begin
       r_valid_q <= 1'b0;
       ring_read_pending_q <= 1'b0;
+      count_read_pending_q <= 1'b0;
     end else begin
       if (read_take && read_ring_space && ring_exists(read_ring)) begin
         ring_read_pending_q <= 1'b1;
+        r_valid_q <= 1'b0;
+      end else if (count_read_start) begin
+        count_read_pending_q <= 1'b1;
         r_valid_q <= 1'b0;
       end else if (read_take) begin
         r_valid_q <= 1'b1;
       end else if (ring_read_pending_q && tbl_done_valid && tbl_ring_owner_q) begin
         ring_read_pending_q <= 1'b0;
+        r_valid_q <= 1'b1;
+      end else if (count_read_pending_q && count_read_done) begin
+        count_read_pending_q <= 1'b0;
         r_valid_q <= 1'b1;
       end else if (host_reg_r_ready) begin
         r_valid_q <= 1'b0;
@@ -831,6 +964,9 @@ module clm_regs
       ring_read_host_q <= (read_addr[2] == 1'b0);
     end else if (ring_read_pending_q && tbl_done_valid && tbl_ring_owner_q) begin
       r_q.data <= 32'(ring_read_host_q ? tbl_done_data[79:64] : tbl_done_data[95:80]);
+      r_q.resp <= AXI_RESP_OKAY;
+    end else if (count_read_pending_q && count_read_done) begin
+      r_q.data <= count_read_data;
       r_q.resp <= AXI_RESP_OKAY;
     end
   end

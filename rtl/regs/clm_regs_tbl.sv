@@ -37,6 +37,11 @@ module clm_regs_tbl
     output tbl_wr_t reg_dma_tbl_wr,
     input  logic    dma_reg_tbl_wr_ready,
 
+    // Key halves and key slot control words to the crypto unit
+    output logic    reg_cry_tbl_wr_valid,
+    output tbl_wr_t reg_cry_tbl_wr,
+    input  logic    cry_reg_tbl_wr_ready,
+
     // Entry reads from each owner
     output logic                   reg_agg_tbl_rd_valid,
     output logic [TBL_INDEX_W-1:0] reg_agg_tbl_rd_index,
@@ -73,6 +78,7 @@ module clm_regs_tbl
     logic tba;
     logic ror;
     logic dma;
+    logic cry;
   } write_targets_t;
 
   logic                            busy_q;
@@ -111,6 +117,9 @@ module clm_regs_tbl
         write_start.dag = 1'b1;
         start_owner = OWNER_ROR;
       end
+      TBL_KEY, TBL_KEY_CTRL: begin
+        write_start.cry = 1'b1;
+      end
       default: begin
         write_start.dma = 1'b1;
         start_owner = OWNER_DMA;
@@ -124,6 +133,7 @@ module clm_regs_tbl
   assign write_taken.tba = reg_tba_tbl_wr_valid && tba_reg_tbl_wr_ready;
   assign write_taken.ror = reg_ror_tbl_wr_valid && ror_reg_tbl_wr_ready;
   assign write_taken.dma = reg_dma_tbl_wr_valid && dma_reg_tbl_wr_ready;
+  assign write_taken.cry = reg_cry_tbl_wr_valid && cry_reg_tbl_wr_ready;
 
   always_comb begin
     case (owner_q)
@@ -199,11 +209,13 @@ module clm_regs_tbl
   assign reg_tba_tbl_wr_valid = write_pending_q.tba;
   assign reg_ror_tbl_wr_valid = write_pending_q.ror;
   assign reg_dma_tbl_wr_valid = write_pending_q.dma;
+  assign reg_cry_tbl_wr_valid = write_pending_q.cry;
   assign reg_agg_tbl_wr = entry_q;
   assign reg_dag_tbl_wr = entry_q;
   assign reg_tba_tbl_wr = entry_q;
   assign reg_ror_tbl_wr = entry_q;
   assign reg_dma_tbl_wr = entry_q;
+  assign reg_cry_tbl_wr = entry_q;
 
   assign reg_agg_tbl_rd_valid = read_asked_q && (owner_q == OWNER_AGG);
   assign reg_tba_tbl_rd_valid = read_asked_q && (owner_q == OWNER_TBA);

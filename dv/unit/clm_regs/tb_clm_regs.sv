@@ -38,6 +38,11 @@ module tb_clm_regs
   localparam logic [15:0] ADDR_TSF_LO = 16'h0200;
   localparam logic [15:0] ADDR_TSF_HI = 16'h0204;
   localparam logic [15:0] ADDR_RING_BASE = 16'h1000;
+  localparam logic [15:0] ADDR_CNT_ECC_UNCORR = 16'h0548;
+  localparam logic [15:0] ADDR_CNT_AC_BASE = 16'h0600;
+  localparam logic [15:0] ADDR_CNT_STA_BASE = 16'h2000;
+  localparam int unsigned STA_COUNTERS = 7;
+  localparam int unsigned FLAT_COUNTERS = 24;
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b1;
@@ -59,54 +64,63 @@ module tb_clm_regs
   // Design under test
   // -------------------------------------------------------------------
 
-  logic                            aw_valid = 1'b0;
-  axil_ax_t                        aw = '0;
-  logic                            aw_ready;
-  logic                            w_valid = 1'b0;
-  axil_w_t                         w = '0;
-  logic                            w_ready;
-  logic                            b_valid;
-  axi_resp_e                       b_resp;
-  logic                            b_ready = 1'b1;
-  logic                            ar_valid = 1'b0;
-  axil_ax_t                        ar = '0;
-  logic                            ar_ready;
-  logic                            r_valid;
-  axil_r_t                         r;
-  logic                            r_ready = 1'b1;
-  cfg_t                            cfg;
-  logic         [       UNITS-1:0] wr_valid;
-  tbl_wr_t                         wr                            [UNITS];
-  logic         [       UNITS-1:0] wr_ready = '0;
-  logic         [             3:0] rd_valid;
-  logic         [ TBL_INDEX_W-1:0] rd_index                      [    4];
-  logic         [             3:0] rd_ready = '0;
-  logic         [             3:0] rd_data_valid = '0;
-  logic         [  TBL_DATA_W-1:0] rd_data                       [    4];
-  logic                            tsf_wr_valid;
-  logic         [            63:0] tsf_wr;
-  logic         [            63:0] tsf = 64'h0000_0001_FFFF_FF00;
-  logic                            doorbell_valid;
-  logic         [      RING_W-1:0] doorbell_ring;
-  logic         [RING_INDEX_W-1:0] doorbell_index;
-  logic         [    DMA_EV_W-1:0] dma_event = '0;
-  logic         [      RING_W-1:0] err_ring = '0;
-  logic         [    DAG_EV_W-1:0] dag_event = '0;
-  logic         [TBA_REG_EV_W-1:0] tba_event = '0;
-  logic         [CRY_REG_EV_W-1:0] cry_event = '0;
-  logic         [STG_REG_EV_W-1:0] stg_event = '0;
-  logic         [    RSP_EV_W-1:0] rsp_event = '0;
-  logic         [            15:0] scrub_interval;
-  logic                            inject_valid;
-  logic                            inject_rx;
-  logic                            inject_double;
-  logic                            log_valid;
-  logic                            log_ready;
-  stg_err_log_t                    log_record;
-  logic         [            15:0] corrected_count = '0;
-  logic         [            15:0] uncorrectable_count = '0;
-  logic         [            15:0] lost_count = '0;
-  logic                            irq;
+  logic                              aw_valid = 1'b0;
+  axil_ax_t                          aw = '0;
+  logic                              aw_ready;
+  logic                              w_valid = 1'b0;
+  axil_w_t                           w = '0;
+  logic                              w_ready;
+  logic                              b_valid;
+  axi_resp_e                         b_resp;
+  logic                              b_ready = 1'b1;
+  logic                              ar_valid = 1'b0;
+  axil_ax_t                          ar = '0;
+  logic                              ar_ready;
+  logic                              r_valid;
+  axil_r_t                           r;
+  logic                              r_ready = 1'b1;
+  cfg_t                              cfg;
+  logic           [       UNITS-1:0] wr_valid;
+  tbl_wr_t                           wr                            [UNITS];
+  logic                              key_wr_valid;
+  tbl_wr_t                           key_wr;
+  int unsigned                       key_writes = 0;
+  logic           [       UNITS-1:0] wr_ready = '0;
+  logic           [             3:0] rd_valid;
+  logic           [ TBL_INDEX_W-1:0] rd_index                      [    4];
+  logic           [             3:0] rd_ready = '0;
+  logic           [             3:0] rd_data_valid = '0;
+  logic           [  TBL_DATA_W-1:0] rd_data                       [    4];
+  logic                              tsf_wr_valid;
+  logic           [            63:0] tsf_wr;
+  logic           [            63:0] tsf = 64'h0000_0001_FFFF_FF00;
+  logic                              doorbell_valid;
+  logic           [      RING_W-1:0] doorbell_ring;
+  logic           [RING_INDEX_W-1:0] doorbell_index;
+  logic           [    DMA_EV_W-1:0] dma_event = '0;
+  logic           [      RING_W-1:0] err_ring = '0;
+  logic           [    DAG_EV_W-1:0] dag_event = '0;
+  logic           [TBA_REG_EV_W-1:0] tba_event = '0;
+  logic           [CRY_REG_EV_W-1:0] cry_event = '0;
+  logic           [STG_REG_EV_W-1:0] stg_event = '0;
+  logic           [    RSP_EV_W-1:0] rsp_event = '0;
+  logic                              cnt_tx_valid = 1'b0;
+  cnt_tx_event_t                     cnt_tx = '0;
+  logic                              cnt_rx_valid = 1'b0;
+  cnt_rx_event_t                     cnt_rx = '0;
+  cnt_ac_event_t                     cnt_ac = '0;
+  cnt_err_event_t                    cnt_err = '0;
+  logic           [            15:0] scrub_interval;
+  logic                              inject_valid;
+  logic                              inject_rx;
+  logic                              inject_double;
+  logic                              log_valid;
+  logic                              log_ready;
+  stg_err_log_t                      log_record;
+  logic           [            15:0] corrected_count = '0;
+  logic           [            15:0] uncorrectable_count = '0;
+  logic           [            15:0] lost_count = '0;
+  logic                              irq;
 
   clm_regs #(
       .SMALL_BUILD(SMALL_BUILD)
@@ -144,6 +158,9 @@ module tb_clm_regs
       .reg_dma_tbl_wr_valid(wr_valid[UNIT_DMA]),
       .reg_dma_tbl_wr(wr[UNIT_DMA]),
       .dma_reg_tbl_wr_ready(wr_ready[UNIT_DMA]),
+      .reg_cry_tbl_wr_valid(key_wr_valid),
+      .reg_cry_tbl_wr(key_wr),
+      .cry_reg_tbl_wr_ready(1'b1),
       .reg_agg_tbl_rd_valid(rd_valid[0]),
       .reg_agg_tbl_rd_index(rd_index[0]),
       .agg_reg_tbl_rd_ready(rd_ready[0]),
@@ -177,6 +194,12 @@ module tb_clm_regs
       .cry_reg_event(cry_event),
       .stg_reg_event(stg_event),
       .rsp_reg_event(rsp_event),
+      .tba_reg_cnt_tx_valid(cnt_tx_valid),
+      .tba_reg_cnt_tx(cnt_tx),
+      .ror_reg_cnt_rx_valid(cnt_rx_valid),
+      .ror_reg_cnt_rx(cnt_rx),
+      .ca_reg_cnt_ac(cnt_ac),
+      .top_reg_cnt_err(cnt_err),
       .reg_stg_scrub_interval(scrub_interval),
       .reg_stg_inject_valid(inject_valid),
       .reg_stg_inject_rx(inject_rx),
@@ -219,6 +242,9 @@ module tb_clm_regs
           taken[u].push_back(wr[u]);
           entries[u][int'({wr[u].table_id, wr[u].index})] = wr[u].data;
         end
+      end
+      if (key_wr_valid) begin
+        key_writes++;
       end
       if (doorbell_valid) begin
         doorbells[int'(doorbell_ring)] = doorbell_index;
@@ -603,7 +629,9 @@ module tb_clm_regs
         16'h0420,
         16'h052C,
         16'h053C,
-        16'h0548,
+        16'h0558,
+        16'h05FC,
+        16'h0650,
         16'h0FFC,
         16'h1002,
         16'h1838,
@@ -630,8 +658,13 @@ module tb_clm_regs
         errors++;
       end
     end
+    // Past the station counters, and the unused eighth word of each station
+    holes.push_back(ADDR_CNT_STA_BASE + 16'(32 * STATIONS));
+    holes.push_back(ADDR_CNT_STA_BASE + 16'h001C);
+    holes.push_back(ADDR_CNT_STA_BASE + 16'(32 * (STATIONS - 1) + 28));
+    holes.push_back(ADDR_CNT_STA_BASE + 16'h0006);
     for (int k = 0; k < 200; k++) begin
-      automatic logic [15:0] addr = 16'($urandom_range(16'h2000, 16'hFFFF));
+      automatic logic [15:0] addr = 16'($urandom_range(16'h3000, 16'hFFFF));
       read_resp(addr, data, resp);
       if (resp != AXI_RESP_SLVERR) begin
         $display("error: read of unmapped %h answered %0d", addr, resp);
@@ -771,9 +804,31 @@ module tb_clm_regs
       $display("error: both commands status %h", status);
       errors++;
     end
-    table_command(5, 0, 32'h1, status);
+    table_command(6, 0, 32'h1, status);
     if (status[2:0] != 3'b100) begin
-      $display("error: table 5 status %h", status);
+      $display("error: table 6 status %h", status);
+      errors++;
+    end
+
+    // Key tables take writes only, and the control word a slot of the build
+    table_command(int'(TBL_KEY), 512, 32'h1, status);
+    if (status[2:0] != 3'b010 || key_writes != 1 || key_wr.table_id != TBL_KEY) begin
+      $display("error: key half write status %h, %0d key writes", status, key_writes);
+      errors++;
+    end
+    table_command(int'(TBL_KEY_CTRL), 2 * STATIONS + 3, 32'h1, status);
+    if (status[2:0] != 3'b010 || key_writes != 2 || key_wr.table_id != TBL_KEY_CTRL) begin
+      $display("error: key slot write status %h, %0d key writes", status, key_writes);
+      errors++;
+    end
+    table_command(int'(TBL_KEY_CTRL), 2 * STATIONS + 4, 32'h1, status);
+    if (status[2:0] != 3'b100) begin
+      $display("error: key slot %0d status %h", 2 * STATIONS + 4, status);
+      errors++;
+    end
+    table_command(int'(TBL_KEY_CTRL), 0, 32'h2, status);
+    if (status[2:0] != 3'b100 || key_writes != 2) begin
+      $display("error: key slot read status %h", status);
       errors++;
     end
     table_command(3, 300, 32'h2, status);
@@ -885,10 +940,11 @@ module tb_clm_regs
     logic [31:0] data;
     for (int k = 0; k < 5; k++) begin
       @(negedge clk);
-      dag_event[DAG_EV_BAD_FCS]  = 1'b1;
+      cnt_err.bad_fcs = 1'b1;
       dag_event[DAG_EV_NO_SPACE] = (k < 2);
       tba_event[TBA_REG_EV_DROP] = 1'b1;
       @(negedge clk);
+      cnt_err   = '0;
       dag_event = '0;
       tba_event = '0;
     end
@@ -903,14 +959,14 @@ module tb_clm_regs
       begin
         @(posedge u_dut.write_fire);
         @(negedge clk);
-        dag_event[DAG_EV_BAD_FCS] = 1'b1;
+        cnt_err.bad_fcs = 1'b1;
         #1;
         if (!u_dut.write_apply) begin
           $display("error: event not aligned with the counter clear");
           errors++;
         end
         @(negedge clk);
-        dag_event = '0;
+        cnt_err = '0;
       end
     join
     expect_read(ADDR_CNT_BAD_FCS, 32'd1, "count after clear with an event");
@@ -935,6 +991,235 @@ module tb_clm_regs
     expect_read(ADDR_CNT_ACK_SENT + 16'h8, 32'd0, "block-ack counter after clear");
     expect_read(ADDR_CNT_ACK_SENT, 32'(want[RSP_EV_ACK]), "ACK counter after another clear");
     $display("tb_clm_regs: response counters checked");
+  endtask
+
+  // Per-station counters under random simultaneous events
+  int unsigned sta_want          [int] [STA_COUNTERS];
+  int          sess_station      [int];
+  int unsigned merged_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_count.rx_merge) merged_cycles++;
+  end
+
+  function automatic logic [15:0] sta_addr(input int unsigned station, input int unsigned index);
+    return ADDR_CNT_STA_BASE + 16'(32 * station + 4 * index);
+  endfunction
+
+  task automatic set_session_station(input int unsigned session, input int unsigned station);
+    tx_sess_entry_t entry;
+    logic [127:0] data;
+    logic [31:0] status;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.station = STA_W'(station);
+    entry.win_size = 7'd64;
+    data = 128'(entry);
+    write(ADDR_TBL_TABLE, 32'(TBL_TX_SESS));
+    write(ADDR_TBL_INDEX, 32'(session));
+    for (int i = 0; i < 4; i++) write(ADDR_TBL_DATA0 + 16'(4 * i), data[32*i+:32]);
+    write(ADDR_TBL_CMD, 32'h1);
+    wait_table_done(status);
+    sess_station[session] = station;
+  endtask
+
+  // Drive one cycle of random events and add them to the expected counts
+  task automatic drive_station_events(input int unsigned sessions_used, input int unsigned tx_gap,
+                                      input int unsigned rx_gap, ref int unsigned tx_wait,
+                                      ref int unsigned rx_wait, input int rx_station = -1,
+                                      input int unsigned rx_percent = 60);
+    @(negedge clk);
+    cnt_tx_valid = 1'b0;
+    cnt_rx_valid = 1'b0;
+    cnt_ac = '0;
+    if (tx_wait != 0) tx_wait--;
+    if (rx_wait != 0) rx_wait--;
+    if (tx_wait == 0 && $urandom_range(99) < 60) begin
+      int unsigned session;
+      session = $urandom_range(sessions_used - 1);
+      cnt_tx_valid = 1'b1;
+      cnt_tx = '0;
+      cnt_tx.txq.is_session = ($urandom_range(9) != 0);
+      cnt_tx.txq.session = SESS_W'(session);
+      cnt_tx.status = tx_status_e'($urandom_range(99) < 70 ? 0 : $urandom_range(1, 7));
+      cnt_tx.retries = 4'($urandom_range(15));
+      cnt_tx.octets = MPDU_LEN_W'($urandom_range(11454, 30));
+      if (cnt_tx.txq.is_session && sess_station.exists(session)) begin
+        int unsigned sta;
+        sta = sess_station[session];
+        if (cnt_tx.status == TXS_OK) begin
+          sta_want[sta][0]++;
+          sta_want[sta][1] += cnt_tx.octets;
+        end else begin
+          sta_want[sta][3]++;
+        end
+        sta_want[sta][2] += cnt_tx.retries;
+      end
+      tx_wait = tx_gap;
+    end
+    if (rx_wait == 0 && $urandom_range(99) < rx_percent) begin
+      cnt_rx_valid = 1'b1;
+      cnt_rx = '0;
+      cnt_rx.station = STA_W'(rx_station < 0 ? $urandom_range(STATIONS - 1) : rx_station);
+      cnt_rx.status = rx_status_e'($urandom_range(99) < 80 ? 0 : $urandom_range(1, 7));
+      cnt_rx.octets = MPDU_LEN_W'($urandom_range(11450, 24));
+      if (cnt_rx.status == RXS_OK) begin
+        sta_want[int'(cnt_rx.station)][5]++;
+        sta_want[int'(cnt_rx.station)][6] += cnt_rx.octets;
+      end
+      rx_wait = rx_gap;
+    end
+    if ($urandom_range(99) < 5) begin
+      int unsigned session;
+      session = $urandom_range(sessions_used - 1);
+      cnt_ac.session_timeout = 1'b1;
+      cnt_ac.session_timeout_txq.is_session = 1'b1;
+      cnt_ac.session_timeout_txq.session = SESS_W'(session);
+      if (sess_station.exists(session)) sta_want[sess_station[session]][4]++;
+    end
+  endtask
+
+  task automatic end_station_events();
+    @(negedge clk);
+    cnt_tx_valid = 1'b0;
+    cnt_rx_valid = 1'b0;
+    cnt_ac = '0;
+    repeat (16) @(negedge clk);
+  endtask
+
+  task automatic check_station_counts(input string when);
+    for (int sta = 0; sta < STATIONS; sta++) begin
+      for (int k = 0; k < STA_COUNTERS; k++) begin
+        int unsigned want;
+        want = sta_want.exists(sta) ? sta_want[sta][k] : 0;
+        expect_read(sta_addr(sta, k), want, $sformatf("station %0d counter %0d %s", sta, k, when));
+      end
+    end
+  endtask
+
+  task automatic test_station_counters();
+    int unsigned tx_wait = 0;
+    int unsigned rx_wait = 0;
+    int unsigned sessions_used;
+    logic [31:0] seen[int];
+    sessions_used = 6;
+    sta_want.delete();
+    sess_station.delete();
+
+    // Sessions 0 to 4 on three stations, so updates of one station meet in the pipeline
+    for (int s = 0; s < 5; s++) set_session_station(s, (s % 3) + 1);
+    check_station_counts("after reset");
+
+    // Completions every third cycle, receptions every second, timeouts now and then
+    for (int n = 0; n < 3000; n++) drive_station_events(sessions_used, 3, 2, tx_wait, rx_wait);
+    end_station_events();
+    check_station_counts("after random events");
+    $display("tb_clm_regs: station counters match after 3000 cycles of random events");
+
+    // Reads during traffic never go backwards and the final count is exact
+    fork
+      begin
+        for (int n = 0; n < 1500; n++) drive_station_events(sessions_used, 3, 2, tx_wait, rx_wait);
+        end_station_events();
+      end
+      begin
+        for (int n = 0; n < 60; n++) begin
+          logic [31:0] got;
+          int key;
+          key = $urandom_range(3 * STA_COUNTERS - 1);
+          read(sta_addr(1 + key / STA_COUNTERS, key % STA_COUNTERS), got);
+          if (seen.exists(key) && got < seen[key]) begin
+            $display("error: station counter %0d went back from %0d to %0d", key, seen[key], got);
+            errors++;
+          end
+          seen[key] = got;
+        end
+      end
+    join
+    check_station_counts("after reads in traffic");
+
+    // Receive completions every cycle for one station, beside transmit
+    // completions, so the receive queue fills and later events merge
+    for (int n = 0; n < 2000; n++) begin
+      drive_station_events(sessions_used, 3, 1, tx_wait, rx_wait, 2, 100);
+    end
+    end_station_events();
+    check_station_counts("after a receive burst of one station");
+    $display("tb_clm_regs: %0d cycles with merged receive events", merged_cycles);
+
+    // A clear meets an event of the same counter, which counts after it
+    fork
+      write(sta_addr(2, 0), 32'h0);
+      begin
+        @(posedge u_dut.write_fire);
+        @(negedge clk);
+        cnt_tx_valid = 1'b1;
+        cnt_tx = '0;
+        cnt_tx.txq.is_session = 1'b1;
+        cnt_tx.txq.session = SESS_W'(1);
+        cnt_tx.status = TXS_OK;
+        cnt_tx.octets = MPDU_LEN_W'(100);
+        @(negedge clk);
+        cnt_tx_valid = 1'b0;
+      end
+    join
+    repeat (8) @(negedge clk);
+    sta_want[2][0] = 1;
+    sta_want[2][1] += 100;
+    check_station_counts("after a clear with an event");
+
+    // A read and a clear of one counter in the same cycle: the read comes first
+    fork
+      expect_read(sta_addr(3, 5), sta_want[3][5], "read beside a clear");
+      write(sta_addr(3, 5), 32'h0);
+    join
+    sta_want[3][5] = 0;
+    check_station_counts("after a read beside a clear");
+    $display("tb_clm_regs: station counter reads and clears against events checked");
+  endtask
+
+  // Per-category and error counters in flops
+  task automatic test_flat_counters();
+    int unsigned want[FLAT_COUNTERS];
+    foreach (want[i]) want[i] = 0;
+    for (int n = 0; n < 400; n++) begin
+      @(negedge clk);
+      cnt_ac = '0;
+      cnt_err = '0;
+      cnt_ac.txop_won = AC_NUM'($urandom);
+      cnt_ac.internal_collision = AC_NUM'($urandom);
+      cnt_ac.rts_fail = AC_NUM'($urandom);
+      cnt_ac.response_timeout = AC_NUM'($urandom);
+      cnt_ac.foreign_ignored = AC_NUM'($urandom);
+      cnt_err.ecc_uncorr = 2'($urandom);
+      cnt_err.replay = 1'($urandom);
+      cnt_err.mic_fail = 1'($urandom);
+      cnt_err.dma_error = CNT_DMA_ERR_W'($urandom);
+      want[0] += $countones(cnt_err.ecc_uncorr);
+      want[1] += cnt_err.replay;
+      want[2] += cnt_err.mic_fail;
+      want[3] += $countones(cnt_err.dma_error);
+      for (int ac = 0; ac < AC_NUM; ac++) begin
+        want[4+ac] += cnt_ac.txop_won[ac];
+        want[8+ac] += cnt_ac.internal_collision[ac];
+        want[12+ac] += cnt_ac.rts_fail[ac];
+        want[16+ac] += cnt_ac.response_timeout[ac];
+        want[20+ac] += cnt_ac.foreign_ignored[ac];
+      end
+    end
+    @(negedge clk);
+    cnt_ac  = '0;
+    cnt_err = '0;
+    for (int i = 0; i < 4; i++) begin
+      expect_read(ADDR_CNT_ECC_UNCORR + 16'(4 * i), want[i], $sformatf("error counter %0d", i));
+    end
+    for (int i = 0; i < 20; i++) begin
+      expect_read(ADDR_CNT_AC_BASE + 16'(4 * i), want[4+i], $sformatf("category counter %0d", i));
+    end
+    write(ADDR_CNT_AC_BASE + 16'h8, 32'h0);
+    expect_read(ADDR_CNT_AC_BASE + 16'h8, 32'h0, "category counter after clear");
+    expect_read(ADDR_CNT_AC_BASE + 16'h4, want[5], "next category counter after the clear");
+    $display("tb_clm_regs: per-category and error counters checked");
   endtask
 
   // Make a record with every field random
@@ -1230,6 +1515,8 @@ module tb_clm_regs
     test_interrupts();
     test_counters();
     test_response_counters();
+    test_station_counters();
+    test_flat_counters();
     test_ecc();
     test_back_to_back();
     test_reset_in_traffic();
