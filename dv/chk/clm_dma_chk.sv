@@ -36,12 +36,24 @@ module clm_dma_chk
     input logic      [7:0] port_ready,
     input logic            drain_final_word,
     input logic            drain_data_word,
-    input logic            stg_dma_rx_last
+    input logic            stg_dma_rx_last,
+    input logic      [1:0] cpl_halted,
+    input logic      [1:0] cpl_take,
+    input logic            step_push,
+    input logic            step_in_ready
 );
 
   localparam int unsigned BURST_BYTES_MAX = 256;
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned READS_MAX = 32;
+
+  // A halted completion ring takes nothing
+  a_cpl_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) (cpl_halted & cpl_take) == '0);
+
+  // Consumer steps always find room
+  a_step_room :
+  assert property (@(posedge clk) disable iff (!rst_n) step_push |-> step_in_ready);
 
   // Read data is never held
   a_r_ready :
@@ -184,6 +196,10 @@ bind clm_dma clm_dma_chk u_dma_chk (
     .drain_final_word(u_drain.final_word),
     .drain_data_word(u_drain.take_word && (u_drain.state_q == 2'd1)),
     .stg_dma_rx_last(stg_dma_rx_last),
+    .cpl_halted({u_rx_cpl.halted_q, u_tx_cpl.halted_q}),
+    .cpl_take({u_rx_cpl.take, u_tx_cpl.take}),
+    .step_push(u_ring.step_push),
+    .step_in_ready(u_ring.step_in_ready),
     .port_ready({
       dma_reg_tbl_wr_ready,
       dma_reg_tbl_rd_ready,

@@ -33,6 +33,10 @@ module clm_stage_chk
     input logic        rx_out_push,
     input logic        rx_out_ready,
     input logic        rx_rsv_fits,
+    input logic        rx_entry_ready,
+    input logic        rx_entry_valid,
+    input logic        rx_entry_pop,
+    input logic        rx_entries_cover,
     input logic        pool_list_push,
     input logic        pool_list_ready,
     input logic        pool_in_reserve,
@@ -90,6 +94,16 @@ module clm_stage_chk
 
   a_rx_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) rx_out_push |-> rx_out_ready);
+
+  // Entry headers in flops: room at every close, one for every header read
+  a_rx_entry_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dag_stg_close_valid |-> rx_entry_ready);
+
+  a_rx_entry_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_entry_pop |-> rx_entry_valid);
+
+  a_rx_entries_cover :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_entries_cover);
 
   // Drain beats hold until taken
   logic        drain_hold_q;
@@ -164,6 +178,10 @@ bind clm_stage clm_stage_chk u_stage_chk (
     .rx_out_push(u_rx.out_push),
     .rx_out_ready(u_rx.out_ready),
     .rx_rsv_fits(32'(u_rx.free_q) >= 32'(u_rx.rsv_words)),
+    .rx_entry_ready(u_rx.entry_ready),
+    .rx_entry_valid(u_rx.entry_valid),
+    .rx_entry_pop(u_rx.entry_pop),
+    .rx_entries_cover(32'(u_rx.entries_q) >= 32'(u_rx.entry_count)),
     .pool_list_push(u_pool.list_push),
     .pool_list_ready(u_pool.list_ready),
     .pool_in_reserve(u_pool.in_reserve),

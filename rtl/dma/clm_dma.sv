@@ -8,9 +8,8 @@ module clm_dma
     input logic clk,
     input logic rst_n,
 
-    // Configuration and time
-    input cfg_t        reg_all_cfg,
-    input logic [63:0] ca_all_tsf,
+    // Configuration
+    input cfg_t reg_all_cfg,
 
     // Table access
     input  logic                      reg_dma_tbl_wr_valid,
@@ -28,8 +27,9 @@ module clm_dma
     input logic [RING_INDEX_W-1:0] reg_dma_doorbell_index,
 
     // Events
-    output logic [DMA_EV_W-1:0] dma_reg_event,
-    output logic [  RING_W-1:0] dma_reg_err_ring,
+    output logic           [DMA_EV_W-1:0] dma_reg_event,
+    output logic           [  RING_W-1:0] dma_reg_err_ring,
+    output dma_err_event_t                dma_reg_err_event,
 
     // Channel access
     output logic         dma_ca_qevent_valid,
@@ -62,9 +62,10 @@ module clm_dma
     // Receive staging drain
     input  logic        stg_dma_rx_valid,
     output logic        dma_stg_rx_ready,
-    input  logic [63:0] stg_dma_rx_data,
-    input  logic        stg_dma_rx_last,
-    input  logic        stg_dma_rx_error,
+    input  logic           [63:0] stg_dma_rx_data,
+    input  rx_stage_info_t        stg_dma_rx_info,
+    input  logic                  stg_dma_rx_last,
+    input  logic                  stg_dma_rx_error,
 
     // Receive reorder engine
     output logic        dma_ror_result_valid,
@@ -92,7 +93,7 @@ module clm_dma
 );
 
   localparam int unsigned TX_RINGS = AC_NUM + (SMALL_BUILD ? 16 : 256);
-  localparam int unsigned TX_SIDE_W = RING_W + RING_INDEX_W;
+  localparam int unsigned TX_SIDE_W = RING_W + RING_INDEX_W + SN_W + 6;
   localparam int unsigned CLIENT_DESC = 0;
   localparam int unsigned CLIENT_TX_DATA = 1;
   localparam int unsigned CLIENT_RX_RING = 2;
@@ -287,8 +288,10 @@ module clm_dma
       .desc_ring_halt_ring(halt_ring),
       .cpl_ring_done_valid(tx_done_valid),
       .ring_cpl_done_ready(tx_done_ready),
-      .cpl_ring_done_ring(tx_done_side[TX_SIDE_W-1:RING_INDEX_W]),
-      .cpl_ring_done_index(tx_done_side[RING_INDEX_W-1:0]),
+      .cpl_ring_done_ring(tx_done_side[TX_SIDE_W-1-:RING_W]),
+      .cpl_ring_done_index(tx_done_side[SN_W+6+:RING_INDEX_W]),
+      .cpl_ring_done_sn(tx_done_side[6+:SN_W]),
+      .cpl_ring_done_msdus(tx_done_side[5:0]),
       .dma_ca_qevent_valid(dma_ca_qevent_valid),
       .dma_ca_qevent(dma_ca_qevent)
   );
@@ -371,10 +374,10 @@ module clm_dma
       .clk(clk),
       .rst_n(rst_n),
       .cfg_rx_buf_size(reg_all_cfg.rx_buf_size),
-      .tsf_low(ca_all_tsf[31:0]),
       .stg_dma_rx_valid(stage_valid),
       .dma_stg_rx_ready(stage_ready),
       .stg_dma_rx_data(stg_dma_rx_data),
+      .stg_dma_rx_info(stg_dma_rx_info),
       .stg_dma_rx_last(stg_dma_rx_last),
       .stg_dma_rx_error(stg_dma_rx_error),
       .rxbuf_drain_valid(free_valid),
@@ -408,7 +411,12 @@ module clm_dma
     tx_cpl_data.msdus = 16'(tba_dma_cpl.msdus);
   end
 
-  assign tx_cpl_side = {tx_cpl_ring, tba_dma_cpl.desc_index + RING_INDEX_W'(tba_dma_cpl.msdus)};
+  assign tx_cpl_side = {
+    tx_cpl_ring,
+    tba_dma_cpl.desc_index + RING_INDEX_W'(tba_dma_cpl.msdus),
+    tba_dma_cpl.cpl.sn,
+    tba_dma_cpl.msdus
+  };
 
   clm_dma_cpl_wr #(
       .PHASE_BIT(TX_CPL_PHASE_BIT),
@@ -532,6 +540,7 @@ module clm_dma
     if (!rst_n) begin
       dma_reg_event <= '0;
       dma_reg_err_ring <= '0;
+      dma_reg_err_event <= '0;
     end else begin
       dma_reg_event <= '0;
       dma_reg_event[DMA_EV_TX_CPL] <= tx_cpl_written;
@@ -541,6 +550,14 @@ module clm_dma
       dma_reg_event[DMA_EV_TX_DATA_ERR] <= data_error;
       dma_reg_event[DMA_EV_RX_DATA_ERR] <= drain_error;
       dma_reg_event[DMA_EV_RX_RING_ERR] <= rxbuf_error;
+      dma_reg_err_event <= '{
+          desc_read_err: desc_error,
+          tx_data_read_err: data_error,
+          rx_ring_read_err: rxbuf_error,
+          rx_data_write_err: drain_error,
+          tx_cpl_write_err: tx_cpl_error,
+          rx_cpl_write_err: rx_cpl_error
+      };
       if (desc_error) begin
         dma_reg_err_ring <= desc_error_ring;
       end

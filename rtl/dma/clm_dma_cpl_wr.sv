@@ -49,6 +49,7 @@ module clm_dma_cpl_wr
   localparam int unsigned COUNT_W = $clog2(FLIGHT_DEPTH) + 1;
 
   ring_entry_t                    ring_q;
+  logic                           halted_q;
   logic        [RING_INDEX_W-1:0] producer_q;
   logic        [RING_INDEX_W-1:0] host_q;
   logic        [RING_INDEX_W-1:0] mask;
@@ -92,16 +93,28 @@ module clm_dma_cpl_wr
     end
   end
 
+  // Halt at a failed write until the host writes the ring entry again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_q <= 1'b0;
+    end else if (top_cpl_setup_valid) begin
+      halted_q <= 1'b0;
+    end else if (axi_cpl_b_valid && axi_cpl_b_error) begin
+      halted_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     cpl_top_state = '0;
     cpl_top_state.ring = ring_q;
     cpl_top_state.host_index = host_q;
     cpl_top_state.hw_index = producer_q;
+    cpl_top_state.halted = halted_q;
   end
 
   // Take a completion when the ring has room and the address register is free
   assign aw_free = !cpl_axi_aw_valid || axi_cpl_aw_ready;
-  assign take = src_cpl_valid && ring_q.valid && !ring_full && aw_free && w_in_ready
+  assign take = src_cpl_valid && ring_q.valid && !halted_q && !ring_full && aw_free && w_in_ready
                 && ((32'(side_count) + 32'(done_count)) < FLIGHT_DEPTH);
   assign cpl_src_ready = take;
 

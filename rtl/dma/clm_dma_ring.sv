@@ -52,6 +52,8 @@ module clm_dma_ring
     output logic                    ring_cpl_done_ready,
     input  logic [      RING_W-1:0] cpl_ring_done_ring,
     input  logic [RING_INDEX_W-1:0] cpl_ring_done_index,
+    input  logic [        SN_W-1:0] cpl_ring_done_sn,
+    input  logic [             5:0] cpl_ring_done_msdus,
 
     // Queue events toward channel access
     output logic         dma_ca_qevent_valid,
@@ -61,6 +63,10 @@ module clm_dma_ring
   localparam int unsigned TX_RINGS = AC_NUM + (SMALL_BUILD ? 16 : 256);
   localparam int unsigned TX_RING_W = $clog2(TX_RINGS);
   localparam int unsigned JOB_FIFO_DEPTH = 4;
+  localparam int unsigned STEP_FIFO_DEPTH = 4;
+  localparam int unsigned STEP_COUNT_W = $clog2(STEP_FIFO_DEPTH) + 1;
+  localparam int unsigned DONE_WIN = 64;
+  localparam int unsigned DONE_WIN_W = $clog2(DONE_WIN);
 
   typedef enum logic [2:0] {
     OP_DOORBELL = 3'd0,
@@ -69,7 +75,8 @@ module clm_dma_ring
     OP_READ     = 3'd3,
     OP_HALT     = 3'd4,
     OP_DONE     = 3'd5,
-    OP_FETCH    = 3'd6
+    OP_FETCH    = 3'd6,
+    OP_STEP     = 3'd7
   } ring_op_e;
 
   // One RAM word per transmit ring
@@ -81,6 +88,10 @@ module clm_dma_ring
     logic [RING_INDEX_W-1:0] producer;
     logic [RING_INDEX_W-1:0] fetch;
     logic [RING_INDEX_W-1:0] consumer;
+    // Session rings: SN at the consumer, and completions written ahead of it
+    logic [SN_W-1:0]                 consumer_sn;
+    logic [DONE_WIN-1:0]             done;
+    logic [DONE_WIN-1:0][5:0]        done_msdus;
   } ring_word_t;
 
   localparam int unsigned WORD_W = $bits(ring_word_t);
@@ -92,12 +103,17 @@ module clm_dma_ring
   logic                              op_valid_s0;
   logic           [      RING_W-1:0] ring_s0;
   logic           [RING_INDEX_W-1:0] index_s0;
+  logic           [        SN_W-1:0] sn_s0;
+  logic           [             5:0] msdus_s0;
   logic                              fetch_room;
+  logic                              step_room;
 
   ring_op_e                          op_s1;
   logic                              op_valid_s1;
   logic           [      RING_W-1:0] ring_s1;
   logic           [RING_INDEX_W-1:0] index_s1;
+  logic           [        SN_W-1:0] sn_s1;
+  logic           [             5:0] msdus_s1;
   logic           [  TBL_DATA_W-1:0] data_s1;
   desc_req_t                         fetch_s1;
   dma_ring_rd_t                      other_s1;
@@ -124,6 +140,20 @@ module clm_dma_ring
   logic                              next_halted_s1;
   ring_entry_t                       setup_entry_s1;
   tx_sess_entry_t                    session_entry_s1;
+  logic                              session_ring_s1;
+  logic           [        SN_W-1:0] done_offset_s1;
+  logic                              done_in_window_s1;
+  logic           [    DONE_WIN-1:0] done_merged_s1;
+  logic           [DONE_WIN-1:0][5:0] msdus_merged_s1;
+  logic           [  DONE_WIN_W-1:0] head_slot_s1;
+  logic                              head_done_s1;
+  logic                              step_more_s1;
+
+  logic                              step_push;
+  logic                              step_in_ready;
+  logic                              step_valid;
+  logic           [      RING_W-1:0] step_ring;
+  logic           [  STEP_COUNT_W-1:0] step_count;
 
   logic                              job_load;
 
@@ -131,11 +161,16 @@ module clm_dma_ring
   assign fetch_room = (32'(desc_ring_job_count) + 32'(op_valid_s1 && (op_s1 == OP_FETCH))
                        + 32'(ring_desc_job_valid)) < JOB_FIFO_DEPTH;
 
+  // A completion may leave a step behind it, so keep room for the one in flight
+  assign step_room = (32'(step_count) + 2) <= STEP_FIFO_DEPTH;
+
   always_comb begin
     op_valid_s0 = 1'b1;
     op_s0 = OP_DOORBELL;
     ring_s0 = top_ring_doorbell_ring;
     index_s0 = top_ring_doorbell_index;
+    sn_s0 = cpl_ring_done_sn;
+    msdus_s0 = cpl_ring_done_msdus;
     ring_top_setup_ready = 1'b0;
     ring_top_read_ready = 1'b0;
     ring_desc_halt_ready = 1'b0;
@@ -155,7 +190,10 @@ module clm_dma_ring
       op_s0 = OP_HALT;
       ring_s0 = desc_ring_halt_ring;
       ring_desc_halt_ready = 1'b1;
-    end else if (cpl_ring_done_valid) begin
+    end else if (step_valid) begin
+      op_s0 = OP_STEP;
+      ring_s0 = step_ring;
+    end else if (cpl_ring_done_valid && step_room) begin
       op_s0 = OP_DONE;
       ring_s0 = cpl_ring_done_ring;
       index_s0 = cpl_ring_done_index;
@@ -184,6 +222,8 @@ module clm_dma_ring
       op_s1 <= op_s0;
       ring_s1 <= ring_s0;
       index_s1 <= index_s0;
+      sn_s1 <= sn_s0;
+      msdus_s1 <= msdus_s0;
       data_s1 <= top_ring_setup_data;
       fetch_s1 <= agg_ring_fetch;
       other_s1 <= top_ring_read_other;
@@ -214,8 +254,28 @@ module clm_dma_ring
   assign halted_s1 = ring_halted_q[slot_s1];
   assign avail_s1 = word_s1.producer - word_s1.fetch;
 
-  // Never move the consumer index back when completions arrive out of ring order
+  // Never move the consumer index of a category ring back
   assign consumer_step_s1 = index_s1 - word_s1.consumer;
+
+  // Session rings resolve out of ring order. Mark each written completion by
+  // its SN, and move the consumer past the MPDU at its SN only when that
+  // MPDU is done, one MPDU per operation. MPDUs take SNs in ring order.
+  assign session_ring_s1 = (32'(ring_s1) >= AC_NUM);
+  assign done_offset_s1 = sn_s1 - word_s1.consumer_sn;
+  assign done_in_window_s1 = (32'(done_offset_s1) < DONE_WIN);
+  assign head_slot_s1 = word_s1.consumer_sn[DONE_WIN_W-1:0];
+
+  always_comb begin
+    done_merged_s1  = word_s1.done;
+    msdus_merged_s1 = word_s1.done_msdus;
+    if ((op_s1 == OP_DONE) && done_in_window_s1) begin
+      done_merged_s1[sn_s1[DONE_WIN_W-1:0]]  = 1'b1;
+      msdus_merged_s1[sn_s1[DONE_WIN_W-1:0]] = msdus_s1;
+    end
+  end
+
+  assign head_done_s1 = done_merged_s1[head_slot_s1];
+  assign step_more_s1 = head_done_s1 && done_merged_s1[head_slot_s1+1'b1];
   assign work_old_s1 = valid_s1 && !halted_s1 && (avail_s1 != '0);
   assign setup_entry_s1 = ring_entry_t'(data_s1[$bits(ring_entry_t)-1:0]);
   assign session_entry_s1 = tx_sess_entry_t'(data_s1[$bits(tx_sess_entry_t)-1:0]);
@@ -251,6 +311,7 @@ module clm_dma_ring
         next_word_s1.producer = '0;
         next_word_s1.fetch = '0;
         next_word_s1.consumer = '0;
+        next_word_s1.done = '0;
         next_valid_s1 = setup_entry_s1.valid && is_tx_s1;
         next_halted_s1 = 1'b0;
         ram_wr_en = is_tx_s1;
@@ -258,14 +319,26 @@ module clm_dma_ring
       OP_SESSION: begin
         next_word_s1.station = session_entry_s1.station;
         next_word_s1.ac = tid_to_ac(session_entry_s1.tid);
+        next_word_s1.consumer_sn = session_entry_s1.ssn;
+        next_word_s1.done = '0;
         ram_wr_en = is_tx_s1;
       end
       OP_HALT: begin
         next_halted_s1 = valid_s1;
       end
-      OP_DONE: begin
-        if (consumer_step_s1[RING_INDEX_W-1] == 1'b0) begin
-          next_word_s1.consumer = index_s1;
+      OP_DONE, OP_STEP: begin
+        if (!session_ring_s1) begin
+          if ((op_s1 == OP_DONE) && (consumer_step_s1[RING_INDEX_W-1] == 1'b0)) begin
+            next_word_s1.consumer = index_s1;
+          end
+        end else begin
+          next_word_s1.done = done_merged_s1;
+          next_word_s1.done_msdus = msdus_merged_s1;
+          if (head_done_s1) begin
+            next_word_s1.done[head_slot_s1] = 1'b0;
+            next_word_s1.consumer = word_s1.consumer + RING_INDEX_W'(msdus_merged_s1[head_slot_s1]);
+            next_word_s1.consumer_sn = word_s1.consumer_sn + 1'b1;
+          end
         end
         ram_wr_en = valid_s1;
       end
@@ -282,6 +355,25 @@ module clm_dma_ring
   end
 
   assign work_new_s1 = next_valid_s1 && !next_halted_s1 && (next_word_s1.producer != next_word_s1.fetch);
+
+  // Queue another step while the MPDU after the consumer is also done
+  assign step_push = op_valid_s1 && ((op_s1 == OP_DONE) || (op_s1 == OP_STEP)) && valid_s1 &&
+                     session_ring_s1 && step_more_s1;
+
+  clm_fifo #(
+      .WIDTH(RING_W),
+      .DEPTH(STEP_FIFO_DEPTH)
+  ) u_steps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(step_push),
+      .in_ready(step_in_ready),
+      .in_data(ring_s1),
+      .out_valid(step_valid),
+      .out_ready(op_valid_s0 && (op_s0 == OP_STEP)),
+      .out_data(step_ring),
+      .count(step_count)
+  );
 
   // Map a TID to its access category
   function automatic ac_e tid_to_ac(input logic [TID_W-1:0] tid);

@@ -6,16 +6,16 @@ module clm_dma_rx_drain
     input logic clk,
     input logic rst_n,
 
-    // Configuration and time
+    // Configuration
     input logic [15:0] cfg_rx_buf_size,
-    input logic [31:0] tsf_low,
 
     // Committed and skipped entries from receive staging
     input  logic        stg_dma_rx_valid,
     output logic        dma_stg_rx_ready,
-    input  logic [63:0] stg_dma_rx_data,
-    input  logic        stg_dma_rx_last,
-    input  logic        stg_dma_rx_error,
+    input  logic           [63:0] stg_dma_rx_data,
+    input  rx_stage_info_t        stg_dma_rx_info,
+    input  logic                  stg_dma_rx_last,
+    input  logic                  stg_dma_rx_error,
 
     // Free host buffers
     input  logic                  rxbuf_drain_valid,
@@ -65,7 +65,7 @@ module clm_dma_rx_drain
     logic [AXI_ADDR_W-1:0] addr;
     logic [15:0]           buf_index;
     logic [BURST_W-1:0]    bursts;
-    logic [31:0]           tsf;
+    rx_stage_info_t        info;
     logic                  too_long;
   } pend_t;
 
@@ -137,7 +137,7 @@ module clm_dma_rx_drain
 
   assign too_long = (32'(hdr.length) > 32'(cfg_rx_buf_size));
   assign pend_full = (wr_ptr_q[PTR_W] != rd_ptr_q[PTR_W]) && (wr_ptr_q[PTR_W-1:0] == rd_ptr_q[PTR_W-1:0]);
-  assign header_bursts = too_long ? '0
+  assign header_bursts = (too_long || stg_dma_rx_error) ? '0
       : BURST_W'(((32'(rxbuf_drain_addr[7:0]) + 32'(hdr.length) - 1) >> 8) + 1);
 
   assign take_header = (state_q == DRAIN_HEADER) && stg_dma_rx_valid
@@ -179,7 +179,7 @@ module clm_dma_rx_drain
           addr: rxbuf_drain_addr,
           buf_index: rxbuf_drain_index,
           bursts: header_bursts,
-          tsf: tsf_low,
+          info: stg_dma_rx_info,
           too_long: too_long
       };
     end
@@ -328,7 +328,7 @@ module clm_dma_rx_drain
       if ((state_q == DRAIN_DATA) && take_word && final_word) begin
         ecc_q[data_slot_q] <= ecc_sticky_q || stg_dma_rx_error;
       end else if (drain_rxbuf_ready) begin
-        ecc_q[wr_ptr_q[PTR_W-1:0]] <= 1'b0;
+        ecc_q[wr_ptr_q[PTR_W-1:0]] <= stg_dma_rx_error;
       end
       if (bd_done) begin
         write_error_q[bd_ptr_q[PTR_W-1:0]] <= bd_error_q || (b_pop && b_error);
@@ -366,7 +366,8 @@ module clm_dma_rx_drain
 
   always_comb begin
     drain_rxcpl = '0;
-    drain_rxcpl.tsf_low = rd_entry.tsf;
+    drain_rxcpl.tsf_low = rd_entry.info.tsf_low;
+    drain_rxcpl.rate = rd_entry.info.rate;
     drain_rxcpl.rssi = rd_entry.hdr.rssi;
     drain_rxcpl.sn = rd_entry.hdr.sn;
     drain_rxcpl.tid = rd_entry.hdr.tid;
@@ -397,6 +398,7 @@ module clm_dma_rx_drain
       dma_ror_result.buf_index <= rd_entry.buf_index;
       dma_ror_result.length <= body_length(rd_entry.hdr.length);
       dma_ror_result.status <= rd_status;
+      dma_ror_result.session_gen <= rd_entry.hdr.session_gen;
     end
   end
 

@@ -28,20 +28,23 @@ module clm_stage
     output stg_rd_t             stg_agg_rd_data,
 
     // Receive entries from the deaggregator
-    input  logic                           dag_stg_rsv_valid,
-    input  logic          [MPDU_LEN_W-1:0] dag_stg_rsv_length,
-    output logic                           stg_dag_rsv_ok,
-    input  logic                           dag_stg_wr_valid,
-    input  logic          [          63:0] dag_stg_wr_data,
-    input  logic                           dag_stg_close_valid,
-    input  rx_stage_hdr_t                  dag_stg_close_hdr,
+    input  logic                            dag_stg_rsv_valid,
+    input  logic           [MPDU_LEN_W-1:0] dag_stg_rsv_length,
+    input  logic           [MPDU_LEN_W-1:0] dag_stg_ask_length,
+    output logic                            stg_dag_rsv_ok,
+    input  logic                            dag_stg_wr_valid,
+    input  logic           [          63:0] dag_stg_wr_data,
+    input  logic                            dag_stg_close_valid,
+    input  rx_stage_hdr_t                   dag_stg_close_hdr,
+    input  rx_stage_info_t                  dag_stg_close_info,
 
     // Receive drain toward the DMA
-    output logic        stg_dma_rx_valid,
-    input  logic        dma_stg_rx_ready,
-    output logic [63:0] stg_dma_rx_data,
-    output logic        stg_dma_rx_last,
-    output logic        stg_dma_rx_error,
+    output logic                  stg_dma_rx_valid,
+    input  logic                  dma_stg_rx_ready,
+    output logic           [63:0] stg_dma_rx_data,
+    output rx_stage_info_t        stg_dma_rx_info,
+    output logic                  stg_dma_rx_last,
+    output logic                  stg_dma_rx_error,
 
     // Registers
     input  logic         [            15:0] reg_stg_scrub_interval,
@@ -55,6 +58,7 @@ module clm_stage
     output logic         [            15:0] stg_reg_uncorrectable_count,
     output logic         [            15:0] stg_reg_lost_count,
     output logic         [STG_REG_EV_W-1:0] stg_reg_event,
+    output stg_ecc_event_t                  stg_reg_ecc_event,
     output logic                            stg_all_init_done
 );
 
@@ -119,14 +123,17 @@ module clm_stage
       .rst_n(rst_n),
       .dag_stg_rsv_valid(dag_stg_rsv_valid),
       .dag_stg_rsv_length(dag_stg_rsv_length),
+      .dag_stg_ask_length(dag_stg_ask_length),
       .stg_dag_rsv_ok(stg_dag_rsv_ok),
       .dag_stg_wr_valid(dag_stg_wr_valid),
       .dag_stg_wr_data(dag_stg_wr_data),
       .dag_stg_close_valid(dag_stg_close_valid),
       .dag_stg_close_hdr(dag_stg_close_hdr),
+      .dag_stg_close_info(dag_stg_close_info),
       .stg_dma_rx_valid(stg_dma_rx_valid),
       .dma_stg_rx_ready(dma_stg_rx_ready),
       .stg_dma_rx_data(stg_dma_rx_data),
+      .stg_dma_rx_info(stg_dma_rx_info),
       .stg_dma_rx_last(stg_dma_rx_last),
       .stg_dma_rx_error(stg_dma_rx_error),
       .scrub_interval(reg_stg_scrub_interval),
@@ -150,7 +157,8 @@ module clm_stage
       .stg_reg_corrected_count(stg_reg_corrected_count),
       .stg_reg_uncorrectable_count(stg_reg_uncorrectable_count),
       .stg_reg_lost_count(stg_reg_lost_count),
-      .stg_reg_event(stg_reg_event)
+      .stg_reg_event(stg_reg_event),
+      .stg_reg_ecc_event(stg_reg_ecc_event)
   );
 
 endmodule

@@ -15,7 +15,8 @@ module clm_stage_log
     output logic         [            15:0] stg_reg_corrected_count,
     output logic         [            15:0] stg_reg_uncorrectable_count,
     output logic         [            15:0] stg_reg_lost_count,
-    output logic         [STG_REG_EV_W-1:0] stg_reg_event
+    output logic         [STG_REG_EV_W-1:0] stg_reg_event,
+    output stg_ecc_event_t                  stg_reg_ecc_event
 );
 
   localparam int unsigned LOG_DEPTH = 4;
@@ -38,6 +39,7 @@ module clm_stage_log
   logic         [15:0] uncorrectable_q;
   logic         [15:0] lost_q;
   logic                event_q;
+  stg_ecc_event_t      ecc_event_q;
 
   // Hold each buffer's events in its own queue
   clm_fifo #(
@@ -89,6 +91,7 @@ module clm_stage_log
       uncorrectable_q <= '0;
       lost_q <= '0;
       event_q <= 1'b0;
+      ecc_event_q <= '0;
     end else begin
       if (corrected_events != '0) begin
         corrected_q <= (32'(corrected_q) + 32'(corrected_events) > COUNT_MAX) ? 16'(COUNT_MAX)
@@ -103,6 +106,13 @@ module clm_stage_log
                                                               : lost_q + 16'(lost_events);
       end
       event_q <= (uncorrectable_events != '0);
+      ecc_event_q <= '{
+          tx_corrected: tx_log_valid && !tx_log_record.uncorrectable,
+          tx_uncorrectable: tx_log_valid && tx_log_record.uncorrectable,
+          rx_corrected: rx_log_valid && !rx_log_record.uncorrectable,
+          rx_uncorrectable: rx_log_valid && rx_log_record.uncorrectable,
+          log_lost: lost_events != '0
+      };
     end
   end
 
@@ -110,5 +120,6 @@ module clm_stage_log
   assign stg_reg_uncorrectable_count = uncorrectable_q;
   assign stg_reg_lost_count = lost_q;
   assign stg_reg_event = STG_REG_EV_W'(event_q) << STG_REG_EV_ECC_UNCORR;
+  assign stg_reg_ecc_event = ecc_event_q;
 
 endmodule

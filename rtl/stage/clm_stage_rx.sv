@@ -9,20 +9,23 @@ module clm_stage_rx
     input logic rst_n,
 
     // Deaggregator reservations, writes and closes
-    input  logic                           dag_stg_rsv_valid,
-    input  logic          [MPDU_LEN_W-1:0] dag_stg_rsv_length,
-    output logic                           stg_dag_rsv_ok,
-    input  logic                           dag_stg_wr_valid,
-    input  logic          [          63:0] dag_stg_wr_data,
-    input  logic                           dag_stg_close_valid,
-    input  rx_stage_hdr_t                  dag_stg_close_hdr,
+    input  logic           [MPDU_LEN_W-1:0] dag_stg_ask_length,
+    output logic                            stg_dag_rsv_ok,
+    input  logic                            dag_stg_rsv_valid,
+    input  logic           [MPDU_LEN_W-1:0] dag_stg_rsv_length,
+    input  logic                            dag_stg_wr_valid,
+    input  logic           [          63:0] dag_stg_wr_data,
+    input  logic                            dag_stg_close_valid,
+    input  rx_stage_hdr_t                   dag_stg_close_hdr,
+    input  rx_stage_info_t                  dag_stg_close_info,
 
     // Drain toward the DMA
-    output logic        stg_dma_rx_valid,
-    input  logic        dma_stg_rx_ready,
-    output logic [63:0] stg_dma_rx_data,
-    output logic        stg_dma_rx_last,
-    output logic        stg_dma_rx_error,
+    output logic                  stg_dma_rx_valid,
+    input  logic                  dma_stg_rx_ready,
+    output logic           [63:0] stg_dma_rx_data,
+    output rx_stage_info_t        stg_dma_rx_info,
+    output logic                  stg_dma_rx_last,
+    output logic                  stg_dma_rx_error,
 
     // Scrub, fault injection and status
     input  logic         [15:0] scrub_interval,
@@ -39,7 +42,8 @@ module clm_stage_rx
   localparam int unsigned PTR_W = ADDR_W + 1;
   localparam int unsigned CODE_W = 78;
   localparam int unsigned ENTRY_W = 12;
-  localparam int unsigned MAX_ENTRY_WORDS = 1 + (MPDU_MAX_11454 + 7) / 8;
+  localparam int unsigned ENTRY_DEPTH = 64;
+  localparam int unsigned ENTRY_COUNT_W = $clog2(ENTRY_DEPTH) + 1;
   localparam int unsigned OPEN_DEPTH = 8;
   localparam int unsigned HDR_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 8;
@@ -71,10 +75,17 @@ module clm_stage_rx
     logic [CODE_W-1:0] codeword;
   } header_entry_t;
 
+  // Entry header and fields as written at the close, in flops
   typedef struct packed {
-    logic [63:0] data;
-    logic        last;
-    logic        error;
+    rx_stage_hdr_t  hdr;
+    rx_stage_info_t info;
+  } entry_t;
+
+  typedef struct packed {
+    logic [63:0]    data;
+    rx_stage_info_t info;
+    logic           last;
+    logic           error;
   } out_beat_t;
 
   logic                                             sweep_active_q;
@@ -87,10 +98,14 @@ module clm_stage_rx
   logic          [          CODE_W-1:0]             rd_codeword;
 
   logic          [         ENTRY_W-1:0]             rsv_words;
+  logic          [         ENTRY_W-1:0]             ask_words;
   logic          [           PTR_W-1:0]             rsv_ptr_q;
   logic          [           PTR_W-1:0]             free_q;
   logic          [           PTR_W-1:0]             free_next;
-  logic          [             PTR_W:0]             rsv_need;
+  logic          [           PTR_W-1:0]             room;
+  logic          [   ENTRY_COUNT_W-1:0]             entries_q;
+  logic          [   ENTRY_COUNT_W-1:0]             entries_held;
+  logic                                             entry_pop;
 
   open_entry_t                                      open_push;
   logic                                             open_ready;
@@ -110,6 +125,11 @@ module clm_stage_rx
   logic                                             header_valid;
   header_entry_t                                    header_head;
   logic          [ $clog2(HDR_DEPTH):0]             header_count;
+  entry_t                                           entry_push;
+  logic                                             entry_ready;
+  logic                                             entry_valid;
+  entry_t                                           entry_head;
+  logic          [   ENTRY_COUNT_W-1:0]             entry_count;
   logic          [           PTR_W-1:0]             visible_ptr_q;
 
   logic                                             inject_armed_q;
@@ -123,9 +143,6 @@ module clm_stage_rx
   logic                                             drain_req;
   logic                                             drain_credit;
   logic                                             drain_grant;
-  rx_stage_hdr_t                                    hdr_s1;
-  logic          [         ENTRY_W-1:0]             hdr_words_s1;
-  logic          [           PTR_W-1:0]             visible_words;
   logic          [         ENTRY_W-1:0]             entry_words_s1;
   logic                                             skip_s1;
   logic          [           PTR_W-1:0]             release_words;
@@ -172,12 +189,23 @@ module clm_stage_rx
 
   // Reserve a header word and the MPDU words at each delimiter
   assign rsv_words = ENTRY_W'(1) + ENTRY_W'((32'(dag_stg_rsv_length) + 7) >> 3);
-  assign rsv_need = (PTR_W + 1)'(MAX_ENTRY_WORDS) +
-      (dag_stg_rsv_valid ? (PTR_W + 1)'(rsv_words) : '0);
+  assign ask_words = ENTRY_W'(1) + ENTRY_W'((32'(dag_stg_ask_length) + 7) >> 3);
 
-  // Offer room for the longest MPDU after any reservation arriving now
-  assign stg_dag_rsv_ok = init_done && ((PTR_W + 1)'(free_q) >= rsv_need) &&
+  // Answer for the delimiter length asked now, behind the reservation arriving now
+  assign room = free_q - (dag_stg_rsv_valid ? PTR_W'(rsv_words) : '0);
+  assign entries_held = entries_q + ENTRY_COUNT_W'(dag_stg_rsv_valid);
+  assign stg_dag_rsv_ok = init_done && (32'(room) >= 32'(ask_words)) &&
+      (entries_held < ENTRY_COUNT_W'(ENTRY_DEPTH)) &&
       (open_count < OPEN_COUNT_W'(OPEN_DEPTH - 1));
+
+  // Count entries from reservation until the drain takes their header
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entries_q <= '0;
+    end else if (dag_stg_rsv_valid != entry_pop) begin
+      entries_q <= dag_stg_rsv_valid ? entries_q + 1'b1 : entries_q - 1'b1;
+    end
+  end
 
   assign open_push.start = rsv_ptr_q;
   assign open_push.length = dag_stg_rsv_length;
@@ -226,6 +254,25 @@ module clm_stage_rx
   clm_stage_enc64 u_header_enc (
       .data(close_hdr),
       .codeword(close_codeword)
+  );
+
+  // Keep the header and fields in flops, so a bad header word loses no entry
+  assign entry_push.hdr  = close_hdr;
+  assign entry_push.info = dag_stg_close_info;
+
+  clm_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_entries (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(dag_stg_close_valid),
+      .in_ready(entry_ready),
+      .in_data(entry_push),
+      .out_valid(entry_valid),
+      .out_ready(entry_pop),
+      .out_data(entry_head),
+      .count(entry_count)
   );
 
   assign header_push.addr = ADDR_W'(open_head.start);
@@ -325,21 +372,18 @@ module clm_stage_rx
   // Read a header once it is written, then its data words
   assign drain_credit = (out_count <= OUT_COUNT_W'(OUT_DEPTH - 2));
   assign drain_req = init_done && drain_credit &&
-      (((drain_state_q == DRAIN_IDLE) && (drain_ptr_q != visible_ptr_q)) ||
+      (((drain_state_q == DRAIN_IDLE) && (drain_ptr_q != visible_ptr_q) && entry_valid) ||
        ((drain_state_q == DRAIN_DATA) && (words_left_q != '0)));
   assign drain_grant = slot_grant[SLOT_DRAIN];
 
-  // Size the entry from its header, never past the written entries
-  assign hdr_s1 = rx_stage_hdr_t'(data_s1);
-  assign hdr_words_s1 = ENTRY_W'((32'(hdr_s1.length) + 7) >> 3);
-  assign visible_words = visible_ptr_q - drain_ptr_q;
-  assign entry_words_s1 = (32'(hdr_words_s1) > 32'(visible_words)) ? ENTRY_W'(visible_words)
-                                                                    : hdr_words_s1;
-  assign skip_s1 = hdr_s1.skip;
+  // Size the entry from the flop copy of its header
+  assign entry_pop = (drain_state_q == DRAIN_HEADER);
+  assign entry_words_s1 = ENTRY_W'((32'(entry_head.hdr.length) + 7) >> 3);
+  assign skip_s1 = entry_head.hdr.skip;
 
-  // Drop every written entry behind a header that cannot be trusted
+  // Step over a skipped entry, and over the data of a bad header word
   assign drop_s1 = skip_s1 || uncorrectable_s1;
-  assign drop_words_s1 = uncorrectable_s1 ? visible_words : PTR_W'(entry_words_s1);
+  assign drop_words_s1 = PTR_W'(entry_words_s1);
   assign release_words = (drain_state_q == DRAIN_HEADER && drop_s1) ? drop_words_s1 :
                          PTR_W'(drain_grant);
 
@@ -431,9 +475,10 @@ module clm_stage_rx
       .codeword(scrub_codeword_s1)
   );
 
-  // Queue drained beats toward the DMA
+  // Queue drained beats toward the DMA, the header from its flop copy
   assign out_push = drain_s1_q;
-  assign out_push_beat.data = data_s1;
+  assign out_push_beat.data = header_s1_q ? 64'(entry_head.hdr) : data_s1;
+  assign out_push_beat.info = entry_head.info;
   assign out_push_beat.last = header_s1_q ? (drop_s1 || (entry_words_s1 == '0)) : last_s1_q;
   assign out_push_beat.error = uncorrectable_s1;
 
@@ -453,6 +498,7 @@ module clm_stage_rx
   );
 
   assign stg_dma_rx_data  = out_head.data;
+  assign stg_dma_rx_info  = out_head.info;
   assign stg_dma_rx_last  = out_head.last;
   assign stg_dma_rx_error = out_head.error;
 

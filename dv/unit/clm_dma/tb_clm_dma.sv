@@ -58,7 +58,6 @@ module tb_clm_dma
 
   // DUT ports
   cfg_t                            reg_all_cfg;
-  logic         [            63:0] ca_all_tsf;
   logic                            reg_dma_tbl_wr_valid;
   logic                            dma_reg_tbl_wr_ready;
   tbl_wr_t                         reg_dma_tbl_wr;
@@ -95,6 +94,8 @@ module tb_clm_dma
   logic                            stg_dma_rx_valid;
   logic                            dma_stg_rx_ready;
   logic         [            63:0] stg_dma_rx_data;
+  rx_stage_info_t                  stg_dma_rx_info;
+  dma_err_event_t                  dma_reg_err_event;
   logic                            stg_dma_rx_last;
   logic                            stg_dma_rx_error;
   logic                            dma_ror_result_valid;
@@ -124,7 +125,6 @@ module tb_clm_dma
       .clk(clk),
       .rst_n(rst_n),
       .reg_all_cfg(reg_all_cfg),
-      .ca_all_tsf(ca_all_tsf),
       .reg_dma_tbl_wr_valid(reg_dma_tbl_wr_valid),
       .dma_reg_tbl_wr_ready(dma_reg_tbl_wr_ready),
       .reg_dma_tbl_wr(reg_dma_tbl_wr),
@@ -138,6 +138,7 @@ module tb_clm_dma
       .reg_dma_doorbell_index(reg_dma_doorbell_index),
       .dma_reg_event(dma_reg_event),
       .dma_reg_err_ring(dma_reg_err_ring),
+      .dma_reg_err_event(dma_reg_err_event),
       .dma_ca_qevent_valid(dma_ca_qevent_valid),
       .dma_ca_qevent(dma_ca_qevent),
       .agg_dma_desc_req_valid(agg_dma_desc_req_valid),
@@ -161,6 +162,7 @@ module tb_clm_dma
       .stg_dma_rx_valid(stg_dma_rx_valid),
       .dma_stg_rx_ready(dma_stg_rx_ready),
       .stg_dma_rx_data(stg_dma_rx_data),
+      .stg_dma_rx_info(stg_dma_rx_info),
       .stg_dma_rx_last(stg_dma_rx_last),
       .stg_dma_rx_error(stg_dma_rx_error),
       .dma_ror_result_valid(dma_ror_result_valid),
@@ -426,6 +428,8 @@ module tb_clm_dma
   queue_event_t                  qevent_seen         [       $];
   ror_result_t                   ror_seen            [       $];
   int unsigned                   event_count         [DMA_EV_W];
+  int unsigned                   rx_write_err_pulses = 0;
+  int unsigned                   desc_err_pulses = 0;
   logic         [    RING_W-1:0] err_ring_seen;
   int unsigned                   data_ready_pct = 70;
   int unsigned                   desc_ready_pct = 80;
@@ -442,9 +446,10 @@ module tb_clm_dma
         if (dma_reg_event[i]) event_count[i]++;
       end
       if (dma_reg_event[DMA_EV_DESC_ERR]) err_ring_seen = dma_reg_err_ring;
+      if (dma_reg_err_event.rx_data_write_err) rx_write_err_pulses++;
+      if (dma_reg_err_event.desc_read_err) desc_err_pulses++;
       agg_dma_data_ready <= (($urandom % 100) < data_ready_pct);
       agg_dma_desc_ready <= (($urandom % 100) < desc_ready_pct);
-      ca_all_tsf <= ca_all_tsf + 1;
     end else begin
       agg_dma_data_ready <= 1'b0;
       agg_dma_desc_ready <= 1'b0;
@@ -662,9 +667,11 @@ module tb_clm_dma
   } rxbuf_t;
 
   typedef struct {
-    rx_stage_hdr_t hdr;
-    logic [7:0]    data[];
-    bit            ecc;
+    rx_stage_hdr_t  hdr;
+    rx_stage_info_t info;
+    logic [7:0]     data[];
+    bit             ecc;
+    bit             hdr_ecc;
   } stage_entry_t;
 
   rxbuf_t      buffers   [$];
@@ -692,12 +699,13 @@ module tb_clm_dma
 
   task automatic stage_send(input stage_entry_t e);
     int unsigned words;
-    words = (e.hdr.skip) ? 0 : (e.data.size() + 7) / 8;
+    words = (e.hdr.skip || e.hdr_ecc) ? 0 : (e.data.size() + 7) / 8;
     @(negedge clk);
     stg_dma_rx_valid = 1'b1;
     stg_dma_rx_data  = 64'(e.hdr);
+    stg_dma_rx_info  = e.info;
     stg_dma_rx_last  = (words == 0);
-    stg_dma_rx_error = 1'b0;
+    stg_dma_rx_error = e.hdr_ecc;
     do @(posedge clk); while (!dma_stg_rx_ready);
     for (int unsigned w = 0; w < words; w++) begin
       logic [63:0] d;
@@ -710,6 +718,7 @@ module tb_clm_dma
       @(negedge clk);
       stg_dma_rx_valid = 1'b1;
       stg_dma_rx_data  = d;
+      stg_dma_rx_info  = '0;
       stg_dma_rx_last  = (w == words - 1);
       stg_dma_rx_error = e.ecc && (w == words / 2);
       do @(posedge clk); while (!dma_stg_rx_ready);
@@ -731,9 +740,11 @@ module tb_clm_dma
     e.hdr.tid = 4'(session ? 5 : 0);
     e.hdr.sn = SN_W'(sn);
     e.hdr.rssi = -8'sd40;
+    e.info = rx_stage_info_t'({$urandom, $urandom});
     e.data = new[length];
     foreach (e.data[k]) e.data[k] = 8'($urandom);
     e.ecc = 1'b0;
+    e.hdr_ecc = 1'b0;
     return e;
   endfunction
 
@@ -984,22 +995,111 @@ module tb_clm_dma
     table_read(1, state);
     check(state.hw_index == 16'(index), "slots not returned after a failed completion write");
 
-    $display("phase: a late completion never moves the consumer index back");
+    $display("phase: the failed completion ring halts until its entry is written again");
+    table_read(RING_TX_CPL, state);
+    check(state.halted, "completion ring not halted after a failed write");
     begin
       tx_cpl_req_t c;
+      logic [127:0] word;
+      logic [7:0] zeros[];
+      tx_cpl_t written;
+      bit taken;
       c = '0;
       c.txq.session = 8'd1;
       c.desc_index = 16'(index - 10);
       c.msdus = 6'd1;
+      c.cpl.cookie = 32'hC0FF_EE01;
+      taken = 1'b0;
+      fork
+        begin
+          @(negedge clk);
+          tba_dma_cpl_valid = 1'b1;
+          tba_dma_cpl = c;
+          do @(posedge clk); while (!dma_tba_cpl_ready);
+          tba_dma_cpl_valid <= 1'b0;
+          taken = 1'b1;
+        end
+        begin
+          tick(300);
+          check(!taken, "completion taken by a halted ring");
+          zeros = new[16 * 16];
+          foreach (zeros[k]) zeros[k] = 8'd0;
+          mem_write(TX_CPL_BASE, zeros);
+          ring_setup(RING_TX_CPL, TX_CPL_BASE, 4);
+        end
+      join
+      wait_cpl(TX_CPL_BASE, 4, 0, 63, word);
+      written = tx_cpl_t'(word);
+      check(written.cookie == 32'hC0FF_EE01, "waiting completion not written after the restart");
+      table_read(RING_TX_CPL, state);
+      check(!state.halted && state.hw_index == 16'd1, "completion ring state after the restart");
+    end
+
+    $display("phase: a late completion never moves the consumer index back");
+    tick(200);
+    table_read(1, state);
+    check(state.hw_index == 16'(index), $sformatf("consumer moved back to %0d", state.hw_index));
+    ring_setup(RING_TX_CPL, TX_CPL_BASE, 4);
+  endtask
+
+  // Session ring 7 from SSN 4092: completions written out of ring order
+  task automatic test_out_of_order();
+    tx_sess_entry_t s;
+    dma_ring_rd_t state;
+    int unsigned msdus[10];
+    int unsigned first[10];
+    bit done[10];
+    int unsigned order[10];
+    int unsigned expected;
+    int unsigned slot;
+    $display("phase: session ring completions out of ring order");
+    order = '{1, 2, 0, 4, 3, 6, 7, 5, 9, 8};
+    s = '0;
+    s.valid = 1'b1;
+    s.station = STA_W'(5);
+    s.tid = 4'd6;
+    s.ssn = SN_W'(4092);
+    table_write(TBL_TX_SESS, 3, 128'(s));
+    ring_setup(7, RING_S0_BASE, 4);
+    slot = 0;
+    for (int i = 0; i < 10; i++) begin
+      msdus[i] = 1 + (i * 7) % 3;
+      first[i] = slot;
+      slot += msdus[i];
+      done[i] = 1'b0;
+    end
+    foreach (order[k]) begin
+      tx_cpl_req_t c;
+      int unsigned i;
+      i = order[k];
+      c = '0;
+      c.txq.is_session = 1'b1;
+      c.txq.session = SESS_W'(3);
+      c.desc_index = 16'(first[i]);
+      c.msdus = 6'(msdus[i]);
+      c.cpl.sn = SN_W'(4092 + i);
+      c.cpl.cookie = 32'(i);
       @(negedge clk);
       tba_dma_cpl_valid = 1'b1;
       tba_dma_cpl = c;
       do @(posedge clk); while (!dma_tba_cpl_ready);
       tba_dma_cpl_valid <= 1'b0;
+      done[i] = 1'b1;
+
+      // The consumer passes the MPDUs done in ring order from the first
+      expected = 0;
+      for (int j = 0; j < 10 && done[j]; j++) expected += msdus[j];
+      // Give the completion write time for its response
+      for (int w = 0; w < 40; w++) begin
+        tick(50);
+        table_read(7, state);
+        if (state.hw_index == 16'(expected)) break;
+      end
+      tick(100);
+      table_read(7, state);
+      check(state.hw_index == 16'(expected), $sformatf(
+            "after SN %0d the consumer is %0d, expected %0d", 4092 + i, state.hw_index, expected));
     end
-    tick(200);
-    table_read(1, state);
-    check(state.hw_index == 16'(index), $sformatf("consumer moved back to %0d", state.hw_index));
     ring_setup(RING_TX_CPL, TX_CPL_BASE, 4);
   endtask
 
@@ -1036,7 +1136,9 @@ module tb_clm_dma
     int unsigned ror_n;
     int unsigned errors_before;
     int unsigned written_before;
+    int unsigned pulses_before;
     errors_before  = event_count[DMA_EV_RX_DATA_ERR];
+    pulses_before  = rx_write_err_pulses;
     written_before = event_count[DMA_EV_RX_CPL];
     $display("phase: receive drain of committed and skipped entries");
     entries.push_back(make_entry(100, 1'b0, 1'b0, 10));
@@ -1052,6 +1154,11 @@ module tb_clm_dma
     entries.push_back(make_entry(17, 1'b0, 1'b1, 103));
     entries.push_back(make_entry(RX_BUF_SIZE, 1'b0, 1'b0, 16));
     entries.push_back(make_entry(16, 1'b0, 1'b1, 104));
+    entries.push_back(make_entry(400, 1'b0, 1'b0, 17));
+    entries[12].hdr_ecc = 1'b1;
+    entries.push_back(make_entry(90, 1'b0, 1'b1, 105));
+    entries[13].hdr_ecc = 1'b1;
+    entries.push_back(make_entry(48, 1'b0, 1'b0, 18));
     for (int i = 0; i < 3; i++) begin
       rx_cpl_t r;
       r = '0;
@@ -1085,12 +1192,14 @@ module tb_clm_dma
       status = RXS_OK;
       if (entries[i].data.size() > RX_BUF_SIZE) begin
         status = RXS_TOO_LONG;
+      end else if (entries[i].hdr_ecc) begin
+        status = RXS_ECC;
       end else if (region_resp(b.addr) != AXI_RESP_OKAY) begin
         status = RXS_WRITE_ERR;
       end else if (entries[i].ecc) begin
         status = RXS_ECC;
       end
-      if (status == RXS_OK || status == RXS_ECC) begin
+      if ((status == RXS_OK || status == RXS_ECC) && !entries[i].hdr_ecc) begin
         for (int k = 0; k < entries[i].data.size(); k++) begin
           if (mem_byte(b.addr + k) != entries[i].data[k]) begin
             check(1'b0, $sformatf("entry %0d octet %0d in buffer %0d", i, k, b.index));
@@ -1125,7 +1234,8 @@ module tb_clm_dma
         end while (c.in_session && cpl_n < 32);
         check(
             c.buf_index == 16'(b.index) && c.length == body_octets(entries[i].hdr.length) && c.status == status
-              && c.sn == entries[i].hdr.sn && c.station == entries[i].hdr.station && c.rssi == entries[i].hdr.rssi,
+              && c.sn == entries[i].hdr.sn && c.station == entries[i].hdr.station && c.rssi == entries[i].hdr.rssi
+              && c.rate == entries[i].info.rate && c.tsf_low == entries[i].info.tsf_low,
             $sformatf("entry %0d completion %p", i, c));
       end
     end
@@ -1140,6 +1250,8 @@ module tb_clm_dma
       ror_n++;
     end
     check(ror_seen.size() == 0, "extra reorder results");
+    check(rx_write_err_pulses - pulses_before == write_errors, $sformatf(
+          "%0d receive write error pulses", rx_write_err_pulses - pulses_before));
     check(event_count[DMA_EV_RX_DATA_ERR] - errors_before == write_errors, $sformatf(
           "%0d receive write errors", event_count[DMA_EV_RX_DATA_ERR] - errors_before));
     check(event_count[DMA_EV_RX_CPL] - written_before == cpl_n - cpl_first, $sformatf(
@@ -1264,7 +1376,7 @@ module tb_clm_dma
     ring_setup(RING_TX_CPL, TX_CPL_BASE, 4);
     ring_setup(RING_RX_BUF, RX_BUF_BASE, 5);
     ring_setup(RING_RX_CPL, RX_CPL_BASE, 5);
-    post_buffers(12, 3);
+    post_buffers(15, 3);
     fill_descs(RING_VO_BASE, 6, 8, 4);
     doorbell(3, 14);
     fork
@@ -1319,7 +1431,6 @@ module tb_clm_dma
 
   initial begin
     idle_inputs();
-    ca_all_tsf = '0;
     rst_n = 1'b0;
     tick(5);
     rst_n <= 1'b1;
@@ -1330,6 +1441,7 @@ module tb_clm_dma
     test_descriptor_error();
     test_data(60, "transmit data with backpressure and errors");
     test_tx_completions();
+    test_out_of_order();
     test_receive();
     test_reset();
     test_mixed();

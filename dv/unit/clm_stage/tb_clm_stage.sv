@@ -58,14 +58,17 @@ module tb_clm_stage;
   stg_rd_t                          stg_agg_rd_data;
   logic                             dag_stg_rsv_valid;
   logic          [  MPDU_LEN_W-1:0] dag_stg_rsv_length;
+  logic          [  MPDU_LEN_W-1:0] dag_stg_ask_length;
   logic                             stg_dag_rsv_ok;
   logic                             dag_stg_wr_valid;
   logic          [            63:0] dag_stg_wr_data;
   logic                             dag_stg_close_valid;
   rx_stage_hdr_t                    dag_stg_close_hdr;
+  rx_stage_info_t                   dag_stg_close_info;
   logic                             stg_dma_rx_valid;
   logic                             dma_stg_rx_ready;
   logic          [            63:0] stg_dma_rx_data;
+  rx_stage_info_t                   stg_dma_rx_info;
   logic                             stg_dma_rx_last;
   logic                             stg_dma_rx_error;
   logic          [            15:0] reg_stg_scrub_interval;
@@ -79,6 +82,7 @@ module tb_clm_stage;
   logic          [            15:0] stg_reg_uncorrectable_count;
   logic          [            15:0] stg_reg_lost_count;
   logic          [STG_REG_EV_W-1:0] stg_reg_event;
+  stg_ecc_event_t                   stg_reg_ecc_event;
   logic                             stg_all_init_done;
 
   clm_stage #(
@@ -103,14 +107,17 @@ module tb_clm_stage;
       .stg_agg_rd_data(stg_agg_rd_data),
       .dag_stg_rsv_valid(dag_stg_rsv_valid),
       .dag_stg_rsv_length(dag_stg_rsv_length),
+      .dag_stg_ask_length(dag_stg_ask_length),
       .stg_dag_rsv_ok(stg_dag_rsv_ok),
       .dag_stg_wr_valid(dag_stg_wr_valid),
       .dag_stg_wr_data(dag_stg_wr_data),
       .dag_stg_close_valid(dag_stg_close_valid),
       .dag_stg_close_hdr(dag_stg_close_hdr),
+      .dag_stg_close_info(dag_stg_close_info),
       .stg_dma_rx_valid(stg_dma_rx_valid),
       .dma_stg_rx_ready(dma_stg_rx_ready),
       .stg_dma_rx_data(stg_dma_rx_data),
+      .stg_dma_rx_info(stg_dma_rx_info),
       .stg_dma_rx_last(stg_dma_rx_last),
       .stg_dma_rx_error(stg_dma_rx_error),
       .reg_stg_scrub_interval(reg_stg_scrub_interval),
@@ -124,6 +131,7 @@ module tb_clm_stage;
       .stg_reg_uncorrectable_count(stg_reg_uncorrectable_count),
       .stg_reg_lost_count(stg_reg_lost_count),
       .stg_reg_event(stg_reg_event),
+      .stg_reg_ecc_event(stg_reg_ecc_event),
       .stg_all_init_done(stg_all_init_done)
   );
 
@@ -150,6 +158,9 @@ module tb_clm_stage;
   int unsigned  header_errors = 0;
   bit           rx_header_inject_req = 1'b0;
   bit           dma_busy = 1'b0;
+  bit           fill_mode = 1'b0;
+  bit           writer_pause = 1'b0;
+  int unsigned  ecc_pulses = 0;
   stg_err_log_t last_log;
 
   // Injection requests, taken by the writer of the chosen buffer
@@ -438,10 +449,11 @@ module tb_clm_stage;
   } rx_rsv_t;
 
   typedef struct {
-    rx_stage_hdr_t hdr;
-    logic [63:0]   words[$];
-    bit            bad[$];
-    bit            hdr_bad;
+    rx_stage_hdr_t  hdr;
+    rx_stage_info_t info;
+    logic [63:0]    words[$];
+    bit             bad[$];
+    bit             hdr_bad;
   } rx_entry_t;
 
   rx_rsv_t   rx_reserved[$];
@@ -459,19 +471,25 @@ module tb_clm_stage;
     return $urandom_range(14, MPDU_MAX_11454);
   endfunction
 
-  // Deaggregator reservations: sample the level, reserve in the next cycle
+  // Deaggregator reservations: ask with a delimiter length, reserve it in the next cycle
   initial begin : reserver
     bit          want;
     bit          rsv_next;
     int unsigned length_next;
+    int unsigned length_ask;
     rsv_next = 1'b0;
     length_next = 0;
     dag_stg_rsv_valid = 1'b0;
     dag_stg_rsv_length = '0;
+    dag_stg_ask_length = '0;
     forever begin
       @(negedge clk);
       if (!rst_n) begin
         dag_stg_rsv_valid = 1'b0;
+        rsv_next = 1'b0;
+        continue;
+      end
+      if (fill_mode) begin
         rsv_next = 1'b0;
         continue;
       end
@@ -481,12 +499,14 @@ module tb_clm_stage;
         rx_reserved.push_back('{length: length_next, rsv_cycle: cycle});
       end
       rsv_next = 1'b0;
+      length_ask = draw_length();
+      dag_stg_ask_length = MPDU_LEN_W'(length_ask);
       #1;
       want = ($urandom_range(99) < mpdu_pct);
       if (rx_run && want && (rx_reserved.size() + 32'(dag_stg_rsv_valid) < MAX_OPEN)) begin
         if (stg_dag_rsv_ok) begin
           rsv_next = 1'b1;
-          length_next = draw_length();
+          length_next = length_ask;
         end else begin
           rx_no_space++;
         end
@@ -508,25 +528,27 @@ module tb_clm_stage;
     dag_stg_wr_data = '0;
     dag_stg_close_valid = 1'b0;
     dag_stg_close_hdr = '0;
+    dag_stg_close_info = '0;
     forever begin
       @(negedge clk);
       dag_stg_wr_valid = 1'b0;
       dag_stg_close_valid = 1'b0;
       rx_inject_driven = 1'b0;
-      if (!rst_n || rx_reserved.size() == 0 || rx_reserved[0].rsv_cycle >= cycle) begin
+      if (!rst_n || writer_pause || rx_reserved.size() == 0 || rx_reserved[0].rsv_cycle >= cycle) begin
         continue;
       end
       rsv = rx_reserved[0];
       epoch = reset_epoch;
       words = (rsv.length + 7) / 8;
-      cut = ($urandom_range(19) == 0) || rx_header_inject_req;
-      written = rx_header_inject_req ? 0 : cut ? $urandom_range(words - 1) : words;
+      cut = !rx_header_inject_req && ($urandom_range(19) == 0);
+      written = cut ? $urandom_range(words - 1) : words;
       entry.words.delete();
       entry.bad.delete();
       entry.hdr_bad = rx_header_inject_req;
       entry.hdr = rx_stage_hdr_t'({$urandom, $urandom});
       entry.hdr.length = MPDU_LEN_W'(rsv.length);
-      entry.hdr.skip = cut || ($urandom_range(4) == 0);
+      entry.hdr.skip = cut || (!rx_header_inject_req && $urandom_range(4) == 0);
+      entry.info = rx_stage_info_t'({$urandom, $urandom});
       flip_pending = 1'b0;
 
       // Write the words with gaps, injecting on request
@@ -581,6 +603,7 @@ module tb_clm_stage;
       end
       dag_stg_close_valid = 1'b1;
       dag_stg_close_hdr   = entry.hdr;
+      dag_stg_close_info  = entry.info;
       void'(rx_reserved.pop_front());
       rx_expect.push_back(entry);
     end
@@ -615,6 +638,10 @@ module tb_clm_stage;
         end
         entry = rx_expect.pop_front();
         expect_words = entry.hdr.skip ? 0 : entry.words.size();
+        if (stg_dma_rx_data != 64'(entry.hdr) || stg_dma_rx_info != entry.info) begin
+          fail($sformatf("drain header %h %h, expected %h %h", stg_dma_rx_data, stg_dma_rx_info,
+                         64'(entry.hdr), entry.info));
+        end
         if (entry.hdr_bad) begin
           if (!stg_dma_rx_error || !stg_dma_rx_last) begin
             fail("corrupt header not flagged as a last beat in error");
@@ -624,9 +651,6 @@ module tb_clm_stage;
           header_errors++;
           in_entry = 1'b0;
           continue;
-        end
-        if (stg_dma_rx_data != 64'(entry.hdr)) begin
-          fail($sformatf("drain header %h, expected %h", stg_dma_rx_data, 64'(entry.hdr)));
         end
         if (stg_dma_rx_last != (expect_words == 0) || stg_dma_rx_error) begin
           fail($sformatf(
@@ -668,10 +692,130 @@ module tb_clm_stage;
   end
 
   // ---------------------------------------------------------------------
+  // Reservation answers
+  // ---------------------------------------------------------------------
+
+  // Ask for one length and compare the answer with the model's free words
+  task automatic ask_room(input int unsigned length, input int unsigned free_words,
+                          input int unsigned open_entries, input bit take, output bit ok);
+    int unsigned need;
+    bit          predicted;
+    need = 1 + (length + 7) / 8;
+    @(negedge clk);
+    dag_stg_rsv_valid  = 1'b0;
+    dag_stg_ask_length = MPDU_LEN_W'(length);
+    #1;
+    predicted = (free_words >= need) && (open_entries < 7);
+    ok = stg_dag_rsv_ok;
+    if (ok != predicted) begin
+      fail($sformatf("ask for %0d octets with %0d words free answered %b, expected %b", length,
+                     free_words, ok, predicted));
+    end
+    if (ok && take) begin
+      @(negedge clk);
+      dag_stg_rsv_valid  = 1'b1;
+      dag_stg_rsv_length = MPDU_LEN_W'(length);
+      rx_reserved.push_back('{length: length, rsv_cycle: cycle});
+    end
+  endtask
+
+  // Fill receive staging from empty, keeping the entries open so nothing drains
+  task automatic fill_test();
+    int unsigned free_words;
+    int unsigned open_entries;
+    int unsigned largest;
+    int unsigned exact;
+    bit          ok;
+    fill_mode = 1'b1;
+    writer_pause = 1'b1;
+    free_words = RX_WORDS;
+    open_entries = 0;
+    largest = 1 + (MPDU_MAX_11454 + 7) / 8;
+
+    // Take the longest MPDUs until the rest fits one entry or the open limit nears
+    while (free_words - 1 > (MPDU_MAX_11454 / 8) && open_entries < 6) begin
+      ask_room(MPDU_MAX_11454, free_words, open_entries, 1'b1, ok);
+      if (!ok) break;
+      free_words -= largest;
+      open_entries++;
+    end
+    $display("fill: %0d longest entries reserved, %0d words left", open_entries, free_words);
+
+    // One octet too many is refused, the exact rest is taken, then nothing fits
+    if (free_words - 1 <= MPDU_MAX_11454 / 8) begin
+      exact = (free_words - 1) * 8;
+      ask_room(exact + 1, free_words, open_entries, 1'b0, ok);
+      ask_room(exact, free_words, open_entries, 1'b1, ok);
+      if (ok) begin
+        free_words = 0;
+        open_entries++;
+      end
+      ask_room(1, free_words, open_entries, 1'b0, ok);
+      if (free_words != 0) begin
+        fail("receive staging not filled to its last word");
+      end
+      $display("fill: receive staging filled to its last word with %0d entries", open_entries);
+    end else begin
+      ask_room(MPDU_MAX_11454, free_words, open_entries, 1'b0, ok);
+      $display("fill: %0d words left at the open-entry limit", free_words);
+    end
+    @(negedge clk);
+    dag_stg_rsv_valid = 1'b0;
+    writer_pause = 1'b0;
+    fill_mode = 1'b0;
+  endtask
+
+  // Hold the drain and count entries until the entry limit refuses one
+  task automatic entry_limit_test();
+    int unsigned taken;
+    int unsigned refused;
+    bit          ok;
+    dma_ready_pct = 0;
+    fill_mode = 1'b1;
+    taken = 0;
+    refused = 0;
+    for (int i = 0; i < 2000 && refused < 50; i++) begin
+      @(negedge clk);
+      dag_stg_rsv_valid  = 1'b0;
+      dag_stg_ask_length = MPDU_LEN_W'(8);
+      #1;
+      if (rx_reserved.size() >= MAX_OPEN) continue;
+      ok = stg_dag_rsv_ok;
+      if (ok && refused != 0) begin
+        fail("entry limit released while the drain was held");
+      end
+      if (ok) begin
+        @(negedge clk);
+        dag_stg_rsv_valid  = 1'b1;
+        dag_stg_rsv_length = MPDU_LEN_W'(8);
+        rx_reserved.push_back('{length: 8, rsv_cycle: cycle});
+        taken++;
+      end else begin
+        refused++;
+      end
+    end
+    @(negedge clk);
+    dag_stg_rsv_valid = 1'b0;
+    fill_mode = 1'b0;
+    if (taken < 64 || taken > 72) begin
+      fail($sformatf("%0d one-word entries taken before the entry limit", taken));
+    end
+    $display("entry limit: %0d one-word entries taken with the drain held", taken);
+    dma_ready_pct = 70;
+  endtask
+
+  // ---------------------------------------------------------------------
   // Error log
   // ---------------------------------------------------------------------
 
   assign reg_stg_log_ready = 1'b1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      ecc_pulses += 32'(stg_reg_ecc_event.tx_corrected) + 32'(stg_reg_ecc_event.tx_uncorrectable) +
+          32'(stg_reg_ecc_event.rx_corrected) + 32'(stg_reg_ecc_event.rx_uncorrectable);
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n && stg_reg_log_valid) begin
@@ -699,6 +843,7 @@ module tb_clm_stage;
     @(negedge clk);
     rst_n = 1'b0;
     reset_epoch++;
+    ecc_pulses = 0;
     tx_model_clear();
     rx_reserved.delete();
     rx_expect.delete();
@@ -882,7 +1027,17 @@ module tb_clm_stage;
     end
     run_traffic("after corrupt header", 5000);
     quiesce();
-    $display("corrupt header: flagged and dropped, later entries intact");
+    $display("corrupt header: flagged with its fields kept, later entries intact");
+    if (ecc_pulses != 32'(stg_reg_corrected_count) + 32'(stg_reg_uncorrectable_count)) begin
+      fail($sformatf("%0d ECC event pulses for %0d counted errors", ecc_pulses,
+                     32'(stg_reg_corrected_count) + 32'(stg_reg_uncorrectable_count)));
+    end
+
+    // Exact reservations up to the last word, then the entry limit
+    fill_test();
+    quiesce();
+    entry_limit_test();
+    quiesce();
 
     // Scrub write-back against a builder write to the same word
     builder_pause = 1'b1;
