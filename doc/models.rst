@@ -111,9 +111,12 @@ leaves out the following:
   and the sweep visits session 0 only, because session 1 never holds a slot;
 * drain results come in any order, one at a time, and session 0 is set up
   once;
-* the slot record RAM, its bypass and the release FIFO credit are not
-  modelled, and the deaggregator never sends two requests in consecutive
-  cycles;
+* the slot record RAM and the release FIFO credit are not modelled, and the
+  deaggregator never sends two requests in consecutive cycles;
+* the register stage that the RTL places between the RAM read and the compute
+  stage, with its forward of the word written in the cycle of the read. With
+  that stage and its forwards the model did not finish within five minutes,
+  so the forwarding through it is checked by the unit test of the engine;
 * the table read, which the RTL takes below session setup and which changes
   no state.
 

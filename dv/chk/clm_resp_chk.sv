@@ -5,7 +5,6 @@ module clm_resp_chk
 (
     input logic        clk,
     input logic        rst_n,
-    input logic        phy_mac_cca_busy,
     input logic        dag_rsp_rxend_valid,
     input logic        rsp_at_req_valid,
     input at_req_t     rsp_at_req,
@@ -46,10 +45,10 @@ module clm_resp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     waiting_q |-> (wait_q < WAIT_W'(RESPONSE_BOUND)));
 
-  // No CTS while NAV or CCA is busy
-  a_cts_idle_medium :
+  // No CTS while the NAV is set
+  a_cts_idle_nav :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (rsp_agg_ctrl_valid && (rsp_agg_ctrl.kind == CTRL_CTS)) |-> (!rsp_ca_nav_busy && !phy_mac_cca_busy));
+    (rsp_agg_ctrl_valid && (rsp_agg_ctrl.kind == CTRL_CTS)) |-> !rsp_ca_nav_busy);
 
   // Every response starts SIFS after the receive end
   a_sifs_start :
@@ -84,7 +83,6 @@ endmodule
 bind clm_resp clm_resp_chk u_chk (
     .clk                (clk),
     .rst_n              (rst_n),
-    .phy_mac_cca_busy   (phy_mac_cca_busy),
     .dag_rsp_rxend_valid(dag_rsp_rxend_valid),
     .rsp_at_req_valid   (rsp_at_req_valid),
     .rsp_at_req         (rsp_at_req),

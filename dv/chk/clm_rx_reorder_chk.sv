@@ -35,7 +35,9 @@ module clm_rx_reorder_chk
     input logic  grant_release,
     input logic  grant_sweep,
     input logic  write_valid_q,
-    input step_t write_step_q
+    input step_t write_step_q,
+    input logic  slot_rd_en,
+    input logic  slot_wr_en
 );
 
   localparam logic [SN_W-1:0] HALF = SN_W'(HALF_SPACE);
@@ -96,7 +98,7 @@ module clm_rx_reorder_chk
                    reg_ror_tbl_wr_valid && !ror_reg_tbl_wr_ready |->
                    !(grant_drain || grant_release || grant_sweep));
 
-  // A table read is taken below setup and answered two cycles later
+  // A table read is taken below setup and answered three cycles later
   a_read_first :
   assert property (@(posedge clk) disable iff (!rst_n)
                    reg_ror_tbl_rd_valid && !ror_reg_tbl_rd_ready |->
@@ -107,12 +109,16 @@ module clm_rx_reorder_chk
 
   a_read_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   reg_ror_tbl_rd_valid && ror_reg_tbl_rd_ready |-> ##2 ror_reg_tbl_rd_valid);
+                   reg_ror_tbl_rd_valid && ror_reg_tbl_rd_ready |-> ##3 ror_reg_tbl_rd_valid);
 
   a_read_asked :
   assert property (@(posedge clk) disable iff (!rst_n) ror_reg_tbl_rd_valid |-> $past(
-      reg_ror_tbl_rd_valid && ror_reg_tbl_rd_ready, 2
+      reg_ror_tbl_rd_valid && ror_reg_tbl_rd_ready, 3
   ));
+
+  // The slot record RAM has one port, taken by a release or a drain result
+  a_slot_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_rd_en && slot_wr_en));
 
   // Written session words keep their invariants
   a_done_within_held :

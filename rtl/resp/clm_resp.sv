@@ -9,7 +9,6 @@ module clm_resp
 
     // PHY indications
     input logic phy_mac_rxstart,
-    input logic phy_mac_cca_busy,
 
     // Receive deaggregator
     input logic         dag_rsp_rxend_valid,
@@ -47,7 +46,7 @@ module clm_resp
 
   localparam int unsigned RATES = 8;
   localparam int unsigned VHT_MCS = 10;
-  localparam int unsigned EXTRA_W = CYC_W + 1;
+  localparam int unsigned SIFS_US = SIFS_CYC / CYC_PER_US;
   localparam logic [AT_TAG_W-1:0] RESP_TAG = '0;
 
   // Non-HT reference rate of each VHT-MCS with the same modulation and coding
@@ -83,7 +82,7 @@ module clm_resp
   logic         [           2:0] response_rate;
   logic                          below_found;
   logic         [PSDU_LEN_W-1:0] response_length;
-  logic         [   EXTRA_W-1:0] duration_cycles;
+  logic         [          15:0] duration_less_sifs;
   logic         [     CYC_W-1:0] extra_cycles;
 
   logic                          nav_busy;
@@ -100,11 +99,13 @@ module clm_resp
 
   assign info = dag_rsp_rxend;
 
-  // Choose the response at receive end
-  assign want_ba = !info.error && info.sess_hit && (info.ba_needed || info.bar_to_us);
-  assign want_ack = !info.error && !want_ba && info.ack_needed;
-  assign want_cts = !info.error && !want_ba && !want_ack && info.rts_to_us;
-  assign cts_blocked = want_cts && (nav_busy || phy_mac_cca_busy);
+  // Choose the response at receive end. A receive error code does not
+  // matter here, because the summary flags count only MPDUs whose FCS was
+  // good before the error.
+  assign want_ba = info.sess_hit && (info.ba_needed || info.bar_to_us);
+  assign want_ack = !want_ba && info.ack_needed;
+  assign want_cts = !want_ba && !want_ack && info.rts_to_us;
+  assign cts_blocked = want_cts && nav_busy;
   assign start = dag_rsp_rxend_valid && (state_q == RESP_IDLE) &&
                  (want_ba || want_ack || (want_cts && !cts_blocked));
 
@@ -151,9 +152,8 @@ module clm_resp
   end
 
   // Take SIFS from the received Duration, never below zero
-  assign duration_cycles = (EXTRA_W'(info.duration) << 8) + (EXTRA_W'(info.duration) << 6);
-  assign extra_cycles = (duration_cycles > EXTRA_W'(SIFS_CYC)) ?
-                        CYC_W'(duration_cycles - EXTRA_W'(SIFS_CYC)) : '0;
+  assign duration_less_sifs = (info.duration > 16'(SIFS_US)) ? info.duration - 16'(SIFS_US) : '0;
+  assign extra_cycles = (CYC_W'(duration_less_sifs) << 8) + (CYC_W'(duration_less_sifs) << 6);
 
   // Step the response
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,9 +237,9 @@ module clm_resp
   assign rsp_ror_ba_req_valid = ba_req_q;
   assign rsp_ror_ba_req_session = session_q;
 
-  // Hand the frame to the framer, dropping a CTS once NAV or CCA is busy
-  assign cts_drop = (state_q == RESP_SEND) && (frame_q.kind == CTRL_CTS) &&
-                    (nav_busy || phy_mac_cca_busy);
+  // Hand the frame to the framer, dropping a CTS once the NAV is set. CCA
+  // is not checked, because the standard conditions a CTS on the NAV alone.
+  assign cts_drop = (state_q == RESP_SEND) && (frame_q.kind == CTRL_CTS) && nav_busy;
   assign rsp_agg_ctrl_valid = (state_q == RESP_SEND) && !cts_drop;
   assign rsp_agg_ctrl = frame_q;
   assign send_take = rsp_agg_ctrl_valid && agg_rsp_ctrl_ready;

@@ -11,9 +11,10 @@ module clm_rx_deagg_commit
     input logic rst_n,
     input logic cfg_accept_group,
 
-    input dag_word_t scan_parse_word,
-    input rxvector_t scan_all_rxvector,
-    input logic      scan_all_busy,
+    input dag_word_t        scan_parse_word,
+    input rxvector_t        scan_all_rxvector,
+    input logic      [31:0] start_tsf_low,
+    input logic             scan_all_busy,
 
     input logic         parse_offer_valid,
     input ror_req_t     parse_offer,
@@ -22,16 +23,18 @@ module clm_rx_deagg_commit
     input rxend_error_e parse_commit_error,
     input dag_mpdu_t    parse_commit_mpdu,
 
-    output logic        dag_ror_req_valid,
-    output ror_req_t    dag_ror_req,
-    input  logic        ror_dag_answer_valid,
-    input  ror_answer_e ror_dag_answer,
+    output logic                         dag_ror_req_valid,
+    output ror_req_t                     dag_ror_req,
+    input  logic                         ror_dag_answer_valid,
+    input  ror_answer_e                  ror_dag_answer,
+    input  logic        [SESS_GEN_W-1:0] ror_dag_answer_gen,
 
-    output logic                 dag_stg_wr_valid,
-    output logic          [63:0] dag_stg_wr_data,
-    output logic                 dag_stg_close_valid,
-    output rx_stage_hdr_t        dag_stg_close_hdr,
-    output logic                 dag_dma_buf_return,
+    output logic                  dag_stg_wr_valid,
+    output logic           [63:0] dag_stg_wr_data,
+    output logic                  dag_stg_close_valid,
+    output rx_stage_hdr_t         dag_stg_close_hdr,
+    output rx_stage_info_t        dag_stg_close_info,
+    output logic                  dag_dma_buf_return,
 
     output logic         dag_ca_ctrl_valid,
     output rx_ctrl_t     dag_ca_ctrl,
@@ -43,17 +46,26 @@ module clm_rx_deagg_commit
     output logic         dag_ca_rxend_error,
     output logic         dag_ca_rx_busy,
 
-    output logic commit_event_bad_fcs,
-    output logic commit_event_cut,
-    output logic commit_event_duplicate,
-    output logic commit_event_refused,
-    output logic commit_event_stored
+    output logic                  commit_event_bad_fcs,
+    output logic                  commit_event_cut,
+    output logic                  commit_event_duplicate,
+    output logic                  commit_event_refused,
+    output logic                  commit_event_stored,
+    output logic                  commit_event_other_bss,
+    output logic                  commit_event_mpdu_valid,
+    output logic [     STA_W-1:0] commit_event_station,
+    output logic [MPDU_LEN_W-1:0] commit_event_octets
 );
 
   localparam int unsigned DELAY = ROR_LATENCY + 6;
   localparam int unsigned DECISION_DEPTH = 16;
-  localparam int unsigned DUP_DEPTH = STATIONS * (1 << TID_W);
+  localparam int unsigned DUP_SLOT_W = TID_W + 1;
+  localparam int unsigned DUP_DEPTH = STATIONS * (1 << DUP_SLOT_W);
   localparam int unsigned DUP_INDEX_W = $clog2(DUP_DEPTH);
+  localparam int unsigned QOS_VALID_W = STATIONS * (1 << TID_W);
+  localparam int unsigned OTHER_VALID_W = STATIONS * 2;
+  localparam int unsigned QOS_INDEX_W = $clog2(QOS_VALID_W);
+  localparam int unsigned OTHER_INDEX_W = $clog2(OTHER_VALID_W);
 
   // MPDU or PPDU end waiting for its reorder answer
   typedef struct packed {
@@ -69,84 +81,112 @@ module clm_rx_deagg_commit
   } pending_t;
 
   typedef struct packed {
-    logic          staged;
-    rx_stage_hdr_t hdr;
+    logic           staged;
+    rx_stage_hdr_t  hdr;
+    rx_stage_info_t info;
   } decision_t;
 
-  dag_mpdu_t                                mpdu;
-  logic                                     good;
-  logic                                     to_us;
-  logic                                     storable;
-  logic                                     need_commit;
-  logic                                     need_bar;
-  logic                                     plain;
-  logic                                     dup_lookup;
-  logic          [         DUP_INDEX_W-1:0] dup_index;
+  dag_mpdu_t                                 mpdu;
+  logic                                      good;
+  logic                                      to_us;
+  logic                                      group_ok;
+  logic                                      storable;
+  logic                                      session_mpdu;
+  logic                                      need_commit;
+  logic                                      need_bar;
+  logic                                      plain;
+  logic                                      dup_lookup;
+  logic           [         DUP_INDEX_W-1:0] dup_index;
 
-  logic                                     req_valid_q;
-  ror_req_t                                 req_q;
+  logic                                      req_valid_q;
+  ror_req_t                                  req_q;
 
-  pending_t                                 pending_q      [ROR_LATENCY+1];
-  pending_t                                 pending_e0;
-  pending_t                                 done;
+  pending_t                                  pending_q         [ROR_LATENCY+1];
+  pending_t                                  pending_e0;
+  pending_t                                  done;
 
-  logic          [           DUP_DEPTH-1:0] dup_valid_q;
-  logic          [                    15:0] dup_rd_data;
-  logic                                     dup_hit;
-  logic                                     dup_write;
-  logic          [         DUP_INDEX_W-1:0] dup_wr_index;
+  logic           [         QOS_VALID_W-1:0] dup_qos_valid_q;
+  logic           [       OTHER_VALID_W-1:0] dup_other_valid_q;
+  logic                                      dup_entry_valid;
+  dag_mpdu_t                                 dup_mpdu;
+  logic           [                    15:0] dup_rd_data;
+  logic                                      dup_hit;
+  logic                                      dup_write;
+  logic           [         DUP_INDEX_W-1:0] dup_wr_index;
 
-  logic                                     answer_acked;
-  logic                                     store;
-  logic                                     acked;
-  decision_t                                decision;
-  decision_t                                decision_head;
-  logic                                     decision_push;
-  logic                                     decision_pop;
-  logic                                     decision_ready;
-  logic                                     decision_valid;
-  logic          [$clog2(DECISION_DEPTH):0] decision_count;
+  logic                                      answer_acked;
+  logic                                      store;
+  logic                                      acked;
+  decision_t                                 decision;
+  decision_t                                 decision_head;
+  logic                                      decision_push;
+  logic                                      decision_pop;
+  logic                                      decision_ready;
+  logic                                      decision_valid;
+  logic           [$clog2(DECISION_DEPTH):0] decision_count;
 
-  dag_word_t                                delay_q        [        DELAY];
-  dag_word_t                                stage_word;
+  dag_word_t                                 delay_q           [        DELAY];
+  dag_word_t                                 stage_word;
 
-  logic                                     wr_valid_q;
-  logic          [                    63:0] wr_data_q;
-  logic                                     close_valid_q;
-  rx_stage_hdr_t                            close_hdr_q;
-  logic                                     buf_return_q;
+  logic                                      wr_valid_q;
+  logic           [                    63:0] wr_data_q;
+  logic                                      close_valid_q;
+  rx_stage_hdr_t                             close_hdr_q;
+  rx_stage_info_t                            close_info_q;
+  logic                                      buf_return_q;
 
-  logic                                     ctrl_valid_q;
-  rx_ctrl_t                                 ctrl_q;
-  logic                                     nav_valid_q;
-  nav_update_t                              nav_q;
+  logic                                      ctrl_valid_q;
+  rx_ctrl_t                                  ctrl_q;
+  logic                                      nav_valid_q;
+  nav_update_t                               nav_q;
 
-  rx_end_info_t                             summary_q;
-  rx_end_info_t                             summary_next;
-  logic                                     any_good_q;
-  logic                                     any_good_next;
-  logic                                     rxend_valid_q;
-  rx_end_info_t                             rxend_q;
-  logic                                     end_busy_q;
+  rx_end_info_t                              summary_q;
+  rx_end_info_t                              summary_next;
+  logic                                      any_good_q;
+  logic                                      any_good_next;
+  logic                                      rxend_valid_q;
+  rx_end_info_t                              rxend_q;
+  logic                                      end_busy_q;
 
-  logic                                     bad_fcs_q;
-  logic                                     cut_q;
-  logic                                     duplicate_q;
-  logic                                     refused_q;
-  logic                                     stored_q;
+  logic                                      bad_fcs_q;
+  logic                                      cut_q;
+  logic                                      duplicate_q;
+  logic                                      refused_q;
+  logic                                      stored_q;
+  logic                                      other_bss_q;
+  logic                                      mpdu_valid_q;
+  logic           [               STA_W-1:0] station_q;
+  logic           [          MPDU_LEN_W-1:0] octets_q;
+
+  // Duplicate cache slot: QoS data by TID, then data without QoS and
+  // management frames in slots of their own
+  function automatic logic [DUP_SLOT_W-1:0] dup_slot(input logic qos, input logic [TID_W-1:0] tid,
+                                                     input rx_frame_e frame);
+    if (qos) begin
+      return {1'b0, tid};
+    end
+    return {1'b1, (TID_W - 1)'(0), frame == RXF_MGMT};
+  endfunction
 
   // Classify the MPDU at its end
   assign mpdu = parse_commit_mpdu;
   assign good = parse_commit_valid && mpdu.fcs_ok && !mpdu.cut;
   assign to_us = mpdu.hdr.to_us;
+  assign group_ok = mpdu.hdr.group && cfg_accept_group &&
+                    ((mpdu.hdr.frame == RXF_MGMT) || mpdu.bss_match);
   assign storable = ((mpdu.hdr.frame == RXF_DATA) || (mpdu.hdr.frame == RXF_QOS_DATA) ||
                      (mpdu.hdr.frame == RXF_MGMT)) &&
-                    (to_us || (mpdu.hdr.group && cfg_accept_group));
-  assign need_commit = good && storable && to_us && mpdu.qos && mpdu.hdr.sess_hit;
+                    (to_us || group_ok);
+  // A session MPDU without staging space or a host buffer is not committed,
+  // so the reorder engine neither acknowledges nor holds it
+  assign session_mpdu = good && storable && to_us && mpdu.qos && mpdu.hdr.sess_hit;
+  assign need_commit = session_mpdu && mpdu.staged;
   assign need_bar = good && to_us && (mpdu.hdr.frame == RXF_BAR) && mpdu.hdr.sess_hit;
-  assign plain = good && storable && !need_commit;
+  assign plain = good && storable && !session_mpdu;
   assign dup_lookup = plain && to_us && mpdu.hdr.sta_hit;
-  assign dup_index = DUP_INDEX_W'({mpdu.hdr.station, mpdu.hdr.tid});
+  assign dup_index = DUP_INDEX_W'({
+    mpdu.hdr.station, dup_slot(mpdu.qos, mpdu.hdr.tid, mpdu.hdr.frame)
+  });
 
   // Send commit and BlockAckReq requests, offers in between
   always_ff @(posedge clk or negedge rst_n) begin
@@ -182,20 +222,31 @@ module clm_rx_deagg_commit
       .wr_data({pending_q[0].info.hdr.sn, pending_q[0].info.fragment})
   );
 
-  assign dup_wr_index = DUP_INDEX_W'({pending_q[0].info.hdr.station, pending_q[0].info.hdr.tid});
-  assign dup_hit = pending_q[0].plain && pending_q[0].info.hdr.to_us &&
-                   pending_q[0].info.hdr.sta_hit && pending_q[0].info.hdr.retry &&
-                   dup_valid_q[dup_wr_index] &&
-                   (dup_rd_data == {pending_q[0].info.hdr.sn, pending_q[0].info.fragment});
-  assign dup_write = pending_q[0].plain && pending_q[0].info.hdr.to_us &&
-                     pending_q[0].info.hdr.sta_hit && !dup_hit;
+  assign dup_mpdu = pending_q[0].info;
+  assign dup_wr_index = DUP_INDEX_W'({
+    dup_mpdu.hdr.station, dup_slot(dup_mpdu.qos, dup_mpdu.hdr.tid, dup_mpdu.hdr.frame)
+  });
+  assign dup_entry_valid = dup_mpdu.qos ?
+      dup_qos_valid_q[QOS_INDEX_W'({dup_mpdu.hdr.station, dup_mpdu.hdr.tid})] :
+      dup_other_valid_q[OTHER_INDEX_W'({dup_mpdu.hdr.station, dup_mpdu.hdr.frame == RXF_MGMT})];
+  assign dup_hit = pending_q[0].plain && dup_mpdu.hdr.to_us && dup_mpdu.hdr.sta_hit &&
+                   dup_mpdu.hdr.retry && dup_entry_valid &&
+                   (dup_rd_data == {dup_mpdu.hdr.sn, dup_mpdu.fragment});
+  assign dup_write = pending_q[0].plain && dup_mpdu.hdr.to_us && dup_mpdu.hdr.sta_hit && !dup_hit;
 
+  // Keep the entry valid bits in flops, one per QoS TID and two per station
+  // for data without QoS and for management frames
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dup_valid_q <= '0;
-    end else begin
-      if (dup_write) begin
-        dup_valid_q[dup_wr_index] <= 1'b1;
+      dup_qos_valid_q   <= '0;
+      dup_other_valid_q <= '0;
+    end else if (dup_write) begin
+      if (dup_mpdu.qos) begin
+        dup_qos_valid_q[QOS_INDEX_W'({dup_mpdu.hdr.station, dup_mpdu.hdr.tid})] <= 1'b1;
+      end else begin
+        dup_other_valid_q[OTHER_INDEX_W'({
+          dup_mpdu.hdr.station, dup_mpdu.hdr.frame==RXF_MGMT
+        })] <= 1'b1;
       end
     end
   end
@@ -246,8 +297,11 @@ module clm_rx_deagg_commit
     decision.hdr.station = done.info.hdr.station;
     decision.hdr.tid = done.info.hdr.tid;
     decision.hdr.sn = done.info.hdr.sn;
+    decision.hdr.session_gen = done.commit ? ror_dag_answer_gen : '0;
     decision.hdr.protected_frame = done.info.hdr.protected_frame;
     decision.hdr.rssi = scan_all_rxvector.rssi;
+    decision.info.rate = scan_all_rxvector.rate;
+    decision.info.tsf_low = start_tsf_low;
   end
 
   assign decision_push = done.mpdu;
@@ -303,7 +357,8 @@ module clm_rx_deagg_commit
       wr_data_q <= stage_word.data;
     end
     if (decision_pop) begin
-      close_hdr_q <= decision_head.hdr;
+      close_hdr_q  <= decision_head.hdr;
+      close_info_q <= decision_head.info;
     end
   end
 
@@ -311,6 +366,7 @@ module clm_rx_deagg_commit
   assign dag_stg_wr_data = wr_data_q;
   assign dag_stg_close_valid = close_valid_q;
   assign dag_stg_close_hdr = close_hdr_q;
+  assign dag_stg_close_info = close_info_q;
   assign dag_dma_buf_return = buf_return_q;
 
   // Pass control frames and foreign Durations on
@@ -453,5 +509,29 @@ module clm_rx_deagg_commit
   assign commit_event_duplicate = duplicate_q;
   assign commit_event_refused = refused_q;
   assign commit_event_stored = stored_q;
+
+  // Count group data of another BSS and good MPDUs of known stations
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      other_bss_q  <= 1'b0;
+      mpdu_valid_q <= 1'b0;
+    end else begin
+      other_bss_q <= good && mpdu.hdr.group && cfg_accept_group && !mpdu.bss_match &&
+                     ((mpdu.hdr.frame == RXF_DATA) || (mpdu.hdr.frame == RXF_QOS_DATA));
+      mpdu_valid_q <= good && mpdu.hdr.sta_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (good) begin
+      station_q <= mpdu.hdr.station;
+      octets_q  <= mpdu.length;
+    end
+  end
+
+  assign commit_event_other_bss = other_bss_q;
+  assign commit_event_mpdu_valid = mpdu_valid_q;
+  assign commit_event_station = station_q;
+  assign commit_event_octets = octets_q;
 
 endmodule

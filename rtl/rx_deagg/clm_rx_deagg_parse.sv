@@ -10,6 +10,7 @@ module clm_rx_deagg_parse
     input logic        clk,
     input logic        rst_n,
     input logic [47:0] cfg_own_addr,
+    input logic [47:0] cfg_bssid,
 
     input  logic    reg_dag_tbl_wr_valid,
     input  tbl_wr_t reg_dag_tbl_wr,
@@ -39,6 +40,7 @@ module clm_rx_deagg_parse
     logic [15:0] duration;
     logic [47:0] ra;
     logic [47:0] ta;
+    logic [47:0] addr3;
     logic [15:0] sequence_control;
     logic [15:0] ctrl_control;
     logic [15:0] ctrl_ssc;
@@ -70,6 +72,7 @@ module clm_rx_deagg_parse
   rx_frame_e                       frame;
   logic                            qos;
   logic                            ctrl_block;
+  logic         [            47:0] bssid;
   rx_hdr_t                         hdr_e0;
   dag_mpdu_t                       info_e0;
 
@@ -129,6 +132,7 @@ module clm_rx_deagg_parse
           fields_next.ctrl_control = word.data[15:0];
           fields_next.ctrl_ssc = word.data[31:16];
           fields_next.bitmap[31:0] = word.data[63:32];
+          fields_next.addr3 = word.data[47:0];
           fields_next.sequence_control = word.data[63:48];
           if (fields_q.frame_control[3:2] == FC_TYPE_CTRL) begin
             tid_next = word.data[15:12];
@@ -187,6 +191,17 @@ module clm_rx_deagg_parse
 
   assign ctrl_block = (frame == RXF_BA) || (frame == RXF_BAR);
 
+  // Pick the BSSID field by the To DS and From DS bits. A frame with both
+  // set carries no BSSID, so it never matches.
+  always_comb begin
+    case (fields_next.frame_control[9:8])
+      2'b00:   bssid = fields_next.addr3;
+      2'b01:   bssid = fields_next.ra;
+      2'b10:   bssid = fields_next.ta;
+      default: bssid = ~cfg_bssid;
+    endcase
+  end
+
   // Summarize the header at the last word
   always_comb begin
     hdr_e0 = '0;
@@ -213,6 +228,7 @@ module clm_rx_deagg_parse
     info_e0.length = word.length;
     info_e0.fragment = fields_next.sequence_control[3:0];
     info_e0.bitmap = fields_next.bitmap;
+    info_e0.bss_match = (bssid == cfg_bssid);
   end
 
   // Check the FCS over the MPDU and its own FCS

@@ -54,6 +54,7 @@ package clm_rx_deagg_pkg;
     logic [MPDU_LEN_W-1:0] length;
     logic [3:0]            fragment;
     logic [63:0]           bitmap;
+    logic                  bss_match;
   } dag_mpdu_t;
 
 endpackage

@@ -18,6 +18,7 @@ module clm_rx_deagg_scan
 
     output logic                  dag_stg_rsv_valid,
     output logic [MPDU_LEN_W-1:0] dag_stg_rsv_length,
+    output logic [MPDU_LEN_W-1:0] dag_stg_ask_length,
     input  logic                  stg_dag_rsv_ok,
     input  logic                  dma_dag_buf_avail,
     output logic                  dag_dma_buf_take,
@@ -365,6 +366,9 @@ module clm_rx_deagg_scan
   end
 
   assign beat_attr = unit_start[0] ? start_attr : attr_q;
+
+  // Ask staging for room for this delimiter's own length
+  assign dag_stg_ask_length = start_attr.length;
 
   // Track the MPDU state across beats
   always_ff @(posedge clk or negedge rst_n) begin

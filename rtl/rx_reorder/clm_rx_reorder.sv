@@ -23,10 +23,11 @@ module clm_rx_reorder
     output logic [ TBL_DATA_W-1:0] ror_reg_tbl_rd_data,
 
     // Deaggregator offers, commits and BlockAckReqs
-    input  logic        dag_ror_req_valid,
-    input  ror_req_t    dag_ror_req,
-    output logic        ror_dag_answer_valid,
-    output ror_answer_e ror_dag_answer,
+    input  logic                         dag_ror_req_valid,
+    input  ror_req_t                     dag_ror_req,
+    output logic                         ror_dag_answer_valid,
+    output ror_answer_e                  ror_dag_answer,
+    output logic        [SESS_GEN_W-1:0] ror_dag_answer_gen,
 
     // Block-ack bitmap read
     input  logic              rsp_ror_ba_req_valid,
@@ -35,6 +36,9 @@ module clm_rx_reorder
     output logic [  SN_W-1:0] ror_rsp_ba_ssn,
     output logic [      63:0] ror_rsp_ba_bitmap,
 
+    // A PPDU is being received
+    input logic dag_ror_rx_busy,
+
     // Drain results and in-order release
     input  logic        dma_ror_result_valid,
     input  ror_result_t dma_ror_result,
@@ -42,7 +46,10 @@ module clm_rx_reorder
     output logic        ror_dma_release_valid,
     input  logic        dma_ror_release_ready,
     output rx_cpl_t     ror_dma_release,
-    output ror_key_t    ror_dma_release_key
+    output ror_key_t    ror_dma_release_key,
+
+    // Counter events
+    output ror_event_t ror_reg_event
 );
 
   localparam int unsigned SESSIONS = build_sessions(SMALL_BUILD);
@@ -50,9 +57,12 @@ module clm_rx_reorder
   localparam int unsigned SLOT_ADDR_W = SESSION_W + WIN_W;
   localparam int unsigned DRAIN_DEPTH = 4;
   localparam int unsigned RELEASE_DEPTH = 4;
-  localparam int unsigned COUNT_W = $clog2(RELEASE_DEPTH) + 1;
-  localparam int unsigned ANSWER_DELAY = ANSWER_LATENCY - 2;
+  localparam int unsigned COUNT_W = $clog2(RELEASE_DEPTH) + 2;
+  localparam int unsigned ANSWER_DELAY = ANSWER_LATENCY - 3;
   localparam int unsigned US_DIV_W = $clog2(CYC_PER_US);
+  localparam int unsigned STALE_DEPTH = 4;
+  localparam int unsigned HOLD_TAIL = 4;
+  localparam int unsigned HOLD_W = $clog2(HOLD_TAIL + 1);
 
   typedef struct packed {
     ror_result_t result;
@@ -65,79 +75,103 @@ module clm_rx_reorder
   } release_entry_t;
 
   // Reset, microsecond time
-  logic                                   open_q;
-  logic           [         US_DIV_W-1:0] us_div_q;
-  logic           [                 15:0] now_us_q;
+  logic                                     open_q;
+  logic           [           US_DIV_W-1:0] us_div_q;
+  logic           [                   15:0] now_us_q;
 
   // Waiting sources
-  logic                                   ba_wait_q;
-  logic           [        SESSION_W-1:0] ba_session_q;
-  logic                                   drain_out_valid;
-  logic                                   drain_in_ready;
-  drain_entry_t                           drain_in;
-  drain_entry_t                           drain_out;
-  logic                                   drain_pop;
-  logic           [$clog2(DRAIN_DEPTH):0] drain_count;
-  logic           [         SESSIONS-1:0] release_due_q;
-  logic           [         SESSIONS-1:0] release_grant;
-  logic           [        SESSION_W-1:0] release_session;
-  logic                                   release_credit;
-  logic           [          COUNT_W-1:0] release_in_flight;
-  logic           [        SESSION_W-1:0] sweep_session_q;
-  logic           [         SESSIONS-1:0] valid_q;
+  logic                                     ba_wait_q;
+  logic           [          SESSION_W-1:0] ba_session_q;
+  logic                                     drain_out_valid;
+  logic                                     drain_in_ready;
+  drain_entry_t                             drain_in;
+  drain_entry_t                             drain_out;
+  logic                                     drain_pop;
+  logic           [  $clog2(DRAIN_DEPTH):0] drain_count;
+  logic           [           SESSIONS-1:0] release_due_q;
+  logic           [           SESSIONS-1:0] release_grant;
+  logic           [          SESSION_W-1:0] release_session;
+  logic                                     release_credit;
+  logic           [            COUNT_W-1:0] release_in_flight;
+  logic           [          SESSION_W-1:0] sweep_session_q;
+  logic           [           SESSIONS-1:0] valid_q;
+  logic           [         SESS_GEN_W-1:0] gen_q                [    SESSIONS];
 
   // Arbiter
-  logic                                   setup_in_range;
-  logic                                   grant_dag;
-  logic                                   grant_ba;
-  logic                                   grant_setup;
-  logic                                   grant_read;
-  logic                                   read_in_range;
-  logic                                   grant_drain;
-  logic                                   grant_release;
-  logic                                   grant_sweep;
-  logic                                   grant_valid;
-  logic           [        SESSION_W-1:0] grant_session;
-  event_t                                 grant_event;
+  logic                                     setup_in_range;
+  logic                                     grant_dag;
+  logic                                     grant_ba;
+  logic                                     grant_setup;
+  logic                                     grant_read;
+  logic                                     read_in_range;
+  logic                                     grant_drain;
+  logic                                     grant_release;
+  logic                                     grant_sweep;
+  logic                                     sweep_hold;
+  logic           [             HOLD_W-1:0] hold_tail_q;
+  logic                                     grant_valid;
+  logic           [          SESSION_W-1:0] grant_session;
+  event_t                                   grant_event;
 
-  // Read stage forwarding
-  logic                                   forward_compute;
-  logic                                   forward_write;
+  // Read stage, RAM data registered before compute
+  logic                                     read_valid_q;
+  logic           [          SESSION_W-1:0] read_session_q;
+  event_t                                   read_event_q;
+  session_word_t                            session_rd_word;
+  session_t                                 read_state;
+  logic                                     read_forward_write;
+  logic                                     read_forward_last;
+  logic                                     read_forward_compute;
 
   // Compute stage
-  logic                                   compute_valid_q;
-  logic           [        SESSION_W-1:0] compute_session_q;
-  event_t                                 compute_event_q;
-  logic                                   compute_forward_q;
-  session_t                               compute_forward_state_q;
-  logic                                   compute_flop_valid_q;
-  session_word_t                          session_rd_word;
-  session_t                               compute_state;
-  step_t                                  compute_step;
+  logic                                     compute_valid_q;
+  logic           [          SESSION_W-1:0] compute_session_q;
+  event_t                                   compute_event_q;
+  session_t                                 compute_read_state_q;
+  logic                                     compute_forward_q;
+  session_t                                 compute_state;
+  step_t                                    compute_step;
 
-  // Write stage
-  logic                                   write_valid_q;
-  logic           [        SESSION_W-1:0] write_session_q;
-  event_t                                 write_event_q;
-  step_t                                  write_step_q;
-  slot_record_t                           slot_rd_record;
-  slot_record_t                           slot_record;
-  logic                                   slot_bypass_q;
-  slot_record_t                           slot_bypass_record_q;
-  logic                                   slot_rd_en;
-  logic           [      SLOT_ADDR_W-1:0] slot_rd_addr;
-  logic                                   slot_wr_en;
-  logic           [      SLOT_ADDR_W-1:0] slot_wr_addr;
+  // Write stage, and the word written in the cycle before
+  logic                                     write_valid_q;
+  logic           [          SESSION_W-1:0] write_session_q;
+  event_t                                   write_event_q;
+  step_t                                    write_step_q;
+  logic                                     write_releasable;
+  logic                                     last_valid_q;
+  logic           [          SESSION_W-1:0] last_session_q;
+  session_t                                 last_state_q;
+
+  // Release stage, behind the slot record read
+  logic                                     release_valid_q;
+  logic           [              TID_W-1:0] release_tid_q;
+  logic           [              STA_W-1:0] release_station_q;
+  slot_record_t                             slot_record;
+  logic                                     slot_rd_en;
+  logic                                     slot_wr_en;
+  logic           [        SLOT_ADDR_W-1:0] slot_addr;
 
   // Outputs
-  logic                                   answer_valid_q          [ANSWER_DELAY];
-  ror_answer_e                            answer_q                [ANSWER_DELAY];
-  logic                                   release_push;
-  release_entry_t                         release_in;
-  release_entry_t                         release_out;
-  logic                                   release_push_ready;
-  logic           [          COUNT_W-1:0] release_count;
-  rx_sess_entry_t                         read_entry;
+  logic                                     answer_valid_q       [ANSWER_DELAY];
+  ror_answer_e                              answer_q             [ANSWER_DELAY];
+  logic           [         SESS_GEN_W-1:0] answer_gen_q         [ANSWER_DELAY];
+  logic                                     stale_push;
+  logic                                     stale_in_ready;
+  logic                                     stale_out_valid;
+  logic                                     stale_pop;
+  release_entry_t                           stale_in;
+  release_entry_t                           stale_out;
+  logic           [  $clog2(STALE_DEPTH):0] stale_count;
+  logic                                     stale_drop_q;
+  logic                                     release_in_valid;
+  release_entry_t                           release_fifo_in;
+  ror_event_t                               event_q;
+  logic                                     release_push;
+  release_entry_t                           release_in;
+  release_entry_t                           release_out;
+  logic                                     release_push_ready;
+  logic           [$clog2(RELEASE_DEPTH):0] release_count;
+  rx_sess_entry_t                           read_entry;
 
   // Open the ports one cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,9 +250,11 @@ module clm_rx_reorder
   end
 
   // Count release steps that may still push a completion
-  assign release_in_flight = COUNT_W'(compute_valid_q && (compute_event_q.kind == EV_RELEASE)) +
-                             COUNT_W'(write_valid_q && (write_event_q.kind == EV_RELEASE));
-  assign release_credit = (release_count + release_in_flight) < COUNT_W'(RELEASE_DEPTH);
+  assign release_in_flight = COUNT_W'(read_valid_q && (read_event_q.kind == EV_RELEASE)) +
+                             COUNT_W'(compute_valid_q && (compute_event_q.kind == EV_RELEASE)) +
+                             COUNT_W'(write_valid_q && (write_event_q.kind == EV_RELEASE)) +
+                             COUNT_W'(release_valid_q);
+  assign release_credit = (COUNT_W'(release_count) + release_in_flight) < COUNT_W'(RELEASE_DEPTH);
 
   // Arbitrate: deaggregator, block-ack read, setup, table read, drain, release, sweep
   assign setup_in_range = (32'(reg_ror_tbl_wr.index) < SESSIONS) &&
@@ -275,15 +311,31 @@ module clm_rx_reorder
       grant_event.record.length = drain_out.result.length;
       grant_event.record.status = drain_out.result.status;
       grant_event.record.key = drain_out.key;
+      grant_event.gen = drain_out.result.session_gen;
       grant_session = SESSION_W'(drain_out.result.session);
     end else if (grant_release) begin
       grant_event.kind = EV_RELEASE;
       grant_session = release_session;
     end else begin
       grant_event.kind = EV_SWEEP;
+      grant_event.hold = sweep_hold;
       grant_session = sweep_session_q;
     end
   end
+
+  // Keep holes during a reception and a few cycles after it, until the
+  // block-ack read that answers it has entered the pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_tail_q <= '0;
+    end else if (dag_ror_rx_busy) begin
+      hold_tail_q <= HOLD_W'(HOLD_TAIL);
+    end else if (hold_tail_q != '0) begin
+      hold_tail_q <= hold_tail_q - 1'b1;
+    end
+  end
+
+  assign sweep_hold = dag_ror_rx_busy || (hold_tail_q != '0);
 
   // Step the sweep and the release flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -299,7 +351,7 @@ module clm_rx_reorder
       release_due_q <= '0;
     end else begin
       for (int s = 0; s < SESSIONS; s++) begin
-        if (write_valid_q && (write_session_q == SESSION_W'(s)) && write_step_q.releasable) begin
+        if (write_valid_q && (write_session_q == SESSION_W'(s)) && write_releasable) begin
           release_due_q[s] <= 1'b1;
         end else if (release_grant[s] && grant_release) begin
           release_due_q[s] <= 1'b0;
@@ -317,6 +369,16 @@ module clm_rx_reorder
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SESSIONS; s++) begin
+        gen_q[s] <= '0;
+      end
+    end else if (write_valid_q && write_step_q.write) begin
+      gen_q[write_session_q] <= write_step_q.state.gen;
+    end
+  end
+
   // Session words
   clm_ram_1r1w #(
       .WIDTH($bits(session_word_t)),
@@ -331,36 +393,59 @@ module clm_rx_reorder
       .wr_data(write_step_q.state.word)
   );
 
-  // Forward the newer state of the same session from compute, then write
-  assign forward_compute = compute_valid_q && (compute_session_q == grant_session);
-  assign forward_write   = write_valid_q && (write_session_q == grant_session);
-
+  // Register the event while the RAM is read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      compute_valid_q <= 1'b0;
+      read_valid_q <= 1'b0;
     end else begin
-      compute_valid_q <= grant_valid;
+      read_valid_q <= grant_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (grant_valid) begin
-      compute_session_q <= grant_session;
-      compute_event_q <= grant_event;
-      compute_forward_q <= forward_compute || forward_write;
-      compute_forward_state_q <= forward_compute ? compute_step.state : write_step_q.state;
-      compute_flop_valid_q <= valid_q[grant_session];
+      read_session_q <= grant_session;
+      read_event_q   <= grant_event;
     end
   end
 
-  // Compute the event on the forwarded state
+  // Take the word being written, or the one written last cycle, over the RAM
+  // data. The RAM returns an unknown word when it is read and written in the
+  // same cycle, which is the word now in the last-write register.
+  assign read_forward_write = write_valid_q && (write_session_q == read_session_q);
+  assign read_forward_last = last_valid_q && (last_session_q == read_session_q);
+  assign read_forward_compute = compute_valid_q && (compute_session_q == read_session_q);
+
   always_comb begin
-    compute_state.valid = compute_flop_valid_q;
-    compute_state.word  = session_rd_word;
-    if (compute_forward_q) begin
-      compute_state = compute_forward_state_q;
+    read_state.valid = valid_q[read_session_q];
+    read_state.gen   = gen_q[read_session_q];
+    read_state.word  = session_rd_word;
+    if (read_forward_write) begin
+      read_state = write_step_q.state;
+    end else if (read_forward_last) begin
+      read_state = last_state_q;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compute_valid_q <= 1'b0;
+    end else begin
+      compute_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      compute_session_q    <= read_session_q;
+      compute_event_q      <= read_event_q;
+      compute_read_state_q <= read_state;
+      compute_forward_q    <= read_forward_compute;
+    end
+  end
+
+  // Compute on the state of the event ahead, else on the registered read
+  assign compute_state = compute_forward_q ? write_step_q.state : compute_read_state_q;
 
   clm_rx_reorder_step u_step (
       .step_event (compute_event_q),
@@ -372,8 +457,10 @@ module clm_rx_reorder
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_valid_q <= 1'b0;
+      last_valid_q  <= 1'b0;
     end else begin
       write_valid_q <= compute_valid_q;
+      last_valid_q  <= write_valid_q && write_step_q.write;
     end
   end
 
@@ -383,43 +470,48 @@ module clm_rx_reorder
       write_event_q <= compute_event_q;
       write_step_q <= compute_step;
     end
+    if (write_valid_q && write_step_q.write) begin
+      last_session_q <= write_session_q;
+      last_state_q   <= write_step_q.state;
+    end
   end
 
-  // Slot records: read for a release in compute, written by a drain result
-  assign slot_rd_en   = compute_valid_q && compute_step.release_valid;
-  assign slot_rd_addr = {compute_session_q, compute_step.slot};
-  assign slot_wr_en   = write_valid_q && write_step_q.slot_write;
-  assign slot_wr_addr = {write_session_q, write_step_q.slot};
+  // Flag the session when its head can move
+  assign write_releasable = releasable(write_step_q.state);
 
-  clm_ram_1r1w #(
+  // Read the slot record of a release in the write stage, where a drain
+  // result of the same slot is written one cycle earlier at the soonest. An
+  // event either reads or writes its slot, so one port serves both.
+  assign slot_rd_en = write_valid_q && write_step_q.release_valid;
+  assign slot_wr_en = write_valid_q && write_step_q.slot_write;
+  assign slot_addr = {write_session_q, write_step_q.slot};
+
+  clm_ram_sp #(
       .WIDTH($bits(slot_record_t)),
       .DEPTH(SESSIONS * WIN_SIZE)
   ) u_slot_ram (
-      .clk    (clk),
-      .rd_en  (slot_rd_en),
-      .rd_addr(slot_rd_addr),
-      .rd_data(slot_rd_record),
-      .wr_en  (slot_wr_en),
-      .wr_addr(slot_wr_addr),
-      .wr_data(write_event_q.record)
+      .clk  (clk),
+      .req  (slot_rd_en || slot_wr_en),
+      .we   (slot_wr_en),
+      .addr (slot_addr),
+      .wdata(write_event_q.record),
+      .rdata(slot_record)
   );
 
-  // Bypass a record written in the cycle it is read, because the RAM returns X then
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_bypass_q <= 1'b0;
+      release_valid_q <= 1'b0;
     end else begin
-      slot_bypass_q <= slot_rd_en && slot_wr_en && (slot_rd_addr == slot_wr_addr);
+      release_valid_q <= slot_rd_en;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (slot_rd_en && slot_wr_en) begin
-      slot_bypass_record_q <= write_event_q.record;
+    if (slot_rd_en) begin
+      release_tid_q     <= write_step_q.state.word.tid;
+      release_station_q <= write_step_q.state.word.station;
     end
   end
-
-  assign slot_record = slot_bypass_q ? slot_bypass_record_q : slot_rd_record;
 
   // Answer the deaggregator at a fixed latency
   always_ff @(posedge clk or negedge rst_n) begin
@@ -427,19 +519,23 @@ module clm_rx_reorder
       for (int i = 0; i < ANSWER_DELAY; i++) begin
         answer_valid_q[i] <= 1'b0;
         answer_q[i] <= ROR_OLD;
+        answer_gen_q[i] <= '0;
       end
     end else begin
       answer_valid_q[0] <= write_valid_q && (write_event_q.kind inside {EV_OFFER, EV_COMMIT, EV_BAR});
       answer_q[0] <= write_step_q.answer;
+      answer_gen_q[0] <= write_step_q.state.gen;
       for (int i = 1; i < ANSWER_DELAY; i++) begin
         answer_valid_q[i] <= answer_valid_q[i-1];
         answer_q[i] <= answer_q[i-1];
+        answer_gen_q[i] <= answer_gen_q[i-1];
       end
     end
   end
 
   assign ror_dag_answer_valid = answer_valid_q[ANSWER_DELAY-1];
   assign ror_dag_answer = answer_q[ANSWER_DELAY-1];
+  assign ror_dag_answer_gen = answer_gen_q[ANSWER_DELAY-1];
 
   // Return the bitmap from WinStartR
   assign ror_rsp_ba_valid = write_valid_q && (write_event_q.kind == EV_BA_READ);
@@ -462,14 +558,49 @@ module clm_rx_reorder
   assign ror_reg_tbl_rd_valid = write_valid_q && (write_event_q.kind == EV_TBL_READ);
   assign ror_reg_tbl_rd_data = TBL_DATA_W'(read_entry);
 
+  // Keep drain results of an earlier setup, completed as flushed so that
+  // their host buffers come back. Station and TID are those of the present
+  // session entry. A result that finds this queue full is dropped.
+  assign stale_push = write_valid_q && write_step_q.stale;
+
+  always_comb begin
+    stale_in = '0;
+    stale_in.cpl.sn = write_event_q.record.sn;
+    stale_in.cpl.tid = write_step_q.state.word.tid;
+    stale_in.cpl.station = write_step_q.state.word.station;
+    stale_in.cpl.in_session = 1'b1;
+    stale_in.cpl.status = RXS_FLUSHED;
+    stale_in.cpl.length = write_event_q.record.length;
+    stale_in.cpl.buf_index = write_event_q.record.buf_index;
+    stale_in.key = write_event_q.record.key;
+  end
+
+  clm_fifo #(
+      .WIDTH($bits(release_entry_t)),
+      .DEPTH(STALE_DEPTH)
+  ) u_stale_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stale_push),
+      .in_ready (stale_in_ready),
+      .in_data  (stale_in),
+      .out_valid(stale_out_valid),
+      .out_ready(stale_pop),
+      .out_data (stale_out),
+      .count    (stale_count)
+  );
+
+  // Move a stale result on in a cycle that no release step can claim
+  assign stale_pop = stale_out_valid && !release_push && !grant_release && release_credit;
+
   // Queue released completions
-  assign release_push = write_valid_q && write_step_q.release_valid;
+  assign release_push = release_valid_q;
 
   always_comb begin
     release_in = '0;
     release_in.cpl.sn = slot_record.sn;
-    release_in.cpl.tid = write_step_q.state.word.tid;
-    release_in.cpl.station = write_step_q.state.word.station;
+    release_in.cpl.tid = release_tid_q;
+    release_in.cpl.station = release_station_q;
     release_in.cpl.in_session = 1'b1;
     release_in.cpl.status = slot_record.status;
     release_in.cpl.length = slot_record.length;
@@ -477,15 +608,18 @@ module clm_rx_reorder
     release_in.key = slot_record.key;
   end
 
+  assign release_in_valid = release_push || stale_pop;
+  assign release_fifo_in  = release_push ? release_in : stale_out;
+
   clm_fifo #(
       .WIDTH($bits(release_entry_t)),
       .DEPTH(RELEASE_DEPTH)
   ) u_release_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (release_push),
+      .in_valid (release_in_valid),
       .in_ready (release_push_ready),
-      .in_data  (release_in),
+      .in_data  (release_fifo_in),
       .out_valid(ror_dma_release_valid),
       .out_ready(dma_ror_release_ready),
       .out_data (release_out),
@@ -494,5 +628,20 @@ module clm_rx_reorder
 
   assign ror_dma_release = release_out.cpl;
   assign ror_dma_release_key = release_out.key;
+
+  // Count releases, hole timeouts and stale drain results
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+      stale_drop_q <= 1'b0;
+    end else begin
+      event_q.released <= release_push;
+      event_q.hole_flushed <= write_valid_q && write_step_q.flushed;
+      event_q.stale_result <= stale_push;
+      stale_drop_q <= stale_push && !stale_in_ready;
+    end
+  end
+
+  assign ror_reg_event = event_q;
 
 endmodule

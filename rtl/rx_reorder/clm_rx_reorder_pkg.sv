@@ -35,10 +35,11 @@ package clm_rx_reorder_pkg;
     logic [WIN_W:0]      win_size;
   } session_word_t;
 
-  // Session state in the pipeline, valid bit from flops
+  // Session state in the pipeline, valid bit and setup count from flops
   typedef struct packed {
-    logic          valid;
-    session_word_t word;
+    logic                  valid;
+    logic [SESS_GEN_W-1:0] gen;
+    session_word_t         word;
   } session_t;
 
   // Slot record, written whole by the drain result
@@ -52,11 +53,13 @@ package clm_rx_reorder_pkg;
 
   // One event and its payload
   typedef struct packed {
-    event_e          kind;
-    logic [SN_W-1:0] sn;
-    logic            in_range;
-    rx_sess_entry_t  setup;
-    slot_record_t    record;
+    event_e                kind;
+    logic [SN_W-1:0]       sn;
+    logic [SESS_GEN_W-1:0] gen;
+    logic                  in_range;
+    logic                  hold;
+    rx_sess_entry_t        setup;
+    slot_record_t          record;
   } event_t;
 
   // Result of one event
@@ -67,7 +70,18 @@ package clm_rx_reorder_pkg;
     logic             release_valid;
     logic             slot_write;
     logic [WIN_W-1:0] slot;
-    logic             releasable;
+    logic             stale;
+    logic             flushed;
   } step_t;
+
+  // Head slot done, or empty below WinStartR
+  function automatic logic releasable(input session_t state);
+    logic [WIN_W-1:0] slot;
+    logic [ SN_W-1:0] ahead;
+    slot  = state.word.head[WIN_W-1:0];
+    ahead = state.word.head - state.word.start;
+    return state.valid && ((state.word.held[slot] && state.word.done[slot]) ||
+                           (!state.word.held[slot] && (ahead > SN_W'(WIN_SIZE))));
+  endfunction
 
 endpackage

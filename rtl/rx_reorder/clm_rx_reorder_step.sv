@@ -68,16 +68,6 @@ module clm_rx_reorder_step
     return ahead || (total < HALF_DIST);
   endfunction
 
-  // Head slot done, or empty below WinStartR
-  function automatic logic releasable(input session_t state);
-    logic [WIN_W-1:0] slot;
-    logic [ SN_W-1:0] ahead;
-    slot  = state.word.head[WIN_W-1:0];
-    ahead = state.word.head - state.word.start;
-    return state.valid && ((state.word.held[slot] && state.word.done[slot]) ||
-                           (!state.word.held[slot] && (ahead > SN_W'(WIN_SIZE))));
-  endfunction
-
   // Clamp the window to 1 to 64 entries
   function automatic logic [WIN_W:0] clamp_window(input logic [WIN_W:0] size);
     if (size == '0) begin
@@ -104,8 +94,10 @@ module clm_rx_reorder_step
   assign store_bit = in_window ? from_start[WIN_W-1:0] : WIN_W'(window - 1'b1);
   assign hole_age = step_now_us - word.mark_us;
 
-  // Hole at the head with later slots held, past the session's timeout
-  assign hole_expired = step_state.valid && (word.timeout_us != '0) && !word.held[head_slot] &&
+  // Hole at the head with later slots held, past the session's timeout, and
+  // no reception that may still report it
+  assign hole_expired = step_state.valid && !step_event.hold && (word.timeout_us != '0) &&
+                        !word.held[head_slot] &&
                         head_ahead && (word.held != '0) && (hole_age >= word.timeout_us);
   assign flush_head = word.head + SN_W'(next_held);
   assign flush_from_start = flush_head - word.start;
@@ -168,8 +160,10 @@ module clm_rx_reorder_step
         end
       end
 
+      // Count setups of the session
       EV_SETUP: begin
         result.state.valid = step_event.setup.valid;
+        result.state.gen = step_state.gen + 1'b1;
         result.state.word = '0;
         result.state.word.start = step_event.setup.ssn;
         result.state.word.head = step_event.setup.ssn;
@@ -181,10 +175,12 @@ module clm_rx_reorder_step
         result.write = 1'b1;
       end
 
-      // Complete a pending slot that holds this SN
+      // Complete a pending slot that holds this SN. A result of an earlier
+      // setup of the session touches no slot and leaves as a flushed MPDU.
       EV_DRAIN: begin
-        if (step_state.valid && word.held[sn_slot] && !word.done[sn_slot] &&
-            (from_head < SN_W'(WIN_SIZE))) begin
+        if (!step_state.valid || (step_event.gen != step_state.gen)) begin
+          result.stale = 1'b1;
+        end else if (word.held[sn_slot] && !word.done[sn_slot] && (from_head < SN_W'(WIN_SIZE))) begin
           result.state.word.done[sn_slot] = 1'b1;
           result.slot_write = 1'b1;
           result.write = 1'b1;
@@ -211,6 +207,7 @@ module clm_rx_reorder_step
       // Flush the hole and move WinStartR up to the new head
       EV_SWEEP: begin
         if (hole_expired) begin
+          result.flushed = 1'b1;
           result.state.word.head = flush_head;
           result.state.word.mark_us = step_now_us;
           if ((flush_from_start != '0) && (flush_from_start <= SN_W'(WIN_SIZE))) begin
@@ -224,8 +221,6 @@ module clm_rx_reorder_step
       default: begin
       end
     endcase
-
-    result.releasable = releasable(result.state);
   end
 
   assign step_result = result;

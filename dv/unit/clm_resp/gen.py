@@ -91,9 +91,9 @@ def main():
     w.emit("IDLE", 100)
     w.rx(at.Rate(fmt=at.FMT_NON_HT, mcs=2), 500, rts=1, expect=CTRL_CTS)
 
-    # No CTS while CCA is busy
+    # CTS while CCA is busy and the NAV is idle, because the NAV alone decides
     w.emit("CCA", 1)
-    w.rx(at.Rate(fmt=at.FMT_NON_HT, mcs=2), 500, rts=1)
+    w.rx(at.Rate(fmt=at.FMT_NON_HT, mcs=2), 500, rts=1, expect=CTRL_CTS)
     w.emit("CCA", 0)
 
     # NAV counts down on its own
@@ -135,8 +135,12 @@ def main():
         w.emit("LATE", 7, gap)
         w.rx(at.Rate(fmt=at.FMT_VHT, mcs=1), 300, ba=1, expect=CTRL_BA, ssn=300, bitmap=0xFF)
 
-    # Erroneous reception gets no response
-    w.rx(at.Rate(fmt=at.FMT_NON_HT, mcs=4), 400, ack=1, error=1)
+    # A reception ending in error is answered for its good MPDUs, and one
+    # without any is not answered
+    w.rx(at.Rate(fmt=at.FMT_NON_HT, mcs=4), 400, ack=1, error=1, expect=CTRL_ACK)
+    w.rx(at.Rate(fmt=at.FMT_VHT, mcs=3), 400, ba=1, error=1, expect=CTRL_BA, ssn=300,
+         bitmap=0xFF)
+    w.rx(at.Rate(fmt=at.FMT_NON_HT, mcs=4), 400, error=1)
 
     # Framer busy for a while
     w.emit("STALL", 200)
@@ -155,7 +159,7 @@ def main():
         f.write("\n".join(w.lines) + "\n")
     with open(os.path.join(out, "expected.json"), "w") as f:
         events = [sum(1 for c in w.ctrl if c["kind"] == k) for k in (CTRL_ACK, CTRL_CTS, CTRL_BA)]
-        json.dump({"ctrl": w.ctrl, "nav": w.nav, "events": events + [2]}, f, indent=1)
+        json.dump({"ctrl": w.ctrl, "nav": w.nav, "events": events + [1]}, f, indent=1)
     print(f"gen: {len(w.ctrl)} responses, {len(w.nav)} NAV periods")
 
 

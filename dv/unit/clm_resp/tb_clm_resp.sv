@@ -49,7 +49,6 @@ module tb_clm_resp;
       .rst_n                 (rst_n),
       .reg_all_cfg           (reg_all_cfg),
       .phy_mac_rxstart       (phy_mac_rxstart),
-      .phy_mac_cca_busy      (phy_mac_cca_busy),
       .dag_rsp_rxend_valid   (dag_rsp_rxend_valid),
       .dag_rsp_rxend         (dag_rsp_rxend),
       .dag_rsp_nav_valid     (dag_rsp_nav_valid),

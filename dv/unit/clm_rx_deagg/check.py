@@ -6,14 +6,14 @@ import os
 import sys
 
 EVENT_NAMES = ["bad_delim", "bad_fcs", "cut", "no_space", "duplicate", "refused", "stored",
-               "phy_error"]
+               "phy_error", "other_bss"]
 
 
 def main():
     out = sys.argv[1]
     with open(os.path.join(out, "expected.json")) as f:
         exp = json.load(f)
-    got = {k: [] for k in ("rsv", "req", "close", "data", "ctrl", "nav", "rxend")}
+    got = {k: [] for k in ("rsv", "req", "close", "data", "ctrl", "nav", "rxend", "sta")}
     events = None
     returns = 0
     words = []
@@ -51,10 +51,11 @@ def main():
         elif kind == "WR":
             words.append(val[0])
         elif kind == "CLOSE":
-            skip, length, in_sess, sess, sta, tid, sn = map(int, val)
+            skip, length, in_sess, sess, sta, tid, sn, gen = map(int, val)
             close = {"skip": skip, "length": length}
             if not skip:
                 close.update(in_session=in_sess, session=sess if in_sess else None,
+                             session_gen=gen,
                              station=sta, tid=tid, sn=sn)
                 data = b"".join(bytes.fromhex(w)[::-1] for w in words)
                 got["data"].append(data[:length].hex())
@@ -66,6 +67,8 @@ def main():
             if frame == 6:
                 ctrl.update(tid=tid, ssn=ssn, bitmap=bitmap)
             got["ctrl"].append(ctrl)
+        elif kind == "STA":
+            got["sta"].append([int(v) for v in val])
         elif kind == "NAV":
             got["nav"].append([int(v) for v in val])
         elif kind == "RXEND":
@@ -92,7 +95,7 @@ def main():
             g["station"] = None
 
     # Compare each stream
-    for key in ("rsv", "req", "close", "data", "ctrl", "nav"):
+    for key in ("rsv", "req", "close", "data", "ctrl", "nav", "sta"):
         e, g = exp[key], got[key]
         print(f"check: {key}: {len(g)} seen, {len(e)} expected")
         for i, (a, b) in enumerate(zip(e, g)):

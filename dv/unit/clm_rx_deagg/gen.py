@@ -14,6 +14,7 @@ import frames as fr  # noqa: E402
 
 OWN = "02:00:00:00:00:01"
 OTHER = "02:00:00:00:00:77"
+BSSID = "02:00:00:00:00:15"
 STATIONS = {1: "02:00:00:00:00:11", 2: "02:00:00:00:00:12", 5: "02:00:00:00:00:15",
             6: "02:00:00:00:00:16"}
 # Largest MPDU of each station, as max_mpdu_e (0: 3,895, 1: 7,991, 2: 11,454 octets)
@@ -32,6 +33,18 @@ RXF = {"data": 0, "qos": 1, "mgmt": 2, "rts": 3, "cts": 4, "ack": 5, "ba": 6, "b
 ANSWER_CODE = {baseq.STORE: 0, baseq.DUPLICATE: 1, baseq.OLD: 2, baseq.REFUSE: 3}
 REQ_OFFER, REQ_COMMIT, REQ_BAR = 0, 1, 2
 NON_QOS_TID = 15
+
+
+def bss_of(hdr):
+    """BSSID field picked by To DS and From DS, None for four addresses."""
+    ds = hdr.flags & (fr.FLAG_TO_DS | fr.FLAG_FROM_DS)
+    if ds == 0:
+        return hdr.addr3
+    if ds == fr.FLAG_TO_DS:
+        return hdr.ra
+    if ds == fr.FLAG_FROM_DS:
+        return hdr.ta
+    return None
 
 
 def frame_kind(hdr):
@@ -56,10 +69,12 @@ class Reference:
         self.dup_cache = {}
         self.drained = {0}
         self.exp = {k: [] for k in ("rsv", "req", "close", "data", "ctrl", "nav", "rxend",
-                                    "req_per_ppdu")}
+                                    "req_per_ppdu", "sta")}
         self.events = {k: 0 for k in ("bad_delim", "bad_fcs", "cut", "no_space", "duplicate",
-                                      "refused", "stored", "phy_error")}
+                                      "refused", "stored", "phy_error", "other_bss")}
         self.answers = []
+        # Setup count that the reorder engine reports for each session
+        self.gens = {0: 5, 3: 14}
 
     def mpdu(self, data, complete, staged, single, summary):
         length = len(data)
@@ -82,17 +97,26 @@ class Reference:
         if station is not None and (qos or kind == "bar"):
             session = self.sess_by_key.get((station, tid))
         sc = struct.unpack("<H", data[22:24])[0] if len(data) >= 24 else 0
-        storable = kind in ("data", "qos", "mgmt") and (to_us or (group and self.accept_group))
-        commit = good and storable and to_us and qos and session is not None
+        if good and station is not None:
+            self.exp["sta"].append([station, length])
+        # Group data is taken only from the own BSS, group management from any
+        bss_ok = kind == "mgmt" or bss_of(hdr) == fr.mac(BSSID)
+        storable = kind in ("data", "qos", "mgmt") and (
+            to_us or (group and self.accept_group and bss_ok))
+        if good and group and self.accept_group and kind in ("data", "qos") and not bss_ok:
+            self.events["other_bss"] += 1
+        # A session MPDU without staging space or a host buffer is not committed
+        in_session = good and storable and to_us and qos and session is not None
+        commit = in_session and staged
         bar = good and to_us and kind == "bar" and session is not None
-        plain = good and storable and not commit
+        plain = good and storable and not in_session
         if qos and to_us and session is not None and len(data) > 24:
             self.exp["req"].append([REQ_OFFER, session, hdr.sn])
         answer = None
         if commit:
             self.exp["req"].append([REQ_COMMIT, session, hdr.sn])
             answer = self.recipients[session].commit(hdr.sn)
-            self.answers.append(ANSWER_CODE[answer])
+            self.answers.append(ANSWER_CODE[answer] + 4 * self.gens[session])
             if answer == baseq.STORE and session in self.drained:
                 self.recipients[session].drain_result(hdr.sn)
         if bar:
@@ -100,7 +124,8 @@ class Reference:
             self.recipients[session].block_ack_req(hdr.sn)
         duplicate = False
         if plain and to_us and station is not None:
-            key = (station, tid)
+            # QoS data by TID, data without QoS and management in slots of their own
+            key = (station, "qos", tid) if qos else (station, kind)
             duplicate = hdr.retry and self.dup_cache.get(key) == sc
             if not duplicate:
                 self.dup_cache[key] = sc
@@ -115,6 +140,7 @@ class Reference:
             close = {"skip": int(not store), "length": length}
             if store:
                 close.update(in_session=int(commit), session=session if commit else None,
+                             session_gen=self.gens[session] if commit else 0,
                              station=station, tid=tid, sn=hdr.sn)
                 self.exp["data"].append(data.hex())
             self.exp["close"].append(close)
@@ -265,7 +291,7 @@ def main():
     w = Writer(ref, rng)
 
     # Configure address, stations and sessions
-    w.emit("CFG", f"{fr.mac_int(OWN):012x}", 0)
+    w.emit("CFG", f"{fr.mac_int(OWN):012x}", 0, f"{fr.mac_int(BSSID):012x}")
     w.tables()
 
     # Plain A-MPDU in one session
@@ -321,9 +347,20 @@ def main():
 
     # Group frames with and without acceptance
     w.ppdu("group_refused", FMT_NON_HT, data_mpdu(5, 9, ra=fr.BROADCAST, duration=0))
-    w.emit("CFG", f"{fr.mac_int(OWN):012x}", 1)
+    w.emit("CFG", f"{fr.mac_int(OWN):012x}", 1, f"{fr.mac_int(BSSID):012x}")
     ref.accept_group = True
     w.ppdu("group_accepted", FMT_NON_HT, data_mpdu(5, 10, ra=fr.BROADCAST, duration=0))
+
+    # Group data of another BSS is dropped and counted, in every address form
+    w.ppdu("group_other_bss", FMT_NON_HT, data_mpdu(6, 11, ra=fr.BROADCAST, duration=0))
+    hdr = fr.data_header(fr.BROADCAST, STATIONS[5], OTHER, 12, to_ds=False, from_ds=False)
+    w.ppdu("group_other_bss_addr3", FMT_NON_HT, fr.mpdu(hdr, bytes(40)))
+    hdr = fr.data_header(fr.BROADCAST, STATIONS[6], BSSID, 13, to_ds=False, from_ds=False)
+    w.ppdu("group_own_bss_addr3", FMT_NON_HT, fr.mpdu(hdr, bytes(40)))
+    hdr = fr.data_header(fr.BROADCAST, STATIONS[5], BSSID, 14, to_ds=True, from_ds=True)
+    w.ppdu("group_four_addresses", FMT_NON_HT, fr.mpdu(hdr, bytes(40)))
+    mp = [qos_mpdu(6, 60 + i, tid=1, ra=fr.BROADCAST, ack_policy=1) for i in range(2)]
+    w.ppdu("group_ampdu_other_bss", FMT_VHT, fr.vht_psdu(mp))
 
     # Duplicates outside sessions
     w.ppdu("single_data", FMT_NON_HT, data_mpdu(5, 20))
@@ -331,6 +368,14 @@ def main():
     w.ppdu("single_data_next", FMT_NON_HT, data_mpdu(5, 21, retry=True))
     w.ppdu("qos_no_session", FMT_NON_HT, qos_mpdu(5, 30, tid=6))
     w.ppdu("qos_no_session_retry", FMT_NON_HT, qos_mpdu(5, 30, tid=6, retry=True))
+
+    # Data without QoS, management and QoS TID 15 keep separate duplicate records
+    w.ppdu("data_sn_50", FMT_NON_HT, data_mpdu(5, 50))
+    mgmt = fr.mpdu(fr.mgmt_header(13, OWN, STATIONS[5], STATIONS[5], 50, retry=True), bytes(24))
+    w.ppdu("mgmt_retry_sn_50", FMT_NON_HT, mgmt)
+    w.ppdu("mgmt_retry_again", FMT_NON_HT, mgmt)
+    w.ppdu("qos_tid15_sn_50", FMT_NON_HT, qos_mpdu(5, 50, tid=15, retry=True))
+    w.ppdu("data_retry_sn_50", FMT_NON_HT, data_mpdu(5, 50, retry=True))
 
     # Reorder answers other than store
     mp = [qos_mpdu(1, 120), qos_mpdu(1, 124), qos_mpdu(1, 124, retry=True)]

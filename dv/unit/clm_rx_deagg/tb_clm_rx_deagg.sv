@@ -29,6 +29,8 @@ module tb_clm_rx_deagg #(
   logic          [          63:0] dag_stg_wr_data;
   logic                           dag_stg_close_valid;
   rx_stage_hdr_t                  dag_stg_close_hdr;
+  rx_stage_info_t                 dag_stg_close_info;
+  logic          [MPDU_LEN_W-1:0] dag_stg_ask_length;
   logic                           dma_dag_buf_avail;
   logic                           dag_dma_buf_take;
   logic                           dag_dma_buf_return;
@@ -36,6 +38,7 @@ module tb_clm_rx_deagg #(
   ror_req_t                       dag_ror_req;
   logic                           ror_dag_answer_valid;
   ror_answer_e                    ror_dag_answer;
+  logic          [SESS_GEN_W-1:0] ror_dag_answer_gen;
   logic                           dag_rsp_rxend_valid;
   rx_end_info_t                   dag_rsp_rxend;
   logic                           dag_rsp_nav_valid;
@@ -46,6 +49,7 @@ module tb_clm_rx_deagg #(
   logic                           dag_ca_ctrl_valid;
   rx_ctrl_t                       dag_ca_ctrl;
   logic          [  DAG_EV_W-1:0] dag_reg_event;
+  dag_event_t                     dag_reg_rx_event;
 
   clm_rx_deagg #(
       .SMALL_BUILD(SMALL_BUILD),
@@ -54,6 +58,7 @@ module tb_clm_rx_deagg #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .reg_all_cfg         (reg_all_cfg),
+      .ca_dag_tsf_low      ('0),
       .reg_dag_tbl_wr_valid(reg_dag_tbl_wr_valid),
       .reg_dag_tbl_wr      (reg_dag_tbl_wr),
       .dag_reg_tbl_wr_ready(dag_reg_tbl_wr_ready),
@@ -66,11 +71,13 @@ module tb_clm_rx_deagg #(
       .phy_mac_rxend_error (phy_mac_rxend_error),
       .dag_stg_rsv_valid   (dag_stg_rsv_valid),
       .dag_stg_rsv_length  (dag_stg_rsv_length),
+      .dag_stg_ask_length  (dag_stg_ask_length),
       .stg_dag_rsv_ok      (stg_dag_rsv_ok),
       .dag_stg_wr_valid    (dag_stg_wr_valid),
       .dag_stg_wr_data     (dag_stg_wr_data),
       .dag_stg_close_valid (dag_stg_close_valid),
       .dag_stg_close_hdr   (dag_stg_close_hdr),
+      .dag_stg_close_info  (dag_stg_close_info),
       .dma_dag_buf_avail   (dma_dag_buf_avail),
       .dag_dma_buf_take    (dag_dma_buf_take),
       .dag_dma_buf_return  (dag_dma_buf_return),
@@ -78,6 +85,7 @@ module tb_clm_rx_deagg #(
       .dag_ror_req         (dag_ror_req),
       .ror_dag_answer_valid(ror_dag_answer_valid),
       .ror_dag_answer      (ror_dag_answer),
+      .ror_dag_answer_gen  (ror_dag_answer_gen),
       .dag_rsp_rxend_valid (dag_rsp_rxend_valid),
       .dag_rsp_rxend       (dag_rsp_rxend),
       .dag_rsp_nav_valid   (dag_rsp_nav_valid),
@@ -87,7 +95,8 @@ module tb_clm_rx_deagg #(
       .dag_ca_rxend_error  (dag_ca_rxend_error),
       .dag_ca_ctrl_valid   (dag_ca_ctrl_valid),
       .dag_ca_ctrl         (dag_ca_ctrl),
-      .dag_reg_event       (dag_reg_event)
+      .dag_reg_event       (dag_reg_event),
+      .dag_reg_rx_event    (dag_reg_rx_event)
   );
 
   string       out_dir;
@@ -97,6 +106,7 @@ module tb_clm_rx_deagg #(
   int          answers     [       $];
   int          answer_due  [       $];
   ror_answer_e answer_value[       $];
+  int          answer_gen  [       $];
   int          events      [DAG_EV_W];
 
   // One PHY action per cycle
@@ -178,17 +188,22 @@ module tb_clm_rx_deagg #(
           $display("tb: error, commit with no answer left");
           errors++;
           answer_value.push_back(ROR_STORE);
+          answer_gen.push_back(0);
         end else begin
-          answer_value.push_back(ror_answer_e'(answers.pop_front()));
+          // Each answer line holds the answer code plus four times the setup count
+          answer_value.push_back(ror_answer_e'(answers[0] % 4));
+          answer_gen.push_back(answers.pop_front() / 4);
         end
       end else begin
         answer_value.push_back(ROR_STORE);
+        answer_gen.push_back(0);
       end
     end
     if (answer_due.size() != 0 && answer_due[0] == int'(cycle)) begin
       void'(answer_due.pop_front());
       ror_dag_answer_valid <= 1'b1;
       ror_dag_answer <= answer_value.pop_front();
+      ror_dag_answer_gen <= SESS_GEN_W'(answer_gen.pop_front());
     end
   end
 
@@ -213,9 +228,10 @@ module tb_clm_rx_deagg #(
         $fdisplay(log_fd, "WR %0d %016h", cycle, dag_stg_wr_data);
       end
       if (dag_stg_close_valid) begin
-        $fdisplay(log_fd, "CLOSE %0d %0d %0d %0d %0d %0d %0d %0d", cycle, dag_stg_close_hdr.skip,
-                  dag_stg_close_hdr.length, dag_stg_close_hdr.in_session, dag_stg_close_hdr.session,
-                  dag_stg_close_hdr.station, dag_stg_close_hdr.tid, dag_stg_close_hdr.sn);
+        $fdisplay(log_fd, "CLOSE %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
+                  dag_stg_close_hdr.skip, dag_stg_close_hdr.length, dag_stg_close_hdr.in_session,
+                  dag_stg_close_hdr.session, dag_stg_close_hdr.station, dag_stg_close_hdr.tid,
+                  dag_stg_close_hdr.sn, dag_stg_close_hdr.session_gen);
       end
       if (dag_ca_ctrl_valid) begin
         $fdisplay(log_fd, "CTRL %0d %0d %0d %0d %0d %0d", cycle, dag_ca_ctrl.frame, dag_ca_ctrl.ta,
@@ -237,6 +253,17 @@ module tb_clm_rx_deagg #(
           $display("tb: error, channel-access receive end disagrees at %0d", cycle);
           errors++;
         end
+      end
+      if (dag_reg_rx_event.mpdu_valid) begin
+        $fdisplay(log_fd, "STA %0d %0d %0d", cycle, dag_reg_rx_event.station,
+                  dag_reg_rx_event.octets);
+      end
+      if ({dag_reg_rx_event.other_bss, dag_reg_rx_event.phy_error, dag_reg_rx_event.stored,
+           dag_reg_rx_event.refused, dag_reg_rx_event.duplicate, dag_reg_rx_event.no_space,
+           dag_reg_rx_event.cut, dag_reg_rx_event.bad_fcs, dag_reg_rx_event.bad_delim} !=
+          dag_reg_event) begin
+        $display("tb: error, event struct and event bits disagree at %0d", cycle);
+        errors++;
       end
       for (int i = 0; i < DAG_EV_W; i++) begin
         if (dag_reg_event[i]) begin
@@ -275,6 +302,7 @@ module tb_clm_rx_deagg #(
     int c;
     int d;
     longint unsigned wide;
+    longint unsigned bssid;
     logic [63:0] beat;
     sta_entry_t station;
     rx_sess_entry_t session;
@@ -295,10 +323,11 @@ module tb_clm_rx_deagg #(
           answers.push_back(a);
         end
         "CFG": begin
-          void'($fscanf(fd, "%h %d", wide, a));
+          void'($fscanf(fd, "%h %d %h", wide, a, bssid));
           @(negedge clk);
           reg_all_cfg.own_addr = wide[47:0];
           reg_all_cfg.accept_group = a[0];
+          reg_all_cfg.bssid = bssid[47:0];
           idle(2);
         end
         "STA": begin
@@ -359,6 +388,7 @@ module tb_clm_rx_deagg #(
           $display("tb: reset in mid-PPDU at cycle %0d", cycle);
           answer_due.delete();
           answer_value.delete();
+          answer_gen.delete();
           idle(3);
           if (mac_phy_rx_ready !== 1'b0 || dag_reg_tbl_wr_ready !== 1'b0) begin
             $display("tb: error, a port is ready in reset");
@@ -403,6 +433,7 @@ module tb_clm_rx_deagg #(
     dma_dag_buf_avail = 1'b1;
     ror_dag_answer_valid = 1'b0;
     ror_dag_answer = ROR_STORE;
+    ror_dag_answer_gen = '0;
     idle(5);
     if (mac_phy_rx_ready !== 1'b0) begin
       $display("tb: error, receive ready high in reset");

@@ -38,6 +38,7 @@ package ror_model_pkg;
     int          tid;
     bit          released_any;
     int          released_last;
+    int          gen;
   } session_t;
 
   typedef struct {
@@ -64,6 +65,7 @@ package ror_model_pkg;
     function void reset();
       foreach (sessions[s]) begin
         sessions[s].valid = 0;
+        sessions[s].gen = 0;
       end
     endfunction
 
@@ -104,6 +106,7 @@ package ror_model_pkg;
 
     function void setup(int s, rx_sess_entry_t entry, int now);
       sessions[s].valid = entry.valid;
+      sessions[s].gen = (sessions[s].gen + 1) % 16;
       sessions[s].win = (entry.win_size == 0) ? 1 : (entry.win_size > WINDOW) ? WINDOW :
           int'(entry.win_size);
       sessions[s].start = entry.ssn;
@@ -157,14 +160,16 @@ package ror_model_pkg;
       return ROR_STORE;
     endfunction
 
-    function void drain(int s, record_t record);
+    // A result of an earlier setup touches no slot; returns 1 for such a result
+    function bit drain(int s, record_t record, int gen);
       int slot;
       slot = record.sn % WINDOW;
-      if (!sessions[s].valid) return;
+      if (!sessions[s].valid || (gen != sessions[s].gen)) return 1;
       if ((sessions[s].slot_state[slot] == SLOT_PENDING) && (sessions[s].slot_sn[slot] == record.sn)) begin
         sessions[s].slot_state[slot]  = SLOT_DONE;
         sessions[s].slot_record[slot] = record;
       end
+      return 0;
     endfunction
 
     // One release step: release the head, or pass empty slots up to WinStartR

@@ -31,11 +31,15 @@ module tb_clm_rx_reorder #(
   ror_req_t                      dag_ror_req;
   logic                          ror_dag_answer_valid;
   ror_answer_e                   ror_dag_answer;
+  logic        [ SESS_GEN_W-1:0] ror_dag_answer_gen;
+  ror_event_t                    ror_reg_event;
   logic                          rsp_ror_ba_req_valid;
   logic        [     SESS_W-1:0] rsp_ror_ba_req_session;
   logic                          ror_rsp_ba_valid;
   logic        [       SN_W-1:0] ror_rsp_ba_ssn;
   logic        [           63:0] ror_rsp_ba_bitmap;
+  logic                          dag_ror_rx_busy;
+  int                            rx_busy_tail;
   logic                          dma_ror_result_valid;
   ror_result_t                   dma_ror_result;
   ror_key_t                      dma_ror_result_key;
@@ -62,18 +66,21 @@ module tb_clm_rx_reorder #(
       .dag_ror_req           (dag_ror_req),
       .ror_dag_answer_valid  (ror_dag_answer_valid),
       .ror_dag_answer        (ror_dag_answer),
+      .ror_dag_answer_gen    (ror_dag_answer_gen),
       .rsp_ror_ba_req_valid  (rsp_ror_ba_req_valid),
       .rsp_ror_ba_req_session(rsp_ror_ba_req_session),
       .ror_rsp_ba_valid      (ror_rsp_ba_valid),
       .ror_rsp_ba_ssn        (ror_rsp_ba_ssn),
       .ror_rsp_ba_bitmap     (ror_rsp_ba_bitmap),
+      .dag_ror_rx_busy       (dag_ror_rx_busy),
       .dma_ror_result_valid  (dma_ror_result_valid),
       .dma_ror_result        (dma_ror_result),
       .dma_ror_result_key    (dma_ror_result_key),
       .ror_dma_release_valid (ror_dma_release_valid),
       .dma_ror_release_ready (dma_ror_release_ready),
       .ror_dma_release       (ror_dma_release),
-      .ror_dma_release_key   (ror_dma_release_key)
+      .ror_dma_release_key   (ror_dma_release_key),
+      .ror_reg_event         (ror_reg_event)
   );
 
   // Expected outputs in order
@@ -82,6 +89,7 @@ module tb_clm_rx_reorder #(
     int          sn;
     bit          commit;
     ror_answer_e answer;
+    int          gen;
   } answer_t;
 
   typedef struct {
@@ -92,6 +100,7 @@ module tb_clm_rx_reorder #(
   typedef struct {
     int      due;
     int      session;
+    int      gen;
     record_t record;
   } drain_t;
 
@@ -104,6 +113,10 @@ module tb_clm_rx_reorder #(
   int             reads_taken;
   int             reads_seen;
   release_t       expect_releases  [$];
+  record_t        expect_stale     [int];
+  int             stale_count;
+  int             stale_events;
+  int             release_events;
   drain_t         drains           [$];
   bit             hold_drain       [int];
   int             cycle;
@@ -148,7 +161,7 @@ module tb_clm_rx_reorder #(
     end
   end
 
-  assign now_us = ((open_cycles + 1) / CYC_PER_US) % 65536;
+  assign now_us = ((open_cycles + 2) / CYC_PER_US) % 65536;
 
   // Apply every granted event to the model in the order the pipeline takes them
   always @(negedge clk) begin
@@ -164,6 +177,7 @@ module tb_clm_rx_reorder #(
           a.sn = dag_ror_req.sn;
           a.commit = (dut.grant_event.kind == EV_COMMIT);
           a.answer = model.classify(s, a.sn, a.commit, now_us);
+          a.gen = model.sessions[s].gen;
           expect_answers.push_back(a);
         end
         EV_BAR: begin
@@ -172,6 +186,7 @@ module tb_clm_rx_reorder #(
           a.sn = dag_ror_req.sn;
           a.commit = 0;
           a.answer = model.bar(s, a.sn);
+          a.gen = model.sessions[s].gen;
           expect_answers.push_back(a);
         end
         EV_BA_READ: begin
@@ -196,7 +211,10 @@ module tb_clm_rx_reorder #(
           record.status = dut.grant_event.record.status;
           record.pn = dut.grant_event.record.key.pn;
           record.key_gen = dut.grant_event.record.key.key_gen;
-          model.drain(s, record);
+          if (model.drain(s, record, int'(dut.grant_event.gen))) begin
+            record.status = RXS_FLUSHED;
+            expect_stale[record.buf_index] = record;
+          end
         end
         EV_RELEASE: begin
           if (model.release_step(s, now_us, out)) begin
@@ -204,10 +222,17 @@ module tb_clm_rx_reorder #(
           end
         end
         default: begin
-          model.sweep(s, now_us);
+          // No hole is flushed during a reception or in the four cycles after it
+          if (!dag_ror_rx_busy && (rx_busy_tail == 0)) model.sweep(s, now_us);
         end
       endcase
     end
+  end
+
+  // Count the cycles since the last reception ended
+  always @(posedge clk) begin
+    if (dag_ror_rx_busy) rx_busy_tail <= 4;
+    else if (rx_busy_tail != 0) rx_busy_tail <= rx_busy_tail - 1;
   end
 
   // Check the arbiter order against the sources the testbench knows of
@@ -239,6 +264,9 @@ module tb_clm_rx_reorder #(
           check(0, "answer without a request");
         end else begin
           a = expect_answers.pop_front();
+          check(int'(ror_dag_answer_gen) == a.gen, $sformatf(
+                "session %0d SN %0d answered for setup %0d, model %0d", a.session, a.sn,
+                ror_dag_answer_gen, a.gen));
           check(ror_dag_answer == a.answer, $sformatf(
                 "session %0d SN %0d answered %s, model %s",
                 a.session,
@@ -250,7 +278,7 @@ module tb_clm_rx_reorder #(
           last_answer = a;
           last_answer_seen = 1;
           if (a.commit && (a.answer == ROR_STORE)) begin
-            schedule_drain(a.session, a.sn);
+            schedule_drain(a.session, a.sn, a.gen);
           end
         end
       end
@@ -279,7 +307,22 @@ module tb_clm_rx_reorder #(
                 "table read %h, model %h", ror_reg_tbl_rd_data, TBL_DATA_W'(e)));
         end
       end
-      if (ror_dma_release_valid && dma_ror_release_ready) begin
+      if (ror_reg_event.released) release_events++;
+      if (ror_reg_event.stale_result) stale_events++;
+      if (ror_dma_release_valid && dma_ror_release_ready &&
+          (ror_dma_release.status == RXS_FLUSHED)) begin
+        // A drain result of an earlier setup, in no fixed order
+        if (!expect_stale.exists(int'(ror_dma_release.buf_index))) begin
+          check(0, $sformatf("flushed buffer %0d the model did not expect",
+                             ror_dma_release.buf_index));
+        end else begin
+          check(int'(ror_dma_release.sn) == expect_stale[int'(ror_dma_release.buf_index)].sn,
+                $sformatf("flushed buffer %0d with SN %0d", ror_dma_release.buf_index,
+                          ror_dma_release.sn));
+          expect_stale.delete(int'(ror_dma_release.buf_index));
+          stale_count++;
+        end
+      end else if (ror_dma_release_valid && dma_ror_release_ready) begin
         if (expect_releases.size() == 0) begin
           check(0, "release the model did not make");
         end else begin
@@ -308,11 +351,12 @@ module tb_clm_rx_reorder #(
   end
 
   // Drain model: report each stored MPDU after a delay, in commit order
-  function automatic void schedule_drain(int s, int sn);
+  function automatic void schedule_drain(int s, int sn, int gen);
     drain_t d;
     d.due = cycle + 4 + $urandom_range(0, 60);
     if (drains.size() != 0 && drains[$].due > d.due) d.due = drains[$].due;
     d.session = s;
+    d.gen = gen;
     d.record.sn = sn;
     d.record.buf_index = next_buffer;
     d.record.length = 40 + $urandom_range(0, 1400);
@@ -339,6 +383,7 @@ module tb_clm_rx_reorder #(
       dma_ror_result.buf_index <= 16'(d.record.buf_index);
       dma_ror_result.length <= MPDU_LEN_W'(d.record.length);
       dma_ror_result.status <= d.record.status;
+      dma_ror_result.session_gen <= SESS_GEN_W'(d.gen);
       dma_ror_result_key.pn <= d.record.pn;
       dma_ror_result_key.key_gen <= d.record.key_gen;
     end
@@ -455,7 +500,8 @@ module tb_clm_rx_reorder #(
     while (quiet < 40) begin
       @(negedge clk);
       if ((expect_answers.size() == 0) && (expect_bas.size() == 0) && (expect_reads.size() == 0) &&
-          (expect_releases.size() == 0) && drains_held() && !ror_dma_release_valid &&
+          (expect_releases.size() == 0) && (expect_stale.size() == 0) && drains_held() &&
+          !ror_dma_release_valid &&
           (dut.release_due_q == '0)) begin
         quiet++;
       end else begin
@@ -488,6 +534,7 @@ module tb_clm_rx_reorder #(
     expect_bas.delete();
     expect_reads.delete();
     expect_releases.delete();
+    expect_stale.delete();
     drains.delete();
     hold_drain.delete();
     model.reset();
@@ -763,6 +810,69 @@ module tb_clm_rx_reorder #(
     settle();
   endtask
 
+  // Drain results that come back after their session was set up again
+  task automatic test_teardown_inflight();
+    int start_released;
+    int start_stale;
+    $display("test: teardown and setup with drain results in flight");
+    setup(2, 100, 0);
+    settle();
+    start_released = released_count;
+    start_stale = stale_count;
+    for (int sn = 100; sn < 110; sn++) hold_drain[2*4096+sn] = 1;
+    for (int sn = 100; sn < 110; sn++) commit(2, sn);
+    settle();
+    // Set up again at the same SSN, then end the session, then set it up again
+    setup(2, 100, 0);
+    for (int sn = 100; sn < 105; sn++) hold_drain.delete(2 * 4096 + sn);
+    idle(30);
+    setup(2, 100, 0, 0);
+    setup(2, 100, 0);
+    for (int sn = 105; sn < 110; sn++) hold_drain.delete(2 * 4096 + sn);
+    settle();
+    check(stale_count == start_stale + 10, $sformatf(
+          "%0d stale results flushed, expected 10", stale_count - start_stale));
+    check(released_count == start_released, "a stale result was released in order");
+    check(model.held_count(2) == 0, "a stale result completed a slot");
+    // The new session stores and releases the same SNs
+    for (int sn = 100; sn < 110; sn++) expect_answer(ROR_REQ_COMMIT, 2, sn, ROR_STORE, "new setup");
+    settle();
+    expect_released(start_released + 10, "new setup");
+    // Drain results racing the setup in the pipeline
+    for (int sn = 110; sn < 114; sn++) commit(2, sn);
+    fork
+      setup(2, 110, 0);
+      idle(3);
+    join
+    settle();
+    expect_window(2, 110, "setup racing drains");
+  endtask
+
+  // A hole timeout shorter than a reception keeps the hole until the block ack
+  task automatic test_hole_during_rx();
+    int start_released;
+    $display("test: hole timeout shorter than a reception");
+    setup(3, 300, 5);
+    settle();
+    start_released = released_count;
+    @(posedge clk);
+    dag_ror_rx_busy <= 1'b1;
+    commit(3, 300);
+    for (int sn = 302; sn < 306; sn++) commit(3, sn);
+    idle(CYC_PER_US * 12);
+    ba_read(3);
+    settle();
+    expect_released(start_released + 1, "hole kept during the reception");
+    check(model.bitmap(3) == 64'h3D, $sformatf("bitmap %h during the reception", model.bitmap(3)));
+    @(posedge clk);
+    dag_ror_rx_busy <= 1'b0;
+    ba_read(3);
+    idle(CYC_PER_US * 2);
+    settle();
+    expect_released(start_released + 5, "hole flushed after the reception");
+    expect_window(3, 302, "window after the late flush");
+  endtask
+
   // Murphi counterexamples
   task automatic test_head_lag();
     $display("test: head held by a pending slot while the window runs ahead");
@@ -822,6 +932,9 @@ module tb_clm_rx_reorder #(
     cycle = 0;
     errors = 0;
     released_count = 0;
+    stale_count = 0;
+    stale_events = 0;
+    release_events = 0;
     answered_count = 0;
     next_buffer = 0;
     drain_next_cycle = 0;
@@ -832,6 +945,8 @@ module tb_clm_rx_reorder #(
     dag_ror_req = '0;
     rsp_ror_ba_req_valid = 1'b0;
     rsp_ror_ba_req_session = '0;
+    dag_ror_rx_busy = 1'b0;
+    rx_busy_tail = 0;
     reg_ror_tbl_wr_valid = 1'b0;
     reg_ror_tbl_wr = '0;
     reg_ror_tbl_rd_valid = 1'b0;
@@ -867,8 +982,14 @@ module tb_clm_rx_reorder #(
     test_window_size();
     test_table_read();
     test_read_after_reset();
-    $display("directed: %0d answers, %0d releases, %0d errors", answered_count, released_count,
-             errors + model.error_count);
+    test_teardown_inflight();
+    test_hole_during_rx();
+    check(release_events == released_count, $sformatf(
+          "%0d release events for %0d releases", release_events, released_count));
+    check(stale_events == stale_count, $sformatf(
+          "%0d stale-result events for %0d flushed", stale_events, stale_count));
+    $display("directed: %0d answers, %0d releases, %0d flushed, %0d errors", answered_count,
+             released_count, stale_count, errors + model.error_count);
 
     foreach (SEEDS[i]) begin
       ready_percent = 40 + 20 * i;
@@ -880,8 +1001,8 @@ module tb_clm_rx_reorder #(
     end
 
     if (errors + model.error_count == 0) begin
-      $display("PASS tb_clm_rx_reorder, %s: %0d answers, %0d releases, %0d table reads",
-               BUILD_NAME, answered_count, released_count, reads_seen);
+      $display("PASS tb_clm_rx_reorder, %s: %0d answers, %0d releases, %0d flushed, %0d table reads",
+               BUILD_NAME, answered_count, released_count, stale_count, reads_seen);
       $finish;
     end else begin
       $display("FAIL tb_clm_rx_reorder, %s: %0d errors", BUILD_NAME, errors + model.error_count);

@@ -4,6 +4,7 @@ rtl/pkg/clm_pkg.sv
 dv/chk/clm_rx_reorder_chk.sv
 dv/chk/clm_fifo_chk.sv
 dv/chk/clm_ram_1r1w_chk.sv
+dv/chk/clm_ram_sp_chk.sv
 dv/chk/clm_arb_rr_chk.sv
 dv/unit/clm_rx_reorder/ror_model.sv
 dv/unit/clm_rx_reorder/tb_clm_rx_reorder.sv

@@ -25,6 +25,8 @@ module tb_clm_rx_respond;
   logic          [          63:0] dag_stg_wr_data;
   logic                           dag_stg_close_valid;
   rx_stage_hdr_t                  dag_stg_close_hdr;
+  rx_stage_info_t                 dag_stg_close_info;
+  logic          [MPDU_LEN_W-1:0] dag_stg_ask_length;
   logic                           dag_dma_buf_take;
   logic                           dag_dma_buf_return;
   logic                           dag_ror_req_valid;
@@ -41,6 +43,7 @@ module tb_clm_rx_respond;
   logic                           dag_ca_ctrl_valid;
   rx_ctrl_t                       dag_ca_ctrl;
   logic          [  DAG_EV_W-1:0] dag_reg_event;
+  dag_event_t                     dag_reg_rx_event;
   logic                           rsp_at_req_valid;
   at_req_t                        rsp_at_req;
   logic                           at_rsp_req_ready;
@@ -73,6 +76,7 @@ module tb_clm_rx_respond;
       .clk                 (clk),
       .rst_n               (rst_n),
       .reg_all_cfg         (reg_all_cfg),
+      .ca_dag_tsf_low      ('0),
       .reg_dag_tbl_wr_valid(reg_dag_tbl_wr_valid),
       .reg_dag_tbl_wr      (reg_dag_tbl_wr),
       .dag_reg_tbl_wr_ready(dag_reg_tbl_wr_ready),
@@ -85,11 +89,13 @@ module tb_clm_rx_respond;
       .phy_mac_rxend_error (RXEND_OK),
       .dag_stg_rsv_valid   (dag_stg_rsv_valid),
       .dag_stg_rsv_length  (dag_stg_rsv_length),
+      .dag_stg_ask_length  (dag_stg_ask_length),
       .stg_dag_rsv_ok      (1'b1),
       .dag_stg_wr_valid    (dag_stg_wr_valid),
       .dag_stg_wr_data     (dag_stg_wr_data),
       .dag_stg_close_valid (dag_stg_close_valid),
       .dag_stg_close_hdr   (dag_stg_close_hdr),
+      .dag_stg_close_info  (dag_stg_close_info),
       .dma_dag_buf_avail   (1'b1),
       .dag_dma_buf_take    (dag_dma_buf_take),
       .dag_dma_buf_return  (dag_dma_buf_return),
@@ -97,6 +103,7 @@ module tb_clm_rx_respond;
       .dag_ror_req         (dag_ror_req),
       .ror_dag_answer_valid(ror_dag_answer_valid),
       .ror_dag_answer      (ror_dag_answer),
+      .ror_dag_answer_gen  ('0),
       .dag_rsp_rxend_valid (dag_rsp_rxend_valid),
       .dag_rsp_rxend       (dag_rsp_rxend),
       .dag_rsp_nav_valid   (dag_rsp_nav_valid),
@@ -106,7 +113,8 @@ module tb_clm_rx_respond;
       .dag_ca_rxend_error  (dag_ca_rxend_error),
       .dag_ca_ctrl_valid   (dag_ca_ctrl_valid),
       .dag_ca_ctrl         (dag_ca_ctrl),
-      .dag_reg_event       (dag_reg_event)
+      .dag_reg_event       (dag_reg_event),
+      .dag_reg_rx_event    (dag_reg_rx_event)
   );
 
   clm_resp u_resp (
@@ -114,7 +122,6 @@ module tb_clm_rx_respond;
       .rst_n                 (rst_n),
       .reg_all_cfg           (reg_all_cfg),
       .phy_mac_rxstart       (phy_mac_rxstart),
-      .phy_mac_cca_busy      (1'b0),
       .dag_rsp_rxend_valid   (dag_rsp_rxend_valid),
       .dag_rsp_rxend         (dag_rsp_rxend),
       .dag_rsp_nav_valid     (dag_rsp_nav_valid),
