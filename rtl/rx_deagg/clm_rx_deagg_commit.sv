@@ -280,8 +280,11 @@ module clm_rx_deagg_commit
 
   assign done = pending_q[ROR_LATENCY];
 
-  // Decide whether the staged MPDU is kept
-  assign answer_acked = ror_dag_answer_valid && (ror_dag_answer != ROR_REFUSE);
+  // Decide whether the staged MPDU is kept. A session MPDU is acknowledged
+  // only when stored or held already, because an old SN was flushed or passed
+  // by a BlockAckReq and its originator must report it dropped.
+  assign answer_acked = ror_dag_answer_valid &&
+                        ((ror_dag_answer == ROR_STORE) || (ror_dag_answer == ROR_DUPLICATE));
   assign store = done.info.staged &&
                  ((done.commit && ror_dag_answer_valid && (ror_dag_answer == ROR_STORE)) ||
                   (done.plain && !done.duplicate));

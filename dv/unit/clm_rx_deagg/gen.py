@@ -155,7 +155,8 @@ class Reference:
         # Receive-end summary
         if good:
             summary["any_good"] = 1
-            acked = staged and ((commit and answer != baseq.REFUSE) or plain)
+            # A session MPDU is acknowledged only when stored or a duplicate
+            acked = staged and ((commit and answer in (baseq.STORE, baseq.DUPLICATE)) or plain)
             if to_us and single and hdr.ack_policy == 0 and acked:
                 summary.update(ack=1, duration=hdr.duration, ta=fr.mac_int(hdr.ta))
             if commit and not single and hdr.ack_policy == 0:
@@ -390,6 +391,11 @@ def main():
 
     # VHT single MPDU with EOF set
     w.ppdu("vht_single", FMT_VHT, fr.vht_psdu([qos_mpdu(1, 125)]) + fr.EOF_DELIMITER * 2)
+
+    # Session MPDUs alone: no ACK for an old SN, an ACK for a duplicate of a held one
+    w.ppdu("vht_single_old", FMT_VHT, fr.vht_psdu([qos_mpdu(1, 90)]))
+    w.ppdu("non_ht_single_old", FMT_NON_HT, qos_mpdu(1, 4000))
+    w.ppdu("vht_single_duplicate", FMT_VHT, fr.vht_psdu([qos_mpdu(1, 125, retry=True)]))
 
     # Last MPDU ending right at receive end, short MPDUs back to back
     mp = [qos_mpdu(2, (4090 + i) % 4096, tid=5, size=0) for i in range(8)]
