@@ -100,6 +100,12 @@ module clm_tx_ba_chk
       tba_ca_bar
   ));
 
+  // Hold back only a due BlockAckReq that is not queued
+  p_bar_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_word.valid && write_word.bar_wait |->
+      write_word.bar_due && !write_word.bar_queued);
+
 endmodule
 
 bind clm_tx_ba clm_tx_ba_chk u_chk (
@@ -113,10 +119,10 @@ bind clm_tx_ba clm_tx_ba_chk u_chk (
     .new_in_ready        (new_in_ready),
     .cpl_push            ((ok_mask_s3_q | drop_mask_s3_q) != '0),
     .cpl_count           (4'(cpl_count)),
-    .bar_push            (bar_push_s3_q),
+    .bar_push            (bar_push_s4_q),
     .bar_in_ready        (bar_in_ready),
     .write_valid         (s3_q.valid),
-    .write_word          (word_s3_q),
+    .write_word          (word_s3),
     .tba_dma_cpl_valid   (tba_dma_cpl_valid),
     .tba_dma_cpl         (tba_dma_cpl),
     .dma_tba_cpl_ready   (dma_tba_cpl_ready),

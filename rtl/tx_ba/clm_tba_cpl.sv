@@ -46,6 +46,7 @@ module clm_tba_cpl
 
   typedef enum logic [1:0] {
     CPL_PICK,
+    CPL_WAIT,
     CPL_READ,
     CPL_OUT
   } cpl_state_e;
@@ -135,8 +136,13 @@ module clm_tba_cpl
             end
             sn_q    <= job.base + SN_W'(first);
             index_q <= job.base[WIN_W-1:0] + first;
-            state_q <= CPL_READ;
+            state_q <= CPL_WAIT;
           end
+        end
+
+        // Wait out the registered RAM address
+        CPL_WAIT: begin
+          state_q <= CPL_READ;
         end
         CPL_READ: begin
           state_q <= CPL_OUT;

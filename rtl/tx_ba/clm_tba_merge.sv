@@ -12,7 +12,9 @@ module clm_tba_merge
     input  logic                               op_error,
     input  logic                               op_bitmap,
     input  logic                               op_timeout,
+    input  logic                               op_rts_fail,
     input  logic                               op_drop,
+    input  logic                               op_expire,
     input  logic                               op_sweep,
     input  tx_sess_entry_t                     setup_entry,
     input  logic           [    SN_W-1:0]      event_sn,
@@ -23,18 +25,13 @@ module clm_tba_merge
     input  logic           [         7:0]      short_retry_limit,
     input  logic           [         7:0]      long_retry_limit,
     input  logic           [        15:0]      bar_timeout_us,
-    input  logic                               bar_room,
     output tba_sess_word_t                     word_out,
     output logic           [WIN_SIZE-1:0]      ok_mask,
     output logic           [WIN_SIZE-1:0]      drop_mask,
     output tx_status_e                         ok_status,
     output tx_status_e                         drop_status,
-    output logic           [WIN_SIZE-1:0]      failed_mask,
     output logic           [WIN_SIZE-1:0][3:0] retries,
-    output logic           [WIN_SIZE-1:0]      retry_mask,
-    output logic           [     WIN_W:0]      room,
-    output logic                               bar_push,
-    output logic                               has_work
+    output logic           [WIN_SIZE-1:0]      retry_mask
 );
 
   localparam logic [SN_W-1:0] SN_HALF = SN_W'(SN_MOD / 2);
@@ -61,7 +58,9 @@ module clm_tba_merge
   window_t                   passed;
   logic       [     WIN_W:0] run;
   logic       [         3:0] retry_limit;
+  logic       [         3:0] short_limit;
   logic                      sweep_expired;
+  logic                      bar_released;
   logic                      age_out;
   logic                      any_passed_drop;
   tba_entry_t [WIN_SIZE-1:0] entries;
@@ -103,21 +102,21 @@ module clm_tba_merge
   end
 
   // Pick the retry limit, at least one attempt
-  always_comb begin
-    logic [7:0] limit;
-    limit = is_ring ? short_retry_limit : long_retry_limit;
+  function automatic logic [3:0] clip_limit(input logic [7:0] limit);
     if (limit == 8'd0) begin
-      retry_limit = 4'd1;
+      return 4'd1;
     end else if (limit > 8'd15) begin
-      retry_limit = 4'hF;
-    end else begin
-      retry_limit = limit[3:0];
+      return 4'hF;
     end
-  end
+    return limit[3:0];
+  endfunction
+
+  assign retry_limit = clip_limit(is_ring ? short_retry_limit : long_retry_limit);
+  assign short_limit = clip_limit(short_retry_limit);
 
   // Align the bitmap to the session's SSN modulo 4,096
-  assign delta  = event_sn - word_in.ssn;
-  assign ahead  = (delta != '0) && (delta < SN_HALF);
+  assign delta = event_sn - word_in.ssn;
+  assign ahead = (delta != '0) && (delta < SN_HALF);
   assign behind = word_in.ssn - event_sn;
 
   always_comb begin
@@ -138,6 +137,8 @@ module clm_tba_merge
   // Age the oldest MPDU in flight
   assign sweep_expired = (bar_timeout_us != '0) && ((tsf_us - word_in.flight_since) >= bar_timeout_us);
   assign age_out = op_timeout || (op_sweep && !is_ring && sweep_expired);
+  assign bar_released = op_sweep && word_in.bar_wait && ((bar_timeout_us == '0) ||
+      ((tsf_us - word_in.flight_since) >= bar_timeout_us));
 
   // Apply the event to the entries
   always_comb begin
@@ -174,6 +175,11 @@ module clm_tba_merge
       entries[event_index].state = ENTRY_DROPPED;
     end
 
+    // The lifetime sweep names a window index, not an SN
+    if (op_expire && in_window[event_index] && (entries[event_index].state == ENTRY_FAILED)) begin
+      entries[event_index].state = ENTRY_DROPPED;
+    end
+
     if (op_bitmap) begin
       for (int i = 0; i < WIN_SIZE; i++) begin
         if (covered[i] && event_bits[i] &&
@@ -197,6 +203,16 @@ module clm_tba_merge
         end
       end
     end
+
+    // Charge a missing CTS to every MPDU waiting to go, against the short limit
+    if (op_rts_fail) begin
+      for (int i = 0; i < WIN_SIZE; i++) begin
+        if (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED}) begin
+          entries[i] = fail_entry(entries[i].retries, short_limit);
+          retry_mask[i] = 1'b1;
+        end
+      end
+    end
   end
 
   // Report MPDUs that resolved in this event
@@ -214,7 +230,7 @@ module clm_tba_merge
     ok_status = (event_status == TXS_GROUP_SENT) ? TXS_GROUP_SENT : TXS_OK;
     if (op_error) begin
       drop_status = event_status;
-    end else if (op_drop) begin
+    end else if (op_drop || op_expire) begin
       drop_status = TXS_LIFETIME;
     end else begin
       drop_status = TXS_RETRY_LIMIT;
@@ -264,8 +280,9 @@ module clm_tba_merge
       end
     end
 
-    // Note when the oldest MPDU went on air
-    if (op_sent && (inflight_before == '0)) begin
+    // Restart the in-flight timer with each MPDU sent, so that a PPDU longer than BAR_TIMEOUT
+    // does not time out its own MPDUs before its block ack
+    if (op_sent) begin
       word_out.flight_since = tsf_us;
     end
 
@@ -274,12 +291,23 @@ module clm_tba_merge
       if (op_bitmap) begin
         word_out.bar_due = 1'b0;
         word_out.bar_queued = 1'b0;
+        word_out.bar_wait = 1'b0;
       end
       if (age_out && (inflight_before != '0)) begin
         word_out.bar_due = 1'b1;
       end
+
+      // Hold an unanswered BlockAckReq for BAR_TIMEOUT, so that a silent peer cannot take every
+      // TXOP of its category
       if (op_timeout && (inflight_before == '0)) begin
         word_out.bar_queued = 1'b0;
+        if (word_in.bar_queued) begin
+          word_out.bar_wait = 1'b1;
+          word_out.flight_since = tsf_us;
+        end
+      end
+      if (bar_released) begin
+        word_out.bar_wait = 1'b0;
       end
       if (any_passed_drop) begin
         word_out.bar_due = 1'b1;
@@ -298,30 +326,6 @@ module clm_tba_merge
       word_out.ssn = setup_entry.ssn;
       word_out.next_sn = setup_entry.ssn;
     end
-
-    bar_push = word_out.valid && !is_ring && word_out.bar_due && !word_out.bar_queued && bar_room;
-    if (bar_push) begin
-      word_out.bar_queued = 1'b1;
-    end
-  end
-
-  // Offer failed MPDUs and room, none while a BlockAckReq is due
-  always_comb begin
-    logic [SN_W-1:0] used_out;
-    for (int i = 0; i < WIN_SIZE; i++) begin
-      failed_mask[i] = (word_out.entries[i].state == ENTRY_FAILED) && !word_out.bar_due;
-    end
-    used_out = word_out.next_sn - word_out.ssn;
-    if (!word_out.valid || word_out.bar_due) begin
-      room = '0;
-    end else if (is_ring) begin
-      room = (used_out == '0) ? (WIN_W + 1)'(1) : '0;
-    end else if (used_out >= SN_W'(word_out.win_size)) begin
-      room = '0;
-    end else begin
-      room = word_out.win_size - (WIN_W + 1)'(used_out);
-    end
-    has_work = word_out.valid && ((failed_mask != '0) || word_out.bar_due);
   end
 
 endmodule

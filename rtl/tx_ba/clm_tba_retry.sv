@@ -43,6 +43,7 @@ module clm_tba_retry
   typedef enum logic [2:0] {
     RETRY_IDLE,
     RETRY_PICK,
+    RETRY_WAIT,
     RETRY_READ,
     RETRY_CHECK,
     RETRY_OUT,
@@ -112,8 +113,13 @@ module clm_tba_retry
           end else if (rec_rd_grant) begin
             sn_q <= base_q + SN_W'(first);
             pending_q[base_q[WIN_W-1:0]+first] <= 1'b0;
-            state_q <= RETRY_READ;
+            state_q <= RETRY_WAIT;
           end
+        end
+
+        // Wait out the registered RAM address
+        RETRY_WAIT: begin
+          state_q <= RETRY_READ;
         end
         RETRY_READ: begin
           state_q <= RETRY_CHECK;

@@ -80,7 +80,9 @@ module clm_tx_ba
     OP_ERROR,
     OP_BITMAP,
     OP_TIMEOUT,
+    OP_RTS_FAIL,
     OP_DROP,
+    OP_EXPIRE,
     OP_PLAN,
     OP_SWEEP,
     OP_READ
@@ -128,6 +130,10 @@ module clm_tx_ba
   stage_t                                      s3_q;
   tba_sess_word_t                              word_s2_q;
   tba_sess_word_t                              word_s3_q;
+  tba_sess_word_t                              word_s3;
+  tba_sess_word_t                              word_before_s3_q;
+  logic                                        ack_only_s2_q;
+  logic                                        forward_s2_q;
   tba_sess_word_t                              word_s4_q;
   logic           [       QUEUE_ID_W-1:0]      session_s4_q;
   logic                                        valid_s4_q;
@@ -147,26 +153,25 @@ module clm_tx_ba
   logic           [         WIN_SIZE-1:0]      drop_mask;
   tx_status_e                                  ok_status;
   tx_status_e                                  drop_status;
-  logic           [         WIN_SIZE-1:0]      failed_mask;
   logic           [         WIN_SIZE-1:0][3:0] retries;
-  logic           [              WIN_W:0]      room;
-  logic                                        bar_push;
-  logic                                        has_work;
   logic                                        is_ring_s2;
-  logic                                        bar_room;
 
   // Write-stage results
   logic           [         WIN_SIZE-1:0]      ok_mask_s3_q;
   logic           [         WIN_SIZE-1:0]      drop_mask_s3_q;
   tx_status_e                                  ok_status_s3_q;
   tx_status_e                                  drop_status_s3_q;
-  logic           [         WIN_SIZE-1:0]      failed_mask_s3_q;
   logic           [         WIN_SIZE-1:0][3:0] retries_s3_q;
-  logic           [              WIN_W:0]      room_s3_q;
-  logic                                        bar_push_s3_q;
-  logic                                        has_work_s3_q;
   logic           [             SN_W-1:0]      base_s3_q;
-  logic                                        changed_s3_q;
+  logic                                        is_ring_s3;
+  logic                                        bar_room;
+  logic                                        bar_push_s3;
+  logic                                        changed_s3;
+  logic           [         WIN_SIZE-1:0]      failed_mask_s3;
+  logic           [              WIN_W:0]      room_s3;
+  logic                                        has_work_s3;
+  logic                                        bar_push_s4_q;
+  bar_req_t                                    bar_data_s4_q;
 
   // Side units
   logic           [  $clog2(CPL_DEPTH):0]      cpl_count;
@@ -180,7 +185,20 @@ module clm_tx_ba
   logic           [       QUEUE_ID_W-1:0]      drop_session;
   logic           [             SN_W-1:0]      drop_sn;
   logic                                        drop_ready;
+  logic                                        life_rd_req;
+  logic           [       REC_ADDR_W-1:0]      life_rd_addr;
+  logic                                        life_expire_valid;
+  logic           [       QUEUE_ID_W-1:0]      life_expire_session;
+  logic           [            WIN_W-1:0]      life_expire_index;
+  logic                                        life_expire_ready;
   mpdu_rec_t                                   rec_rd_data;
+  logic                                        rec_rd_req;
+  logic           [       REC_ADDR_W-1:0]      rec_rd_addr;
+  logic                                        rec_rd_en_q;
+  logic           [       REC_ADDR_W-1:0]      rec_rd_addr_q;
+  logic                                        rec_wr_en_q;
+  logic           [       REC_ADDR_W-1:0]      rec_wr_addr_q;
+  mpdu_rec_t                                   rec_wr_data_q;
   logic           [  $clog2(BAR_DEPTH):0]      bar_count;
   logic                                        bar_in_ready;
   bar_req_t                                    bar_push_data;
@@ -193,7 +211,6 @@ module clm_tx_ba
   logic           [         WIN_SIZE-1:0]      retry_mask_s3_q;
   logic                                        count_drop_valid;
   logic                                        count_full;
-  logic                                        merge_bar_room;
 
   function automatic logic [QUEUE_ID_W-1:0] queue_index(input queue_t txq);
     return txq.is_session ? QUEUE_ID_W'(txq.session) + QUEUE_ID_W'(AC_NUM) :
@@ -294,6 +311,7 @@ module clm_tx_ba
     agg_pop = 1'b0;
     new_pop = 1'b0;
     drop_ready = 1'b0;
+    life_expire_ready = 1'b0;
     tba_reg_tbl_wr_ready = 1'b0;
     tba_reg_tbl_rd_ready = 1'b0;
     tba_agg_plan_req_ready = 1'b0;
@@ -333,7 +351,11 @@ module clm_tx_ba
         issue.status = agg_out.status;
       end else if (ca_out_valid) begin
         ca_pop = 1'b1;
-        issue.op = (ca_out.kind inside {TBA_EV_BITMAP, TBA_EV_BLOCK_ACK}) ? OP_BITMAP : OP_TIMEOUT;
+        case (ca_out.kind)
+          TBA_EV_BITMAP, TBA_EV_BLOCK_ACK: issue.op = OP_BITMAP;
+          TBA_EV_RTS_FAIL: issue.op = OP_RTS_FAIL;
+          default: issue.op = OP_TIMEOUT;
+        endcase
         issue.block_ack = (ca_out.kind == TBA_EV_BLOCK_ACK);
         issue.session = queue_index(ca_out.txq);
         issue.sn = ca_out.ssn;
@@ -351,6 +373,13 @@ module clm_tx_ba
       end else if (sweep_wait_q == '0) begin
         issue.op = OP_SWEEP;
         issue.session = sweep_q;
+      end else if (life_expire_valid && !agg_tba_plan_req_valid) begin
+        // Keep lifetime drops to idle cycles and out of a plan request's way, because records
+        // never written since reset can read as expired
+        life_expire_ready = 1'b1;
+        issue.op = OP_EXPIRE;
+        issue.session = life_expire_session;
+        issue.sn = SN_W'(life_expire_index);
       end else begin
         issue.valid = 1'b0;
       end
@@ -406,13 +435,13 @@ module clm_tx_ba
       .rd_data(word_ram),
       .wr_en  (s3_q.valid),
       .wr_addr(s3_q.session),
-      .wr_data(word_s3_q)
+      .wr_data(word_s3)
   );
 
   // Take the newest word: the write stage, then the word written last cycle
   always_comb begin
     if (s3_q.valid && (s3_q.session == s1_q.session)) begin
-      word_s1 = word_s3_q;
+      word_s1 = word_s3;
     end else if (valid_s4_q && (session_s4_q == s1_q.session)) begin
       word_s1 = word_s4_q;
     end else if (ram_ok_q[s1_q.session]) begin
@@ -424,7 +453,8 @@ module clm_tx_ba
     end
   end
 
-  assign word_s2 = (s3_q.valid && (s3_q.session == s2_q.session)) ? word_s3_q : word_s2_q;
+  // Select the forwarded word with a flop, because the select fans out to the whole merge
+  assign word_s2 = forward_s2_q ? word_s3 : word_s2_q;
 
   // Move events down the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -434,10 +464,13 @@ module clm_tx_ba
       s3_q <= '0;
       valid_s4_q <= 1'b0;
       session_s4_q <= '0;
+      ack_only_s2_q <= 1'b0;
+      forward_s2_q <= 1'b0;
     end else begin
       s1_q <= issue;
       s2_q <= s1_q;
       s3_q <= s2_q;
+      forward_s2_q <= s2_q.valid && (s2_q.session == s1_q.session);
       valid_s4_q <= s3_q.valid;
       session_s4_q <= s3_q.session;
 
@@ -446,20 +479,23 @@ module clm_tx_ba
         s2_q.bits <= (s1_q.bits << s1_q.sn[WIN_W-1:0]) |
             (s1_q.bits >> (WIN_W'(WIN_SIZE) - s1_q.sn[WIN_W-1:0]));
       end
+
+      // Flag a lone ACK before alignment, where it is bit 0 alone
+      if (s1_q.op == OP_BITMAP) begin
+        ack_only_s2_q <= !s1_q.block_ack && (s1_q.bits == WIN_SIZE'(1));
+      end else begin
+        ack_only_s2_q <= !s1_q.block_ack && (s1_q.bits == (WIN_SIZE'(1) << s1_q.sn[WIN_W-1:0]));
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     word_s2_q <= word_s1;
-    word_s4_q <= word_s3_q;
+    word_s4_q <= word_s3;
   end
 
   // Compute the new word
   assign is_ring_s2 = (s2_q.session < QUEUE_ID_W'(AC_NUM));
-  assign bar_room = (32'(bar_count) + 32'(bar_push_s3_q)) < BAR_DEPTH;
-
-  // Keep a read from queuing a due BlockAckReq, so that it changes nothing
-  assign merge_bar_room = bar_room && (s2_q.op != OP_READ);
 
   clm_tba_merge u_merge (
       .word_in          (word_s2),
@@ -471,58 +507,70 @@ module clm_tx_ba
       .op_error         (s2_q.valid && (s2_q.op == OP_ERROR)),
       .op_bitmap        (s2_q.valid && (s2_q.op == OP_BITMAP) && word_s2.valid),
       .op_timeout       (s2_q.valid && (s2_q.op == OP_TIMEOUT)),
+      .op_rts_fail      (s2_q.valid && (s2_q.op == OP_RTS_FAIL)),
       .op_drop          (s2_q.valid && (s2_q.op == OP_DROP)),
+      .op_expire        (s2_q.valid && (s2_q.op == OP_EXPIRE)),
       .op_sweep         (s2_q.valid && (s2_q.op == OP_SWEEP) && word_s2.valid),
       .setup_entry      (s2_q.setup),
       .event_sn         (s2_q.sn),
       .event_bits       (s2_q.bits),
-      .event_ack_only   (!s2_q.block_ack && (s2_q.bits == (WIN_SIZE'(1) << s2_q.sn[WIN_W-1:0]))),
+      .event_ack_only   (ack_only_s2_q),
       .event_status     (s2_q.status),
       .tsf_us           (ca_all_tsf[15:0]),
       .short_retry_limit(reg_all_cfg.short_retry_limit),
       .long_retry_limit (reg_all_cfg.long_retry_limit),
       .bar_timeout_us   (reg_all_cfg.bar_timeout_us),
-      .bar_room         (merge_bar_room),
       .word_out         (word_out),
       .ok_mask          (ok_mask),
       .drop_mask        (drop_mask),
       .ok_status        (ok_status),
       .drop_status      (drop_status),
-      .failed_mask      (failed_mask),
       .retries          (retries),
-      .retry_mask       (retry_mask),
-      .room             (room),
-      .bar_push         (bar_push),
-      .has_work         (has_work)
+      .retry_mask       (retry_mask)
   );
 
   // Register the results for the write stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bar_push_s3_q <= 1'b0;
       ok_mask_s3_q <= '0;
       drop_mask_s3_q <= '0;
       retry_mask_s3_q <= '0;
-      changed_s3_q <= 1'b0;
     end else begin
-      bar_push_s3_q <= s2_q.valid && bar_push;
       ok_mask_s3_q <= s2_q.valid ? ok_mask : '0;
       drop_mask_s3_q <= s2_q.valid ? drop_mask : '0;
       retry_mask_s3_q <= s2_q.valid ? retry_mask : '0;
-      changed_s3_q <= s2_q.valid && (word_out != word_s2);
     end
   end
 
   always_ff @(posedge clk) begin
     word_s3_q <= word_out;
+    word_before_s3_q <= word_s2;
     ok_status_s3_q <= ok_status;
     drop_status_s3_q <= drop_status;
-    failed_mask_s3_q <= failed_mask;
     retries_s3_q <= retries;
-    room_s3_q <= room;
-    has_work_s3_q <= has_work;
     base_s3_q <= word_s2.ssn;
   end
+
+  // Finish the word in the write stage
+  // The BlockAckReq push, the offers and the change flag are taken off the merge cone here,
+  // because it is the longest path of the unit.
+  assign is_ring_s3 = (s3_q.session < QUEUE_ID_W'(AC_NUM));
+  assign bar_room   = (32'(bar_count) + 32'(bar_push_s4_q)) < BAR_DEPTH;
+
+  clm_tba_offer u_offer (
+      .write_valid(s3_q.valid),
+      .is_ring    (is_ring_s3),
+      .bar_allowed(s3_q.op != OP_READ),
+      .bar_room   (bar_room),
+      .word_merged(word_s3_q),
+      .word_before(word_before_s3_q),
+      .word_out   (word_s3),
+      .bar_push   (bar_push_s3),
+      .changed    (changed_s3),
+      .failed_mask(failed_mask_s3),
+      .room       (room_s3),
+      .has_work   (has_work_s3)
+  );
 
   // Trust a RAM word once it has been written
   always_ff @(posedge clk or negedge rst_n) begin
@@ -533,18 +581,44 @@ module clm_tx_ba
     end
   end
 
+  // Register the record RAM's ports
+  // The RAM spans hundreds of macros, so its address and enables come straight from flops that
+  // the flow can replicate. Every reader sees its data two cycles after its grant.
+  assign rec_rd_req  = cpl_rd_req || retry_rd_req || life_rd_req;
+  assign rec_rd_addr = cpl_rd_req ? cpl_rd_addr : (retry_rd_req ? retry_rd_addr : life_rd_addr);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_rd_en_q <= 1'b0;
+      rec_wr_en_q <= 1'b0;
+    end else begin
+      rec_rd_en_q <= rec_rd_req;
+      rec_wr_en_q <= agg_tba_new_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_rd_req) begin
+      rec_rd_addr_q <= rec_rd_addr;
+    end
+    if (agg_tba_new_valid) begin
+      rec_wr_addr_q <= {new_session, agg_tba_new_sn[WIN_W-1:0]};
+      rec_wr_data_q <= agg_tba_new_rec;
+    end
+  end
+
   // Store each new MPDU record as it arrives
   clm_ram_1r1w #(
       .WIDTH($bits(mpdu_rec_t)),
       .DEPTH(QUEUES * WIN_SIZE)
   ) u_rec_ram (
       .clk    (clk),
-      .rd_en  (cpl_rd_req || retry_rd_req),
-      .rd_addr(cpl_rd_req ? cpl_rd_addr : retry_rd_addr),
+      .rd_en  (rec_rd_en_q),
+      .rd_addr(rec_rd_addr_q),
       .rd_data(rec_rd_data),
-      .wr_en  (agg_tba_new_valid),
-      .wr_addr({new_session, agg_tba_new_sn[WIN_W-1:0]}),
-      .wr_data(agg_tba_new_rec)
+      .wr_en  (rec_wr_en_q),
+      .wr_addr(rec_wr_addr_q),
+      .wr_data(rec_wr_data_q)
   );
 
   clm_tba_cpl #(
@@ -582,9 +656,9 @@ module clm_tx_ba
       .load_valid         (s3_q.valid && (s3_q.op == OP_PLAN)),
       .load_session       (s3_q.session),
       .load_base          (word_s3_q.ssn),
-      .load_failed        (failed_mask_s3_q),
+      .load_failed        (failed_mask_s3),
       .load_room_sn       (word_s3_q.next_sn),
-      .load_room_count    (room_s3_q),
+      .load_room_count    (room_s3),
       .idle               (retry_idle),
       .rec_rd_req         (retry_rd_req),
       .rec_rd_addr        (retry_rd_addr),
@@ -603,7 +677,27 @@ module clm_tx_ba
       .tba_agg_room_count (tba_agg_room_count)
   );
 
-  // Queue BlockAckReqs toward channel access
+  // Sweep the records for waiting MPDUs past their lifetime
+  clm_tba_life #(
+      .QUEUES    (QUEUES),
+      .QUEUE_ID_W(QUEUE_ID_W)
+  ) u_life (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tsf_us             (ca_all_tsf[15:0]),
+      .rec_rd_req         (life_rd_req),
+      .rec_rd_addr        (life_rd_addr),
+      .rec_rd_grant       (!cpl_rd_req && !retry_rd_req),
+      .rec_rd_data        (rec_rd_data),
+      .rec_wr_valid       (agg_tba_new_valid),
+      .rec_wr_addr        ({new_session, agg_tba_new_sn[WIN_W-1:0]}),
+      .life_expire_valid  (life_expire_valid),
+      .life_expire_session(life_expire_session),
+      .life_expire_index  (life_expire_index),
+      .life_expire_ready  (life_expire_ready)
+  );
+
+  // Queue BlockAckReqs toward channel access a cycle after the write stage
   always_comb begin
     bar_push_data.ac = tid_ac(word_s3_q.tid);
     bar_push_data.txq = queue_of(s3_q.session);
@@ -612,15 +706,29 @@ module clm_tx_ba
     bar_push_data.ssn = word_s3_q.ssn;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_push_s4_q <= 1'b0;
+    end else begin
+      bar_push_s4_q <= bar_push_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bar_push_s3) begin
+      bar_data_s4_q <= bar_push_data;
+    end
+  end
+
   clm_fifo #(
       .WIDTH($bits(bar_req_t)),
       .DEPTH(BAR_DEPTH)
   ) u_bars (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (bar_push_s3_q),
+      .in_valid (bar_push_s4_q),
       .in_ready (bar_in_ready),
-      .in_data  (bar_push_data),
+      .in_data  (bar_data_s4_q),
       .out_valid(tba_ca_bar_valid),
       .out_ready(ca_tba_bar_ready),
       .out_data (tba_ca_bar),
@@ -634,10 +742,11 @@ module clm_tx_ba
       tba_agg_merge_valid <= 1'b0;
     end else begin
       tba_ca_qevent_valid <= s3_q.valid && word_s3_q.valid &&
-          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_LATE, OP_ERROR, OP_DROP, OP_SETUP}) ||
-          ((s3_q.op == OP_SWEEP) && changed_s3_q));
+          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL, OP_LATE, OP_ERROR, OP_DROP,
+          OP_SETUP}) || ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
       tba_agg_merge_valid <= s3_q.valid && word_s3_q.valid &&
-          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT}) || ((s3_q.op == OP_SWEEP) && changed_s3_q));
+          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL}) ||
+          ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
     end
   end
 
@@ -647,7 +756,7 @@ module clm_tx_ba
     tba_ca_qevent.ac <= (s3_q.session < QUEUE_ID_W'(AC_NUM)) ? ac_e'(s3_q.session[1:0]) : tid_ac(
         word_s3_q.tid
     );
-    tba_ca_qevent.has_work <= has_work_s3_q;
+    tba_ca_qevent.has_work <= has_work_s3;
     tba_agg_merge <= queue_of(s3_q.session);
   end
 

@@ -1,6 +1,8 @@
 clm_tba_merge.sv
+clm_tba_offer.sv
 clm_tba_cpl.sv
 clm_tba_retry.sv
 clm_tba_count.sv
+clm_tba_life.sv
 clm_tba_read.sv
 clm_tx_ba.sv

@@ -311,6 +311,26 @@ module tb_clm_tx_ba;
     model_finish(q, prior, TXS_OK, TXS_RETRY_LIMIT, was_due);
   endfunction
 
+  // Charge a missing CTS to every MPDU waiting to go, against the short retry limit
+  function automatic void model_rts_fail(input int unsigned q);
+    model_state_e prior[SN_MOD];
+    int unsigned limit;
+    prior = m_state[q];
+    limit = cfg.short_retry_limit;
+    if (limit == 0) limit = 1;
+    if (limit > 15) limit = 15;
+    for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
+      int unsigned sn;
+      sn = mod_sn(m_ssn[q] + k);
+      if (m_state[q][sn] inside {M_QUEUED, M_FAILED}) begin
+        if (m_retries[q][sn] < 15) m_retries[q][sn]++;
+        m_retry_events++;
+        m_state[q][sn] = (m_retries[q][sn] >= limit) ? M_DROPPED : M_FAILED;
+      end
+    end
+    model_finish(q, prior, TXS_OK, TXS_RETRY_LIMIT, m_bar_due[q]);
+  endfunction
+
   // ------------------------------------------------------------------
   // Drivers
   // ------------------------------------------------------------------
@@ -445,6 +465,15 @@ module tb_clm_tx_ba;
     ca_event.kind = TBA_EV_TIMEOUT;
     ca_event.txq = qof(q);
     model_timeout(q);
+  endtask
+
+  task automatic send_rts_fail(input int unsigned q);
+    drive_begin();
+    ca_valid = 1'b1;
+    ca_event = '0;
+    ca_event.kind = TBA_EV_RTS_FAIL;
+    ca_event.txq = qof(q);
+    model_rts_fail(q);
   endtask
 
   // Wait until every expected completion has arrived
@@ -819,11 +848,26 @@ module tb_clm_tx_ba;
     settle();
   endtask
 
+  // Drop every waiting MPDU past its lifetime, as the record sweep does
+  function automatic void model_expire(input int unsigned q);
+    model_state_e prior[SN_MOD];
+    prior = m_state[q];
+    for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
+      int unsigned sn;
+      sn = mod_sn(m_ssn[q] + k);
+      if (m_state[q][sn] == M_FAILED && m_expires[q][sn] &&
+          longint'(m_expiry[q][sn]) <= longint'(tsf_us) + 20) begin
+        m_state[q][sn] = M_DROPPED;
+      end
+    end
+    model_finish(q, prior, TXS_OK, TXS_LIFETIME, m_bar_due[q]);
+  endfunction
+
   task automatic test_lifetime();
     int unsigned q;
     int unsigned room;
     int unsigned next_sn;
-    $display("test lifetime: expired retries dropped at the plan");
+    $display("test lifetime: waiting MPDUs dropped by the sweep, expired retries at the plan");
     q = AC_NUM + 2;
     setup(2, 0, 16);
     plan(q, room, next_sn);
@@ -831,7 +875,14 @@ module tb_clm_tx_ba;
     for (int k = 0; k < 6; k++) send_agg(q, TBA_EV_SENT, k, TXS_OK);
     send_bitmap(q, 0, 64'h0, TXS_OK);
     settle();
+
+    // No plan comes, and the sweep drops the even SNs once they expire
+    model_expire(q);
     wait_us(20);
+    settle();
+    check(m_ssn[q] == 1 && m_bar_due[q], "window at 1 with a BlockAckReq due after the sweep");
+    send_bitmap(q, 1, 64'h0, TXS_OK);
+    settle();
     plan(q, room, next_sn);
     settle();
     check(plan_retries.size() == 3, "odd SNs retried, even SNs dropped");
@@ -858,6 +909,91 @@ module tb_clm_tx_ba;
     cfg.bar_timeout_us = 16'd0;
     check(bar_seen == bars + 1, "BlockAckReq after the in-flight timeout");
     send_bitmap(q, 500, 64'hF, TXS_OK);
+    settle();
+  endtask
+
+  task automatic test_rts_fail();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned bars;
+    int unsigned drops;
+    $display("test rts fail: missing CTS charged to waiting MPDUs up to the short limit");
+    q = AC_NUM + 6;
+    setup(6, 4094, 16);
+    plan(q, room, next_sn);
+
+    // Two MPDUs sent and lost, four new ones waiting, so the retries differ by one
+    for (int k = 0; k < 6; k++) send_new(q, mod_sn(4094 + k), -1);
+    for (int k = 0; k < 2; k++) send_agg(q, TBA_EV_SENT, mod_sn(4094 + k), TXS_OK);
+    send_timeout(q);
+    settle();
+    send_bitmap(q, 4094, 64'h0, TXS_OK);
+    settle();
+    bars = bar_seen;
+    drops = m_drop_events;
+    for (int n = 0; n < int'(cfg.short_retry_limit); n++) begin
+      plan(q, room, next_sn);
+      send_rts_fail(q);
+      settle();
+    end
+    check(m_drop_events == drops + 6 && m_ssn[q] == 4, $sformatf(
+          "%0d drops, window at %0d", m_drop_events - drops, m_ssn[q]));
+    check(bar_seen == bars + 1, "BlockAckReq after the drops");
+    send_bitmap(q, 4, 64'h0, TXS_OK);
+    settle();
+
+    // A category ring frame goes the same way
+    send_new(0, 31, -1);
+    for (int n = 0; n < int'(cfg.short_retry_limit); n++) begin
+      plan(0, room, next_sn);
+      send_rts_fail(0);
+      settle();
+    end
+    plan(0, room, next_sn);
+    check(room == 1 && plan_retries.size() == 0, "ring frame dropped at the short limit");
+
+    // An MPDU in flight is not charged by a later RTS failure
+    plan(q, room, next_sn);
+    send_new(q, 4, -1);
+    send_new(q, 5, -1);
+    send_agg(q, TBA_EV_SENT, 4, TXS_OK);
+    send_rts_fail(q);
+    settle();
+    send_bitmap(q, 4, 64'h1, TXS_OK);
+    settle();
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 1 && plan_retries[0] == 5, "only the waiting MPDU charged");
+    send_agg(q, TBA_EV_SENT, 5, TXS_OK);
+    send_bitmap(q, 5, 64'h1, TXS_OK);
+    settle();
+  endtask
+
+  task automatic test_bar_hold();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned bars;
+    $display("test bar hold: an unanswered BlockAckReq waits BAR_TIMEOUT before it is sent again");
+    q = AC_NUM + 7;
+    setup(7, 200, 8);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 3; k++) send_new(q, 200 + k, -1);
+    for (int k = 0; k < 3; k++) send_agg(q, TBA_EV_SENT, 200 + k, TXS_OK);
+    bars = bar_seen;
+    send_timeout(q);
+    settle();
+    check(bar_seen == bars + 1, "BlockAckReq after the lost block ack");
+
+    // The BlockAckReq goes unanswered
+    cfg.bar_timeout_us = 16'd30;
+    send_timeout(q);
+    wait_us(20);
+    check(bar_seen == bars + 1, "BlockAckReq sent again inside BAR_TIMEOUT");
+    wait_us(20);
+    check(bar_seen == bars + 2, "BlockAckReq not sent again after BAR_TIMEOUT");
+    cfg.bar_timeout_us = 16'd0;
+    send_bitmap(q, 200, 64'h7, TXS_OK);
     settle();
   endtask
 
@@ -1159,6 +1295,8 @@ module tb_clm_tx_ba;
     test_rings();
     test_lifetime();
     test_bar_timeout();
+    test_rts_fail();
+    test_bar_hold();
     test_read();
     test_block_ack_flag();
     test_plan_overlap();

@@ -1,0 +1,58 @@
+// Transmit scoreboard write-stage offers
+
+module clm_tba_offer
+  import clm_pkg::*;
+(
+    input  logic                          write_valid,
+    input  logic                          is_ring,
+    input  logic                          bar_allowed,
+    input  logic                          bar_room,
+    input  tba_sess_word_t                word_merged,
+    input  tba_sess_word_t                word_before,
+    output tba_sess_word_t                word_out,
+    output logic                          bar_push,
+    output logic                          changed,
+    output logic           [WIN_SIZE-1:0] failed_mask,
+    output logic           [     WIN_W:0] room,
+    output logic                          has_work
+);
+
+  logic [SN_W-1:0] used;
+
+  // Queue a due BlockAckReq
+  assign bar_push = write_valid && bar_allowed && word_merged.valid && !is_ring &&
+      word_merged.bar_due && !word_merged.bar_queued && !word_merged.bar_wait && bar_room;
+
+  always_comb begin
+    word_out = word_merged;
+    if (bar_push) begin
+      word_out.bar_queued = 1'b1;
+    end
+  end
+
+  assign changed = write_valid && (word_out != word_before);
+
+  // Offer failed MPDUs and room, none while a BlockAckReq is due
+  always_comb begin
+    for (int i = 0; i < WIN_SIZE; i++) begin
+      failed_mask[i] = (word_merged.entries[i].state == ENTRY_FAILED) && !word_merged.bar_due;
+    end
+  end
+
+  assign used = word_merged.next_sn - word_merged.ssn;
+
+  always_comb begin
+    if (!word_merged.valid || word_merged.bar_due) begin
+      room = '0;
+    end else if (is_ring) begin
+      room = (used == '0) ? (WIN_W + 1)'(1) : '0;
+    end else if (used >= SN_W'(word_merged.win_size)) begin
+      room = '0;
+    end else begin
+      room = word_merged.win_size - (WIN_W + 1)'(used);
+    end
+  end
+
+  assign has_work = word_merged.valid && ((failed_mask != '0) || word_merged.bar_due);
+
+endmodule
