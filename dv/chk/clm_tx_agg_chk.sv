@@ -44,10 +44,12 @@ module clm_tx_agg_chk
     input logic                           sta_rd_register,
     input logic                           sn_clear,
     input logic                           sn_write_back,
-    input logic                           bar_wait,
-    input logic                           bar_rsp_valid,
-    input logic                           bar_ctrl_valid,
-    input logic                           bar_ready
+    input logic                           lookup_wait,
+    input logic                           lookup_rsp_valid,
+    input logic                           lookup_ctrl_valid,
+    input logic                           lookup_ready,
+    input logic         [     AC_NUM-1:0] plan_stale,
+    input logic         [     AC_NUM-1:0] plan_started
 );
 
   // Held requests stay stable until taken
@@ -120,13 +122,20 @@ module clm_tx_agg_chk
   ))
   else $error("station read answer without a request");
 
-  // Answer the BlockAckReq address read in the next cycle
-  assert property (@(posedge clk) disable iff (!rst_n) bar_wait |-> bar_rsp_valid)
-  else $error("BlockAckReq address read not answered");
+  // Answer the control-frame address read in the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_wait |-> lookup_rsp_valid)
+  else $error("control-frame address read not answered");
 
-  // Offer a BlockAckReq to the framer only with its address
-  assert property (@(posedge clk) disable iff (!rst_n) bar_ctrl_valid |-> bar_ready)
-  else $error("BlockAckReq offered before its address lookup");
+  // Offer an RTS or BlockAckReq to the framer only with its address
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_ctrl_valid |-> lookup_ready)
+  else $error("control frame offered before its address lookup");
+
+  // A plan marked for rebuild is never offered or started
+  assert property (@(posedge clk) disable iff (!rst_n) (plan_stale & agg_ca_plan_valid) == '0)
+  else $error("stale plan offered to channel access");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (plan_stale & plan_started) == '0)
+  else $error("stale plan started");
 
   // Bits above the station entry read as zero
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,10 +193,12 @@ bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
     .agg_reg_tbl_rd_data   (agg_reg_tbl_rd_data),
     .sta_rd_planner        (u_plan.u_tables.pln_tbl_sta_rd_valid),
     .sta_rd_register       (u_plan.u_tables.pln_tbl_reg_rd_valid),
-    .sn_clear              (u_plan.u_sn.station_new),
-    .sn_write_back         (u_plan.u_sn.spend_q && u_plan.u_sn.qos_q),
-    .bar_wait              (bar_wait_q),
-    .bar_rsp_valid         (plan_tbl_rd_rsp_valid),
-    .bar_ctrl_valid        (ca_ctrl_valid && (ca_agg_ctrl.kind == CTRL_BAR)),
-    .bar_ready             (bar_ready_q)
+    .sn_clear              (u_plan.u_record.u_sn.station_new),
+    .sn_write_back         (u_plan.u_record.u_sn.spend_q && u_plan.u_record.u_sn.qos_q),
+    .lookup_wait           (lookup_wait_q),
+    .lookup_rsp_valid      (plan_tbl_rd_rsp_valid),
+    .lookup_ctrl_valid     (ca_ctrl_valid),
+    .lookup_ready          (lookup_done_q),
+    .plan_stale            (u_store.stale_q),
+    .plan_started          (u_store.started_q)
 );

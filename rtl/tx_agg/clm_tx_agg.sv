@@ -42,19 +42,19 @@ module clm_tx_agg
     input  ctrl_frame_t rsp_agg_ctrl,
 
     // Transmit scoreboard
-    output logic                    agg_tba_plan_req_valid,
-    input  logic                    tba_agg_plan_req_ready,
-    output logic       [SESS_W-1:0] agg_tba_plan_req_session,
-    input  logic                    tba_agg_retry_valid,
-    output logic                    agg_tba_retry_ready,
-    input  tba_retry_t              tba_agg_retry,
-    input  tba_room_t               tba_agg_room,
-    output logic                    agg_tba_new_valid,
-    output tba_new_t                agg_tba_new,
-    output logic                    agg_tba_event_valid,
-    output tba_event_t              agg_tba_event,
-    input  logic                    tba_agg_merge_valid,
-    input  logic       [SESS_W-1:0] tba_agg_merge_session,
+    output logic       agg_tba_plan_req_valid,
+    input  logic       tba_agg_plan_req_ready,
+    output queue_t     agg_tba_plan_req,
+    input  logic       tba_agg_retry_valid,
+    output logic       agg_tba_retry_ready,
+    input  tba_retry_t tba_agg_retry,
+    input  tba_room_t  tba_agg_room,
+    output logic       agg_tba_new_valid,
+    output tba_new_t   agg_tba_new,
+    output logic       agg_tba_event_valid,
+    output tba_event_t agg_tba_event,
+    input  logic       tba_agg_merge_valid,
+    input  queue_t     tba_agg_merge,
 
     // Host DMA
     output logic      agg_dma_desc_req_valid,
@@ -109,110 +109,128 @@ module clm_tx_agg
   localparam int unsigned STA_ADDR_LSB = $bits(sta_entry_t) - 1 - 48;
 
   // Ports open one cycle after reset ends
-  logic                                      active_q;
-  logic                                      tbl_wr_valid;
-  logic                                      tbl_wr_ready;
-  logic                                      tbl_rd_valid;
-  logic                                      tbl_rd_ready;
-  logic                                      plan_req_valid;
-  logic                                      plan_req_ready;
-  logic                                      start_valid;
-  logic                                      ca_ctrl_valid;
-  logic                                      ca_ctrl_ready;
-  logic                                      rsp_ctrl_valid;
-  logic                                      rsp_ctrl_ready;
-  logic                                      retry_valid;
-  logic                                      retry_ready;
-  logic                                      desc_valid;
-  logic                                      data_valid;
-  logic                                      data_ready;
-  logic                                      at_rsp_valid;
+  logic                                active_q;
+  logic                                tbl_wr_valid;
+  logic                                tbl_wr_ready;
+  logic                                tbl_rd_valid;
+  logic                                tbl_rd_ready;
+  logic                                plan_req_valid;
+  logic                                plan_req_ready;
+  logic                                ca_req_valid;
+  plan_req_t                           plan_req;
+  logic                                start_valid;
+  logic                                ca_ctrl_valid;
+  logic                                ca_ctrl_ready;
+  logic                                rsp_ctrl_valid;
+  logic                                rsp_ctrl_ready;
+  logic                                retry_valid;
+  logic                                retry_ready;
+  logic                                desc_valid;
+  logic                                data_valid;
+  logic                                data_ready;
+  logic                                at_rsp_valid;
 
   // Planner and plan buffers
-  logic                                      pln_str_rec_wr_valid;
-  ac_e                                       pln_str_rec_wr_ac;
-  logic        [     PLAN_INDEX_W-1:0]       pln_str_rec_wr_index;
-  pln_rec_t                                  pln_str_rec_wr;
-  logic                                      pln_str_hdr_valid;
-  ac_e                                       pln_str_hdr_ac;
-  pln_hdr_t                                  pln_str_hdr;
-  logic        [           AC_NUM-1:0]       str_pln_free;
+  logic                                pln_str_rec_wr_valid;
+  ac_e                                 pln_str_rec_wr_ac;
+  logic        [     PLAN_INDEX_W-1:0] pln_str_rec_wr_index;
+  pln_rec_t                            pln_str_rec_wr;
+  logic                                pln_str_hdr_valid;
+  ac_e                                 pln_str_hdr_ac;
+  pln_hdr_t                            pln_str_hdr;
+  logic        [           AC_NUM-1:0] str_pln_free;
 
   // Framer feed
-  logic                                      pln_frm_start_valid;
-  logic                                      frm_pln_start_ready;
-  frm_start_t                                pln_frm_start;
-  logic                                      pln_frm_mpdu_valid;
-  logic                                      frm_pln_mpdu_ready;
-  frm_mpdu_t                                 pln_frm_mpdu;
-  logic                                      frm_pln_done_valid;
+  logic                                pln_frm_start_valid;
+  logic                                frm_pln_start_ready;
+  frm_start_t                          pln_frm_start;
+  logic                                pln_frm_mpdu_valid;
+  logic                                frm_pln_mpdu_ready;
+  frm_mpdu_t                           pln_frm_mpdu;
+  logic                                frm_pln_done_valid;
 
   // Builder
-  logic                                      str_bld_job_valid;
-  logic                                      bld_str_job_ready;
-  ac_e                                       str_bld_job_ac;
-  logic        [     PLAN_INDEX_W-1:0]       str_bld_job_index;
-  pln_rec_t                                  str_bld_job_rec;
-  pln_hdr_t                                  str_bld_job_hdr;
-  logic                                      bld_str_busy;
-  ac_e                                       bld_str_busy_ac;
-  logic                                      bld_str_done_valid;
-  ac_e                                       bld_str_done_ac;
-  logic        [     PLAN_INDEX_W-1:0]       bld_str_done_index;
-  logic                                      bld_str_done_ok;
-  logic        [      STG_BLOCK_W-1:0]       bld_str_done_block;
-  logic                                      str_bld_done_keep;
+  logic                                str_bld_job_valid;
+  logic                                bld_str_job_ready;
+  ac_e                                 str_bld_job_ac;
+  logic        [     PLAN_INDEX_W-1:0] str_bld_job_index;
+  pln_rec_t                            str_bld_job_rec;
+  pln_hdr_t                            str_bld_job_hdr;
+  logic                                bld_str_busy;
+  ac_e                                 bld_str_busy_ac;
+  logic                                bld_str_done_valid;
+  ac_e                                 bld_str_done_ac;
+  logic        [     PLAN_INDEX_W-1:0] bld_str_done_index;
+  logic                                bld_str_done_ok;
+  logic        [      STG_BLOCK_W-1:0] bld_str_done_block;
+  logic                                str_bld_done_keep;
+
+  // Plan rebuild
+  logic                                pln_str_busy;
+  ac_e                                 pln_str_busy_ac;
+  queue_t                              pln_str_busy_txq;
+  logic                                pln_str_empty_valid;
+  ac_e                                 pln_str_empty_ac;
+  logic        [           AC_NUM-1:0] str_pln_rebuild;
+  logic                                rebuild_valid;
+  ac_e                                 rebuild_ac;
+  logic                                rebuild_taken;
+  plan_req_t   [           AC_NUM-1:0] plan_req_q;
+  logic                                str_tba_event_valid;
+  logic                                tba_str_event_ready;
+  tba_event_t                          str_tba_event;
+  logic                                str_bld_free_valid;
+  logic                                bld_str_free_ready;
+  ac_e                                 str_bld_free_ac;
+  logic        [      STG_BLOCK_W-1:0] str_bld_free_block;
+  logic        [     MPDU_BLOCK_W-1:0] str_bld_free_count;
 
   // Descriptor port sharing
-  logic                                      pln_dma_desc_req_valid;
-  logic                                      dma_pln_desc_req_ready;
-  desc_req_t                                 pln_dma_desc_req;
-  logic                                      bld_dma_desc_req_valid;
-  logic                                      dma_bld_desc_req_ready;
-  desc_req_t                                 bld_dma_desc_req;
-  logic                                      owner_in_ready;
-  logic                                      owner_out_valid;
-  logic                                      owner_is_builder;
-  logic                                      owner_pop;
-  logic        [$clog2(OWNER_DEPTH):0]       owner_fifo_count;
+  logic                                pln_dma_desc_req_valid;
+  logic                                dma_pln_desc_req_ready;
+  desc_req_t                           pln_dma_desc_req;
+  logic                                bld_dma_desc_req_valid;
+  logic                                dma_bld_desc_req_ready;
+  desc_req_t                           bld_dma_desc_req;
+  logic                                owner_in_ready;
+  logic                                owner_out_valid;
+  logic                                owner_is_builder;
+  logic                                owner_pop;
+  logic        [$clog2(OWNER_DEPTH):0] owner_fifo_count;
 
   // Block links and returns
-  logic                                      frm_bld_link_rd_valid;
-  logic        [      STG_BLOCK_W-1:0]       frm_bld_link_rd_block;
-  logic        [      STG_BLOCK_W-1:0]       bld_frm_link_next;
-  logic                                      frm_bld_free_valid;
-  logic        [      STG_BLOCK_W-1:0]       frm_bld_free_block;
-  logic                                      bld_free_valid;
-  logic                                      free_bld_ready;
-  logic        [      STG_BLOCK_W-1:0]       bld_free_block;
-  ac_e                                       bld_free_ac;
-  ac_e                                       frm_ac_q;
+  logic                                frm_bld_link_rd_valid;
+  logic        [      STG_BLOCK_W-1:0] frm_bld_link_rd_block;
+  logic        [      STG_BLOCK_W-1:0] bld_frm_link_next;
+  logic                                frm_bld_free_valid;
+  logic        [      STG_BLOCK_W-1:0] frm_bld_free_block;
+  logic                                bld_free_valid;
+  logic                                free_bld_ready;
+  logic        [      STG_BLOCK_W-1:0] bld_free_block;
+  ac_e                                 bld_free_ac;
+  ac_e                                 frm_ac_q;
 
   // Scoreboard reports
-  logic                                      frm_tba_event_valid;
-  tba_event_t                                frm_tba_event;
-  logic                                      pln_tba_event_valid;
-  logic                                      tba_pln_event_ready;
-  tba_event_t                                pln_tba_event;
+  logic                                frm_tba_event_valid;
+  tba_event_t                          frm_tba_event;
+  logic                                pln_tba_event_valid;
+  logic                                tba_pln_event_ready;
+  tba_event_t                          pln_tba_event;
 
-  // Receiver address of each head plan, for its RTS
-  logic        [           AC_NUM-1:0][47:0] plan_ra_q;
-  ctrl_frame_t                               ca_ctrl_frame;
-
-  // Station address lookup for BlockAckReq
-  logic                                      bar_offered;
-  logic                                      bar_start;
-  logic                                      bar_issue;
-  logic                                      bar_req_q;
-  logic                                      bar_wait_q;
-  logic                                      bar_ready_q;
-  logic        [            STA_W-1:0]       bar_station_q;
-  logic        [                 47:0]       bar_ra_q;
-  logic                                      bar_hold;
-  logic                                      plan_tbl_rd_valid;
-  logic        [      TBL_INDEX_W-1:0]       plan_tbl_rd_index;
-  logic                                      plan_tbl_rd_rsp_valid;
-  logic        [       TBL_DATA_W-1:0]       plan_tbl_rd_rsp_data;
+  // Station address lookup for RTS and BlockAckReq
+  ctrl_frame_t                         ca_ctrl_frame;
+  logic                                lookup_offered;
+  logic                                lookup_start;
+  logic                                lookup_issue;
+  logic                                lookup_ready;
+  logic                                lookup_req_q;
+  logic                                lookup_wait_q;
+  logic                                lookup_done_q;
+  logic        [            STA_W-1:0] lookup_station_q;
+  logic        [                 47:0] lookup_ra_q;
+  logic                                lookup_hold;
+  logic                                plan_tbl_rd_rsp_valid;
+  logic        [       TBL_DATA_W-1:0] plan_tbl_rd_rsp_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,13 +242,13 @@ module clm_tx_agg
 
   assign tbl_wr_valid = reg_agg_tbl_wr_valid && active_q;
   assign agg_reg_tbl_wr_ready = tbl_wr_ready && active_q;
-  assign tbl_rd_valid = reg_agg_tbl_rd_valid && active_q && !bar_req_q;
-  assign agg_reg_tbl_rd_ready = tbl_rd_ready && active_q && !bar_req_q;
-  assign plan_req_valid = ca_agg_plan_req_valid && active_q;
-  assign agg_ca_plan_req_ready = plan_req_ready && active_q;
+  assign tbl_rd_valid = reg_agg_tbl_rd_valid && active_q;
+  assign agg_reg_tbl_rd_ready = tbl_rd_ready && active_q;
+  assign ca_req_valid = ca_agg_plan_req_valid && active_q;
+  assign agg_ca_plan_req_ready = plan_req_ready && active_q && !rebuild_valid;
   assign start_valid = ca_agg_start_valid && active_q;
-  assign ca_ctrl_valid = ca_agg_ctrl_valid && active_q && !bar_hold;
-  assign agg_ca_ctrl_ready = ca_ctrl_ready && active_q && !bar_hold;
+  assign ca_ctrl_valid = ca_agg_ctrl_valid && active_q && !lookup_hold;
+  assign agg_ca_ctrl_ready = ca_ctrl_ready && active_q && !lookup_hold;
   assign rsp_ctrl_valid = rsp_agg_ctrl_valid && active_q;
   assign agg_rsp_ctrl_ready = rsp_ctrl_ready && active_q;
   assign retry_valid = tba_agg_retry_valid && active_q;
@@ -240,52 +258,59 @@ module clm_tx_agg
   assign agg_dma_data_ready = data_ready && active_q;
   assign at_rsp_valid = at_agg_rsp_valid && active_q;
 
-  // Keep the station address of each head plan
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plan_ra_q <= '0;
-    end else if (pln_str_hdr_valid) begin
-      plan_ra_q[pln_str_hdr_ac] <= pln_str_hdr.ra;
+  // Rebuild a discarded plan with the request that built it, ahead of channel access
+  always_comb begin
+    rebuild_valid = 1'b0;
+    rebuild_ac = AC_BK;
+    for (int unsigned a = 0; a < AC_NUM; a++) begin
+      if (str_pln_rebuild[a]) begin
+        rebuild_valid = 1'b1;
+        rebuild_ac = ac_e'(a);
+      end
     end
   end
 
-  // Address the RTS to the station of the plan it protects.
-  // Channel access has no station table, so it leaves the RA zero and holds the
-  // category on ca_agg_start.ac while it offers the RTS.
+  assign plan_req_valid = (rebuild_valid || ca_req_valid) && active_q;
+  assign plan_req = rebuild_valid ? plan_req_q[rebuild_ac] : ca_agg_plan_req;
+  assign rebuild_taken = rebuild_valid && plan_req_ready && active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_req_q <= '0;
+    end else if (ca_req_valid && agg_ca_plan_req_ready) begin
+      plan_req_q[ca_agg_plan_req.ac] <= ca_agg_plan_req;
+    end
+  end
+
+  // Address every control frame from channel access to the station it names. Channel access
+  // may withdraw the offer when the medium turns busy, so a withdrawn lookup is dropped and
+  // repeated when the frame is offered again. An unwritten station gives a zero RA.
   always_comb begin
     ca_ctrl_frame = ca_agg_ctrl;
-    if (ca_agg_ctrl.kind == CTRL_RTS) begin
-      ca_ctrl_frame.ra = plan_ra_q[ca_agg_start.ac];
-    end
-    if (ca_agg_ctrl.kind == CTRL_BAR) begin
-      ca_ctrl_frame.ra = bar_ra_q;
-    end
+    ca_ctrl_frame.ra = lookup_ra_q;
   end
 
-  // Hold a BlockAckReq until its station address is known.
-  // Channel access puts the station index in ra[6:0] and may withdraw the offer when
-  // the medium turns busy, so the lookup is dropped and repeated on a withdrawn offer.
-  assign bar_offered = ca_agg_ctrl_valid && active_q && (ca_agg_ctrl.kind == CTRL_BAR);
-  assign bar_hold = (ca_agg_ctrl.kind == CTRL_BAR) && !bar_ready_q;
-  assign bar_start = bar_offered && !bar_req_q && !bar_wait_q && !bar_ready_q;
-  assign bar_issue = bar_req_q && tbl_rd_ready;
+  assign lookup_offered = ca_agg_ctrl_valid && active_q;
+  assign lookup_hold = !lookup_done_q;
+  assign lookup_start = lookup_offered && !lookup_req_q && !lookup_wait_q && !lookup_done_q;
+  assign lookup_issue = lookup_req_q && lookup_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bar_req_q   <= 1'b0;
-      bar_wait_q  <= 1'b0;
-      bar_ready_q <= 1'b0;
+      lookup_req_q  <= 1'b0;
+      lookup_wait_q <= 1'b0;
+      lookup_done_q <= 1'b0;
     end else begin
-      if (bar_start) begin
-        bar_req_q <= 1'b1;
-      end else if (bar_issue) begin
-        bar_req_q <= 1'b0;
+      if (lookup_start) begin
+        lookup_req_q <= 1'b1;
+      end else if (lookup_issue) begin
+        lookup_req_q <= 1'b0;
       end
-      bar_wait_q <= bar_issue;
-      if (bar_wait_q) begin
-        bar_ready_q <= bar_offered;
-      end else if (bar_ready_q && (!bar_offered || ca_ctrl_ready)) begin
-        bar_ready_q <= 1'b0;
+      lookup_wait_q <= lookup_issue;
+      if (lookup_wait_q) begin
+        lookup_done_q <= lookup_offered;
+      end else if (lookup_done_q && (!lookup_offered || ca_ctrl_ready)) begin
+        lookup_done_q <= 1'b0;
       end
     end
   end
@@ -293,114 +318,138 @@ module clm_tx_agg
   // Capture the station index
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bar_station_q <= '0;
-    end else if (bar_start) begin
-      bar_station_q <= ca_agg_ctrl.ra[STA_W-1:0];
+      lookup_station_q <= '0;
+    end else if (lookup_start) begin
+      lookup_station_q <= ca_agg_ctrl.station;
     end
   end
 
-  // Capture the station address, zero for an unwritten entry
+  // Capture the station address
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bar_ra_q <= '0;
-    end else if (bar_wait_q) begin
-      bar_ra_q <= plan_tbl_rd_rsp_data[STA_ADDR_LSB+:48];
+      lookup_ra_q <= '0;
+    end else if (lookup_wait_q) begin
+      lookup_ra_q <= plan_tbl_rd_rsp_data[STA_ADDR_LSB+:48];
     end
   end
 
-  // Share the planner's register read port, the lookup first
-  assign plan_tbl_rd_valid = bar_req_q || tbl_rd_valid;
-  assign plan_tbl_rd_index = bar_req_q ? TBL_INDEX_W'(bar_station_q) : reg_agg_tbl_rd_index;
-  assign agg_reg_tbl_rd_valid = plan_tbl_rd_rsp_valid && !bar_wait_q;
-  assign agg_reg_tbl_rd_data = plan_tbl_rd_rsp_data;
+  // Separate register answers from lookups
+  assign agg_reg_tbl_rd_valid = plan_tbl_rd_rsp_valid && !lookup_wait_q;
+  assign agg_reg_tbl_rd_data  = plan_tbl_rd_rsp_data;
 
   clm_tx_plan #(
       .SMALL_BUILD(SMALL_BUILD)
   ) u_plan (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .reg_all_cfg             (reg_all_cfg),
-      .reg_agg_tbl_wr_valid    (tbl_wr_valid),
-      .agg_reg_tbl_wr_ready    (tbl_wr_ready),
-      .reg_agg_tbl_wr          (reg_agg_tbl_wr),
-      .reg_agg_tbl_rd_valid    (plan_tbl_rd_valid),
-      .reg_agg_tbl_rd_index    (plan_tbl_rd_index),
-      .agg_reg_tbl_rd_ready    (tbl_rd_ready),
-      .agg_reg_tbl_rd_valid    (plan_tbl_rd_rsp_valid),
-      .agg_reg_tbl_rd_data     (plan_tbl_rd_rsp_data),
-      .ca_agg_plan_req_valid   (plan_req_valid),
-      .agg_ca_plan_req_ready   (plan_req_ready),
-      .ca_agg_plan_req         (ca_agg_plan_req),
-      .agg_ca_plan_empty_valid (agg_ca_plan_empty_valid),
-      .agg_ca_plan_empty       (agg_ca_plan_empty),
-      .str_pln_free            (str_pln_free),
-      .agg_tba_plan_req_valid  (agg_tba_plan_req_valid),
-      .tba_agg_plan_req_ready  (tba_agg_plan_req_ready),
-      .agg_tba_plan_req_session(agg_tba_plan_req_session),
-      .tba_agg_retry_valid     (retry_valid),
-      .agg_tba_retry_ready     (retry_ready),
-      .tba_agg_retry           (tba_agg_retry),
-      .tba_agg_room            (tba_agg_room),
-      .agg_tba_new_valid       (agg_tba_new_valid),
-      .agg_tba_new             (agg_tba_new),
-      .pln_tba_event_valid     (pln_tba_event_valid),
-      .tba_pln_event_ready     (tba_pln_event_ready),
-      .pln_tba_event           (pln_tba_event),
-      .pln_dma_desc_req_valid  (pln_dma_desc_req_valid),
-      .dma_pln_desc_req_ready  (dma_pln_desc_req_ready),
-      .pln_dma_desc_req        (pln_dma_desc_req),
-      .dma_pln_desc_valid      (desc_valid && owner_out_valid && !owner_is_builder),
-      .dma_pln_desc            (dma_agg_desc),
-      .agg_at_req_valid        (agg_at_req_valid),
-      .at_agg_req_ready        (at_agg_req_ready),
-      .agg_at_req              (agg_at_req),
-      .at_agg_rsp_valid        (at_rsp_valid),
-      .at_agg_rsp              (at_agg_rsp),
-      .pln_str_rec_wr_valid    (pln_str_rec_wr_valid),
-      .pln_str_rec_wr_ac       (pln_str_rec_wr_ac),
-      .pln_str_rec_wr_index    (pln_str_rec_wr_index),
-      .pln_str_rec_wr          (pln_str_rec_wr),
-      .pln_str_hdr_valid       (pln_str_hdr_valid),
-      .pln_str_hdr_ac          (pln_str_hdr_ac),
-      .pln_str_hdr             (pln_str_hdr)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .reg_all_cfg           (reg_all_cfg),
+      .reg_agg_tbl_wr_valid  (tbl_wr_valid),
+      .agg_reg_tbl_wr_ready  (tbl_wr_ready),
+      .reg_agg_tbl_wr        (reg_agg_tbl_wr),
+      .reg_agg_tbl_rd_valid  (tbl_rd_valid),
+      .reg_agg_tbl_rd_index  (reg_agg_tbl_rd_index),
+      .agg_reg_tbl_rd_ready  (tbl_rd_ready),
+      .agg_reg_tbl_rd_valid  (plan_tbl_rd_rsp_valid),
+      .agg_reg_tbl_rd_data   (plan_tbl_rd_rsp_data),
+      .agg_pln_lookup_valid  (lookup_req_q),
+      .agg_pln_lookup_station(lookup_station_q),
+      .pln_agg_lookup_ready  (lookup_ready),
+      .ca_agg_plan_req_valid (plan_req_valid),
+      .agg_ca_plan_req_ready (plan_req_ready),
+      .ca_agg_plan_req       (plan_req),
+      .pln_str_empty_valid   (pln_str_empty_valid),
+      .pln_str_empty_ac      (pln_str_empty_ac),
+      .str_pln_free          (str_pln_free),
+      .agg_tba_plan_req_valid(agg_tba_plan_req_valid),
+      .tba_agg_plan_req_ready(tba_agg_plan_req_ready),
+      .agg_tba_plan_req      (agg_tba_plan_req),
+      .tba_agg_retry_valid   (retry_valid),
+      .agg_tba_retry_ready   (retry_ready),
+      .tba_agg_retry         (tba_agg_retry),
+      .tba_agg_room          (tba_agg_room),
+      .agg_tba_new_valid     (agg_tba_new_valid),
+      .agg_tba_new           (agg_tba_new),
+      .pln_tba_event_valid   (pln_tba_event_valid),
+      .tba_pln_event_ready   (tba_pln_event_ready),
+      .pln_tba_event         (pln_tba_event),
+      .pln_dma_desc_req_valid(pln_dma_desc_req_valid),
+      .dma_pln_desc_req_ready(dma_pln_desc_req_ready),
+      .pln_dma_desc_req      (pln_dma_desc_req),
+      .dma_pln_desc_valid    (desc_valid && owner_out_valid && !owner_is_builder),
+      .dma_pln_desc          (dma_agg_desc),
+      .agg_at_req_valid      (agg_at_req_valid),
+      .at_agg_req_ready      (at_agg_req_ready),
+      .agg_at_req            (agg_at_req),
+      .at_agg_rsp_valid      (at_rsp_valid),
+      .at_agg_rsp            (at_agg_rsp),
+      .pln_str_rec_wr_valid  (pln_str_rec_wr_valid),
+      .pln_str_rec_wr_ac     (pln_str_rec_wr_ac),
+      .pln_str_rec_wr_index  (pln_str_rec_wr_index),
+      .pln_str_rec_wr        (pln_str_rec_wr),
+      .pln_str_hdr_valid     (pln_str_hdr_valid),
+      .pln_str_hdr_ac        (pln_str_hdr_ac),
+      .pln_str_hdr           (pln_str_hdr),
+      .pln_str_busy          (pln_str_busy),
+      .pln_str_busy_ac       (pln_str_busy_ac),
+      .pln_str_busy_txq      (pln_str_busy_txq)
   );
 
   clm_tx_plan_store u_store (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .pln_str_rec_wr_valid(pln_str_rec_wr_valid),
-      .pln_str_rec_wr_ac   (pln_str_rec_wr_ac),
-      .pln_str_rec_wr_index(pln_str_rec_wr_index),
-      .pln_str_rec_wr      (pln_str_rec_wr),
-      .pln_str_hdr_valid   (pln_str_hdr_valid),
-      .pln_str_hdr_ac      (pln_str_hdr_ac),
-      .pln_str_hdr         (pln_str_hdr),
-      .str_pln_free        (str_pln_free),
-      .agg_ca_plan_valid   (agg_ca_plan_valid),
-      .agg_ca_plan_info    (agg_ca_plan_info),
-      .ca_agg_start_valid  (start_valid),
-      .ca_agg_start        (ca_agg_start),
-      .pln_frm_start_valid (pln_frm_start_valid),
-      .frm_pln_start_ready (frm_pln_start_ready),
-      .pln_frm_start       (pln_frm_start),
-      .pln_frm_mpdu_valid  (pln_frm_mpdu_valid),
-      .frm_pln_mpdu_ready  (frm_pln_mpdu_ready),
-      .pln_frm_mpdu        (pln_frm_mpdu),
-      .frm_pln_done_valid  (frm_pln_done_valid),
-      .str_bld_job_valid   (str_bld_job_valid),
-      .bld_str_job_ready   (bld_str_job_ready),
-      .str_bld_job_ac      (str_bld_job_ac),
-      .str_bld_job_index   (str_bld_job_index),
-      .str_bld_job_rec     (str_bld_job_rec),
-      .str_bld_job_hdr     (str_bld_job_hdr),
-      .bld_str_busy        (bld_str_busy),
-      .bld_str_busy_ac     (bld_str_busy_ac),
-      .bld_str_done_valid  (bld_str_done_valid),
-      .bld_str_done_ac     (bld_str_done_ac),
-      .bld_str_done_index  (bld_str_done_index),
-      .bld_str_done_ok     (bld_str_done_ok),
-      .bld_str_done_block  (bld_str_done_block),
-      .str_bld_done_keep   (str_bld_done_keep)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pln_str_rec_wr_valid   (pln_str_rec_wr_valid),
+      .pln_str_rec_wr_ac      (pln_str_rec_wr_ac),
+      .pln_str_rec_wr_index   (pln_str_rec_wr_index),
+      .pln_str_rec_wr         (pln_str_rec_wr),
+      .pln_str_hdr_valid      (pln_str_hdr_valid),
+      .pln_str_hdr_ac         (pln_str_hdr_ac),
+      .pln_str_hdr            (pln_str_hdr),
+      .str_pln_free           (str_pln_free),
+      .agg_ca_plan_valid      (agg_ca_plan_valid),
+      .agg_ca_plan_info       (agg_ca_plan_info),
+      .ca_agg_start_valid     (start_valid),
+      .ca_agg_start           (ca_agg_start),
+      .pln_frm_start_valid    (pln_frm_start_valid),
+      .frm_pln_start_ready    (frm_pln_start_ready),
+      .pln_frm_start          (pln_frm_start),
+      .pln_frm_mpdu_valid     (pln_frm_mpdu_valid),
+      .frm_pln_mpdu_ready     (frm_pln_mpdu_ready),
+      .pln_frm_mpdu           (pln_frm_mpdu),
+      .frm_pln_done_valid     (frm_pln_done_valid),
+      .str_bld_job_valid      (str_bld_job_valid),
+      .bld_str_job_ready      (bld_str_job_ready),
+      .str_bld_job_ac         (str_bld_job_ac),
+      .str_bld_job_index      (str_bld_job_index),
+      .str_bld_job_rec        (str_bld_job_rec),
+      .str_bld_job_hdr        (str_bld_job_hdr),
+      .bld_str_busy           (bld_str_busy),
+      .bld_str_busy_ac        (bld_str_busy_ac),
+      .bld_str_done_valid     (bld_str_done_valid),
+      .bld_str_done_ac        (bld_str_done_ac),
+      .bld_str_done_index     (bld_str_done_index),
+      .bld_str_done_ok        (bld_str_done_ok),
+      .bld_str_done_block     (bld_str_done_block),
+      .str_bld_done_keep      (str_bld_done_keep),
+      .tba_agg_merge_valid    (tba_agg_merge_valid && active_q),
+      .tba_agg_merge          (tba_agg_merge),
+      .pln_str_busy           (pln_str_busy),
+      .pln_str_busy_ac        (pln_str_busy_ac),
+      .pln_str_busy_txq       (pln_str_busy_txq),
+      .pln_str_empty_valid    (pln_str_empty_valid),
+      .pln_str_empty_ac       (pln_str_empty_ac),
+      .agg_ca_plan_empty_valid(agg_ca_plan_empty_valid),
+      .agg_ca_plan_empty      (agg_ca_plan_empty),
+      .str_pln_rebuild        (str_pln_rebuild),
+      .pln_str_rebuild_taken  (rebuild_taken),
+      .pln_str_rebuild_ac     (rebuild_ac),
+      .str_tba_event_valid    (str_tba_event_valid),
+      .tba_str_event_ready    (tba_str_event_ready),
+      .str_tba_event          (str_tba_event),
+      .str_bld_free_valid     (str_bld_free_valid),
+      .bld_str_free_ready     (bld_str_free_ready),
+      .str_bld_free_ac        (str_bld_free_ac),
+      .str_bld_free_block     (str_bld_free_block),
+      .str_bld_free_count     (str_bld_free_count)
   );
 
   clm_tx_build u_build (
@@ -421,6 +470,11 @@ module clm_tx_agg
       .bld_str_done_ok       (bld_str_done_ok),
       .bld_str_done_block    (bld_str_done_block),
       .str_bld_done_keep     (str_bld_done_keep),
+      .str_bld_free_valid    (str_bld_free_valid),
+      .bld_str_free_ready    (bld_str_free_ready),
+      .str_bld_free_ac       (str_bld_free_ac),
+      .str_bld_free_block    (str_bld_free_block),
+      .str_bld_free_count    (str_bld_free_count),
       .bld_dma_desc_req_valid(bld_dma_desc_req_valid),
       .dma_bld_desc_req_ready(dma_bld_desc_req_ready),
       .bld_dma_desc_req      (bld_dma_desc_req),
@@ -513,10 +567,20 @@ module clm_tx_agg
       .count    (owner_fifo_count)
   );
 
-  // Report MPDU outcomes, the framer first
+  // Report MPDU outcomes, the framer first, then drops, then MPDUs of a discarded plan
   assign tba_pln_event_ready = !frm_tba_event_valid;
-  assign agg_tba_event_valid = frm_tba_event_valid || pln_tba_event_valid;
-  assign agg_tba_event = frm_tba_event_valid ? frm_tba_event : pln_tba_event;
+  assign tba_str_event_ready = !frm_tba_event_valid && !pln_tba_event_valid;
+  assign agg_tba_event_valid = frm_tba_event_valid || pln_tba_event_valid || str_tba_event_valid;
+
+  always_comb begin
+    if (frm_tba_event_valid) begin
+      agg_tba_event = frm_tba_event;
+    end else if (pln_tba_event_valid) begin
+      agg_tba_event = pln_tba_event;
+    end else begin
+      agg_tba_event = str_tba_event;
+    end
+  end
 
   // Return blocks, the framer first because it cannot wait
   always_ff @(posedge clk or negedge rst_n) begin

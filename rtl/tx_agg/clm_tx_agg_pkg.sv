@@ -12,6 +12,7 @@ package clm_tx_agg_pkg;
   localparam int unsigned MPDU_WORD_W = 11;
   localparam int unsigned PSDU_DWORD_W = PSDU_LEN_W - 1;
   localparam int unsigned STG_BLOCK_WORDS = 32;
+  localparam int unsigned MPDU_BLOCK_W = 6;
 
   // Staging state of an MPDU when its turn comes
   typedef enum logic [1:0] {
@@ -99,6 +100,13 @@ package clm_tx_agg_pkg;
     STAGE_FAILED  = 2'd2,
     STAGE_SKIPPED = 2'd3
   } stage_state_e;
+
+  // Length of an A-MPDU subframe: delimiter, MPDU and padding to 4 octets
+  function automatic logic [PSDU_LEN_W-1:0] subframe_len(input logic [MPDU_LEN_W-1:0] mpdu_len);
+    logic [1:0] pad;
+    pad = 2'd0 - mpdu_len[1:0];
+    return PSDU_LEN_W'(mpdu_len) + PSDU_LEN_W'(4) + PSDU_LEN_W'(pad);
+  endfunction
 
   // Air-time query phases of the planner
   typedef enum logic [1:0] {

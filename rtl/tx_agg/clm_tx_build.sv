@@ -24,6 +24,13 @@ module clm_tx_build
     output logic     [ STG_BLOCK_W-1:0] bld_str_done_block,
     input  logic                        str_bld_done_keep,
 
+    // Staged MPDUs of a discarded plan
+    input  logic                    str_bld_free_valid,
+    output logic                    bld_str_free_ready,
+    input  ac_e                     str_bld_free_ac,
+    input  logic [ STG_BLOCK_W-1:0] str_bld_free_block,
+    input  logic [MPDU_BLOCK_W-1:0] str_bld_free_count,
+
     // Descriptors and buffer data
     output logic      bld_dma_desc_req_valid,
     input  logic      dma_bld_desc_req_ready,
@@ -62,7 +69,6 @@ module clm_tx_build
   localparam int unsigned SUBFRAME_HDR = 14;
   localparam int unsigned DESC_W = $clog2(MPDU_DESC_MAX);
   localparam int unsigned BLOCKS = 1 << STG_BLOCK_W;
-  localparam int unsigned MPDU_BLOCK_W = 6;
 
   typedef enum logic [3:0] {
     BD_IDLE      = 4'd0,
@@ -146,8 +152,9 @@ module clm_tx_build
   assign cur_desc = desc_q[desc_cur_q[DESC_W-1:0]];
   assign access_point = (reg_all_cfg.own_addr == reg_all_cfg.bssid);
 
-  // Take a job when idle
-  assign bld_str_job_ready = (state_q == BD_IDLE);
+  // Take a job when idle, a chain to free first
+  assign bld_str_free_ready = (state_q == BD_IDLE);
+  assign bld_str_job_ready = (state_q == BD_IDLE) && !str_bld_free_valid;
   assign bld_str_busy = (state_q != BD_IDLE);
   assign bld_str_busy_ac = ac_q;
 
@@ -329,7 +336,9 @@ module clm_tx_build
     state_next = state_q;
     unique case (state_q)
       BD_IDLE: begin
-        if (str_bld_job_valid) begin
+        if (str_bld_free_valid) begin
+          state_next = BD_FREE;
+        end else if (str_bld_job_valid) begin
           state_next = BD_DESC_REQ;
         end
       end
@@ -422,6 +431,9 @@ module clm_tx_build
       pad_q <= '0;
       msdu_first_q <= '0;
     end else begin
+      if (bld_str_free_ready && str_bld_free_valid) begin
+        ac_q <= str_bld_free_ac;
+      end
       if (bld_str_job_ready && str_bld_job_valid) begin
         ac_q <= str_bld_job_ac;
         index_q <= str_bld_job_index;
@@ -498,6 +510,10 @@ module clm_tx_build
       if (state_q == BD_DONE) begin
         free_cur_q  <= first_block_q;
         free_left_q <= blocks_q;
+      end
+      if (bld_str_free_ready && str_bld_free_valid) begin
+        free_cur_q  <= str_bld_free_block;
+        free_left_q <= str_bld_free_count;
       end
       if (bld_free_valid && free_bld_ready) begin
         free_left_q <= free_left_q - 1'b1;

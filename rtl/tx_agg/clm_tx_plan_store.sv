@@ -46,47 +46,102 @@ module clm_tx_plan_store
     input  logic     [PLAN_INDEX_W-1:0] bld_str_done_index,
     input  logic                        bld_str_done_ok,
     input  logic     [ STG_BLOCK_W-1:0] bld_str_done_block,
-    output logic                        str_bld_done_keep
+    output logic                        str_bld_done_keep,
+
+    // Plan rebuild after a merge
+    input  logic                          tba_agg_merge_valid,
+    input  queue_t                        tba_agg_merge,
+    input  logic                          pln_str_busy,
+    input  ac_e                           pln_str_busy_ac,
+    input  queue_t                        pln_str_busy_txq,
+    input  logic                          pln_str_empty_valid,
+    input  ac_e                           pln_str_empty_ac,
+    output logic                          agg_ca_plan_empty_valid,
+    output ac_e                           agg_ca_plan_empty,
+    output logic       [      AC_NUM-1:0] str_pln_rebuild,
+    input  logic                          pln_str_rebuild_taken,
+    input  ac_e                           pln_str_rebuild_ac,
+    output logic                          str_tba_event_valid,
+    input  logic                          tba_str_event_ready,
+    output tba_event_t                    str_tba_event,
+    output logic                          str_bld_free_valid,
+    input  logic                          bld_str_free_ready,
+    output ac_e                           str_bld_free_ac,
+    output logic       [ STG_BLOCK_W-1:0] str_bld_free_block,
+    output logic       [MPDU_BLOCK_W-1:0] str_bld_free_count
 );
 
   localparam int unsigned REC_W = $bits(pln_rec_t);
   localparam int unsigned RAM_ADDR_W = 2 + PLAN_INDEX_W;
+  localparam int unsigned BLOCK_BYTES_W = 8;
+
+  typedef enum logic [1:0] {
+    DS_IDLE = 2'd0,
+    DS_READ = 2'd1,
+    DS_WAIT = 2'd2,
+    DS_ACT  = 2'd3
+  } discard_state_e;
 
   // Plan headers and progress
-  pln_hdr_t     [      AC_NUM-1:0]                                  hdr_q;
-  logic         [      AC_NUM-1:0]                                  built_q;
-  logic         [      AC_NUM-1:0]                                  started_q;
-  logic         [      AC_NUM-1:0][           6:0]                  build_next_q;
-  stage_state_e [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  stage_q;
-  logic         [      AC_NUM-1:0][PLAN_MPDUS-1:0][STG_BLOCK_W-1:0] block_q;
+  pln_hdr_t       [      AC_NUM-1:0]                                  hdr_q;
+  logic           [      AC_NUM-1:0]                                  built_q;
+  logic           [      AC_NUM-1:0]                                  started_q;
+  logic           [      AC_NUM-1:0][           6:0]                  build_next_q;
+  stage_state_e   [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  stage_q;
+  logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0][STG_BLOCK_W-1:0] block_q;
 
   // Feed state
-  logic                                                             feed_active_q;
-  ac_e                                                              feed_ac_q;
-  logic                                                             feed_start_q;
-  logic         [             6:0]                                  feed_next_q;
-  logic                                                             feed_rec_valid_q;
-  logic                                                             feed_rd_pending_q;
-  pln_rec_t                                                         feed_rec_q;
-  logic         [PLAN_INDEX_W-1:0]                                  feed_index_q;
+  logic                                                               feed_active_q;
+  ac_e                                                                feed_ac_q;
+  logic                                                               feed_start_q;
+  logic           [             6:0]                                  feed_next_q;
+  logic                                                               feed_rec_valid_q;
+  logic                                                               feed_rd_pending_q;
+  pln_rec_t                                                           feed_rec_q;
+  logic           [PLAN_INDEX_W-1:0]                                  feed_index_q;
 
   // Builder job state
-  logic                                                             job_rd_pending_q;
-  ac_e                                                              job_ac_q;
-  logic                                                             job_valid_q;
-  pln_rec_t                                                         job_rec_q;
+  logic                                                               job_rd_pending_q;
+  ac_e                                                                job_ac_q;
+  logic                                                               job_valid_q;
+  pln_rec_t                                                           job_rec_q;
 
   // Record RAM port
-  logic                                                             rd_en;
-  logic         [  RAM_ADDR_W-1:0]                                  rd_addr;
-  logic         [       REC_W-1:0]                                  rd_data;
-  logic                                                             feed_rd;
-  logic                                                             job_rd;
-  logic                                                             job_pick_valid;
-  ac_e                                                              job_pick_ac;
-  stage_state_e                                                     feed_stage;
-  logic                                                             feed_take;
-  logic                                                             done_skipped;
+  logic                                                               rd_en;
+  logic           [  RAM_ADDR_W-1:0]                                  rd_addr;
+  logic           [       REC_W-1:0]                                  rd_data;
+  logic                                                               feed_rd;
+  logic                                                               job_rd;
+  logic                                                               job_pick_valid;
+  ac_e                                                                job_pick_ac;
+  stage_state_e                                                       feed_stage;
+  logic                                                               feed_take;
+  logic                                                               done_skipped;
+  logic                                                               start_take;
+  logic                                                               start_sifs_q;
+
+  // Discard and rebuild
+  logic           [      AC_NUM-1:0]                                  stale_q;
+  logic           [      AC_NUM-1:0]                                  pending_q;
+  logic           [      AC_NUM-1:0]                                  seen_q;
+  logic           [      AC_NUM-1:0]                                  rebuild_q;
+  logic           [      AC_NUM-1:0]                                  merge_hit;
+  logic           [      AC_NUM-1:0]                                  skip_mark;
+  logic           [      AC_NUM-1:0]                                  stale_set;
+  logic                                                               merge_busy_hit;
+  logic                                                               replan;
+  discard_state_e                                                     disc_state_q;
+  ac_e                                                                disc_ac_q;
+  logic           [             6:0]                                  disc_next_q;
+  logic           [PLAN_INDEX_W-1:0]                                  disc_index_q;
+  pln_rec_t                                                           disc_rec_q;
+  logic                                                               disc_event_due_q;
+  logic                                                               disc_free_due_q;
+  logic                                                               disc_pick_valid;
+  ac_e                                                                disc_pick_ac;
+  logic                                                               disc_rd;
+  logic                                                               disc_finish;
+  pln_rec_t                                                           disc_rd_rec;
 
   clm_ram_1r1w #(
       .WIDTH(REC_W),
@@ -112,8 +167,9 @@ module clm_tx_plan_store
   // Report plans whose first MPDU is staged
   always_comb begin
     for (int unsigned a = 0; a < AC_NUM; a++) begin
-      agg_ca_plan_valid[a] = built_q[a] && !started_q[a] && (stage_q[a][0] != STAGE_WAIT);
-      agg_ca_plan_info[a]  = hdr_q[a].info;
+      agg_ca_plan_valid[a] = built_q[a] && !started_q[a] && !stale_q[a] &&
+                             (stage_q[a][0] != STAGE_WAIT);
+      agg_ca_plan_info[a] = hdr_q[a].info;
     end
   end
 
@@ -129,14 +185,23 @@ module clm_tx_plan_store
     end
   end
 
-  // Share the record RAM, the framer feed first
+  // Share the record RAM, the framer feed first, then the discard walk
   assign feed_rd = feed_active_q && !feed_rec_valid_q && !feed_rd_pending_q &&
                    (feed_next_q < hdr_q[feed_ac_q].info.mpdus);
-  assign job_rd = !feed_rd && job_pick_valid && !job_valid_q && !job_rd_pending_q &&
+  assign disc_rd = !feed_rd && (disc_state_q == DS_READ) &&
+                   (disc_next_q < hdr_q[disc_ac_q].info.mpdus);
+  assign job_rd = !feed_rd && !disc_rd && job_pick_valid && !job_valid_q && !job_rd_pending_q &&
                   !(pln_str_rec_wr_valid && (pln_str_rec_wr_ac == job_pick_ac));
-  assign rd_en = feed_rd || job_rd;
-  assign rd_addr = feed_rd ? {feed_ac_q, feed_next_q[PLAN_INDEX_W-1:0]} :
-                             {job_pick_ac, build_next_q[job_pick_ac][PLAN_INDEX_W-1:0]};
+  assign rd_en = feed_rd || disc_rd || job_rd;
+  always_comb begin
+    if (feed_rd) begin
+      rd_addr = {feed_ac_q, feed_next_q[PLAN_INDEX_W-1:0]};
+    end else if (disc_rd) begin
+      rd_addr = {disc_ac_q, disc_next_q[PLAN_INDEX_W-1:0]};
+    end else begin
+      rd_addr = {job_pick_ac, build_next_q[job_pick_ac][PLAN_INDEX_W-1:0]};
+    end
+  end
 
   // Feed the framer
   assign pln_frm_start_valid = feed_start_q;
@@ -144,6 +209,7 @@ module clm_tx_plan_store
   always_comb begin
     pln_frm_start = '0;
     pln_frm_start.txvector = hdr_q[feed_ac_q].info.txvector;
+    pln_frm_start.txvector.sifs_start = start_sifs_q;
     pln_frm_start.duration_us = hdr_q[feed_ac_q].info.duration_us;
     pln_frm_start.ac = feed_ac_q;
     pln_frm_start.txq = hdr_q[feed_ac_q].info.txq;
@@ -179,8 +245,7 @@ module clm_tx_plan_store
       feed_rec_q <= '0;
       feed_index_q <= '0;
     end else begin
-      if (ca_agg_start_valid && built_q[ca_agg_start.ac] && !started_q[ca_agg_start.ac] &&
-          !feed_active_q) begin
+      if (start_take) begin
         feed_active_q <= 1'b1;
         feed_ac_q <= ca_agg_start.ac;
         feed_start_q <= 1'b1;
@@ -206,6 +271,19 @@ module clm_tx_plan_store
     end
   end
 
+  // Start a plan that is built, waiting and not being discarded. The PHY start follows
+  // channel access, because a plan built for a continuation may open a TXOP of its own.
+  assign start_take = ca_agg_start_valid && built_q[ca_agg_start.ac] &&
+                      !started_q[ca_agg_start.ac] && !stale_q[ca_agg_start.ac] && !feed_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_sifs_q <= 1'b0;
+    end else if (start_take) begin
+      start_sifs_q <= ca_agg_start.sifs_start;
+    end
+  end
+
   // Present build jobs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,7 +306,7 @@ module clm_tx_plan_store
   end
 
   // Drop a job whose plan has gone or whose MPDU the framer has passed
-  assign str_bld_job_valid = job_valid_q && built_q[job_ac_q] &&
+  assign str_bld_job_valid = job_valid_q && built_q[job_ac_q] && !stale_q[job_ac_q] &&
                              (stage_q[job_ac_q][build_next_q[job_ac_q][PLAN_INDEX_W-1:0]] ==
                               STAGE_WAIT);
   assign str_bld_job_ac = job_ac_q;
@@ -258,7 +336,7 @@ module clm_tx_plan_store
         build_next_q[pln_str_hdr_ac] <= '0;
         stage_q[pln_str_hdr_ac] <= '0;
       end
-      if (ca_agg_start_valid && built_q[ca_agg_start.ac] && !feed_active_q) begin
+      if (start_take) begin
         started_q[ca_agg_start.ac] <= 1'b1;
       end
       if (str_bld_job_valid && bld_str_job_ready) begin
@@ -266,6 +344,15 @@ module clm_tx_plan_store
       end
       if (job_valid_q && !str_bld_job_valid) begin
         build_next_q[job_ac_q] <= build_next_q[job_ac_q] + 7'd1;
+      end
+      for (int unsigned a = 0; a < AC_NUM; a++) begin
+        if (skip_mark[a]) begin
+          for (int unsigned i = 0; i < PLAN_MPDUS; i++) begin
+            if (stage_q[a][i] == STAGE_WAIT) begin
+              stage_q[a][i] <= STAGE_SKIPPED;
+            end
+          end
+        end
       end
       if (bld_str_done_valid && !done_skipped) begin
         stage_q[bld_str_done_ac][bld_str_done_index] <= bld_str_done_ok ? STAGE_DONE : STAGE_FAILED;
@@ -277,8 +364,161 @@ module clm_tx_plan_store
         built_q[feed_ac_q]   <= 1'b0;
         started_q[feed_ac_q] <= 1'b0;
       end
+      if (disc_finish) begin
+        built_q[disc_ac_q] <= 1'b0;
+      end
     end
   end
+
+  // Mark a waiting plan of the merged session stale. A merge that meets a plan still being
+  // planned after its retries were read marks that plan stale as soon as it is written. A plan
+  // already offered to channel access is kept, because withdrawing it stalls saturated AC_BE
+  // traffic at the top level for a cause not yet found.
+  always_comb begin
+    for (int unsigned a = 0; a < AC_NUM; a++) begin
+      merge_hit[a] = tba_agg_merge_valid && tba_agg_merge.is_session && built_q[a] &&
+                     !started_q[a] && !stale_q[a] && !seen_q[a] &&
+                     (hdr_q[a].info.txq == tba_agg_merge) &&
+                     !(start_take && (ca_agg_start.ac == ac_e'(a)));
+      skip_mark[a] = merge_hit[a];
+      stale_set[a] = merge_hit[a] ||
+                     (pln_str_hdr_valid && (pln_str_hdr_ac == ac_e'(a)) &&
+                      (pending_q[a] || (merge_busy_hit && (pln_str_busy_ac == ac_e'(a)))));
+    end
+  end
+
+  assign merge_busy_hit = tba_agg_merge_valid && tba_agg_merge.is_session && pln_str_busy &&
+                          (pln_str_busy_txq == tba_agg_merge);
+
+  // Plan again, instead of reporting empty, a session whose window moved while it was planned.
+  // Channel access would otherwise drop the session from its list for good, because the merge
+  // event reached it while the session was still listed.
+  assign replan = pln_str_empty_valid && (pending_q[pln_str_empty_ac] ||
+                  (merge_busy_hit && (pln_str_busy_ac == pln_str_empty_ac)));
+  assign agg_ca_plan_empty_valid = pln_str_empty_valid && !replan;
+  assign agg_ca_plan_empty = pln_str_empty_ac;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q   <= '0;
+      pending_q <= '0;
+      seen_q    <= '0;
+      rebuild_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < AC_NUM; a++) begin
+        if (stale_set[a]) begin
+          stale_q[a] <= 1'b1;
+        end
+        if (agg_ca_plan_valid[a]) begin
+          seen_q[a] <= 1'b1;
+        end
+        if (pln_str_hdr_valid && (pln_str_hdr_ac == ac_e'(a))) begin
+          seen_q[a] <= 1'b0;
+          pending_q[a] <= 1'b0;
+        end else if (merge_busy_hit && (pln_str_busy_ac == ac_e'(a))) begin
+          pending_q[a] <= 1'b1;
+        end else if (!pln_str_busy) begin
+          pending_q[a] <= 1'b0;
+        end
+      end
+      if (disc_finish) begin
+        stale_q[disc_ac_q]   <= 1'b0;
+        rebuild_q[disc_ac_q] <= 1'b1;
+      end
+      if (replan) begin
+        rebuild_q[pln_str_empty_ac] <= 1'b1;
+      end
+      if (pln_str_rebuild_taken) begin
+        rebuild_q[pln_str_rebuild_ac] <= 1'b0;
+      end
+    end
+  end
+
+  // Ask for the plan again with the request that built it, ahead of channel access, which may
+  // still wait for the plan it asked for
+  assign str_pln_rebuild = rebuild_q;
+
+  // Pick a stale plan to discard
+  always_comb begin
+    disc_pick_valid = 1'b0;
+    disc_pick_ac = AC_BK;
+    for (int unsigned a = 0; a < AC_NUM; a++) begin
+      if (stale_q[a]) begin
+        disc_pick_valid = 1'b1;
+        disc_pick_ac = ac_e'(a);
+      end
+    end
+  end
+
+  // Walk the discarded plan: return new MPDUs to the scoreboard as not sent and free staged copies
+  assign disc_rd_rec = pln_rec_t'(rd_data);
+  assign disc_finish = (disc_state_q == DS_READ) && (disc_next_q >= hdr_q[disc_ac_q].info.mpdus);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disc_state_q <= DS_IDLE;
+      disc_ac_q <= AC_BK;
+      disc_next_q <= '0;
+      disc_index_q <= '0;
+      disc_rec_q <= '0;
+      disc_event_due_q <= 1'b0;
+      disc_free_due_q <= 1'b0;
+    end else begin
+      unique case (disc_state_q)
+        DS_IDLE: begin
+          if (disc_pick_valid) begin
+            disc_state_q <= DS_READ;
+            disc_ac_q <= disc_pick_ac;
+            disc_next_q <= '0;
+          end
+        end
+        DS_READ: begin
+          if (disc_finish) begin
+            disc_state_q <= DS_IDLE;
+          end else if (disc_rd) begin
+            disc_state_q <= DS_WAIT;
+            disc_index_q <= disc_next_q[PLAN_INDEX_W-1:0];
+            disc_next_q  <= disc_next_q + 7'd1;
+          end
+        end
+        DS_WAIT: begin
+          disc_state_q <= DS_ACT;
+          disc_rec_q <= disc_rd_rec;
+          disc_event_due_q <= !disc_rd_rec.retry;
+          disc_free_due_q <= (stage_q[disc_ac_q][disc_index_q] == STAGE_DONE);
+        end
+        default: begin
+          if (str_tba_event_valid && tba_str_event_ready) begin
+            disc_event_due_q <= 1'b0;
+          end
+          if (str_bld_free_valid && bld_str_free_ready) begin
+            disc_free_due_q <= 1'b0;
+          end
+          if ((!disc_event_due_q || tba_str_event_ready) &&
+              (!disc_free_due_q || bld_str_free_ready)) begin
+            disc_state_q <= DS_READ;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign str_tba_event_valid = (disc_state_q == DS_ACT) && disc_event_due_q;
+
+  always_comb begin
+    str_tba_event = '0;
+    str_tba_event.kind = TBA_EV_LATE;
+    str_tba_event.txq = hdr_q[disc_ac_q].info.txq;
+    str_tba_event.ssn = disc_rec_q.sn;
+    str_tba_event.status = TXS_OK;
+  end
+
+  // A staged MPDU holds one block for every 256 octets before its FCS
+  assign str_bld_free_valid = (disc_state_q == DS_ACT) && disc_free_due_q;
+  assign str_bld_free_ac = disc_ac_q;
+  assign str_bld_free_block = block_q[disc_ac_q][disc_index_q];
+  assign str_bld_free_count = MPDU_BLOCK_W'((disc_rec_q.mpdu_len + MPDU_LEN_W'(STG_BLOCK_BYTES - 1 - 4))
+                                            >> BLOCK_BYTES_W);
 
   // Remember the first block of each staged MPDU
   always_ff @(posedge clk) begin

@@ -5,6 +5,8 @@ clm_tx_framer.sv
 clm_tx_plan_time.sv
 clm_tx_plan_tables.sv
 clm_tx_plan_sn.sv
+clm_tx_plan_record.sv
+clm_tx_plan_fit.sv
 clm_tx_plan.sv
 clm_tx_plan_store.sv
 clm_tx_build.sv

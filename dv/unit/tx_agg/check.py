@@ -124,7 +124,10 @@ def expected_table(cases, events):
 
 
 def expected_plan(c, ring_sn):
-    """Plan the case from its limits: retries first, then A-MSDUs, trimmed at the first limit."""
+    """Plan the case from its limits: retries first, then A-MSDUs, trimmed at the first limit.
+    A descriptor read error ends the plan before the MSDU it belongs to."""
+    if "desc_error" in c:
+        c = dict(c, descs=c["descs"][:c["desc_error"]])
     air = AirTime(c["format"], c["mcs"], c["nss"], c["sgi"])
     resp = AirTime(0, RESP_RATE, 1, 0)
     txop = PPDU_MAX if c["budget_us"] == 0 else min(c["budget_us"] * CYC_PER_US, PPDU_MAX)
@@ -223,6 +226,23 @@ def expected_plan(c, ring_sn):
     return plan, dropped
 
 
+def rebuilt_plan(c):
+    """The first plan, then the plan rebuilt after a merge: the failed MPDU, the first plan's
+    MPDUs as retries, then new MSDUs after them."""
+    first, _ = expected_plan(c, 0)
+    rb = c["rebuild"]
+    again = dict(c)
+    again["retries"] = [{"sn": rb["sn"], "desc_index": rb["desc_index"], "descs": rb["descs"],
+                         "mpdu_len": rb["mpdu_len"]}]
+    again["retries"] += [{"sn": m["sn"], "desc_index": m["descs"][0], "descs": len(m["descs"]),
+                          "mpdu_len": m["len"]} for m in first]
+    again["first_new"] = max(d for m in first for d in m["descs"]) + 1 - c["start_index"]
+    again["room_next"] = (c["room_next"] + len(first)) % 4096
+    again["room_count"] = c["room_count"] - len(first)
+    plan, dropped = expected_plan(again, 0)
+    return first, plan, dropped
+
+
 def parse_capture(path):
     cases = []
     reads = []
@@ -250,6 +270,9 @@ def parse_capture(path):
             cases[-1]["events"].append(tuple(int(x) for x in p[1:]))
         elif p[0] == "INFO":
             cases[-1]["info"] = tuple(int(x) for x in p[1:])
+            cases[-1]["info_at"] = len(cases[-1]["events"])
+        elif p[0] == "MERGE":
+            cases[-1]["merge_at"] = len(cases[-1]["events"])
     return cases, new_by_queue, reads
 
 
@@ -380,6 +403,20 @@ def main():
             ring_sn = {k: v for k, v in ring_sn.items() if k == "shared" or k[0] != c["station"]}
         flow = (c["station"], c["tid"]) if c["kind"] == KIND_QOS_DATA else "shared"
         plan, dropped = expected_plan(c, ring_sn.get(flow, 0))
+        first = []
+        if "rebuild" in c:
+            first, plan, dropped = rebuilt_plan(c)
+            if "merge_at" not in r:
+                errors.append(f"{name}: no merge")
+                continue
+            # Each new MPDU of the discarded plan is returned to the scoreboard as late
+            returned = [sn for kind, sn, _ in r["events"][r["merge_at"]:r.get("info_at", 0)]
+                        if kind == EV_LATE]
+            if returned != [m["sn"] for m in first]:
+                errors.append(f"{name}: returned {returned}, want {[m['sn'] for m in first]}")
+            r["events"] = r["events"][r.get("info_at", 0):]
+            print(f"check: {name}: discarded {len(first)} MPDUs, rebuilt with SNs "
+                  f"{[m['sn'] for m in plan]}")
         if c["ring"] is not None:
             ring_sn[flow] = ring_sn.get(flow, 0) + len(plan) + len(dropped)
             print(f"check: {name}: ring SN {[m['sn'] for m in plan]} from flow {flow}")
@@ -431,7 +468,7 @@ def main():
             errors.append(f"{name}: PSDU length {ppdu['psdu']} does not fill {nsym} symbols")
         # Every new MPDU is recorded with the scoreboard
         want_new = [(m["sn"], m["descs"][0], len(m["descs"]), m["len"])
-                    for m in dropped + plan if not m["retry"]]
+                    for m in first + dropped + plan if not m["retry"]]
         # Cases that share a ring take its records in turn
         seen = new_seen.get(c["queue"], 0)
         got_new = new_by_queue.get(c["queue"], [])[seen:seen + len(want_new)]

@@ -76,7 +76,8 @@ def case(host, cases, name, **kw):
     sta_rate = (c["format"], c["mcs"], c["nss"] - 1, c["sgi"])
     host.lines.append(
         f"CASE {c['session'] if c['ring'] is None else 0} {int(c['ring'] is not None)} "
-        f"{c['ring'] or 0} {c['budget_us'] * 320} {c['room_next']} {c['room_count']} "
+        f"{c['ring'] or 0} {c['budget_us'] * 320} {c['room_next']} "
+        f"{0 if c.get('wake') else c['room_count']} "
         f"{c['max_mpdus']} {c['rts_threshold']} {MAX_MPDU_CODES[c['max_mpdu']]} {c['ampdu_exp']} "
         f"{c['amsdu_ok']} {sta_rate[0]} {sta_rate[1]} {sta_rate[2]} {sta_rate[3]} "
         f"{c['start_index'] + len(c['descs'])} {c['start_index'] + c.get('first_new', 0)} "
@@ -84,10 +85,18 @@ def case(host, cases, name, **kw):
     if "error_msdu" in c or "slow_after" in c:
         error_addr = c["descs"][c["error_msdu"]]["addr"] if "error_msdu" in c else 0
         host.lines.append(f"FAULT {error_addr} {c.get('slow_after', 1 << 31)}")
+    if "desc_error" in c:
+        host.lines.append(f"DERR {c['descs'][c['desc_error']]['index']}")
     if "reset_after" in c:
         host.lines.append(f"RESET {c['reset_after']}")
     for r in c["retries"]:
         host.lines.append(f"RETRY {r['sn']} {r['desc_index']} {r['descs']} {r['mpdu_len']}")
+    if c.get("wake"):
+        host.lines.append(f"WAKE {c['room_count']}")
+    if "rebuild" in c:
+        r = c["rebuild"]
+        host.lines.append(f"REBUILD {r['mode']} {r['sn']} {r['desc_index']} {r['descs']} "
+                          f"{r['mpdu_len']}")
     host.lines.append("RUN2" if c.get("pair") else ("" if c["hold"] else "RUN"))
     cases.append(c)
     print(f"gen: case {name}, {len(c['msdus'])} MSDUs")
@@ -146,6 +155,17 @@ def main():
     case(host, cases, "retries_first", msdus=retry_msdus, first_new=4, room_count=6,
          retries=[{"sn": 4000 + i, "desc_index": 2 * i, "descs": 2,
                    "mpdu_len": 26 + 14 + 1500 + 2 + 14 + 1500 + 4} for i in range(2)])
+    # A merge fails one older MPDU while the plan waits: the plan is rebuilt with that retry
+    # first and its own MPDUs after it, once after channel access saw it ready and once before
+    for mode, name in ((2, "rebuild_early"),):
+        room_next = rng.randrange(1, 4096)
+        case(host, cases, name, msdus=[[1500]] * 2 + [[rng.randrange(200, 1600)] for _ in range(8)],
+             first_new=2, room_next=room_next, room_count=10, max_mpdus=4, amsdu_ok=0,
+             rebuild={"mode": mode, "sn": (room_next - 3) % 4096, "desc_index": 1, "descs": 1,
+                      "mpdu_len": 26 + 1500 + 4})
+    # A read error on the first descriptor of a chained MSDU ends the plan before that MSDU
+    case(host, cases, "desc_error", msdus=[[600]] * 2 + [[400, 400, 400]] + [[600]] * 3,
+         amsdu_ok=0, desc_error=2)
     case(host, cases, "late_fetch", msdus=[[1500]] * 28, slow_after=7)
     case(host, cases, "fetch_error", msdus=[[1200]] * 20, error_msdu=9)
     case(host, cases, "reset_mid_ppdu", msdus=[[1500]] * 30, reset_after=300)
@@ -182,6 +202,10 @@ def main():
     table_write(host, 4, rng.getrandbits(81))
     case(host, cases, "ring_station4_restart", ring=0, msdus=[[200]], amsdu_ok=0, station=4,
          start_index=len(flows) + 4)
+
+    # The window is full when the plan is asked for, and a merge opens it while the plan is
+    # still being planned: the session is planned again instead of reported empty
+    case(host, cases, "window_wake", msdus=[[500]] * 12, room_count=5, amsdu_ok=0, wake=True)
 
     # Read back at the end: the mid-PPDU reset forgot every write made before it
     table_reads(host, "end", [3, 4, 7, 72, 200])

@@ -49,7 +49,7 @@ module tb_tx_agg;
   ctrl_frame_t                       rsp_agg_ctrl;
   logic                              agg_tba_plan_req_valid;
   logic                              tba_agg_plan_req_ready;
-  logic            [     SESS_W-1:0] agg_tba_plan_req_session;
+  queue_t                            agg_tba_plan_req;
   logic                              tba_agg_retry_valid;
   logic                              agg_tba_retry_ready;
   tba_retry_t                        tba_agg_retry;
@@ -59,7 +59,7 @@ module tb_tx_agg;
   logic                              agg_tba_event_valid;
   tba_event_t                        agg_tba_event;
   logic                              tba_agg_merge_valid;
-  logic            [     SESS_W-1:0] tba_agg_merge_session;
+  queue_t                            tba_agg_merge;
   logic                              agg_dma_desc_req_valid;
   logic                              dma_agg_desc_req_ready;
   desc_req_t                         agg_dma_desc_req;
@@ -122,7 +122,7 @@ module tb_tx_agg;
   tx_end_t                        small_agg_ca_txend;
   logic                           small_agg_rsp_ctrl_ready;
   logic                           small_agg_tba_plan_req_valid;
-  logic         [     SESS_W-1:0] small_agg_tba_plan_req_session;
+  queue_t                         small_agg_tba_plan_req;
   logic                           small_agg_tba_retry_ready;
   logic                           small_agg_tba_new_valid;
   tba_new_t                       small_agg_tba_new;
@@ -185,7 +185,7 @@ module tb_tx_agg;
       .rsp_agg_ctrl('0),
       .agg_tba_plan_req_valid(small_agg_tba_plan_req_valid),
       .tba_agg_plan_req_ready('0),
-      .agg_tba_plan_req_session(small_agg_tba_plan_req_session),
+      .agg_tba_plan_req(small_agg_tba_plan_req),
       .tba_agg_retry_valid('0),
       .agg_tba_retry_ready(small_agg_tba_retry_ready),
       .tba_agg_retry('0),
@@ -194,8 +194,8 @@ module tb_tx_agg;
       .agg_tba_new(small_agg_tba_new),
       .agg_tba_event_valid(small_agg_tba_event_valid),
       .agg_tba_event(small_agg_tba_event),
-      .tba_agg_merge_valid('0),
-      .tba_agg_merge_session('0),
+      .tba_agg_merge_valid(1'b0),
+      .tba_agg_merge('0),
       .agg_dma_desc_req_valid(small_agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready('0),
       .agg_dma_desc_req(small_agg_dma_desc_req),
@@ -264,7 +264,9 @@ module tb_tx_agg;
   endfunction
 
   // Descriptor model: answers each request in order, one beat a cycle with random gaps
-  desc_rsp_t desc_beats[$];
+  desc_rsp_t   desc_beats       [$];
+  bit          desc_error_on;
+  int unsigned desc_error_index;
 
   // Every model drives its outputs from flops so the design samples settled values
   always @(posedge clk) begin
@@ -297,6 +299,7 @@ module tb_tx_agg;
         beat.txq = agg_dma_desc_req.txq;
         beat.index = 16'(start + i);
         beat.desc = ring[q][start+i];
+        beat.error = desc_error_on && (start + i == desc_error_index);
         beat.last = (i == n - 1);
         desc_beats.push_back(beat);
       end
@@ -347,16 +350,17 @@ module tb_tx_agg;
     dma_agg_data <= (data_beats.size() != 0) ? data_beats[0] : '0;
   end
 
-  // Scoreboard model: retries in order, then the window room
+  // Scoreboard model: retries in order, then the window room. After a merge, an MPDU reported
+  // late is failed and comes back as a retry, as the scoreboard would return it.
   tba_retry_t retry_beats[$];
   tba_room_t  room;
   tba_room_t  room_of    [int unsigned];
   tba_retry_t retries_of [int unsigned] [$];
+  tba_retry_t new_of     [int unsigned] [int unsigned];
+  bit         merged_of  [int unsigned];
 
   assign tba_agg_plan_req_ready = rst_n;
   assign tba_agg_room = room;
-  assign tba_agg_merge_valid = 1'b0;
-  assign tba_agg_merge_session = '0;
 
   always @(posedge clk) begin
     if (tba_agg_retry_valid && agg_tba_retry_ready) begin
@@ -364,15 +368,33 @@ module tb_tx_agg;
     end
     if (agg_tba_plan_req_valid && tba_agg_plan_req_ready) begin
       automatic tba_retry_t last_beat = '0;
-      foreach (retries_of[agg_tba_plan_req_session][i]) begin
-        retry_beats.push_back(retries_of[agg_tba_plan_req_session][i]);
+      // Answer a category ring with no retries
+      if (agg_tba_plan_req.is_session) begin
+        foreach (retries_of[agg_tba_plan_req.session][i]) begin
+          retry_beats.push_back(retries_of[agg_tba_plan_req.session][i]);
+        end
+        room = room_of[agg_tba_plan_req.session];
       end
-      room = room_of[agg_tba_plan_req_session];
       last_beat.last = 1'b1;
       retry_beats.push_back(last_beat);
     end
     tba_agg_retry_valid <= (retry_beats.size() != 0);
     tba_agg_retry <= (retry_beats.size() != 0) ? retry_beats[0] : '0;
+    if (rst_n && agg_tba_new_valid && agg_tba_new.txq.is_session) begin
+      automatic tba_retry_t rec = '0;
+      rec.sn = agg_tba_new.sn;
+      rec.rec = agg_tba_new.rec;
+      new_of[agg_tba_new.txq.session][agg_tba_new.sn] = rec;
+    end
+    if (rst_n && agg_tba_event_valid && (agg_tba_event.kind == TBA_EV_LATE) &&
+        agg_tba_event.txq.is_session && merged_of.exists(
+            agg_tba_event.txq.session
+        ) && new_of[agg_tba_event.txq.session].exists(
+            agg_tba_event.ssn
+        )) begin
+      retries_of[agg_tba_event.txq.session].push_back(
+          new_of[agg_tba_event.txq.session][agg_tba_event.ssn]);
+    end
     if (rst_n && agg_tba_new_valid) begin
       $fdisplay(fout, "NEW %0d %0d %0d %0d %0d", queue_number(agg_tba_new.txq), agg_tba_new.sn,
                 agg_tba_new.rec.desc_index, agg_tba_new.rec.msdus, agg_tba_new.rec.mpdu_len);
@@ -751,6 +773,25 @@ module tb_tx_agg;
     rst_n = 1'b1;
   endtask
 
+  // Report a block ack merged for a session: the given retries fail, the window moves past the
+  // MPDUs already recorded, and those reported late come back as retries
+  tba_retry_t rebuild_retries[$];
+
+  task automatic merge_now(input int unsigned session);
+    int unsigned recorded;
+    recorded = new_of.exists(session) ? new_of[session].size() : 0;
+    @(negedge clk);
+    retries_of[session] = rebuild_retries;
+    merged_of[session] = 1'b1;
+    room_of[session].next_sn = room_of[session].next_sn + SN_W'(recorded);
+    room_of[session].count = room_of[session].count - (WIN_W + 1)'(recorded);
+    $fdisplay(fout, "MERGE %0d", recorded);
+    tba_agg_merge_valid = 1'b1;
+    tba_agg_merge = '{is_session: 1'b1, session: SESS_W'(session)};
+    @(negedge clk);
+    tba_agg_merge_valid = 1'b0;
+  endtask
+
   // Read the command file and run each case
   initial begin
     string outdir;
@@ -774,6 +815,8 @@ module tb_tx_agg;
     int unsigned ends_before;
     int unsigned reset_after;
     bit did_reset;
+    int unsigned rebuild_mode;
+    int unsigned wake_count;
 
     if (!$value$plusargs("out=%s", outdir)) begin
       outdir = ".";
@@ -817,6 +860,11 @@ module tb_tx_agg;
     rsp_agg_ctrl_valid = 1'b0;
     rsp_agg_ctrl = '0;
     room = '0;
+    tba_agg_merge_valid = 1'b0;
+    tba_agg_merge = '0;
+    rebuild_mode = 0;
+    desc_error_on = 1'b0;
+    desc_error_index = 0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -897,6 +945,7 @@ module tb_tx_agg;
         prev_ac = plan_ac;
         error_addr = '0;
         slow_after = '1;
+        desc_error_on = 1'b0;
         reg_all_cfg.max_mpdus = 7'(a[6]);
         reg_all_cfg.rts_threshold = 16'(a[7]);
         room_of[a[0]] = '{next_sn: SN_W'(a[4]), count: (WIN_W + 1)'(a[5])};
@@ -970,6 +1019,23 @@ module tb_tx_agg;
         n = $sscanf(line, "FAULT %d %d", a[0], a[1]);
         error_addr = a[0];
         slow_after = 32'(a[1]);
+      end else if (cmd == "DERR") begin
+        n = $sscanf(line, "DERR %d", a[0]);
+        desc_error_on = 1'b1;
+        desc_error_index = 32'(a[0]);
+      end else if (cmd == "REBUILD") begin
+        n = $sscanf(line, "REBUILD %d %d %d %d %d", a[0], a[1], a[2], a[3], a[4]);
+        rebuild_mode = 32'(a[0]);
+        retry = '0;
+        retry.sn = SN_W'(a[1]);
+        retry.rec.desc_index = 16'(a[2]);
+        retry.rec.msdus = 6'(a[3]);
+        retry.rec.mpdu_len = MPDU_LEN_W'(a[4]);
+        rebuild_retries = {retry};
+      end else if (cmd == "WAKE") begin
+        n = $sscanf(line, "WAKE %d", a[0]);
+        rebuild_mode = 3;
+        wake_count = 32'(a[0]);
       end else if (cmd == "RETRY") begin
         n = $sscanf(line, "RETRY %d %d %d %d", a[0], a[1], a[2], a[3]);
         retry = '0;
@@ -1002,6 +1068,21 @@ module tb_tx_agg;
         do @(posedge clk); while (!agg_ca_plan_req_ready);
         @(negedge clk);
         ca_agg_plan_req_valid = 1'b0;
+        // Merge while the plan is written, before channel access has seen it ready
+        if (rebuild_mode == 2) begin
+          do @(posedge clk); while (!u_dut.pln_str_hdr_valid);
+          merge_now(case_session);
+        end
+        // Open the full window once the planner has read the room
+        if (rebuild_mode == 3) begin
+          do @(posedge clk); while (!u_dut.pln_str_busy);
+          @(negedge clk);
+          room_of[case_session].count = (WIN_W + 1)'(wake_count);
+          tba_agg_merge_valid = 1'b1;
+          tba_agg_merge = '{is_session: 1'b1, session: SESS_W'(case_session)};
+          @(negedge clk);
+          tba_agg_merge_valid = 1'b0;
+        end
         // Wait for the plan and its first MPDU, then start it
         while (!agg_ca_plan_valid[plan_ac] && !empty_seen) begin
           @(posedge clk);
@@ -1013,6 +1094,19 @@ module tb_tx_agg;
             $fatal(1);
           end
         end
+        // Merge once the plan is ready, then wait for the plan rebuilt
+        if (rebuild_mode == 1 && !empty_seen) begin
+          merge_now(case_session);
+          while (agg_ca_plan_valid[plan_ac]) @(posedge clk);
+          while (!agg_ca_plan_valid[plan_ac]) begin
+            @(posedge clk);
+            if (cycle - case_start > CASE_CYCLES) begin
+              $display("FAIL tb_tx_agg: case %0d never rebuilt", cases_done);
+              $fatal(1);
+            end
+          end
+        end
+        rebuild_mode = 0;
         if (!empty_seen) begin
           $fdisplay(fout, "INFO %0d %0d %0d %0d", agg_ca_plan_info[plan_ac].duration_us,
                     agg_ca_plan_info[plan_ac].mpdus, agg_ca_plan_info[plan_ac].needs_rts,

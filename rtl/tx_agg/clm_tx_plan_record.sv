@@ -1,0 +1,167 @@
+// Planner records toward the scoreboard
+
+module clm_tx_plan_record
+  import clm_pkg::*;
+  import clm_tx_agg_pkg::*;
+#(
+    parameter bit SMALL_BUILD = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Station table writes
+    input logic                   pln_rec_station_wr_valid,
+    input logic [TBL_INDEX_W-1:0] pln_rec_station_wr_index,
+    input logic                   pln_rec_station_wr_enable,
+
+    // Queue of the plan and the first descriptor of a ring MSDU
+    input  queue_t              pln_rec_txq,
+    input  logic                pln_rec_lookup_valid,
+    input  tx_desc_t            pln_rec_lookup_desc,
+    input  logic     [SN_W-1:0] pln_rec_session_sn,
+    output logic     [SN_W-1:0] rec_pln_sn,
+
+    // New MPDUs and MSDUs dropped as too long
+    input  logic                      pln_rec_commit_valid,
+    input  pln_rec_t                  pln_rec_commit,
+    input  logic     [          31:0] pln_rec_commit_cookie,
+    input  logic                      pln_rec_drop_valid,
+    input  logic     [          15:0] pln_rec_drop_index,
+    input  logic     [          31:0] pln_rec_drop_cookie,
+    input  logic     [           3:0] pln_rec_drop_descs,
+    input  logic     [MPDU_LEN_W-1:0] pln_rec_drop_len,
+    output logic                      rec_pln_drop_pending,
+
+    // Scoreboard
+    output logic       agg_tba_new_valid,
+    output tba_new_t   agg_tba_new,
+    output logic       pln_tba_event_valid,
+    input  logic       tba_pln_event_ready,
+    output tba_event_t pln_tba_event
+);
+
+  logic                sn_spend;
+  logic     [SN_W-1:0] ring_sn;
+  logic     [SN_W-1:0] ring_sn_spent;
+  logic                new_valid_q;
+  logic                new_from_ring_q;
+  tba_new_t            new_q;
+  logic                drop_pending_q;
+  logic                drop_aged_q;
+  logic                drop_ripe_q;
+  logic                drop_from_ring_q;
+  logic     [SN_W-1:0] drop_sn_q;
+  queue_t              drop_txq_q;
+
+  // Take category ring SNs per station and TID for QoS data, else from one shared counter
+  assign rec_pln_sn = pln_rec_txq.is_session ? pln_rec_session_sn : ring_sn;
+  assign sn_spend = !pln_rec_txq.is_session &&
+                    ((pln_rec_commit_valid && !pln_rec_commit.retry) || pln_rec_drop_valid);
+
+  clm_tx_plan_sn #(
+      .SMALL_BUILD(SMALL_BUILD)
+  ) u_sn (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pln_sn_station_wr_valid (pln_rec_station_wr_valid),
+      .pln_sn_station_wr_index (pln_rec_station_wr_index),
+      .pln_sn_station_wr_enable(pln_rec_station_wr_enable),
+      .pln_sn_lookup_valid     (pln_rec_lookup_valid),
+      .pln_sn_lookup_station   (pln_rec_lookup_desc.station),
+      .pln_sn_lookup_tid       (pln_rec_lookup_desc.tid),
+      .pln_sn_lookup_qos       (pln_rec_lookup_desc.kind == KIND_QOS_DATA),
+      .sn_pln_current          (ring_sn),
+      .pln_sn_spend_valid      (sn_spend),
+      .sn_pln_spent            (ring_sn_spent)
+  );
+
+  // Record every new MPDU with the scoreboard
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_valid_q <= 1'b0;
+      new_q <= '0;
+      new_from_ring_q <= 1'b0;
+    end else begin
+      new_valid_q <= (pln_rec_commit_valid && !pln_rec_commit.retry) || pln_rec_drop_valid;
+      new_from_ring_q <= sn_spend;
+      if (pln_rec_drop_valid) begin
+        new_q.txq <= pln_rec_txq;
+        new_q.sn <= rec_pln_sn;
+        new_q.rec <= '0;
+        new_q.rec.desc_index <= pln_rec_drop_index;
+        new_q.rec.cookie <= pln_rec_drop_cookie;
+        new_q.rec.msdus <= 6'(pln_rec_drop_descs);
+        new_q.rec.mpdu_len <= pln_rec_drop_len;
+        new_q.rec.pad <= 2'd0 - pln_rec_drop_len[1:0];
+        new_q.rec.no_expiry <= 1'b1;
+      end else if (pln_rec_commit_valid && !pln_rec_commit.retry) begin
+        new_q.txq <= pln_rec_txq;
+        new_q.sn <= pln_rec_commit.sn;
+        new_q.rec <= '0;
+        new_q.rec.desc_index <= pln_rec_commit.desc_index;
+        new_q.rec.cookie <= pln_rec_commit_cookie;
+        new_q.rec.msdus <= 6'(pln_rec_commit.descs);
+        new_q.rec.mpdu_len <= pln_rec_commit.mpdu_len;
+        new_q.rec.pad <= 2'd0 - pln_rec_commit.mpdu_len[1:0];
+        new_q.rec.no_expiry <= 1'b1;
+      end
+    end
+  end
+
+  // Register the record again, so the SN counter RAM does not reach the scoreboard's queue.
+  // A ring MPDU dropped as it is looked up learns its SN one cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agg_tba_new_valid <= 1'b0;
+      agg_tba_new <= '0;
+    end else begin
+      agg_tba_new_valid <= new_valid_q;
+      if (new_valid_q) begin
+        agg_tba_new <= new_q;
+        if (new_from_ring_q) begin
+          agg_tba_new.sn <= ring_sn_spent;
+        end
+      end
+    end
+  end
+
+  // Report the drop one cycle after its record, when the framer is not reporting
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_pending_q <= 1'b0;
+      drop_aged_q <= 1'b0;
+      drop_ripe_q <= 1'b0;
+      drop_from_ring_q <= 1'b0;
+      drop_sn_q <= '0;
+      drop_txq_q <= '0;
+    end else if (pln_rec_drop_valid) begin
+      drop_txq_q <= pln_rec_txq;
+      drop_pending_q <= 1'b1;
+      drop_aged_q <= 1'b0;
+      drop_ripe_q <= 1'b0;
+      drop_from_ring_q <= !pln_rec_txq.is_session;
+      drop_sn_q <= rec_pln_sn;
+    end else if (pln_tba_event_valid && tba_pln_event_ready) begin
+      drop_pending_q <= 1'b0;
+    end else begin
+      drop_aged_q <= drop_pending_q;
+      drop_ripe_q <= drop_aged_q;
+      drop_from_ring_q <= 1'b0;
+      if (drop_from_ring_q) begin
+        drop_sn_q <= ring_sn_spent;
+      end
+    end
+  end
+
+  assign rec_pln_drop_pending = drop_pending_q;
+  assign pln_tba_event_valid  = drop_pending_q && drop_ripe_q;
+
+  always_comb begin
+    pln_tba_event = '0;
+    pln_tba_event.kind = TBA_EV_ERROR;
+    pln_tba_event.txq = drop_txq_q;
+    pln_tba_event.ssn = drop_sn_q;
+    pln_tba_event.status = TXS_TOO_LONG;
+  end
+
+endmodule
