@@ -9,6 +9,7 @@ module clm_ca_backoff
     input  logic      [      15:0] eifs_us,
     input  logic      [       7:0] short_retry_limit,
     input  logic      [       7:0] long_retry_limit,
+    input  logic      [      47:0] own_addr,
     input  logic                   medium_idle,
     input  logic      [AC_NUM-1:0] contend,
     input  logic                   rxend_valid,
@@ -38,6 +39,12 @@ module clm_ca_backoff
   logic [AC_NUM-1:0][  STAGE_W-1:0] stage_q;
   logic [AC_NUM-1:0][          7:0] retries_q;
   logic [LFSR_W-1:0]                lfsr_q;
+  logic [LFSR_W-1:0]                lfsr_step;
+  logic [LFSR_W-1:0]                lfsr_fold;
+  logic [      47:0]                seed_addr_q;
+  logic [      15:0]                seed_crc;
+  logic                             seed_change;
+  logic                             seed_draw_q;
   logic [AC_NUM-1:0]                past_aifs;
   logic [AC_NUM-1:0]                slot_end;
   logic [AC_NUM-1:0]                ready;
@@ -82,13 +89,14 @@ module clm_ca_backoff
     end
   end
 
-  // Find slot boundaries after AIFS
+  // Find slot boundaries after AIFS. A category whose work arrives after its backoff has ended
+  // waits for the next boundary, because transmissions start only on slot boundaries.
   always_comb begin
     for (int c = 0; c < AC_NUM; c++) begin
       past_aifs[c] = medium_idle &&
           (idle_count_q >= (use_eifs_q ? eifs_cycles_q : aifs_cycles_q[c]));
       slot_end[c] = past_aifs[c] && (slot_count_q[c] == SLOT_W'(SLOT_CYC - 1));
-      ready[c] = past_aifs[c] && (backoff_q[c] == '0) && contend[c];
+      ready[c] = past_aifs[c] && (slot_count_q[c] == '0) && (backoff_q[c] == '0) && contend[c];
     end
   end
 
@@ -130,7 +138,7 @@ module clm_ca_backoff
       end
       cw_mask[c] = ~(BACKOFF_W'('1) << exponent);
     end
-    redraw = draw | collision;
+    redraw = draw | collision | {AC_NUM{seed_draw_q}};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,11 +158,37 @@ module clm_ca_backoff
   end
 
   // Step the random source every cycle
+  assign lfsr_step = lfsr_q[0] ? ((lfsr_q >> 1) ^ LFSR_TAPS) : (lfsr_q >> 1);
+
+  // Hash the own address with CRC-16 (polynomial 0x1021)
+  always_comb begin
+    seed_crc = '1;
+    for (int i = 0; i < 48; i++) begin
+      seed_crc = {seed_crc[14:0], 1'b0} ^ ((seed_crc[15] ^ own_addr[i]) ? 16'h1021 : 16'h0000);
+    end
+  end
+
+  // Fold a new own address into the source and draw again. Blocks released from reset together
+  // would otherwise draw the same backoffs. The hash is rotated for each category so that every
+  // address bit reaches the low bits of every draw. A fold that clears the register restarts it
+  // at one, because an all-zero LFSR never leaves zero.
+  assign seed_change = (own_addr != seed_addr_q);
+  assign lfsr_fold = lfsr_step ^ {{seed_crc[3:0], seed_crc[15:4]}, {seed_crc[7:0], seed_crc[15:8]},
+      {seed_crc[11:0], seed_crc[15:12]}, seed_crc};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lfsr_q <= 64'h1;
+      lfsr_q      <= 64'h1;
+      seed_addr_q <= '0;
+      seed_draw_q <= 1'b0;
     end else begin
-      lfsr_q <= lfsr_q[0] ? ((lfsr_q >> 1) ^ LFSR_TAPS) : (lfsr_q >> 1);
+      seed_draw_q <= seed_change;
+      if (seed_change) begin
+        seed_addr_q <= own_addr;
+        lfsr_q      <= (lfsr_fold == '0) ? 64'h1 : lfsr_fold;
+      end else begin
+        lfsr_q <= lfsr_step;
+      end
     end
   end
 

@@ -16,6 +16,9 @@ module clm_chan_access
 
     // Medium state
     input logic     phy_mac_cca_busy,
+    input logic     mac_phy_txstart_valid,
+    input logic     phy_mac_txstart_ready,
+    input logic     phy_mac_txend,
     input logic     rsp_ca_nav_busy,
     input logic     rsp_ca_resp_busy,
     input logic     dag_ca_rx_busy,
@@ -60,7 +63,10 @@ module clm_chan_access
 
     // Transmit scoreboard
     output logic       ca_tba_event_valid,
-    output tba_event_t ca_tba_event
+    output tba_event_t ca_tba_event,
+
+    // Counter events
+    output cnt_ac_event_t ca_reg_cnt_ac
 );
 
   localparam int unsigned TIME_W = 26;
@@ -88,80 +94,92 @@ module clm_chan_access
     ST_END
   } state_e;
 
-  state_e                                   state_q;
-  ac_e                                      xac_q;
-  logic        [TIME_W-1:0]                 txop_left_q;
-  logic                                     txop_on_q;
-  logic                                     started_q;
-  logic        [ CYC_W-1:0]                 next_budget_q;
-  logic        [TIME_W-1:0]                 timer_q;
-  logic                                     rx_busy_q;
-  queue_t                                   x_txq_q;
-  logic                                     x_needs_ack_q;
-  logic                                     x_needs_ba_q;
-  logic                                     x_long_q;
-  logic        [  SN_W-1:0]                 ack_sn_q;
-  ctrl_frame_t                              ctrl_q;
+  state_e                                     state_q;
+  ac_e                                        xac_q;
+  logic          [TIME_W-1:0]                 txop_left_q;
+  logic                                       txop_on_q;
+  logic                                       started_q;
+  logic          [ CYC_W-1:0]                 next_budget_q;
+  logic          [TIME_W-1:0]                 timer_q;
+  logic                                       rx_busy_q;
+  queue_t                                     x_txq_q;
+  logic                                       x_needs_ack_q;
+  logic                                       x_needs_ba_q;
+  logic                                       x_single_q;
+  logic                                       x_long_q;
+  logic          [  SN_W-1:0]                 ack_sn_q;
+  logic          [ STA_W-1:0]                 x_station_q;
+  logic          [ TID_W-1:0]                 x_tid_q;
+  ctrl_frame_t                                ctrl_q;
 
   // Per-category state
-  logic        [AC_NUM-1:0]                 bar_pending_q;
-  bar_req_t    [AC_NUM-1:0]                 bar_q;
-  logic        [AC_NUM-1:0]                 hold_q;
-  logic        [AC_NUM-1:0]                 charge_want_q;
-  phy_rate_t   [AC_NUM-1:0]                 charge_rate_q;
-  logic        [AC_NUM-1:0][PSDU_LEN_W-1:0] charge_length_q;
-  logic        [AC_NUM-1:0][    TIME_W-1:0] plan_need_q;
-  logic        [AC_NUM-1:0]                 plan_valid_q;
-  logic        [AC_NUM-1:0][    TIME_W-1:0] txop_cycles_q;
-  logic        [AC_NUM-1:0][     CYC_W-1:0] full_budget_q;
-  logic        [AC_NUM-1:0][     CYC_W-1:0] budget_cycles;
-  logic        [AC_NUM-1:0]                 budget_continuation;
+  logic          [AC_NUM-1:0]                 bar_pending_q;
+  bar_req_t      [AC_NUM-1:0]                 bar_q;
+  logic          [AC_NUM-1:0]                 hold_q;
+  logic          [AC_NUM-1:0]                 charge_want_q;
+  phy_rate_t     [AC_NUM-1:0]                 charge_rate_q;
+  logic          [AC_NUM-1:0][PSDU_LEN_W-1:0] charge_length_q;
+  logic          [AC_NUM-1:0][    TIME_W-1:0] plan_need_q;
+  logic          [AC_NUM-1:0]                 plan_valid_q;
+  logic          [AC_NUM-1:0][    TIME_W-1:0] txop_cycles_q;
+  logic          [AC_NUM-1:0][     CYC_W-1:0] full_budget_q;
+  logic          [AC_NUM-1:0][     CYC_W-1:0] budget_cycles;
+  logic          [AC_NUM-1:0]                 budget_continuation;
 
   // Air-time requests
-  logic                                     rts_want_q;
-  logic                                     at_valid_q;
-  at_req_t                                  at_req_q;
-  logic                                     at_load;
+  logic                                       rts_want_q;
+  logic                                       at_valid_q;
+  at_req_t                                    at_req_q;
+  logic                                       at_load;
 
   // Exchange decode
-  logic                                     medium_free;
-  logic                                     medium_idle;
-  logic        [AC_NUM-1:0]                 contend;
-  logic                                     win_valid;
-  ac_e                                      win_ac;
-  logic        [AC_NUM-1:0]                 collision;
-  logic        [AC_NUM-1:0]                 cw_fail;
-  logic        [AC_NUM-1:0]                 cw_fail_long;
-  logic        [AC_NUM-1:0]                 cw_success;
-  logic        [AC_NUM-1:0]                 draw;
-  plan_info_t                               xplan;
-  logic                                     xplan_valid;
-  logic                                     use_rts;
-  logic                                     start_now;
-  logic                                     start_sifs;
-  logic                                     start_rts;
-  logic                                     timer_load;
-  logic        [      15:0]                 timer_load_us;
-  logic                                     timer_expired;
-  logic                                     resp_match;
-  logic                                     cts_match;
-  logic                                     ba_match;
-  logic                                     fail_now;
-  logic                                     fail_long;
-  logic                                     success_now;
-  logic                                     event_valid;
-  tba_event_t                               event_next;
-  logic                                     event_valid_q;
-  tba_event_t                               event_q;
-  nonht_rate_e                              control_rate;
-  logic                                     rts_duration_valid;
-  logic                                     charge_valid;
-  ac_e                                      charge_ac;
-  ac_e                                      charge_pick;
-  logic        [       1:0]                 append_overflow;
-  state_e                                   state_next;
-  logic                                     unused_fields;
-  logic                                     running_q;
+  logic                                       medium_free;
+  logic                                       own_tx_q;
+  logic                                       own_tx_busy;
+  logic                                       medium_idle;
+  logic          [AC_NUM-1:0]                 contend;
+  logic                                       win_valid;
+  ac_e                                        win_ac;
+  logic          [AC_NUM-1:0]                 collision;
+  logic          [AC_NUM-1:0]                 cw_fail;
+  logic          [AC_NUM-1:0]                 cw_fail_long;
+  logic          [AC_NUM-1:0]                 cw_success;
+  logic          [AC_NUM-1:0]                 draw;
+  plan_info_t                                 xplan;
+  logic                                       xplan_valid;
+  logic                                       use_rts;
+  logic                                       start_now;
+  logic                                       start_sifs;
+  logic                                       start_rts;
+  logic                                       timer_load;
+  logic          [      15:0]                 timer_load_us;
+  logic                                       timer_expired;
+  logic                                       resp_match;
+  logic                                       cts_match;
+  logic                                       ba_match;
+  logic          [ STA_W-1:0]                 peer_station;
+  logic          [ TID_W-1:0]                 peer_tid;
+  logic                                       ba_from_peer;
+  logic                                       foreign_now;
+  logic                                       txop_won;
+  cnt_ac_event_t                              count_next;
+  cnt_ac_event_t                              count_q;
+  logic                                       fail_now;
+  logic                                       fail_long;
+  logic                                       success_now;
+  logic                                       event_valid;
+  tba_event_t                                 event_next;
+  logic                                       event_valid_q;
+  tba_event_t                                 event_q;
+  nonht_rate_e                                control_rate;
+  logic                                       rts_duration_valid;
+  logic                                       charge_valid;
+  ac_e                                        charge_ac;
+  ac_e                                        charge_pick;
+  logic          [       1:0]                 append_overflow;
+  state_e                                     state_next;
+  logic                                       unused_fields;
+  logic                                       running_q;
 
   // Keep the TSF
   clm_ca_tsf u_tsf (
@@ -172,9 +190,22 @@ module clm_chan_access
       .ca_all_tsf         (ca_all_tsf)
   );
 
+  // Track the own transmission, responses included, from the start request to its end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_tx_q <= 1'b0;
+    end else if (phy_mac_txend) begin
+      own_tx_q <= 1'b0;
+    end else if (mac_phy_txstart_valid && phy_mac_txstart_ready) begin
+      own_tx_q <= 1'b1;
+    end
+  end
+
+  assign own_tx_busy = mac_phy_txstart_valid || own_tx_q;
+
   // Decode the medium
   assign medium_free = !phy_mac_cca_busy && !rsp_ca_nav_busy && !rsp_ca_resp_busy &&
-      !dag_ca_rx_busy;
+      !dag_ca_rx_busy && !own_tx_busy;
   assign medium_idle = medium_free && (state_q == ST_CONTEND);
   assign contend = (agg_ca_plan_valid | bar_pending_q) & {AC_NUM{reg_all_cfg.tx_enable}};
 
@@ -195,6 +226,7 @@ module clm_chan_access
       .eifs_us          (reg_all_cfg.eifs_us),
       .short_retry_limit(reg_all_cfg.short_retry_limit),
       .long_retry_limit (reg_all_cfg.long_retry_limit),
+      .own_addr         (reg_all_cfg.own_addr),
       .medium_idle      (medium_idle),
       .contend          (contend),
       .rxend_valid      (dag_ca_rxend_valid),
@@ -275,12 +307,23 @@ module clm_chan_access
   assign use_rts = xplan.needs_rts ||
       (xplan.txvector.psdu_length > PSDU_LEN_W'(reg_all_cfg.rts_threshold));
 
-  // Match received control frames
+  // Match received control frames. A block ack must come from the exchange's peer and name its
+  // TID, because another station's block ack would otherwise merge into this session. The peer
+  // answers a VHT single MPDU of a session with an ACK.
+  assign peer_station = (state_q == ST_WAIT_BAR) ? bar_q[xac_q].station : x_station_q;
+  assign peer_tid = (state_q == ST_WAIT_BAR) ? bar_q[xac_q].tid : x_tid_q;
+  assign ba_from_peer = dag_ca_ctrl.sta_hit && (dag_ca_ctrl.station == peer_station) &&
+      (dag_ca_ctrl.tid == peer_tid);
   assign cts_match = dag_ca_ctrl_valid && (dag_ca_ctrl.frame == RXF_CTS);
-  assign ba_match = dag_ca_ctrl_valid && (dag_ca_ctrl.frame == RXF_BA);
+  assign ba_match = dag_ca_ctrl_valid && (dag_ca_ctrl.frame == RXF_BA) && ba_from_peer;
   assign resp_match = dag_ca_ctrl_valid &&
-      ((x_needs_ba_q && (dag_ca_ctrl.frame == RXF_BA)) ||
-      (x_needs_ack_q && (dag_ca_ctrl.frame == RXF_ACK)));
+      ((x_needs_ba_q && (dag_ca_ctrl.frame == RXF_BA) && ba_from_peer) ||
+      ((x_needs_ack_q || x_single_q) && (dag_ca_ctrl.frame == RXF_ACK)));
+
+  // Ignore and count any other ACK or block ack while a response is due
+  assign foreign_now = dag_ca_ctrl_valid &&
+      ((dag_ca_ctrl.frame == RXF_ACK) || (dag_ca_ctrl.frame == RXF_BA)) &&
+      (((state_q == ST_WAIT_RESP) && !resp_match) || ((state_q == ST_WAIT_BAR) && !ba_match));
 
   // Run the exchange
   always_comb begin
@@ -358,7 +401,7 @@ module clm_chan_access
         end else if (timer_expired) begin
           fail_now = 1'b1;
           event_valid = 1'b1;
-          event_next.kind = TBA_EV_TIMEOUT;
+          event_next.kind = TBA_EV_RTS_FAIL;
           event_next.txq = xplan.txq;
           state_next = ST_END;
         end
@@ -377,14 +420,15 @@ module clm_chan_access
             timer_load_us = x_needs_ba_q ? reg_all_cfg.ba_timeout_us : reg_all_cfg.ack_timeout_us;
             state_next = ST_WAIT_RESP;
           end else begin
-            // Complete a frame that solicits no response at its transmit end
+            // Complete a frame that solicits no response at its transmit end. The TXOP ends
+            // here, because a continuation is timed SIFS from a response.
             success_now       = 1'b1;
             event_valid       = 1'b1;
             event_next.kind   = TBA_EV_BITMAP;
             event_next.ssn    = ack_sn_q;
             event_next.bitmap = 64'h1;
             event_next.status = TXS_GROUP_SENT;
-            state_next        = ST_NEXT;
+            state_next        = ST_END;
           end
         end
       end
@@ -429,8 +473,14 @@ module clm_chan_access
         end
       end
 
+      // Continue SIFS after the peer's response once its reception has closed. A response
+      // this block owes in the meantime goes first and ends the TXOP.
       ST_NEXT: begin
-        if (txop_on_q && xplan_valid && plan_valid_q[xac_q] &&
+        if (rsp_ca_resp_busy || own_tx_busy) begin
+          state_next = ST_END;
+        end else if (dag_ca_rx_busy) begin
+          state_next = ST_NEXT;
+        end else if (txop_on_q && xplan_valid && plan_valid_q[xac_q] &&
             (plan_need_q[xac_q] <= txop_left_q)) begin
           start_now  = 1'b1;
           start_sifs = 1'b1;
@@ -476,8 +526,11 @@ module clm_chan_access
       x_txq_q       <= '0;
       x_needs_ack_q <= 1'b0;
       x_needs_ba_q  <= 1'b0;
+      x_single_q    <= 1'b0;
       x_long_q      <= 1'b0;
       ack_sn_q      <= '0;
+      x_station_q   <= '0;
+      x_tid_q       <= '0;
     end else begin
       state_q <= state_next;
 
@@ -493,11 +546,15 @@ module clm_chan_access
       end
 
       if (start_now) begin
-        started_q     <= 1'b1;
-        x_txq_q       <= xplan.txq;
+        started_q <= 1'b1;
+        x_txq_q <= xplan.txq;
         x_needs_ack_q <= xplan.needs_ack;
-        x_needs_ba_q  <= xplan.needs_ba;
-        x_long_q      <= (xplan.txvector.psdu_length > PSDU_LEN_W'(reg_all_cfg.rts_threshold));
+        x_needs_ba_q <= xplan.needs_ba;
+        x_single_q    <= xplan.needs_ba && (xplan.mpdus == 7'd1) &&
+            (xplan.txvector.rate.format == FMT_VHT);
+        x_long_q <= (xplan.txvector.psdu_length > PSDU_LEN_W'(reg_all_cfg.rts_threshold));
+        x_station_q <= xplan.station;
+        x_tid_q <= xplan.tid;
         if (txop_left_q > plan_need_q[xac_q] + TIME_W'(CYC_MAX)) begin
           next_budget_q <= CYC_MAX;
         end else if (txop_left_q > plan_need_q[xac_q]) begin
@@ -579,13 +636,14 @@ module clm_chan_access
       ctrl_q.txvector.rate.bw <= BW_20;
       ctrl_q.txvector.psdu_length <= PSDU_LEN_W'(BAR_LEN);
       ctrl_q.duration_us <= 16'(SIFS_US) + 16'(BA_US[3'(control_rate)]);
-      ctrl_q.ra <= 48'(bar_q[xac_q].station);
+      ctrl_q.station <= bar_q[xac_q].station;
       ctrl_q.ta <= reg_all_cfg.own_addr;
       ctrl_q.tid <= bar_q[xac_q].tid;
       ctrl_q.ssn <= bar_q[xac_q].ssn;
     end else if ((state_q == ST_WIN) && use_rts) begin
       ctrl_q <= '0;
       ctrl_q.kind <= CTRL_RTS;
+      ctrl_q.station <= xplan.station;
       ctrl_q.txvector.rate.format <= FMT_NON_HT;
       ctrl_q.txvector.rate.mcs <= 4'(control_rate);
       ctrl_q.txvector.rate.bw <= xplan.txvector.rate.bw;
@@ -687,11 +745,38 @@ module clm_chan_access
     end
   end
 
+  // Pulse the per-category counter events. A TXOP is won by the first frame sent after
+  // contention, which is the data PPDU, an RTS or a BlockAckReq.
+  assign txop_won = (start_now && !start_sifs) ||
+      (((state_q == ST_RTS_SEND) || (state_q == ST_BAR_SEND)) && medium_free && agg_ca_ctrl_ready);
+
+  always_comb begin
+    count_next = '0;
+    count_next.txop_won[xac_q] = txop_won;
+    count_next.internal_collision = collision;
+    count_next.rts_fail[xac_q] = (state_q == ST_WAIT_CTS) && !cts_match && timer_expired;
+    count_next.response_timeout[xac_q] = ((state_q == ST_WAIT_RESP) && !resp_match &&
+        timer_expired) || ((state_q == ST_WAIT_BAR) && !ba_match && timer_expired);
+    count_next.foreign_ignored[xac_q] = foreign_now;
+    count_next.session_timeout = event_valid && ((event_next.kind == TBA_EV_TIMEOUT) ||
+        (event_next.kind == TBA_EV_RTS_FAIL));
+    count_next.session_timeout_txq = event_next.txq;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_next;
+    end
+  end
+
+  assign ca_reg_cnt_ac = count_q;
+
   // Leave the fields used elsewhere, and the checker's taps
-  assign unused_fields = ^{reg_all_cfg, dag_ca_ctrl.ta, dag_ca_ctrl.sta_hit, dag_ca_ctrl.station,
-      dag_ca_ctrl.tid, agg_ca_txend.ac, agg_tba_event.bitmap, agg_tba_event.status,
-      at_ca_rsp.tag[AT_TAG_W-2:2], at_ca_rsp.nsym, at_ca_rsp.psdu_padded,
-      at_ca_rsp.fit_length, xplan.mpdus, collision, append_overflow};
+  assign unused_fields = ^{reg_all_cfg, dag_ca_ctrl.ta, agg_ca_txend.ac, agg_tba_event.bitmap,
+      agg_tba_event.status, at_ca_rsp.tag[AT_TAG_W-2:2], at_ca_rsp.nsym, at_ca_rsp.psdu_padded,
+      at_ca_rsp.fit_length, append_overflow};
 
   assign ca_tba_event_valid = event_valid_q;
   assign ca_tba_event = event_q;

@@ -5,7 +5,7 @@ module tb_clm_chan_access;
 
   localparam int unsigned SESSIONS = 16;
   localparam int unsigned QUEUES = AC_NUM + SESSIONS;
-  localparam longint unsigned WATCHDOG = 120_000_000;
+  localparam longint unsigned WATCHDOG = 200_000_000;
   localparam int unsigned PLAN_DELAY = 40;
   localparam int unsigned AT_DELAY = 12;
   localparam int unsigned QUIET_CYC = 10 * CYC_PER_US;
@@ -31,48 +31,52 @@ module tb_clm_chan_access;
   end
 
   // Device ports
-  cfg_t                      cfg;
-  logic                      tsf_wr_valid;
-  logic         [      63:0] tsf_wr;
-  logic         [      63:0] tsf;
-  logic                      cca_busy;
-  logic                      nav_busy;
-  logic                      resp_busy;
-  logic                      rx_busy;
-  logic                      rxend_valid;
-  logic                      rxend_error;
-  logic                      ctrl_valid;
-  rx_ctrl_t                  ctrl;
-  logic                      dma_qevent_valid;
-  queue_event_t              dma_qevent;
-  logic                      tba_qevent_valid;
-  queue_event_t              tba_qevent;
-  logic                      bar_valid;
-  bar_req_t                  bar;
-  logic                      bar_ready;
-  logic                      plan_req_valid;
-  plan_req_t                 plan_req;
-  logic                      plan_req_ready;
-  logic         [AC_NUM-1:0] plan_valid;
-  plan_info_t   [AC_NUM-1:0] plan_info;
-  logic                      plan_empty_valid;
-  ac_e                       plan_empty;
-  logic                      start_valid;
-  plan_start_t               start;
-  logic                      ca_ctrl_valid;
-  ctrl_frame_t               ca_ctrl;
-  logic                      ca_ctrl_ready;
-  logic                      txend_valid;
-  tx_end_t                   txend;
-  logic                      sent_valid;
-  tba_event_t                sent;
-  logic                      at_req_valid;
-  at_req_t                   at_req;
-  logic                      at_req_ready;
-  logic                      at_rsp_valid;
-  at_rsp_t                   at_rsp;
-  logic                      event_valid;
-  tba_event_t                tba_event;
+  cfg_t                       cfg;
+  logic                       tsf_wr_valid;
+  logic          [      63:0] tsf_wr;
+  logic          [      63:0] tsf;
+  logic                       cca_busy;
+  logic                       phy_txstart_valid;
+  logic                       phy_txstart_ready;
+  logic                       phy_txend;
+  logic                       nav_busy;
+  logic                       resp_busy;
+  logic                       rx_busy;
+  logic                       rxend_valid;
+  logic                       rxend_error;
+  logic                       ctrl_valid;
+  rx_ctrl_t                   ctrl;
+  logic                       dma_qevent_valid;
+  queue_event_t               dma_qevent;
+  logic                       tba_qevent_valid;
+  queue_event_t               tba_qevent;
+  logic                       bar_valid;
+  bar_req_t                   bar;
+  logic                       bar_ready;
+  logic                       plan_req_valid;
+  plan_req_t                  plan_req;
+  logic                       plan_req_ready;
+  logic          [AC_NUM-1:0] plan_valid;
+  plan_info_t    [AC_NUM-1:0] plan_info;
+  logic                       plan_empty_valid;
+  ac_e                        plan_empty;
+  logic                       start_valid;
+  plan_start_t                start;
+  logic                       ca_ctrl_valid;
+  ctrl_frame_t                ca_ctrl;
+  logic                       ca_ctrl_ready;
+  logic                       txend_valid;
+  tx_end_t                    txend;
+  logic                       sent_valid;
+  tba_event_t                 sent;
+  logic                       at_req_valid;
+  at_req_t                    at_req;
+  logic                       at_req_ready;
+  logic                       at_rsp_valid;
+  at_rsp_t                    at_rsp;
+  logic                       event_valid;
+  tba_event_t                 tba_event;
+  cnt_ac_event_t              cnt_ac;
 
   clm_chan_access #(
       .SMALL_BUILD(1'b1)
@@ -84,6 +88,9 @@ module tb_clm_chan_access;
       .reg_ca_tsf_wr          (tsf_wr),
       .ca_all_tsf             (tsf),
       .phy_mac_cca_busy       (cca_busy),
+      .mac_phy_txstart_valid  (phy_txstart_valid),
+      .phy_mac_txstart_ready  (phy_txstart_ready),
+      .phy_mac_txend          (phy_txend),
       .rsp_ca_nav_busy        (nav_busy),
       .rsp_ca_resp_busy       (resp_busy),
       .dag_ca_rx_busy         (rx_busy),
@@ -120,7 +127,8 @@ module tb_clm_chan_access;
       .at_ca_rsp_valid        (at_rsp_valid),
       .at_ca_rsp              (at_rsp),
       .ca_tba_event_valid     (event_valid),
-      .ca_tba_event           (tba_event)
+      .ca_tba_event           (tba_event),
+      .ca_reg_cnt_ac          (cnt_ac)
   );
 
   // ------------------------------------------------------------------
@@ -160,6 +168,9 @@ module tb_clm_chan_access;
   int unsigned plan_length   [QUEUES];
   bit          plan_ba       [QUEUES];
   bit          plan_ack      [QUEUES];
+  bit          plan_single   [QUEUES];
+  int unsigned plan_station  [QUEUES];
+  int unsigned plan_tid      [QUEUES];
   int unsigned plan_countdown[AC_NUM];
   int unsigned plan_queue    [AC_NUM];
   bit          plan_busy     [AC_NUM];
@@ -208,7 +219,9 @@ module tb_clm_chan_access;
               info.ppdu_cycles = CYC_W'(ppdu_of(plan_length[q]));
               info.needs_ba = plan_ba[q];
               info.needs_ack = plan_ack[q];
-              info.mpdus = plan_ba[q] ? 7'd8 : 7'd1;
+              info.mpdus = (plan_ba[q] && !plan_single[q]) ? 7'd8 : 7'd1;
+              info.station = STA_W'(plan_station[q]);
+              info.tid = TID_W'(plan_tid[q]);
               plan_info[c]  <= info;
               plan_valid[c] <= 1'b1;
             end
@@ -267,6 +280,7 @@ module tb_clm_chan_access;
     bit              sifs;
     bit              rts;
     int unsigned     length;
+    longint unsigned done;
   } start_rec_t;
 
   start_rec_t      starts             [     $];
@@ -295,7 +309,9 @@ module tb_clm_chan_access;
 
   // Receive a control response from the peer after SIFS
   task automatic peer_reply(input rx_frame_e frame, input int unsigned us,
-                            input logic [SN_W-1:0] ssn, input logic [63:0] bitmap);
+                            input logic [SN_W-1:0] ssn, input logic [63:0] bitmap,
+                            input int unsigned station = 0, input int unsigned tid = 0,
+                            input bit known = 1'b1);
     wait_cycles(SIFS_CYC);
     rx_busy <= 1'b1;
     wait_cycles(us * CYC_PER_US);
@@ -304,6 +320,9 @@ module tb_clm_chan_access;
     ctrl.frame <= frame;
     ctrl.ssn <= ssn;
     ctrl.bitmap <= bitmap;
+    ctrl.sta_hit <= known;
+    ctrl.station <= STA_W'(station);
+    ctrl.tid <= TID_W'(tid);
     rxend_valid <= 1'b1;
     rxend_error <= 1'b0;
     last_reply = cycle + 1;
@@ -321,6 +340,32 @@ module tb_clm_chan_access;
     tick();
   endtask
 
+  // Foreign block acks: none, one before the peer's own, or one in its place
+  typedef enum int {
+    FOREIGN_NONE,
+    FOREIGN_FIRST,
+    FOREIGN_ONLY
+  } foreign_mode_e;
+
+  typedef enum int {
+    OTHER_STATION,
+    OTHER_TID,
+    UNKNOWN_TA
+  } foreign_kind_e;
+
+  foreign_mode_e foreign_mode = FOREIGN_NONE;
+  foreign_kind_e foreign_kind = OTHER_STATION;
+
+  // Answer with a block ack that another station, or another TID, sent
+  task automatic play_foreign(input int unsigned station, input int unsigned tid);
+    if (foreign_mode == FOREIGN_NONE) return;
+    case (foreign_kind)
+      OTHER_STATION: peer_reply(RXF_BA, BA_US, SN_W'(sn_next), '1, station + 1, tid);
+      OTHER_TID: peer_reply(RXF_BA, BA_US, SN_W'(sn_next), '1, station, (tid + 1) % 8);
+      default: peer_reply(RXF_BA, BA_US, SN_W'(sn_next), '1, station, tid, 1'b0);
+    endcase
+  endtask
+
   // Send one PPDU of a plan and play the peer's answer
   task automatic play_ppdu(output bit answered);
     int unsigned q;
@@ -336,6 +381,7 @@ module tb_clm_chan_access;
     rec.sifs = start.sifs_start;
     rec.rts = start.with_rts;
     rec.length = len;
+    rec.done = 0;
     if (!rec.sifs) begin
       txop_start = rec.cycle;
     end
@@ -345,7 +391,7 @@ module tb_clm_chan_access;
       plans_left[q]--;
     end
     tick();
-    if (plan_ack[q]) begin
+    if (plan_ack[q] || plan_single[q]) begin
       sent_valid <= 1'b1;
       sent.kind  <= TBA_EV_SENT;
       sent.txq   <= qof(q);
@@ -358,6 +404,7 @@ module tb_clm_chan_access;
     txend.ac <= ac;
     txend.ctrl <= 1'b0;
     txend.aborted <= 1'b0;
+    starts[starts.size()-1].done = cycle + 1;
     tick();
     txend_valid <= 1'b0;
     if (plans_left[q] == 0) begin
@@ -371,12 +418,18 @@ module tb_clm_chan_access;
     answered = 1'b0;
     if (respond && (plan_ba[q] || plan_ack[q]) && ((respond_period == 0) ||
         ((starts.size() - 1) % respond_period == respond_period - 1))) begin
-      if (plan_ba[q]) begin
-        peer_reply(RXF_BA, BA_US, SN_W'(sn_next), 64'hFF);
+      if (plan_single[q]) begin
+        peer_reply(RXF_ACK, ACK_US, '0, '0);
+      end else if (plan_ba[q]) begin
+        play_foreign(plan_station[q], plan_tid[q]);
+        if (foreign_mode != FOREIGN_ONLY) begin
+          peer_reply(RXF_BA, BA_US, SN_W'(sn_next), 64'hFF, plan_station[q], plan_tid[q]);
+        end
       end else begin
         peer_reply(RXF_ACK, ACK_US, '0, '0);
       end
       answered = 1'b1;
+      starts[starts.size()-1].done = last_reply;
     end
     sn_next++;
   endtask
@@ -400,7 +453,10 @@ module tb_clm_chan_access;
       peer_reply(RXF_CTS, CTS_US, '0, '0);
       answered = 1'b1;
     end else if (frame.kind == CTRL_BAR && respond) begin
-      peer_reply(RXF_BA, BA_US, frame.ssn, 64'h1);
+      play_foreign(int'(frame.station), int'(frame.tid));
+      if (foreign_mode != FOREIGN_ONLY) begin
+        peer_reply(RXF_BA, BA_US, frame.ssn, 64'h1, int'(frame.station), int'(frame.tid));
+      end
       answered = 1'b1;
     end
   endtask
@@ -448,6 +504,44 @@ module tb_clm_chan_access;
     end
   end
 
+  // Count the per-category counter pulses
+  int unsigned count_txop        [AC_NUM];
+  int unsigned count_collide     [AC_NUM];
+  int unsigned count_rts         [AC_NUM];
+  int unsigned count_timeout     [AC_NUM];
+  int unsigned count_foreign     [AC_NUM];
+  int unsigned count_session = 0;
+
+  function automatic void counts_clear();
+    count_txop = '{default: 0};
+    count_collide = '{default: 0};
+    count_rts = '{default: 0};
+    count_timeout = '{default: 0};
+    count_foreign = '{default: 0};
+    count_session = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < AC_NUM; c++) begin
+        count_txop[c] += int'(cnt_ac.txop_won[c]);
+        count_collide[c] += int'(cnt_ac.internal_collision[c]);
+        count_rts[c] += int'(cnt_ac.rts_fail[c]);
+        count_timeout[c] += int'(cnt_ac.response_timeout[c]);
+        count_foreign[c] += int'(cnt_ac.foreign_ignored[c]);
+      end
+      count_session += int'(cnt_ac.session_timeout);
+    end
+  end
+
+  // Count the exchanges that begin a TXOP: contention starts and RTS or BlockAckReq frames
+  function automatic int unsigned txop_starts(input ac_e ac);
+    int unsigned n;
+    n = 0;
+    foreach (starts[i]) if (starts[i].ac == ac && !starts[i].sifs) n++;
+    return n;
+  endfunction
+
   // ------------------------------------------------------------------
   // Stimulus helpers
   // ------------------------------------------------------------------
@@ -479,6 +573,9 @@ module tb_clm_chan_access;
     tsf_wr_valid <= 1'b0;
     tsf_wr <= '0;
     cca_busy <= 1'b1;
+    phy_txstart_valid <= 1'b0;
+    phy_txstart_ready <= 1'b1;
+    phy_txend <= 1'b0;
     nav_busy <= 1'b0;
     resp_busy <= 1'b0;
     rx_busy <= 1'b0;
@@ -502,6 +599,9 @@ module tb_clm_chan_access;
       plan_length[q] = 1000;
       plan_ba[q] = 1'b1;
       plan_ack[q] = 1'b0;
+      plan_single[q] = 1'b0;
+      plan_station[q] = q + 8;
+      plan_tid[q] = q % 8;
       airtime[q] = 0;
     end
     starts.delete();
@@ -513,6 +613,8 @@ module tb_clm_chan_access;
     respond = 1'b1;
     cts_respond = 1'b1;
     quiet_after = 1'b1;
+    foreign_mode = FOREIGN_NONE;
+    counts_clear();
     wait_cycles(4);
     rst_n <= 1'b1;
     tick();
@@ -559,6 +661,18 @@ module tb_clm_chan_access;
     return int'(delta / SLOT_CYC);
   endfunction
 
+
+  // Whole slots of backoff after AIFS from the cycle the medium went idle, or -1 if the start is
+  // early or off the slot grid. The device takes a few cycles to leave the exchange.
+  function automatic int grid_slots(input longint unsigned at, input longint unsigned idle,
+                                    input int unsigned aifs);
+    longint signed delta;
+    delta = longint'(at) - longint'(idle) - longint'(aifs);
+    if (delta < 0 || (delta % SLOT_CYC) > 8) begin
+      return -1;
+    end
+    return int'(delta / SLOT_CYC);
+  endfunction
 
   // Wait deadline the PHY model has finished every exchange
   task automatic wait_phy_idle();
@@ -675,6 +789,13 @@ module tb_clm_chan_access;
     end
     check(timeouts == 96 && bitmaps == 24, $sformatf(
           "%0d timeouts and %0d bitmaps", timeouts, bitmaps));
+    check(count_timeout[AC_BE] == 96 && count_session == 96, $sformatf(
+          "%0d response timeouts and %0d session timeouts counted",
+          count_timeout[AC_BE],
+          count_session
+          ));
+    check(count_txop[AC_BE] == starts.size(), $sformatf(
+          "%0d TXOPs counted for %0d starts", count_txop[AC_BE], starts.size()));
     $display("  largest backoff per stage %0d %0d %0d %0d %0d", max_slots[0], max_slots[1],
              max_slots[2], max_slots[3], max_slots[4]);
   endtask
@@ -711,6 +832,10 @@ module tb_clm_chan_access;
     end
     wait_phy_idle();
     check(seen[0] && seen[1], "BE backoff covers 0 and 1 after the collision");
+    check(count_collide[AC_BE] == 16 && count_collide[AC_VI] == 0, $sformatf(
+          "internal collisions counted BE %0d VI %0d", count_collide[AC_BE], count_collide[AC_VI]));
+    check(count_txop[AC_VI] == 16 && count_txop[AC_BE] == 16, $sformatf(
+          "TXOPs counted VI %0d BE %0d", count_txop[AC_VI], count_txop[AC_BE]));
   endtask
 
   task automatic test_txop();
@@ -811,9 +936,15 @@ module tb_clm_chan_access;
     wait_starts(3, 2_000_000);
     wait_phy_idle();
     timeouts = 0;
-    foreach (events[i]) if (events[i].kind == TBA_EV_TIMEOUT) timeouts++;
+    foreach (events[i]) begin
+      if (events[i].kind == TBA_EV_RTS_FAIL && events[i].txq == qof(1)) timeouts++;
+      check(events[i].kind != TBA_EV_TIMEOUT, "a CTS timeout reported as a response timeout");
+    end
     check(timeouts == 2, $sformatf("%0d CTS timeouts reported", timeouts));
     check(starts[2].rts, "plan sent after a later CTS");
+    check(count_rts[AC_BE] == 2, $sformatf("%0d RTS failures counted", count_rts[AC_BE]));
+    check(count_txop[AC_BE] == ctrl_sent + 1, $sformatf(
+          "%0d TXOPs counted for %0d RTS and one plain start", count_txop[AC_BE], ctrl_sent));
   endtask
 
   task automatic test_ack_bar();
@@ -855,13 +986,14 @@ module tb_clm_chan_access;
     wait_phy_idle();
     check(
         last_ctrl.kind == CTRL_BAR && last_ctrl.ssn == 12'd4090 && last_ctrl.tid == 4'd6 &&
-          last_ctrl.ra[STA_W-1:0] == 7'd9,
+          last_ctrl.station == 7'd9,
         "BlockAckReq fields");
     check(last_ctrl.duration_us == 16'(16 + BA_US), "BlockAckReq duration");
     check(events.size() == 2, "event after the block ack");
     if (events.size() == 2) begin
-      check(events[1].kind == TBA_EV_BLOCK_ACK && events[1].txq == b.txq && events[1].ssn == 12'd4090,
-            "block ack after BlockAckReq forwarded");
+      check(
+          events[1].kind == TBA_EV_BLOCK_ACK && events[1].txq == b.txq && events[1].ssn == 12'd4090,
+          "block ack after BlockAckReq forwarded");
     end
   endtask
 
@@ -1003,7 +1135,7 @@ module tb_clm_chan_access;
     add_work(3, AC_VO, 12);
     cca_busy <= 1'b0;
     chaos = 1'b1;
-    wait_starts(36, 20_000_000);
+    wait_starts(36, 40_000_000);
     chaos = 1'b0;
     wait_phy_idle();
     n_ctrl = ctrl_sent;
@@ -1024,9 +1156,14 @@ module tb_clm_chan_access;
     medium_quiet(1);
     wait_starts(1, 100_000);
     wait_cycles(1000);
+
+    // The PHY goes on with the PPDU begun before the reset, so the medium stays busy, and the
+    // peer's answer is not played because the device no longer waits for it
+    respond = 1'b0;
     rst_n <= 1'b0;
     wait_cycles(3);
     rst_n <= 1'b1;
+    cca_busy <= 1'b1;
     plans_left[1] = 0;
     add_work(2, AC_VI, 1);
     first = starts.size();
@@ -1038,6 +1175,225 @@ module tb_clm_chan_access;
     wait_phy_idle();
   endtask
 
+  // Saturated AC_BE with block acks and no TXOP limit: every PPDU starts its own TXOP
+  task automatic test_ba_gap();
+    int unsigned aifs;
+    int          slots;
+    $display("test ba gap: each PPDU after a block ack waits AIFS and whole slots");
+    cfg = base_cfg();
+    cfg.edca[AC_BE].cwmin_exp = 4'd4;
+    cfg.edca[AC_BE].cwmax_exp = 4'd4;
+    reset_all();
+    aifs = aifs_of(2);
+    quiet_after = 1'b0;
+    add_work(AC_NUM, AC_BE, 12);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(12, 4_000_000);
+    wait_phy_idle();
+    for (int n = 1; n < starts.size(); n++) begin
+      slots = grid_slots(starts[n].cycle, starts[n-1].done, aifs);
+      check(!starts[n].sifs && slots >= 0 && slots <= 15, $sformatf(
+            "start %0d %0d cycles after the block ack, AIFS %0d",
+            n,
+            starts[n].cycle - starts[n-1].done,
+            aifs
+            ));
+    end
+    check(count_txop[AC_BE] == starts.size(), $sformatf(
+          "%0d TXOPs counted for %0d starts", count_txop[AC_BE], starts.size()));
+  endtask
+
+  // Backoff draws over a fixed window: mean and a chi-square test over the buckets
+  task automatic test_backoff_uniform();
+    localparam int unsigned DRAWS = 1000;
+    localparam int unsigned CW = 7;
+    // Chi-square with 7 degrees of freedom at p = 0.001
+    localparam real CHI_LIMIT = 24.32;
+    int unsigned aifs;
+    int unsigned bucket   [CW+1];
+    int unsigned total;
+    int          slots;
+    real         mean;
+    real         chi;
+    real         expected;
+    $display("test backoff uniform: %0d draws over CW %0d", DRAWS, CW);
+    cfg = base_cfg();
+    cfg.edca[AC_BE].cwmin_exp = 4'd3;
+    cfg.edca[AC_BE].cwmax_exp = 4'd3;
+    reset_all();
+    aifs = aifs_of(2);
+    quiet_after = 1'b0;
+    plan_ba[1] = 1'b0;
+    plan_ack[1] = 1'b0;
+    plan_length[1] = 16;
+    bucket = '{default: 0};
+    total = 0;
+    add_work(1, AC_BE, DRAWS + 1);
+    wait_cycles(200);
+    medium_quiet(1);
+    for (int n = 1; n <= DRAWS; n++) begin
+      wait_starts(n + 1, 200_000);
+      if (starts.size() < n + 1) break;
+      slots = grid_slots(starts[n].cycle, starts[n-1].done, aifs);
+      check(slots >= 0 && slots <= int'(CW), $sformatf(
+            "draw %0d: start %0d cycles after idle", n, starts[n].cycle - starts[n-1].done));
+      if (slots >= 0 && slots <= int'(CW)) begin
+        bucket[slots]++;
+        total += slots;
+      end
+      if (n % 250 == 0) $display("  %0d draws", n);
+    end
+    wait_phy_idle();
+    mean = real'(total) / real'(DRAWS);
+    expected = real'(DRAWS) / real'(CW + 1);
+    chi = 0.0;
+    foreach (bucket[k]) chi += (real'(bucket[k]) - expected) ** 2 / expected;
+    $write("  buckets");
+    foreach (bucket[k]) $write(" %0d", bucket[k]);
+    $display("");
+    $display("  mean %0.3f slots (CW/2 = %0.1f), chi-square %0.2f (limit %0.2f)", mean,
+             real'(CW) / 2.0, chi, CHI_LIMIT);
+    check(mean >= real'(CW) / 2.0 - 0.5 && mean <= real'(CW) / 2.0 + 0.5, "mean backoff");
+    check(chi <= CHI_LIMIT, "backoff buckets uniform");
+  endtask
+
+  // Block acks from another station, for another TID or from an unknown TA
+  task automatic test_foreign();
+    int unsigned   q;
+    int unsigned   first;
+    int unsigned   n_starts;
+    int unsigned   expect_foreign;
+    foreign_kind_e kinds          [3];
+    bar_req_t      b;
+    $display("test foreign: a block ack that is not the peer's is ignored and counted");
+    cfg = base_cfg();
+    reset_all();
+    q = AC_NUM + 2;
+    kinds = '{OTHER_STATION, OTHER_TID, UNKNOWN_TA};
+    n_starts = 0;
+    expect_foreign = 0;
+    wait_cycles(200);
+    medium_quiet(1);
+    foreach (kinds[k]) begin
+      foreign_kind = kinds[k];
+
+      // In place of the peer's block ack the exchange times out
+      foreign_mode = FOREIGN_ONLY;
+      first = events.size();
+      add_work(q, AC_BE, 1);
+      n_starts++;
+      wait_starts(n_starts, 400_000);
+      wait_phy_idle();
+      wait_cycles(150 * CYC_PER_US);
+      expect_foreign++;
+      check(
+          events.size() == first + 1 && events[first].kind == TBA_EV_TIMEOUT &&
+            events[first].txq == qof(
+          q), $sformatf(
+          "kind %0d alone: %0d events, first kind %0d", k, events.size() - first, events[first].kind
+          ));
+
+      // Before the peer's own, the peer's block ack is taken
+      foreign_mode = FOREIGN_FIRST;
+      first = events.size();
+      add_work(q, AC_BE, 1);
+      n_starts++;
+      wait_starts(n_starts, 400_000);
+      wait_phy_idle();
+      wait_cycles(150 * CYC_PER_US);
+      expect_foreign++;
+      check(
+          events.size() == first + 1 && events[first].kind == TBA_EV_BLOCK_ACK &&
+            events[first].txq == qof(
+          q) && events[first].ssn == SN_W'(sn_next - 1) && events[first].bitmap == 64'hFF,
+          $sformatf(
+          "kind %0d first: %0d events, first kind %0d", k, events.size() - first, events[first].kind
+          ));
+    end
+
+    // The answer to a BlockAckReq is matched the same way
+    b = '0;
+    b.ac = AC_BE;
+    b.txq = qof(AC_NUM + 5);
+    b.station = 7'd21;
+    b.tid = 4'd3;
+    b.ssn = 12'd77;
+    foreign_kind = OTHER_TID;
+    foreach (kinds[k]) begin
+      if (k == 2) break;
+      foreign_mode = (k == 0) ? FOREIGN_ONLY : FOREIGN_FIRST;
+      first = events.size();
+      bar_valid <= 1'b1;
+      bar <= b;
+      tick();
+      while (!bar_ready) tick();
+      bar_valid <= 1'b0;
+      while (ctrl_sent < k + 1) tick();
+      wait_phy_idle();
+      wait_cycles(150 * CYC_PER_US);
+      expect_foreign++;
+      check(
+          events.size() == first + 1 && events[first].txq == b.txq &&
+            events[first].kind == ((k == 0) ? TBA_EV_TIMEOUT : TBA_EV_BLOCK_ACK),
+          $sformatf(
+          "BlockAckReq %0d: %0d events, first kind %0d",
+          k,
+          events.size() - first,
+          events[first].kind
+          ));
+    end
+    foreign_mode = FOREIGN_NONE;
+    check(count_foreign[AC_BE] == expect_foreign, $sformatf(
+          "%0d foreign block acks counted, expected %0d", count_foreign[AC_BE], expect_foreign));
+    check(count_timeout[AC_BE] == 4, $sformatf(
+          "%0d response timeouts counted, expected 4", count_timeout[AC_BE]));
+    $display("  %0d foreign block acks ignored", count_foreign[AC_BE]);
+  endtask
+
+  // Work that arrives after the backoff has ended starts on the next slot boundary
+  task automatic test_late_work();
+    int unsigned aifs;
+    int          slots;
+    $display("test late work: a plan ready long after AIFS starts on a slot boundary");
+    cfg = base_cfg();
+    reset_all();
+    aifs = aifs_of(2);
+    quiet_after = 1'b0;
+    medium_quiet(1);
+    wait_cycles(aifs + 5 * SLOT_CYC + 1234);
+    add_work(1, AC_BE, 1);
+    wait_starts(1, 200_000);
+    wait_phy_idle();
+    slots = backoff_slots(starts[0].cycle, aifs);
+    check(slots >= 5, $sformatf(
+          "start %0d cycles after idle is off the slot grid", starts[0].cycle - idle_since));
+  endtask
+
+  // A VHT single MPDU of a session is answered by an ACK, which merges as one bit
+  task automatic test_single();
+    int unsigned q;
+    $display("test single: a session's single MPDU answered by an ACK");
+    cfg = base_cfg();
+    reset_all();
+    q = AC_NUM + 3;
+    plan_single[q] = 1'b1;
+    add_work(q, AC_BE, 2);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(2, 400_000);
+    wait_phy_idle();
+    wait_cycles(150 * CYC_PER_US);
+    check(events.size() == 2, $sformatf("%0d events for two single MPDUs", events.size()));
+    foreach (events[i]) begin
+      check(
+          events[i].kind == TBA_EV_BITMAP && events[i].bitmap == 64'h1 &&
+            events[i].ssn == SN_W'(sn_next - 2 + i) && events[i].txq == qof(
+          q), $sformatf("event %0d: kind %0d SN %0d", i, events[i].kind, events[i].ssn));
+    end
+    check(count_timeout[AC_BE] == 0 && count_foreign[AC_BE] == 0, "the ACK counted as foreign");
+  endtask
+
   // Check the medium at every start the device makes
   always @(posedge clk) begin
     if (rst_n && start_valid && !start.sifs_start) begin
@@ -1047,6 +1403,129 @@ module tb_clm_chan_access;
       check(!cca_busy && !nav_busy, "RTS or BlockAckReq while CCA or NAV busy");
     end
   end
+
+  // A peer frame that needs a response, then the response sent SIFS after it
+  task automatic own_response(input int unsigned rx_us, input int unsigned tx_us);
+    rx_busy <= 1'b1;
+    wait_cycles(rx_us * CYC_PER_US);
+    rxend_valid <= 1'b1;
+    tick();
+    rxend_valid <= 1'b0;
+    rx_busy <= 1'b0;
+    resp_busy <= 1'b1;
+    wait_cycles(30);
+    resp_busy <= 1'b0;
+    phy_txstart_valid <= 1'b1;
+    tick();
+    phy_txstart_valid <= 1'b0;
+    wait_cycles(SIFS_CYC + tx_us * CYC_PER_US);
+    phy_txend <= 1'b1;
+    tick();
+    phy_txend <= 1'b0;
+  endtask
+
+  // The own response restarts AIFS and holds the backoff
+  task automatic test_own_response();
+    int unsigned     aifs;
+    int              slots;
+    longint unsigned tx_done;
+    $display("test own response: AIFS and whole slots after the block's own block ack");
+    cfg = base_cfg();
+    cfg.edca[AC_BE].cwmin_exp = 4'd3;
+    cfg.edca[AC_BE].cwmax_exp = 4'd3;
+    reset_all();
+    aifs = aifs_of(2);
+    for (int n = 0; n < 6; n++) begin
+      medium_quiet(1);
+      wait_cycles(n * 1000);
+      add_work(1, AC_BE, 1);
+      own_response(40, BA_US);
+      tx_done = cycle;
+      wait_starts(n + 1, 200_000);
+      slots = grid_slots(starts[n].cycle, tx_done, aifs);
+      check(!starts[n].sifs && slots >= 0 && slots <= 7, $sformatf(
+            "start %0d cycles after the own block ack ended, AIFS %0d",
+            longint'(starts[n].cycle) - longint'(tx_done),
+            aifs
+            ));
+      wait_phy_idle();
+    end
+  endtask
+
+  // A response owed after the peer's block ack goes first and ends the TXOP
+  task automatic test_owed_response();
+    int unsigned first;
+    $display("test owed response: a response due during a TXOP is sent before any continuation");
+    cfg = base_cfg();
+    cfg.edca[AC_VI].txop_limit_us = 16'd3000;
+    reset_all();
+    plan_length[2] = 2000;
+    respond = 1'b0;
+    quiet_after = 1'b0;
+    add_work(2, AC_VI, 3);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(1, 100_000);
+    while (!txend_valid) tick();
+    tick();
+    first = starts.size();
+
+    // The block ack arrives while the reception that carries it still needs a response
+    wait_cycles(SIFS_CYC);
+    rx_busy <= 1'b1;
+    wait_cycles(BA_US * CYC_PER_US);
+    ctrl_valid <= 1'b1;
+    ctrl.frame <= RXF_BA;
+    ctrl.ssn <= SN_W'(sn_next);
+    ctrl.bitmap <= 64'hFF;
+    ctrl.sta_hit <= 1'b1;
+    ctrl.station <= STA_W'(plan_station[2]);
+    ctrl.tid <= TID_W'(plan_tid[2]);
+    tick();
+    ctrl_valid <= 1'b0;
+    wait_cycles(20);
+    rxend_valid <= 1'b1;
+    tick();
+    rxend_valid <= 1'b0;
+    rx_busy <= 1'b0;
+    resp_busy <= 1'b1;
+    repeat (40) begin
+      tick();
+      check(starts.size() == first, "TXOP continuation taken ahead of the owed response");
+    end
+    resp_busy <= 1'b0;
+    respond = 1'b1;
+    medium_quiet(1);
+    wait_starts(first + 1, 200_000);
+    check(!starts[first].sifs, "TXOP continued after a response this block owed");
+    wait_phy_idle();
+  endtask
+
+  // Different own addresses seed different first backoffs
+  task automatic test_seed();
+    int unsigned aifs;
+    int          slots[8];
+    int          seen [int];
+    $display("test seed: own addresses that differ in their last octet seed different draws");
+    aifs = aifs_of(2);
+    for (int n = 0; n < 8; n++) begin
+      cfg = base_cfg();
+      cfg.own_addr = 48'h00_00_00_00_11_02 | (48'(n + 1) << 40);
+      cfg.edca[AC_BE].cwmin_exp = 4'd4;
+      cfg.edca[AC_BE].cwmax_exp = 4'd4;
+      reset_all();
+      add_work(1, AC_BE, 1);
+      wait_cycles(200);
+      medium_quiet(1);
+      wait_starts(1, 100_000);
+      slots[n] = backoff_slots(starts[0].cycle, aifs);
+      check(slots[n] >= 0 && slots[n] <= 15, $sformatf("first backoff %0d slots", slots[n]));
+      seen[slots[n]] = 1;
+      wait_phy_idle();
+    end
+    $display("  first backoffs %p", slots);
+    check(seen.num() >= 4, $sformatf("%0d distinct first backoffs over 8 addresses", seen.num()));
+  endtask
 
   initial begin
     cfg = base_cfg();
@@ -1066,6 +1545,14 @@ module tb_clm_chan_access;
     test_drr_leave();
     test_busy();
     test_reset();
+    test_ba_gap();
+    test_backoff_uniform();
+    test_foreign();
+    test_single();
+    test_late_work();
+    test_own_response();
+    test_owed_response();
+    test_seed();
     if (errors != 0) begin
       $display("FAIL tb_clm_chan_access: %0d errors", errors);
       $fatal(1);
