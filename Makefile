@@ -9,7 +9,7 @@ PYTHON    ?= python3
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth unit top pytest mutants clean
+.PHONY: all lint test elab model synth soak unit top pytest mutants clean
 
 all: lint test elab
 
@@ -41,6 +41,11 @@ elab:
 	  SMALL=$$( [ $$b = small ] && echo 1 || echo 0 ) yosys -q -l $(BUILD_DIR)/elab/$$b.log -c syn/elab.tcl || exit 1; \
 	done
 	@echo "elab: clean"
+
+# Two-block soak at the requirements' 5,000 MSDUs, outside CI
+soak:
+	@mkdir -p $(BUILD_DIR)
+	@LOOP_MSDUS=2500 dv/scripts/run_one.sh $(BUILD_DIR) loop_soak
 
 # Murphi models of the block-ack exchange and the reorder pipeline
 model:

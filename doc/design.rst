@@ -50,6 +50,9 @@ signal                             type           meaning
 ``ca_all_tsf``                     64 bits        TSF in microseconds
 ``reg_dma_doorbell_valid``         ring, index    producer index written by the host
 ``<unit>_reg_event``               bit vector     interrupt and counter events, one cycle each
+``dag_reg_rx_event``               struct         ``dag_event_t``, receive events and each good MPDU's station and length
+``ror_reg_event``                  struct         ``ror_event_t``, releases, hole timeouts, drain results of an earlier setup
+``<unit>_reg_cnt_<source>``        ``cnt_*_t``    counter events of one source, one struct each
 =================================  =============  ===========================================
 
 The station table goes to ``agg`` (peer limits and rate) and to ``dag``
@@ -93,12 +96,12 @@ signal                                     type                meaning
 ``ca_agg_ctrl_valid/ready``                ``ctrl_frame_t``    RTS or BlockAckReq to send
 ``rsp_agg_ctrl_valid/ready``               ``ctrl_frame_t``    response to send, before anything else
 ``agg_ca_txend_valid``                     ``tx_end_t``        a PPDU has left the air
-``agg_tba_plan_req_valid/ready``           session             retries and window room of a session
+``agg_tba_plan_req_valid/ready``           ``queue_t``         retries and window room of a queue
 ``tba_agg_retry_valid/ready``              SN, ``mpdu_rec_t``  failed MPDUs in SN order, then a last beat
 ``tba_agg_room``                           next SN, count      window room after the retries
 ``agg_tba_new_valid``                      SN, ``mpdu_rec_t``  record of a newly planned MPDU
 ``agg_tba_event_valid``                    ``tba_event_t``     MPDU sent, late or failed to fetch
-``ca_tba_event_valid``                     ``tba_event_t``     ACK or block ack merged, or response timeout
+``ca_tba_event_valid``                     ``tba_event_t``     ACK or block ack merged, response timeout or RTS failure
 ``agg_tba_event_valid`` (also to ``ca``)   ``tba_event_t``     channel access takes the SN of a sent MPDU for its ACK
 ``tba_agg_merge_valid``                    session             a merge for the session, rebuild its plan
 ``tba_dma_cpl_valid/ready``                ``tx_cpl_req_t``    acked or dropped MPDU to complete
@@ -123,26 +126,52 @@ Receive and respond
 signal                                     type                meaning
 =========================================  ==================  ==============================================
 ``dag_stg_rsv_valid``                      length              reserve an entry at a delimiter
-``stg_dag_rsv_ok``                         level               room for the longest MPDU of the peer
+``dag_stg_ask_length``                     length              length of a delimiter found in this cycle
+``stg_dag_rsv_ok``                         level               room for the asked length
 ``dag_stg_wr_valid``                       64 bits             next word of the open entry
 ``dag_stg_close_valid``                    ``rx_stage_hdr_t``  close the open entry, committed or skipped
+``dag_stg_close_info``                     rate, TSF           ``rx_stage_info_t`` of the entry being closed
 ``dma_dag_buf_avail``                      level               a host receive buffer is free
 ``dag_dma_buf_take``                       pulse               one buffer reserved at a delimiter
 ``dag_dma_buf_return``                     pulse               a reserved buffer given back
 ``dag_ror_req_valid``                      ``ror_req_t``       offer, commit or BlockAckReq
 ``ror_dag_answer_valid``                   ``ror_answer_e``    answer, in request order, fixed latency
+``ror_dag_answer_gen``                     setup count         session setup count with the answer, kept in the staging header
 ``rsp_ror_ba_req_valid``                   session             block-ack bitmap read at receive end
 ``ror_rsp_ba_valid``                       SSN, bitmap         the bitmap
 ``dag_rsp_rxend_valid``                    ``rx_end_info_t``   receive end summary
 ``dag_rsp_nav_valid``                      ``nav_update_t``    Duration of a frame addressed elsewhere
 ``rsp_ca_nav_busy``                        level               NAV is not zero
 ``rsp_ca_resp_busy``                       level               a response is pending or on air
-``dag_ca_rx_busy``                         level               a PPDU is being received
+``dag_ca_rx_busy``                         level               a PPDU is being received, also to ``ror`` to hold hole timeouts
 ``dag_ca_rxend_valid``                     error bit           receive end, error starts EIFS
 ``dag_ca_ctrl_valid``                      ``rx_ctrl_t``       CTS, ACK or block ack for this block
 ``stg_dma_rx_valid/ready``                 header and data     drain of committed entries
-``dma_ror_result_valid``                   ``ror_result_t``    drain result of a session MPDU
+``stg_dma_rx_info``                        rate, TSF           ``rx_stage_info_t``, valid with a header beat
+``dma_ror_result_valid``                   ``ror_result_t``    drain result of a session MPDU, with its setup count
 ``ror_dma_release_valid/ready``            ``rx_cpl_t``        in-order release to the completion ring
 ``dma_ror_result_key``                     ``ror_key_t``       PN and key generation of a drained MPDU
 ``ror_dma_release_key``                    ``ror_key_t``       PN and key generation of a released MPDU
 =========================================  ==================  ==============================================
+
+Crypto
+^^^^^^
+
+The types of these signals are in ``clm_crypto_pkg``, and ``crypto.rst``
+describes the unit. The register block writes the key tables, and every other
+input is held idle for now, so MPDUs pass the builder and the drain
+unprotected.
+
+=========================================  ====================  ==============================================
+signal                                     type                  meaning
+=========================================  ====================  ==============================================
+``reg_cry_tbl_wr_valid/ready``             ``tbl_wr_t``          ``TBL_KEY`` and ``TBL_KEY_CTRL`` writes
+``agg_cry_pn_req_valid/ready``             key slot              take the next PN of a slot
+``cry_agg_pn_valid``                       ``pn_rsp_t``          PN and generation, 2 cycles after the take
+``agg_cry_tx_valid/ready``                 ``cry_in_t``          MPDU beats from the builder
+``cry_stg_tx_valid/ready``                 ``cry_out_t``         protected MPDU beats toward staging
+``dma_cry_rx_valid/ready``                 ``cry_in_t``          drained MPDU beats
+``cry_dma_rx_valid/ready``                 ``cry_out_t``         decrypted MPDU beats with the MIC status
+``ror_cry_replay_valid/ready``             ``replay_req_t``      replay check of a released MPDU
+``cry_ror_replay_answer_valid``            ``replay_answer_e``   pass, replay or old key, 2 cycles later
+=========================================  ====================  ==============================================

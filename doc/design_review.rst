@@ -27,7 +27,10 @@ or run that covers the case, and says so where that test does not exist yet.
        slot and generation. A staged MPDU never on air is rebuilt with a fresh
        PN, one already on air is dropped with key-replaced status. Reorder
        slots keep the generation and an older one is released as dropped.
-     - not built yet (crypto), rule in the interface specification
+     - ``clm_crypto`` unit test (a key write steps the generation, a PN of an
+       older generation is reported, a replay check of an older generation
+       leaves the counter alone). The top-level rekey tests wait for the
+       crypto data path.
    * - DR-2
      - A BlockAckReq moves SSN to 120 while the head waits at pending SN 111.
        SN 175 is committed to staging, then refused for slot 47, and the drain
@@ -44,15 +47,17 @@ or run that covers the case, and says so where that test does not exist yet.
      - serious
      - Each slot keeps its 12-bit SN and a hole timeout moves WinStartR up to
        the head, so a flushed SN is never acknowledged later.
-     - ``clm_rx_reorder`` unit test, wrap case, and the top-level test
-       ``rx_hole``
+     - ``clm_rx_reorder`` unit test, wrap case, the ``clm_rx_deagg`` unit
+       test, old single MPDU cases, and the top-level tests ``rx_hole`` and
+       ``rx_old_single``
    * - DR-4
      - With fewer host buffers than one window and a hole, staging fills and
        the drain waits for a buffer behind the hole, which deadlocks.
      - serious
      - A host buffer is reserved at the delimiter together with staging space.
        Without one the MPDU is dropped and not acknowledged.
-     - ``clm_rx_deagg`` unit test, no-buffer case
+     - ``clm_rx_deagg`` unit test, no-buffer case, and the top-level test
+       ``rx_few_buffers``
    * - DR-5
      - The timeout sweep ranks above session setup, so a session written while
        the block is idle is never applied.
@@ -67,22 +72,28 @@ or run that covers the case, and says so where that test does not exist yet.
      - serious
      - Each category ring has a single-MPDU entry in the transmit scoreboard,
        with ACK merge, retry, SN counters and group completion at transmit end.
-     - ``clm_tx_ba`` unit test, category-ring cases
+       The planner asks for a ring's failed frame before any new one.
+     - ``clm_tx_ba`` unit test, category-ring cases, and the top-level test
+       ``tx_mgmt``
    * - DR-7
      - The last MPDU's scoreboard update lands after the receive end, so the
        block ack omits it.
      - serious
      - The block-ack read is an event in the reorder pipeline issued at
        receive end, ordered after every earlier update.
-     - ``clm_resp`` and ``clm_rx_reorder`` unit tests, and the
-       ``clm_rx_respond`` test of both units with the air-time unit
+     - ``clm_resp`` and ``clm_rx_reorder`` unit tests, the
+       ``clm_rx_respond`` test of both units with the air-time unit, and the
+       top-level test ``rx_ba_tail``
    * - DR-8
      - A continuation plan built before a block ack goes out without the
        MPDU that the block ack reports missing.
      - serious
      - A plan that has not started is rebuilt with the failed MPDUs first
        when a merge lands for its session.
-     - ``clm_tx_agg`` unit test, rebuild case
+     - ``tx_agg`` unit test, rebuild case for a plan not yet offered. The
+       top-level tests ``tx_retry_next`` and ``tx_retry_cont`` fail: a plan
+       already offered to channel access is not rebuilt, and a continuation
+       starts before the merge arrives.
    * - DR-9
      - A TXOP-limited exchange with RTS runs past the limit, because the trim
        ignores RTS, CTS and the response.
@@ -175,7 +186,8 @@ or run that covers the case, and says so where that test does not exist yet.
      - serious
      - Group replay counters are kept per slot and TID, and protected group
        frames without a TID go through one category ring only.
-     - not built yet (crypto)
+     - ``clm_crypto`` unit test, replay counters of group slots per TID. The
+       top-level test waits for the crypto data path.
    * - R-5
      - A first MPDU longer than the TXOP limit is trimmed to an empty plan for
        ever, and a category with a long TXOP limit can exceed the PPDU limit.
@@ -184,3 +196,21 @@ or run that covers the case, and says so where that test does not exist yet.
        when sent alone, and one that exceeds the PPDU limit is dropped with
        ``TXS_TOO_LONG``.
      - ``clm_tx_agg`` unit test, trim cases
+   * - R-6
+     - SNs 100 to 109 are stored and still draining when the host sets the
+       session up again at SSN 100. Their drain results then complete the
+       slots of the new session, which releases the old data as new MPDUs.
+     - serious
+     - Each session counts its setups. The count travels with the commit
+       answer through the staging header to the drain result, and a result of
+       an earlier setup is completed as flushed without touching a slot.
+     - ``clm_rx_reorder`` unit test, teardown with drain results in flight,
+       and the top-level test ``rx_teardown_inflight``
+   * - R-7
+     - A 20 µs hole timeout and a 600 µs A-MPDU. The hole timer expires during
+       the reception, the hole is flushed and WinStartR moves, so the block
+       ack reports the window past the hole and the originator drops the MPDU.
+     - minor
+     - A hole is not flushed while a PPDU is received and for 4 cycles after,
+       so the block-ack read of that reception comes first.
+     - ``clm_rx_reorder`` unit test, hole timeout shorter than a reception

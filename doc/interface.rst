@@ -112,6 +112,29 @@ The block never raises a request with ``sifs_start`` clear while
 start inside its own TXOP, SIFS after the response that ends the previous
 exchange, is also flagged ``sifs_start``.
 
+A PPDU that starts a TXOP begins no earlier than AIFS of its access category
+(SIFS plus AIFSN slots, from the category's EDCA register) after the medium
+last became idle, or EIFS after an erroneous reception, and then on a slot
+boundary. The gap from idle to the preamble start is therefore that time plus
+a whole number of 2,880-cycle slots, and the preamble may start up to 32
+cycles after the boundary. The medium is idle while ``phy_mac_cca_busy`` is
+low, the NAV is zero and the block neither transmits nor receives. The block
+counts as transmitting from the cycle it raises ``mac_phy_txstart_valid`` to
+``phy_mac_txend``, for responses as for its own frames, so AIFS restarts
+after every PPDU the block sends and the backoff holds meanwhile.
+
+A TXOP continues only after the ACK or block ack that answers the block's own
+frame, and only once that reception has ended. A frame that solicits no
+response ends its TXOP. When the block owes a response at that point, the
+response is sent and the TXOP ends without a continuation.
+
+The backoff of each category is drawn from a random source that is stepped
+every cycle. When the own address register changes, the new address is folded
+into that source and every category draws a new backoff from its present
+contention window. Two blocks with different addresses that leave reset
+together therefore draw from different sequences, and their first backoffs
+are independent.
+
 Data
 ^^^^
 
@@ -145,6 +168,53 @@ length of its subframe. The declared PSDU length therefore always holds.
 
 Control frames are sent as non-HT PPDUs. Their lengths are 14 octets (ACK,
 CTS), 20 (RTS), 24 (BlockAckReq) and 32 (compressed block ack).
+
+Transmitted MPDUs
+^^^^^^^^^^^^^^^^^
+
+The block builds the MAC header of every data and management MPDU it sends
+from the MPDU's first descriptor, its station table entry and the
+configuration registers. A frame from a session ring is sent to the session's
+station, and a frame from a category ring to the station named in its first
+descriptor. The block acts as an access point when ``OWN_ADDR`` equals
+``BSSID``, and as a client otherwise.
+
+==================  =================================================================
+field               value
+==================  =================================================================
+Frame Control       QoS data 0x88, data 0x08, management type 0 with the subtype of
+                    the descriptor. Data frames set FromDS as an access point and
+                    ToDS as a client. Retry is set on every transmission of an MPDU
+                    that the transmit scoreboard returned as failed. Order is set on
+                    QoS data with HT Control
+Duration            below
+Address 1           the station's address, or the descriptor's DA for a
+                    group-addressed or management frame
+Address 2           ``OWN_ADDR``
+Address 3           ``BSSID`` for an A-MSDU or a management frame, else the
+                    descriptor's SA as an access point or its DA as a client
+Sequence Control    the SN in bits 15:4, fragment number 0
+QoS Control         TID in bits 3:0, ack policy Normal Ack (0) or No Ack (1, from
+                    the descriptor's ``no_ack``) in bits 6:5, A-MSDU Present in bit
+                    7, and a zero second octet
+HT Control          4 zero octets, present only on QoS data whose descriptor sets
+                    ``ht_control``
+==================  =================================================================
+
+A-MSDU subframe headers carry the descriptor's DA and SA and the MSDU length in
+big-endian order. Every subframe except the last is padded to 4 octets.
+
+The Duration of a data or management MPDU is SIFS plus the air time of its
+response, rounded up to a whole microsecond. The response is a 32-octet block
+ack for a VHT PPDU of a session and a 14-octet ACK otherwise, both timed at the
+highest rate of ``BASIC_RATES`` up to 24 Mb/s (6 Mb/s when none is set). Every
+MPDU of one PPDU carries the same Duration. A frame from a category ring whose
+first descriptor sets ``group`` or ``no_ack`` solicits no response and carries
+a Duration of 0.
+
+Every frame from a category ring, management frames included, is sent alone at
+the rate of the station entry named in its first descriptor, with the
+station's streams, width and guard interval.
 
 PHY receive
 -----------
@@ -190,10 +260,30 @@ RA that this block accepts. A signature octet inside a payload therefore never
 hides the next intact delimiter.
 
 An MPDU is accepted when its FCS is good and its RA is the own address, or a
-group address while group reception is enabled. Frames with another RA are
-dropped after their Duration has updated the NAV. Space in receive staging and
-one host receive buffer are reserved at each delimiter. Without either the
-MPDU is dropped, not acknowledged and counted.
+group address while group reception is enabled. A group-addressed data frame
+is accepted only when its BSSID equals the ``BSSID`` register. The BSSID is
+Address 3 with To DS and From DS clear, Address 2 with From DS set and
+Address 1 with To DS set. A data frame with both bits set carries no BSSID and
+is dropped, and no wildcard BSSID is accepted in data. Group-addressed
+management frames are accepted from any BSS. Frames with another RA are dropped after their Duration
+has updated the NAV.
+
+A good MPDU outside a receive session, from a station in the station table,
+is a duplicate when its Retry bit is set and its sequence and fragment numbers
+equal the last ones kept for that station and kind. There is one record per
+station for each QoS TID, one for data without QoS and one for management
+frames. A duplicate is acknowledged as usual, is not stored and is counted.
+
+Space in receive staging and one host receive buffer are reserved at each
+delimiter. Without either the MPDU is dropped, not acknowledged and counted.
+
+The staging space reserved for an MPDU is one 8-octet header word and
+``ceil(length / 8)`` words for the length in its delimiter (the PSDU length
+for a non-HT PPDU). Receive staging holds 4,096 words in the small build and
+16,384 in the large build, and at most 64 MPDUs from their delimiter until the
+drain has read their header. A delimiter finds room when both limits allow it
+after every earlier reservation, including one made in the cycle before, so
+staging fills to its last word. Words are freed as the drain reads them.
 
 Responses
 ---------
@@ -204,12 +294,23 @@ At each receive end the block decides one response:
 received                                          response
 ================================================  =========================
 single MPDU to the own address, normal ack        ACK
-RTS to the own address, NAV zero                  CTS
+RTS to the own address, NAV zero                  CTS, whatever CCA shows
 RTS to the own address, NAV not zero              none
 A-MPDU with one good MPDU soliciting a block ack  compressed block ack
 BlockAckReq to the own address                    compressed block ack
 anything else                                     none
 ================================================  =========================
+
+The response depends only on the MPDUs whose FCS was good, so a reception
+that ends with a nonzero ``phy_mac_rxend_error`` is answered for the MPDUs it
+delivered whole before the error. A CTS is not sent when the NAV is set by the
+time it would be handed to the transmitter.
+
+A single QoS data MPDU of a receive session gets its ACK only when the reorder
+engine stores it or finds it a duplicate inside the window (see Receive
+reordering). An old or refused SN gets no ACK, so its originator sends it
+again or, once the window has passed it, reports it dropped at its retry
+limit.
 
 The response is a non-HT PPDU at the non-HT reference rate of the received
 PPDU, lowered to the highest basic rate not above it, or to the lowest basic
@@ -227,9 +328,11 @@ ends one cycle before the receive end.
 The block-ack SSN is the session's WinStartR, and bit k of the bitmap reports
 SN WinStartR + k modulo 4,096. A hole timeout moves WinStartR to the first held
 SN after the flushed hole and no further. The hole timer restarts when the
-release head moves or an MPDU is stored while none is held, and it also runs
-during a reception, so a ``hole_timeout_us`` shorter than the PPDU can flush a
-hole before the block ack that would report it.
+release head moves or an MPDU is stored while none is held. A hole is not
+flushed while a PPDU is being received, from ``phy_mac_rxstart`` until the
+receive-end summary, nor in the 4 cycles after, so a block ack always reports
+the holes of its own reception. A hole whose timeout passed during a reception
+is flushed just after its block ack has been read.
 
 The NAV is set from the Duration of a good frame whose RA is not the own
 address, when that value is longer than the NAV left. It counts down in
@@ -256,6 +359,16 @@ a hole until a BlockAckReq moves the window past it or the session's hole
 timeout expires. A timeout moves WinStartR up to the new head, so a flushed SN
 is never acknowledged later. These rules were checked by the Murphi models
 described in ``models.rst``.
+
+Every write of a receive session entry is a new setup of that session, and
+the block counts setups modulo 16. An MPDU stored in a session carries the
+count it was stored under through staging to its drain result. A drain result
+of an earlier setup changes no slot of the present one. It is completed with
+``RXS_FLUSHED`` and ``in_session`` set, apart from the sequence order, so that
+its host buffer comes back, and its station and TID fields are those of the
+present entry. At most four such completions wait for the completion ring at
+a time, and a further drain result of an earlier setup that finds four
+waiting gets no completion.
 
 Host memory
 -----------
@@ -309,6 +422,15 @@ first pass through the ring after reset and inverts on every pass. The host
 consumes entries while their phase matches the pass it expects, then writes
 the ring's consumer index. The block never overwrites an entry the host has
 not consumed. It waits instead.
+
+A completion write answered SLVERR or DECERR halts that completion ring. The
+block sets ``halted`` in the ring's table entry and CPL_WR_ERR in IRQ_RAW,
+writes no further entry to the ring and keeps later completions waiting. The
+other rings go on, so transmit or receive stops only when its waiting
+completions fill the block's queue. The entry whose write failed is not
+written again. To restart the ring, clear its memory and then write its ring
+table entry, which clears ``halted`` and restarts its indices at zero. The
+waiting completions are then written from slot 0 with phase 1.
 
 The receive buffer ring holds free host buffers. The host writes entries and
 the ring's producer index. Each buffer receives one MPDU, so the host sets
@@ -413,7 +535,8 @@ field           bits      meaning
 The buffer receives the whole MPDU, FCS included, so ``length`` plus 4 octets
 are written. A completion with a status other than ``RXS_OK`` returns its
 buffer. For
-``RXS_FLUSHED`` and ``RXS_REPLAY`` no data is valid.
+``RXS_FLUSHED`` and ``RXS_REPLAY`` no data is valid, and for ``RXS_ECC`` the
+buffer may hold part of the MPDU or nothing.
 
 =================  =====  =============================================
 status             code   meaning
@@ -487,13 +610,59 @@ field          bits      meaning
 A ring must be disabled (``valid`` clear) before its base or size is changed,
 and its indices restart at zero when it is enabled.
 
+Key table (``TBL_KEY`` and ``TBL_KEY_CTRL``): the index names a key slot.
+Slot 2 x station + key ID holds the pairwise key of a station for key ID 0
+or 1, and slots 2 x stations to 2 x stations + 3 hold the four group keys
+(256 to 259 in the large build, 16 to 19 in the small one). A slot is
+written whole in three writes. The two ``TBL_KEY`` writes stage the key,
+with index bit 9 naming the half (0 for key octets 0 to 15, 1 for octets
+16 to 31) and key octet 0 in data bits 7:0 of the first half. A CCMP-128 key
+uses the first half only. The ``TBL_KEY_CTRL`` write then writes the slot
+with the staged key and the fields below. The slot bits of a ``TBL_KEY``
+write are not used, so the three writes of one slot must not be interleaved
+with those of another.
+
+=============  ========  ====================================================
+field          bits      meaning
+=============  ========  ====================================================
+``tx_pn``      47:0      PN given to the slot's next transmitted MPDU
+``cipher``     48        0 CCMP-128, 1 GCMP-256
+``spp_amsdu``  49        the peer uses SPP A-MSDU, see the protection rules
+``valid``      50        slot in use
+=============  ========  ====================================================
+
+Each ``TBL_KEY_CTRL`` write steps the slot's 4-bit key generation (modulo
+16) and sets the slot's 16 receive replay counters to zero. The window
+refuses a ``TBL_KEY_CTRL`` write to a slot outside the build. After reset every
+slot is invalid and its generation is zero. Key slots cannot be read back, and
+the window refuses a read of either key table.
+
 .. include:: registers.rst
 
 Rules of later units
 --------------------
 
-The crypto unit is not built yet. These rules are part of the specification
-already, because they change what the peer sees.
+The crypto unit is built and tested on its own, but the MPDU builder and the
+receive drain do not pass data through it yet, so MPDUs are sent and received
+unprotected. These rules are part of the specification already, because they
+change what the peer sees.
+
+* Data and QoS data MPDUs are protected with CCMP-128 (8-octet MIC) or
+  GCMP-256 (16-octet MIC) as the standard defines them, with the 8-octet
+  security header (PN, Ext IV set, key ID) after the MAC header. In the AAD,
+  Frame Control has subtype bits 4 to 6, Retry, Power Management and More
+  Data cleared and Protected set, and Order cleared in QoS data. Sequence
+  Control keeps only the fragment number. QoS Control keeps the TID, and
+  the A-MSDU Present bit only when the key slot has ``spp_amsdu`` set. The
+  HT Control field is not part of the AAD. The nonce priority is the TID, or
+  0 without QoS. Management frame protection is not supported.
+* A PN is taken from the slot's ``tx_pn``, which then steps by one. A take
+  from a slot that is not valid returns no PN and changes nothing.
+* A replay check passes when the received PN is greater than the counter of
+  its slot and TID, and the counter then takes that PN. Otherwise it reports
+  a replay and the counter keeps its value. A check whose generation is not
+  the slot's current one, or whose slot is not valid, reports an old key and
+  touches no counter.
 
 * The PN of an MPDU is taken when it is first built, with its key slot and
   generation. After a key write, no MPDU of a session takes a new PN until
@@ -517,6 +686,7 @@ case                                                         outcome
 ===========================================================  =========================================================================
 hardware sets an interrupt status bit as the host clears it  the bit stays set
 counter increment and host read in one cycle                 the read returns the old value and the increment is kept
+counter increment and host clear in one cycle                the increment is counted after the clear
 TSF tick and host TSF write in one cycle                     the written value is kept and counts from the next microsecond
 table write to an entry in use                               applied after the current use, the window's busy bit stays set until then
 doorbell while the ring's descriptors are being read         the new producer index is taken, the read goes on
@@ -524,9 +694,13 @@ response due while a transmit start is waiting               the response goes f
 two categories reach zero backoff in one slot                the higher category transmits, the others double CW and draw again
 block ack for a session whose next plan has not started      the plan is rebuilt with the failed MPDUs first
 block ack for a session whose plan is on air                 merged, the plan goes on unchanged
+block ack from another station or TID while one is due       ignored, the exchange takes the peer's block ack or times out
 BlockAckReq and MPDUs of one session in one PPDU             applied in the order they were received
 host buffer ring empty at a delimiter                        the MPDU is dropped, not acknowledged, and counted
 completion ring full                                         the block waits for the host, receive buffers run out first
+key slot write and PN take in one cycle                      the write first, the take gets the new PN and generation
+key slot write and replay check waiting                      the write first, checks wait 18 cycles while the counters clear
+key slot write while a frame of that slot is in an engine    the frame keeps the key it read at its start and reports its generation
 ===========================================================  =========================================================================
 
 Reset
@@ -537,7 +711,8 @@ While ``rst_n`` is low and during the sweep that follows it, no port accepts a
 transfer. ``reg_host_aw_ready``, ``reg_host_w_ready``, ``reg_host_ar_ready`` and
 ``mac_phy_rx_ready`` are low, and ``mac_mem_aw_valid``, ``mac_mem_w_valid``,
 ``mac_mem_ar_valid`` and ``mac_phy_txstart_valid`` are low. The sweep writes
-every staging word with a valid codeword and clears every table. It ends at
+every staging word with a valid codeword and clears every table and the
+per-station counters. It ends at
 most 20,000 cycles after ``rst_n`` rises, and an access waiting at the register
 port is then taken. After reset every table entry is invalid, every ring is
 disabled and every register holds its reset value.
@@ -556,10 +731,13 @@ duplicate, old SN, slot still held          duplicate acknowledged, none stored,
 receive data write SLVERR or DECERR         completion with ``RXS_WRITE_ERR``, other queues go on
 transmit data read SLVERR or DECERR         zero-length delimiters, completion with ``TXS_FETCH_ERROR``
 descriptor read SLVERR or DECERR            that ring halts with status and interrupt, others go on
-completion write error                      error status and interrupt
+completion write error                      that completion ring halts with CPL_WR_ERR, other rings go on
 host data late                              zero-length delimiters, the MPDU is retried
-CTS or block-ack timeout                    retry counted, CW doubled, BlockAckReq due after a block-ack timeout
+CTS timeout                                 each waiting MPDU counts a retry against the short limit, CW doubled
+ACK or block-ack timeout                    each MPDU on air counts a retry, CW doubled, BlockAckReq due for a session
+BlockAckReq unanswered                      CW doubled, the BlockAckReq is sent again BAR_TIMEOUT later
+block ack from another TA or TID            ignored and counted, the response timeout runs on
 retry limit or lifetime                     completion with ``TXS_RETRY_LIMIT`` or ``TXS_LIFETIME``, BlockAckReq due
 uncorrectable transmit staging word         FCS forced bad and the MPDU retried, group frame completed with ``TXS_ECC``
-uncorrectable receive staging word          completion with ``RXS_ECC``
+uncorrectable receive staging word          completion with ``RXS_ECC``, also for a bad header word
 ==========================================  ===========================================================================

@@ -44,8 +44,185 @@ Murphi                 the block-ack exchange and the reorder pipeline
 Assertions sit in checker modules in ``dv/chk`` that are bound to the design
 in simulation. They cover every valid and ready handshake, FIFO bounds, the
 invariants of each unit, the transmit-underrun rule, the rule that no
-TXOP-starting frame and no CTS starts while NAV or CCA is busy, and the rule
-that RREADY is high whenever RVALID is.
+TXOP-starting frame and no CTS starts while NAV or CCA is busy, the rule that
+channel access starts nothing while the block transmits or owes a response,
+and the rule that RREADY is high whenever RVALID is.
+
+The event counters are checked at the top level against ``dv/model/counters.py``,
+which counts from what the testbench sent: the peer's PSDUs, the responses the
+PHY model dropped, the MSDUs queued and the faults planted. The tests
+``cnt_rx``, ``cnt_tx`` and ``cnt_pending`` read back every counter of the
+build and compare it with the model, and ``irq_coalesce`` checks each
+completion interrupt against the completion writes seen on the AXI B channel.
+
+The host tests plant their faults from the testbench and check every
+completion against what the PHY model sent. ``host_rx_ecc`` plants two-bit
+errors in receive staging header words by forcing the injection input for one
+cycle at the entry close, because a register write cannot be timed to that
+word, and checks the rate, RSSI and receive-start TSF of each completion.
+``host_write_err`` uses the host-memory model's error range on a receive
+buffer and on a completion slot, ``host_scrub`` and ``host_tx_ecc`` use
+ECC_INJECT and read the error log and counts.
+
+``key_write`` writes pairwise and group key slots through the table window in
+both builds and compares the crypto unit's key cache (valid bit, generation,
+key word and transmit PN) with what it wrote. No port shows the key cache, so
+the testbench reads it by hierarchical reference. The test rekeys a slot,
+writes it invalid, steps a generation past 15, and checks that reads of either
+key table and a slot outside the build are refused and change nothing, and
+that a reset clears every slot.
+
+The aggregator tests ``tx_retry_cont``, ``tx_retry_next`` and ``tx_peak`` run
+in both builds. ``tx_retry_cont`` arms a two-bit staging error with ECC_INJECT
+before the first MPDU of an AC_VI session is built, so the block ack misses SN
+0, and expects SN 0 with Retry set at the head of the TXOP continuation.
+``tx_retry_next`` does the same on AC_BE, which has no TXOP limit, and expects
+SN 0 with Retry set at the head of the next A-MPDU. ``tx_peak`` sends three
+A-MPDUs of eight A-MSDUs of 1,500-octet MSDUs at the build's peak rate.
+``check_tx_peak.py`` parses every data PSDU with the reference model, fails on
+a zero-length delimiter without EOF or a bad FCS, and prints the MSDU rate on
+air and over the run. The PHY model fails either test on an underrun.
+
+``tx_mgmt`` sends two management frames on the AC_VO ring and drops the ACK of
+the second, so it must be sent again and completed with one retry.
+``tx_window_full`` rings the doorbell once for 80 MSDUs of 60 to 200 octets on
+one session with ``max_mpdus`` at 64. The first A-MPDU fills the window, and
+the test expects all 80 completions, each with status OK, its own cookie once
+and the SN of its ring position.
+
+The PHY model also checks channel access in every top-level test. It shadows
+the EDCA and EIFS registers that the test writes and tracks when the medium
+last became idle: CCA, its own model of the NAV from the frames it sent, and
+the block's own transmissions and receptions. A PPDU whose request has
+``sifs_start`` clear must start AIFS of its category plus a whole number of
+slots after that point, as the interface specification states. The category
+comes from the TID of the first QoS data MPDU or BlockAckReq. Other frames
+(RTS, management) are held to the shortest AIFS of the four. After an
+erroneous reception EIFS takes the place of AIFS. Only the lower bound is
+checked when the idle time began at reset or at the end of the modelled NAV,
+because the NAV counts whole microseconds. Each such start is logged as a
+``TXOP`` line in ``phy_events.txt``.
+
+Corner cases
+------------
+
+Each corner case of the requirements is a top-level test in both builds. The
+receive tests are checked by the reorder model in ``dv/model/rxcheck.py``,
+which rebuilds every peer PSDU and replays it, and the transmit tests by
+``dv/model/txcheck.py``.
+
+=======================  ==================================================================
+test                     case
+=======================  ==================================================================
+``corner_sn_wrap_rx``    a full receive window from SN 4,040 to 7, with 4,094 to 1 lost on
+                         both sides of the wrap, retried together with SNs 8 to 20 that move
+                         the window
+``corner_sn_wrap_tx``    40 MSDUs from SN 4,070, with the peer losing 4,094, 0 and 3 once,
+                         each retried once with Retry set and completed with one retry
+``corner_bar_past``      SNs 4,080 to 4,095 with 4,082 lost and the rest held, a
+                         BlockAckReq to SN 10 past every held MPDU, then the late 4,082
+                         (old) and SNs 10 to 12
+``corner_eof_pad``       A-MPDUs of 3 and 2 MPDUs and two VHT single MPDUs at the widest
+                         rate of the build, each checked octet by octet from the end of the
+                         last subframe to the padded PSDU length
+``corner_sig_payload``   signature octets in every 4-octet slot of payloads, a planted
+                         delimiter with a good CRC, and one followed by a QoS data header
+                         for another receiver, behind corrupted delimiters and behind good
+                         ones, then retries of the lost MPDUs
+=======================  ==================================================================
+
+Goodput
+-------
+
+The goodput tests saturate AC_BE with 32 A-MPDUs of 10 MPDUs. The testbench
+rings the doorbell 20 MPDUs at a time, so that two to four PPDUs are always
+queued ahead of the completions. The checker takes the mean backoff from the
+gaps between each block ack and the next data PPDU, less AIFS, over at least
+30 gaps, and compares the goodput over whole exchanges with S_max recomputed
+at that backoff. A test whose completions stop for 2,000,000 cycles fails
+there rather than at its watchdog.
+
+Run time
+--------
+
+``run_one.sh`` prints the cycles and wall time of each top-level test and its
+speed in cycles per second, in the verdict line and at the end of
+``run.log``. The testbench helpers (register and table access, host memory,
+air-time and frame functions) are static methods of classes, because a class
+method is compiled once where a module or package task is inlined at every
+call site. This keeps the test dispatch coroutine small enough to compile the
+top level at ``-O2``. ``run_tests.sh`` builds both top levels while the unit
+benches run, then runs the top-level tests longest first, ordered by the
+optional weight in the fourth column of ``dv/top/tests.list``.
+
+Two-block soak
+--------------
+
+The soak testbench in ``dv/loop`` joins a large build, as the access point,
+and a small build, as its client, through a medium model. Each block's PHY
+transmit port feeds the other block's receive port with the air times of the
+reference documents, and each block has its own host-memory model. A block
+sees CCA busy while the other block is on air. A PPDU that starts while the
+other block transmits is heard by neither, as in a collision.
+
+Each host sets up 16 transmit and 16 receive sessions with the other block,
+one per TID from 0 to 15, with starting SNs spread so that several windows
+cross SN 4,095. MSDUs of 64 to 400 octets are written into the session rings
+as room frees up, and every MSDU body carries its host, session and index.
+The access point sends at VHT-MCS 9 and the client at VHT-MCS 8, both with two
+streams at 80 MHz and without A-MSDUs. Each host gives its block 1,000 receive
+buffers, more than 16 windows can hold, so that a held MPDU never costs a
+later one its buffer.
+
+The medium model and the host models plant errors on fixed seeds:
+
+======================  ===================================================================
+error                   rate
+======================  ===================================================================
+bad FCS                 5% of MPDUs, one bit flipped anywhere in the MPDU
+corrupted delimiter     1% of MPDU delimiters, one bit flipped
+lost block ack          2% of block acks, not heard by the originator while CCA stays busy
+SLVERR                  one per 1,000 reads at each host model, on transmit buffer data
+======================  ===================================================================
+
+The MPDU behind a corrupted delimiter is sent intact, so that its reception can
+be checked. SLVERR is given to buffer data reads only, because a descriptor
+read error halts its ring and the host model does not restart rings.
+
+``dv/loop/check_loop_soak.py`` works from the run log, which records every
+queued MSDU, every PSDU as the PHY pulled it, every planted error, and every
+completion with the delivered MPDU. It parses the PSDUs with the reference
+model and checks each delivered MPDU with zlib. It requires that:
+
+* every queued MSDU is completed exactly once at its sender;
+* every MSDU completed as acknowledged is delivered;
+* every delivered MSDU has a good FCS and its exact body, and is delivered once
+  and in queue order within its session;
+* an MSDU reported dropped (retry limit, lifetime or read error) is not
+  delivered after the drop was reported;
+* after each corrupted delimiter, the next MPDU is reported in the block ack
+  that answers the PPDU, in at least 99% of the cases. Every miss is listed
+  with its PSDU offset and cause.
+
+A resync case is left out of the rate when the other block did not hear the
+PPDU, when no MPDU follows the corrupted delimiter, when the block ack takes
+none of the PPDU's MPDUs, or when the next MPDU's SN lies below the block-ack
+window, where it is never acknowledged.
+
+The receive sessions have a hole timeout of 3,000 µs. The run ends once every
+MSDU is completed at its sender and each acknowledged one is delivered, or once
+every MSDU is completed and nothing has been delivered for 1,200,000 cycles, in
+which case the checker reports what is missing. The testbench fails when
+neither host sees a completion for 3,000,000 cycles, and at its cycle
+watchdog. ``loop_smoke`` sends 32 MSDUs each way without errors, and ``loop_soak`` sends 2,500 each way (5,000 in all) with the full
+mix. Both share one build, which ``dv/loop/run_loop.sh`` makes at the default
+C++ optimization in about four minutes. The plusarg ``+traffic=down`` or
+``+traffic=up`` runs one direction only. A one-way run of 2,500 MSDUs with the
+full mix takes about 11,000,000 cycles, and two blocks simulated at about 4,000
+cycles per second on the shared 8-core machine where it was run.
+
+Once the crypto unit is at the top level, half of the soak's sessions will run
+CCMP-128 and a quarter GCMP-256, and the rest will stay unprotected.
 
 Targets
 -------
@@ -58,7 +235,7 @@ block-ack TXSTART after 64 MPDUs of 11,454        640 cycles after receive end  
 octets with CCMP
 saturated AC_BE goodput, worked examples 1, 3     within 1% of S_max at the measured    top-level test
                                                   mean backoff
-error soak over 5,000 MSDUs on 16 sessions        delivered once and in order or        top-level test
+error soak over 5,000 MSDUs on 16 sessions        delivered once and in order or        ``loop_soak``
                                                   reported dropped, resync 99%
 ================================================  ====================================  ======================
 

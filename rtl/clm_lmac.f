@@ -10,4 +10,5 @@
 -F dma/dma.f
 -F stage/stage.f
 -F regs/regs.f
+-F crypto/clm_crypto.f
 -F top/top.f

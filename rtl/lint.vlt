@@ -14,6 +14,9 @@ lint_off -rule UNUSEDSIGNAL -file "*clm_rx_deagg_tables.sv" -match "*session_ent
 // uses only some fields of the delayed word.
 lint_off -rule UNUSEDSIGNAL -file "*clm_rx_deagg_commit.sv" -match "*decision_*"
 lint_off -rule UNUSEDSIGNAL -file "*clm_rx_deagg_commit.sv" -match "*stage_word*"
+// The duplicate cache reads only the address, TID, frame and sequence fields
+// of the MPDU it checks.
+lint_off -rule UNUSEDSIGNAL -file "*clm_rx_deagg_commit.sv" -match "*dup_mpdu*"
 // The resync check reads only the type and protocol bits of frame control.
 lint_off -rule UNUSEDSIGNAL -file "*clm_rx_deagg_scan.sv" -match "*frame_control*"
 // Each unit takes the whole configuration and reads only its own fields.
@@ -23,18 +26,25 @@ lint_off -rule UNUSEDSIGNAL -file "*clm_resp*.sv" -match "*reg_all_cfg*"
 // Host DMA: FIFO levels and ready flags that only the bound checker reads,
 // and packed structures of which each stage uses some fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/clm_dma*.sv"
+// The error counters take only some of the DMA and staging events.
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*host_reg_event*"
 // The register block ignores the AXI4-Lite protection bits.
 lint_off -rule UNUSEDSIGNAL -file "*clm_regs.sv" -match "*host_reg_a?'*"
+// The counter queues cannot fill, because the pipeline takes one event a
+// cycle; their ready flags and levels are watched only by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*clm_regs_count.sv" -match "*_in_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*clm_regs_count.sv" -match "*_level*"
+// The counters take only the station of a transmit session entry written
+// through the table window.
+lint_off -rule UNUSEDSIGNAL -file "*clm_regs.sv" -match "*function variable*"
 
 // Staging: FIFO ready flags and levels that cannot run out by construction,
 // and the pool's held-block flags, are watched only by the bound checker. The
-// pool takes block numbers wider than the small build needs, and the drain
-// reads only the length and skip fields of a header word.
+// pool takes block numbers wider than the small build needs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/stage/clm_stage_*.sv" -match "*_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/stage/clm_stage_*.sv" -match "*_count*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/stage/clm_stage_pool.sv" -match "*agg_stg_free_block*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/stage/clm_stage_pool.sv" -match "*held_q*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/stage/clm_stage_rx.sv" -match "*hdr_s1*"
 // The response generator reads only the Duration of an air-time result and
 // only the fields of the receive-end summary that pick a response.
 lint_off -rule UNUSEDSIGNAL -file "*clm_resp.sv" -match "*at_rsp_rsp*"
@@ -45,15 +55,20 @@ lint_off -rule UNUSEDPARAM -file "*clm_tx_agg_pkg.sv"
 // Transmit aggregator stages take shared structures whole at their ports and
 // each stage reads only the fields it needs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan.sv" -match "Bits of signal are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_record.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_time.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_tables.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_store.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_build.sv" -match "Bits of signal are not used*"
 // The descriptor owner FIFO level is watched only by the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_agg.sv" -match "*owner_fifo_count*"
-// Plan rebuild on a scoreboard merge is not built yet, so the merge port is
-// accepted and ignored.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_agg.sv" -match "*tba_agg_merge_*"
+// A control frame's station index is used for its RA lookup before the framer,
+// which builds the frame from the RA alone.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_framer_seq.sv" -match "*'ctrl_sel'*"
+// The receive event structures of the deaggregator and the reorder engine
+// are exposed for the per-station and error counters, which do not take them yet.
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*dag_reg_rx_event*"
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*ror_reg_event*"
 // Receive reorder: FIFO status that only the bound checker reads, and event,
 // session and step structures of which each stage reads some fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rx_reorder/clm_rx_reorder*.sv"
@@ -70,3 +85,14 @@ lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*ror_dma_release_key*"
 // The first flop of the reset synchronizer is reset asynchronously and
 // clocked, which is the purpose of the cell.
 lint_off -rule SYNCASYNCNET -file "*clm_rst_sync.sv"
+// Crypto: FIFO levels and input-ready flags that only the bound checkers
+// read, because credits keep those FIFOs from filling. The MAC pipeline steps
+// on the busy flag of its AES unit, and the replay counter index already
+// holds the request's TID.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/crypto/clm_crypto_*.sv" -match "*_count'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/crypto/clm_crypto_ctr.sv" -match "*_in_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/crypto/clm_crypto_mac.sv" -match "*aes_done'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/crypto/clm_crypto_keys.sv" -match "*rp_req_q'*"
+// The crypto unit's data, PN and replay ports are held idle until the
+// builder and the drain are connected to it.
+lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*: 'cry_*"

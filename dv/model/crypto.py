@@ -2,7 +2,8 @@
 
 Builds the AAD, nonce and security header of an MPDU and calls
 cryptography's AESCCM and AESGCM, so a payload the block encrypts or decrypts
-can be checked against an independent implementation.
+can be checked against an independent implementation. KeyCache models the key
+slots' generations, transmit PNs and receive replay counters.
 """
 
 import struct
@@ -29,10 +30,32 @@ def parse_security_header(data):
     return pn, data[3] >> 6
 
 
-def aad(header):
-    """AAD of a data MPDU header (HT Control left out)."""
+def is_qos(header):
+    """QoS data subtype of a data frame."""
+    return header[0] & 0x8C == 0x88
+
+
+def four_address(header):
+    return header[1] & fr.FLAG_TO_DS and header[1] & fr.FLAG_FROM_DS
+
+
+def qos_offset(header):
+    return 30 if four_address(header) else 24
+
+
+def header_len(header):
+    """MAC header octets of a data MPDU, HT Control included."""
+    length = 24 + (6 if four_address(header) else 0)
+    if is_qos(header):
+        length += 2 + (4 if header[1] & fr.FLAG_ORDER else 0)
+    return length
+
+
+def aad(header, spp=False):
+    """AAD of a data MPDU header (HT Control left out). The A-MSDU Present
+    bit of QoS Control is kept only for SPP A-MSDU, as the standard requires."""
     fc0, fc1 = header[0], header[1]
-    qos = fc0 == fr.FC_QOS_DATA
+    qos = is_qos(header)
     fc0_masked = fc0 & ~0x70 if (fc0 >> 2) & 3 == 2 else fc0
     fc1_masked = (fc1 & ~0x38) | 0x40
     if qos:
@@ -40,11 +63,10 @@ def aad(header):
     out = bytes([fc0_masked, fc1_masked]) + header[4:22]
     (sc,) = struct.unpack("<H", header[22:24])
     out += struct.pack("<H", sc & 0x000F)
-    if fc1 & fr.FLAG_TO_DS and fc1 & fr.FLAG_FROM_DS:
+    if four_address(header):
         out += header[24:30]
     if qos:
-        qos_offset = 30 if fc1 & fr.FLAG_TO_DS and fc1 & fr.FLAG_FROM_DS else 24
-        out += bytes([header[qos_offset] & 0x0F, 0])
+        out += bytes([header[qos_offset(header)] & (0x8F if spp else 0x0F), 0])
     return out
 
 
@@ -52,7 +74,7 @@ def nonce(cipher, header, pn):
     a2 = header[10:16]
     pn_be = pn.to_bytes(6, "big")
     if cipher == CCMP_128:
-        priority = header[24] & 0x0F if header[0] == fr.FC_QOS_DATA else 0
+        priority = header[qos_offset(header)] & 0x0F if is_qos(header) else 0
         return bytes([priority]) + a2 + pn_be
     return a2 + pn_be
 
@@ -65,26 +87,80 @@ def _engine(cipher, key):
     return AESGCM(key)
 
 
-def protect(cipher, key, header, body, pn, key_id=0):
+def protect(cipher, key, header, body, pn, key_id=0, spp=False):
     """Protected MPDU without FCS: header with Protected set, security
     header, encrypted body and MIC."""
     header = bytearray(header)
     header[1] |= fr.FLAG_PROTECTED
     header = bytes(header)
-    sealed = _engine(cipher, key).encrypt(nonce(cipher, header, pn), bytes(body), aad(header))
+    sealed = _engine(cipher, key).encrypt(nonce(cipher, header, pn), bytes(body), aad(header, spp))
     return header + security_header(pn, key_id) + sealed
 
 
-def unprotect(cipher, key, frame, header_len):
+def unprotect(cipher, key, frame, header_len, spp=False):
     """(pn, key_id, body) of a protected MPDU without FCS. Raises
     cryptography's InvalidTag on a MIC failure."""
     header = frame[:header_len]
     pn, key_id = parse_security_header(frame[header_len:header_len + SECURITY_HEADER_LEN])
     sealed = frame[header_len + SECURITY_HEADER_LEN:]
-    body = _engine(cipher, key).decrypt(nonce(cipher, header, pn), bytes(sealed), aad(header))
+    body = _engine(cipher, key).decrypt(nonce(cipher, header, pn), bytes(sealed), aad(header, spp))
     return pn, key_id, body
 
 
 def overhead(cipher):
     """Octets a protected MPDU adds: security header and MIC."""
     return SECURITY_HEADER_LEN + MIC_LEN[cipher]
+
+
+# Key cache of the crypto unit
+REPLAY_PASS = 0
+REPLAY_REPLAY = 1
+REPLAY_KEY_OLD = 2
+GEN_MOD = 16
+PN_MOD = 1 << 48
+
+
+class KeyCache:
+    """Key slots with their generation, transmit PN and receive replay
+    counters, as the interface specification states them."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.valid = [False] * slots
+        self.gen = [0] * slots
+        self.cipher = [CCMP_128] * slots
+        self.key = [bytes(32)] * slots
+        self.spp = [False] * slots
+        self.tx_pn = [0] * slots
+        self.replay_counter = {}
+
+    def write(self, slot, cipher, key, tx_pn, spp=False, valid=True):
+        """Whole slot write: the generation steps and the slot's replay
+        counters restart at zero."""
+        if slot >= self.slots:
+            return
+        self.valid[slot] = valid
+        self.gen[slot] = (self.gen[slot] + 1) % GEN_MOD
+        self.cipher[slot] = cipher
+        self.key[slot] = key
+        self.spp[slot] = spp
+        self.tx_pn[slot] = tx_pn
+        for tid in range(16):
+            self.replay_counter[(slot, tid)] = 0
+
+    def take_pn(self, slot):
+        """(valid, generation, PN); the slot's PN steps when it is valid."""
+        if slot >= self.slots or not self.valid[slot]:
+            return False, self.gen[slot] if slot < self.slots else 0, None
+        pn = self.tx_pn[slot]
+        self.tx_pn[slot] = (pn + 1) % PN_MOD
+        return True, self.gen[slot], pn
+
+    def replay(self, slot, tid, gen, pn):
+        """Replay check; the counter moves only on a pass."""
+        if slot >= self.slots or not self.valid[slot] or self.gen[slot] != gen:
+            return REPLAY_KEY_OLD
+        if pn > self.replay_counter[(slot, tid)]:
+            self.replay_counter[(slot, tid)] = pn
+            return REPLAY_PASS
+        return REPLAY_REPLAY

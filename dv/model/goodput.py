@@ -6,6 +6,7 @@ from . import tbfiles as tf
 
 AIFSN = 2
 MSDU_LEN = 1500
+MIN_BACKOFFS = 30
 SLIDE_PSDU = {1: 76200, 3: 15400}
 SLIDE_S_MAX = {1: 896.73, 3: 198.84}
 
@@ -42,6 +43,11 @@ def check(out_dir, example):
             continue
         gap = data[k].preamble_cycle - ends[k - 1]
         backoffs.append((gap - aifs) / at.SLOT_CYC)
+    if len(backoffs) < MIN_BACKOFFS:
+        print(f"goodput: ERROR backoff measured after {len(backoffs)} data PPDUs, "
+              f"at least {MIN_BACKOFFS} needed")
+        print(f"FAIL check_goodput_ex{example}")
+        return 1
     mean_backoff = sum(backoffs) / len(backoffs)
 
     # Goodput over whole exchanges after the first
@@ -57,7 +63,7 @@ def check(out_dir, example):
     s_max = at.s_max_mbps(MSDU_LEN, msdus_per_mpdu, 10, t_data, t_back, mean_backoff, AIFSN)
     slide = at.s_max_mbps(MSDU_LEN, msdus_per_mpdu, 10, t_data, t_back, 7.5, AIFSN)
     error = abs(measured - s_max) / s_max
-    print(f"goodput: {len(data)} PPDUs, mean backoff {mean_backoff:.2f} slots")
+    print(f"goodput: {len(data)} PPDUs, mean backoff {mean_backoff:.2f} slots over {len(backoffs)} gaps")
     print(f"goodput: measured {measured:.2f} Mb/s, S_max {s_max:.2f} Mb/s at the measured backoff, "
           f"{slide:.2f} at 7.5 (slides {SLIDE_S_MAX[example]})")
     print(f"goodput: difference {100 * error:.2f}%, limit 1%")

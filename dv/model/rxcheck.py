@@ -12,6 +12,9 @@ FLAG_BAD_FCS = 1
 FLAG_BAD_DELIM = 2
 FLAG_FAKE_DELIM = 4
 FAKE_DELIM_OFFSET = 36
+FLAG_FAKE_HEADER = 8
+FLAG_SIG_FILL = 16
+DECOY_RA = bytes.fromhex("020000009999")
 RESPONSE_BOUND = 640
 
 
@@ -23,6 +26,15 @@ def rebuild(rate, mpdus, mac, peer):
                                   bytes((seed + k) & 0xFF for k in range(body_len))))
         if flags & FLAG_FAKE_DELIM:
             frame[FAKE_DELIM_OFFSET:FAKE_DELIM_OFFSET + 4] = fr.delimiter(64)
+        start = FAKE_DELIM_OFFSET + 4
+        if flags & FLAG_FAKE_HEADER:
+            frame[start:start + 10] = bytes([0x88, 0, 0, 0]) + DECOY_RA
+            start += 12
+        if flags & FLAG_SIG_FILL:
+            for k in range(start, len(frame) - 4):
+                if k % 4 == 3:
+                    frame[k] = fr.DELIM_SIGNATURE
+        if flags & (FLAG_FAKE_DELIM | FLAG_FAKE_HEADER | FLAG_SIG_FILL):
             frame = bytearray(fr.add_fcs(bytes(frame[:-4])))
         if flags & FLAG_BAD_FCS:
             frame[-1] ^= 0xFF

@@ -32,8 +32,53 @@ def known_answer():
     check("encrypted MPDU", frame[24:].hex(), want.hex())
 
 
+def four_address_and_spp():
+    """QoS Control sits after A4 in a four-address frame, and SPP A-MSDU
+    keeps the A-MSDU Present bit in the AAD."""
+    print("four-address QoS data and SPP A-MSDU")
+    header = bytearray(fr.qos_data_header("02:00:00:00:00:02", "02:00:00:00:00:01",
+                                          "02:00:00:00:00:03", 9, tid=6, amsdu=True))
+    header[1] |= fr.FLAG_TO_DS | fr.FLAG_FROM_DS
+    header[24:24] = fr.mac("02:00:00:00:00:04")
+    header = bytes(header)
+    check("header length", crypto.header_len(header), 32)
+    check("nonce priority", crypto.nonce(crypto.CCMP_128, header, 1)[0], 6)
+    check("AAD length", len(crypto.aad(header)), 30)
+    check("QoS Control in the AAD", crypto.aad(header)[28], 6)
+    check("SPP keeps A-MSDU Present", crypto.aad(header, spp=True)[28], 0x86)
+    key = bytes(16)
+    frame = crypto.protect(crypto.CCMP_128, key, header, b"body", pn=3, spp=True)
+    try:
+        crypto.unprotect(crypto.CCMP_128, key, frame, 32)
+        check("SPP and non-SPP differ", False, True)
+    except InvalidTag:
+        check("SPP and non-SPP differ", True, True)
+
+
+def key_cache():
+    """Generation, PN allocation and replay counters."""
+    print("key cache")
+    cache = crypto.KeyCache(4)
+    check("no key", cache.take_pn(2), (False, 0, None))
+    cache.write(2, crypto.GCMP_256, bytes(32), tx_pn=7)
+    check("first take", cache.take_pn(2), (True, 1, 7))
+    check("second take", cache.take_pn(2), (True, 1, 8))
+    check("replay pass", cache.replay(2, 3, 1, 100), crypto.REPLAY_PASS)
+    check("replay equal", cache.replay(2, 3, 1, 100), crypto.REPLAY_REPLAY)
+    check("replay lower", cache.replay(2, 3, 1, 99), crypto.REPLAY_REPLAY)
+    check("counter unchanged", cache.replay(2, 3, 1, 101), crypto.REPLAY_PASS)
+    check("other TID", cache.replay(2, 4, 1, 50), crypto.REPLAY_PASS)
+    check("old generation", cache.replay(2, 3, 0, 500), crypto.REPLAY_KEY_OLD)
+    cache.write(2, crypto.CCMP_128, bytes(16), tx_pn=1)
+    check("rewrite steps the generation", cache.take_pn(2), (True, 2, 1))
+    check("rewrite clears the counters", cache.replay(2, 3, 2, 1), crypto.REPLAY_PASS)
+    check("outside the cache", cache.replay(9, 0, 0, 1), crypto.REPLAY_KEY_OLD)
+
+
 def main():
     known_answer()
+    four_address_and_spp()
+    key_cache()
     header = fr.qos_data_header("02:00:00:00:00:02", "02:00:00:00:00:01", "02:00:00:00:00:01", 77,
                                 tid=3, retry=True, amsdu=True)
     body = bytes(range(256)) * 3

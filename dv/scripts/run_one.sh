@@ -22,6 +22,12 @@ if [[ $name == py_* ]]; then
   exit
 fi
 
+# Two-block loopback tests build and run from their own script
+if [[ $name == loop_* ]]; then
+  dv/loop/run_loop.sh "$build" "$name"
+  exit
+fi
+
 # Build the top level of one configuration
 if [[ $name == top_build_* ]]; then
   cfg=${name#top_build_}
@@ -29,7 +35,7 @@ if [[ $name == top_build_* ]]; then
   [ "$cfg" = small ] && small=1
   if verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique \
       -f dv/top/tb.f --top-module tb_top -GSMALL_BUILD=$small -Mdir "$out/obj" -o sim \
-      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+      -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
       >"$out/build.log" 2>&1; then
     finish PASS
   else
@@ -49,13 +55,27 @@ if [[ $name == top_* ]]; then
     finish FAIL "no top build for $cfg"
     exit
   fi
+  start=$(date +%s.%N)
   "$bin" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +test="$test" +out="$out" \
     >"$out/run.log" 2>&1
   rc=$?
-  if [ -f "dv/top/check_$test.py" ] && [ $rc -eq 0 ]; then
+  # Report simulation speed from the last cycle stamp and the CPU time of the log
+  speed=$(awk -v start="$start" -v stop="$(date +%s.%N)" '
+    match($0, /^\[[0-9]+\] [^%]/) { last = substr($0, 2, RLENGTH - 4) }
+    /^- Verilator: cpu / { cpu = $4 }
+    END { t = stop - start; if (cpu == "") cpu = t; rate = (cpu > 0) ? last / cpu : 0
+          printf "%d cycles in %.1f s, %.1f s CPU, %d cycles/s", last, t, cpu, rate }
+  ' "$out/run.log")
+  echo "run: $speed" >>"$out/run.log"
+  # The checker runs after a failed simulation too, for its figures
+  if [ -f "dv/top/check_$test.py" ]; then
     python3 "dv/top/check_$test.py" "$out" >>"$out/run.log" 2>&1 || rc=1
   fi
-  if [ $rc -eq 0 ] && grep -q '^PASS' "$out/run.log"; then finish PASS; else finish FAIL "see $out/run.log"; fi
+  if [ $rc -eq 0 ] && grep -q '^PASS' "$out/run.log"; then
+    finish PASS "$speed"
+  else
+    finish FAIL "see $out/run.log, $speed"
+  fi
   exit
 fi
 

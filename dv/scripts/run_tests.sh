@@ -11,20 +11,36 @@ units=$(ls dv/unit/*/tb.f 2>/dev/null | xargs -r -n1 dirname | xargs -r -n1 base
 pys=$(ls dv/model/test_*.py 2>/dev/null | sed 's|dv/model/test_\(.*\)\.py|py_\1|')
 tops=""
 if [ -f dv/top/tests.list ]; then
-  for cfg in large small; do
-    tops="$tops $(awk -v c="$cfg" '!/^#/ && NF && ($3 == "" || $3 == c || $3 == "both") {print "top_" c "_" $1}' dv/top/tests.list)"
-  done
+  # Longest first: the optional fourth column is a run-time weight
+  tops=$(awk '!/^#/ && NF {
+      for (i = 0; i < 2; i++) {
+        c = i ? "small" : "large"
+        if ($3 == "" || $3 == c || $3 == "both") print ($4 == "" ? 0 : $4), "top_" c "_" $1
+      }
+    }' dv/top/tests.list | sort -k1,1nr -s | awk '{print $2}')
 fi
 
-# Build the top level once per configuration, then run everything
+loops=$(awk '!/^#/ && NF {print "loop_" $1}' dv/loop/tests.list 2>/dev/null)
+
+run_list() {
+  grep -v '^$' | xargs -r -P "$1" -I{} dv/scripts/run_one.sh "$build" {} | tee -a "$results"
+}
+
+# The two top builds take two cores each, then their tests take every core.
+# Unit benches, model tests and loopback tests share the other cores meanwhile.
 results=$build/results.txt
 : >"$results"
 if [ -n "${tops// /}" ]; then
-  printf '%s\n' top_build_large top_build_small |
-    xargs -P 2 -I{} dv/scripts/run_one.sh "$build" {} | tee -a "$results"
+  (
+    printf '%s\n' top_build_large top_build_small | run_list 2
+    printf '%s\n' $tops | run_list "$jobs"
+  ) &
+  side=$((jobs > 5 ? jobs - 4 : 1))
+else
+  side=$jobs
 fi
-printf '%s\n' $units $pys $tops | grep -v '^$' |
-  xargs -P "$jobs" -I{} dv/scripts/run_one.sh "$build" {} | tee -a "$results"
+printf '%s\n' $loops $units $pys | run_list "$side"
+wait
 
 # Summarize against the known-failure list
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk 'NF {print $1}')

@@ -69,27 +69,50 @@ module tb_axi_mem
     return addr >> $clog2(BEAT_BYTES);
   endfunction
 
+  // Byte access for the testbench. The bodies are static methods, because a
+  // class method is compiled once and a module function is inlined at every
+  // call site.
+  class memory_access;
+    static function automatic logic [7:0] peek_byte(input logic [AXI_ADDR_W-1:0] addr);
+      logic [AXI_DATA_W-1:0] word;
+      word = words.exists(word_of(addr)) ? words[word_of(addr)] : '0;
+      return word[8*(addr%BEAT_BYTES)+:8];
+    endfunction
+
+    static function automatic void poke_byte(input logic [AXI_ADDR_W-1:0] addr,
+                                             input logic [7:0] value);
+      logic [AXI_DATA_W-1:0] word;
+      word = words.exists(word_of(addr)) ? words[word_of(addr)] : '0;
+      word[8*(addr%BEAT_BYTES)+:8] = value;
+      words[word_of(addr)] = word;
+    endfunction
+
+    static function automatic void poke_word32(input logic [AXI_ADDR_W-1:0] addr,
+                                               input logic [31:0] value);
+      for (int i = 0; i < 4; i++) poke_byte(addr + i, value[8*i+:8]);
+    endfunction
+
+    static function automatic logic [31:0] peek_word32(input logic [AXI_ADDR_W-1:0] addr);
+      logic [31:0] value;
+      for (int i = 0; i < 4; i++) value[8*i+:8] = peek_byte(addr + i);
+      return value;
+    endfunction
+  endclass
+
   function automatic logic [7:0] peek_byte(input logic [AXI_ADDR_W-1:0] addr);
-    logic [AXI_DATA_W-1:0] word;
-    word = words.exists(word_of(addr)) ? words[word_of(addr)] : '0;
-    return word[8*(addr%BEAT_BYTES)+:8];
+    return memory_access::peek_byte(addr);
   endfunction
 
   function automatic void poke_byte(input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] value);
-    logic [AXI_DATA_W-1:0] word;
-    word = words.exists(word_of(addr)) ? words[word_of(addr)] : '0;
-    word[8*(addr%BEAT_BYTES)+:8] = value;
-    words[word_of(addr)] = word;
+    memory_access::poke_byte(addr, value);
   endfunction
 
   function automatic void poke_word32(input logic [AXI_ADDR_W-1:0] addr, input logic [31:0] value);
-    for (int i = 0; i < 4; i++) poke_byte(addr + i, value[8*i+:8]);
+    memory_access::poke_word32(addr, value);
   endfunction
 
   function automatic logic [31:0] peek_word32(input logic [AXI_ADDR_W-1:0] addr);
-    logic [31:0] value;
-    for (int i = 0; i < 4; i++) value[8*i+:8] = peek_byte(addr + i);
-    return value;
+    return memory_access::peek_word32(addr);
   endfunction
 
   function automatic void set_error_range(input logic [AXI_ADDR_W-1:0] lo,

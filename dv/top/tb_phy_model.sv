@@ -44,6 +44,7 @@ module tb_phy_model
   int unsigned        corrupt_response_percent = 0;
   int unsigned        cca_external = 0;
   bit                 collide_next = 1'b0;
+  int unsigned        peer_drop_sns                     [ $];
 
   // Peer recipient scoreboard per TID
   logic        [11:0] peer_win_start                    [16];
@@ -80,8 +81,6 @@ module tb_phy_model
   int unsigned        tx_beats_total;
   int unsigned        tx_beats_taken;
   bit                 tx_valid_prev = 1'b0;
-
-  semaphore           air = new(1);
 
   function automatic void fail(input string what);
     errors++;
@@ -141,17 +140,251 @@ module tb_phy_model
   always_ff @(posedge clk) cycle <= cycle + 1;
   assign phy_mac_cca_busy = rx_active || (cca_external != 0);
 
-  // Receive a PPDU from the peer. Beats follow the air rate unless fast is
+  // Medium as the block must see it, for the TXOP start rule
+  localparam int unsigned SLOT_ALIGN_TOL_CYC = 32;
+  localparam int unsigned CTS_MIN_CYC = NONHT_PREAMBLE_CYC + 4 * CYC_PER_US;
+  localparam logic [15:0] REG_EIFS = 16'h0130;
+  localparam logic [15:0] REG_EDCA_BK = 16'h0140;
+
+  typedef enum logic [1:0] {
+    IDLE_FROM_BUSY,
+    IDLE_FROM_RESET,
+    IDLE_FROM_NAV
+  } idle_kind_e;
+
+  logic        [3:0] aifsn                   [4];
+  int unsigned       eifs_us;
+  longint            medium_idle_since = 0;
+  bit                idle_after_reset = 1'b1;
+  longint            nav_end = 0;
+  bit                nav_by_rts = 1'b0;
+  longint            rts_deadline = 0;
+  bit                eifs_due = 1'b0;
+  bit                txop_check_due = 1'b0;
+  longint            txop_gap;
+  idle_kind_e        txop_idle_kind;
+  bit                txop_eifs;
+
+  function automatic void edca_defaults();
+    aifsn[AC_BK] = 4'd7;
+    aifsn[AC_BE] = 4'd3;
+    aifsn[AC_VI] = 4'd2;
+    aifsn[AC_VO] = 4'd2;
+    eifs_us = 94;
+  endfunction
+
+  // Shadow the EDCA registers the test programmed
+  function automatic void note_register(input logic [15:0] addr, input logic [31:0] data);
+    if (addr >= REG_EDCA_BK && addr <= REG_EDCA_BK + 16'd12 && addr[1:0] == 2'b00) begin
+      aifsn[(addr-REG_EDCA_BK)>>2] = data[3:0];
+    end else if (addr == REG_EIFS) begin
+      eifs_us = int'(data[15:0]);
+    end
+  endfunction
+
+  function automatic int unsigned aifs_cycles(input int ac);
+    return SIFS_CYC + int'(aifsn[ac]) * SLOT_CYC;
+  endfunction
+
+  // Category of a QoS data frame or BlockAckReq at offset, or -1
+  function automatic int frame_category(input octets_t psdu, input int unsigned offset,
+                                        input int unsigned length);
+    logic [3:0] tid;
+    if (length >= 26 && psdu[offset] == 8'h88) tid = psdu[offset+24][3:0];
+    else if (length >= 18 && psdu[offset] == 8'h84) tid = psdu[offset+17][7:4];
+    else return -1;
+    case (tid[2:0])
+      3'd1, 3'd2: return AC_BK;
+      3'd0, 3'd3: return AC_BE;
+      3'd4, 3'd5: return AC_VI;
+      default: return AC_VO;
+    endcase
+  endfunction
+
+  // Category of the first MPDU of the PSDU just sent
+  function automatic int psdu_category();
+    int unsigned pos;
+    if (tx_vector.rate.format == FMT_NON_HT) return frame_category(tx_psdu, 0, tx_psdu.size());
+    pos = 0;
+    while (pos + 4 <= tx_psdu.size()) begin
+      int unsigned length;
+      length = int'({tx_psdu[pos+1], tx_psdu[pos]} >> 2);
+      if (length != 0) return frame_category(tx_psdu, pos + 4, length);
+      pos += 4;
+    end
+    return -1;
+  endfunction
+
+  // NAV from one good frame of the peer to another receiver
+  function automatic void note_one_frame(input octets_t psdu, input int unsigned offset,
+                                         input int unsigned length, input longint end_cycle);
+    longint nav_until;
+    if (length < 14 || !fcs_good(psdu, offset, length)) return;
+    if (get_addr(psdu, offset + 4) == mac_addr) return;
+    if (psdu[offset] == 8'hE4) begin
+      nav_end = end_cycle;
+      nav_by_rts = 1'b0;
+      return;
+    end
+    if (get16(psdu, offset + 2) & 16'h8000) return;
+    nav_until = end_cycle + longint'(get16(psdu, offset + 2)) * CYC_PER_US;
+    if (nav_until > nav_end) begin
+      nav_end = nav_until;
+      nav_by_rts = (psdu[offset] == 8'hB4);
+      rts_deadline = end_cycle + 2 * SIFS_CYC + CTS_MIN_CYC + 2 * SLOT_CYC;
+    end
+  endfunction
+
+  // NAV and EIFS from one PSDU the peer sent
+  function automatic void note_reception(input phy_rate_t rate, input octets_t psdu,
+                                         input rxend_error_e error_code);
+    int unsigned pos;
+    eifs_due = (error_code != RXEND_OK);
+    if (error_code != RXEND_OK) return;
+    if (rate.format == FMT_NON_HT) begin
+      note_one_frame(psdu, 0, psdu.size(), last_rxend_cycle);
+      return;
+    end
+    pos = 0;
+    while (pos + 4 <= psdu.size()) begin
+      logic [31:0] word;
+      int unsigned length;
+      for (int i = 0; i < 4; i++) word[8*i+:8] = psdu[pos+i];
+      length = int'(word[15:2]);
+      if (word[31:24] != DELIM_SIGNATURE || word[23:16] != crc8(
+              word[15:0]
+          ) || pos + 4 + length > psdu.size()) begin
+        pos += 4;
+        continue;
+      end
+      if (length != 0) note_one_frame(psdu, pos + 4, length, last_rxend_cycle);
+      pos += 4 + ((length + 3) & ~32'd3);
+    end
+  endfunction
+
+  // Track when the medium last became idle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      edca_defaults();
+      medium_idle_since = cycle + 1;
+      idle_after_reset = 1'b1;
+      nav_end = 0;
+      nav_by_rts = 1'b0;
+      eifs_due = 1'b0;
+      txop_check_due = 1'b0;
+    end else begin
+      if (nav_by_rts && cycle >= rts_deadline) begin
+        if (rts_deadline < nav_end) nav_end = rts_deadline;
+        nav_by_rts = 1'b0;
+      end
+      if (phy_mac_cca_busy || tx_active) begin
+        medium_idle_since = cycle + 1;
+        idle_after_reset  = 1'b0;
+      end
+    end
+  end
+
+  // Note a start outside SIFS: the gap from the medium going idle. The NAV
+  // counts whole microseconds, so its end is taken one microsecond early.
+  function automatic void note_txop_start(input longint preamble_start);
+    longint idle_at;
+    idle_at = medium_idle_since;
+    txop_idle_kind = idle_after_reset ? IDLE_FROM_RESET : IDLE_FROM_BUSY;
+    if (nav_end - longint'(CYC_PER_US) > idle_at) begin
+      idle_at = nav_end - longint'(CYC_PER_US);
+      txop_idle_kind = IDLE_FROM_NAV;
+    end
+    txop_gap = preamble_start - idle_at;
+    txop_eifs = eifs_due;
+    eifs_due = 1'b0;
+    txop_check_due = 1'b1;
+  endfunction
+
+  // A TXOP starts no earlier than AIFS of its category (EIFS after an
+  // erroneous reception) plus whole slots after the medium went idle
+  function automatic void check_txop_start();
+    int ac;
+    longint ifs;
+    longint offset;
+    string what;
+    txop_check_due = 1'b0;
+    ac = psdu_category();
+    if (ac >= 0) begin
+      ifs  = aifs_cycles(ac);
+      what = $sformatf("AIFS of AC %0d (AIFSN %0d)", ac, aifsn[ac]);
+    end else begin
+      ifs = aifs_cycles(0);
+      for (int c = 1; c < 4; c++) if (aifs_cycles(c) < ifs) ifs = aifs_cycles(c);
+      what = "the shortest AIFS";
+    end
+    if (txop_eifs) begin
+      ifs  = longint'(eifs_us) * CYC_PER_US;
+      what = $sformatf("EIFS (%0d us)", eifs_us);
+    end
+    note($sformatf(
+         "TXOP %0d %0d %0d %0d %0d", psdus_sent, tx_preamble_start, txop_gap, ifs, txop_idle_kind));
+    if (txop_gap < ifs) begin
+      fail($sformatf(
+           "PSDU %0d starts a TXOP %0d cycles after the medium went idle, before %s (%0d cycles)",
+           psdus_sent,
+           txop_gap,
+           what,
+           ifs
+           ));
+      return;
+    end
+    if (txop_idle_kind != IDLE_FROM_BUSY) return;
+    offset = (txop_gap - longint'(SIFS_CYC)) % longint'(SLOT_CYC);
+    if (txop_eifs && offset > SLOT_ALIGN_TOL_CYC) offset = (txop_gap - ifs) % longint'(SLOT_CYC);
+    if (offset > SLOT_ALIGN_TOL_CYC) begin
+      fail($sformatf(
+           "PSDU %0d starts a TXOP %0d cycles after the medium went idle, %0d cycles off a slot boundary",
+           psdus_sent,
+           txop_gap,
+           offset
+           ));
+      return;
+    end
+  endfunction
+
+  // Peer PPDUs queue here and one driver process sends them in order.
+  // Callers only post a request and wait, because a module task is inlined at
+  // every call site and the nonblocking assignments of each copy cost time
+  // in every cycle.
+  typedef struct {
+    phy_rate_t         rate;
+    octets_t           psdu;
+    bit                fast;
+    int                error_octet;
+    rxend_error_e      error_code;
+    logic signed [7:0] rssi;
+  } rx_request_t;
+
+  rx_request_t rx_request_q[$];
+  int unsigned rx_requests_posted = 0;
+  int unsigned rx_requests_taken = 0;
+  int unsigned rx_requests_done = 0;
+
+  // Drive one PPDU from the peer. Beats follow the air rate unless fast is
   // set. A nonzero error_code ends the reception after error_octet octets.
-  task automatic send_ppdu(input phy_rate_t rate, input octets_t psdu, input bit fast = 1'b0,
-                           input int error_octet = -1, input rxend_error_e error_code = RXEND_OK,
-                           input logic signed [7:0] rssi = -8'sd40);
+  task automatic drive_ppdu(input rx_request_t request);
+    phy_rate_t rate;
+    octets_t psdu;
+    bit fast;
+    int error_octet;
+    rxend_error_e error_code;
+    logic signed [7:0] rssi;
     longint start;
     longint data_start;
     longint end_cycle;
     int unsigned beats;
     int unsigned sent_octets;
-    air.get(1);
+    rate = request.rate;
+    psdu = request.psdu;
+    fast = request.fast;
+    error_octet = request.error_octet;
+    error_code = request.error_code;
+    rssi = request.rssi;
     @(posedge clk);
     start = cycle;
     rx_active = 1'b1;
@@ -160,6 +393,7 @@ module tb_phy_model
     repeat (preamble_cycles(rate) - 1) @(posedge clk);
     phy_mac_rxvector <= '{rate: rate, psdu_length: PSDU_LEN_W'(psdu.size()), rssi: rssi};
     phy_mac_rxstart  <= 1'b1;
+    nav_by_rts = 1'b0;
     @(posedge clk);
     phy_mac_rxstart <= 1'b0;
     beats = (psdu.size() + 7) / 8;
@@ -205,8 +439,32 @@ module tb_phy_model
          psdu.size(),
          error_code == RXEND_OK ? psdu.size() : sent_octets
          ));
-    air.put(1);
+    note_reception(rate, psdu, error_code);
   endtask
+
+  // Send a PPDU from the peer and return at its receive end
+  task automatic send_ppdu(input phy_rate_t rate, input octets_t psdu, input bit fast = 1'b0,
+                           input int error_octet = -1, input rxend_error_e error_code = RXEND_OK,
+                           input logic signed [7:0] rssi = -8'sd40);
+    int unsigned ticket;
+    ticket = rx_requests_posted;
+    rx_request_q.push_back('{rate: rate, psdu: psdu, fast: fast, error_octet: error_octet,
+                           error_code: error_code, rssi: rssi});
+    rx_requests_posted++;
+    wait (rx_requests_done > ticket);
+  endtask
+
+  // Serve peer PPDUs in order
+  initial begin : rx_driver
+    forever begin
+      rx_request_t request;
+      wait (rx_requests_posted != rx_requests_taken);
+      request = rx_request_q.pop_front();
+      rx_requests_taken++;
+      drive_ppdu(request);
+      rx_requests_done++;
+    end
+  end
 
   // Record one transmitted PSDU
   function automatic void record_psdu();
@@ -290,6 +548,17 @@ module tb_phy_model
           if (peer_fd != 0) begin
             $fwrite(peer_fd, "MPDU %0d %0d %0d %0d %h %0d %0d\n", psdus_sent, pos + 4, length,
                     good, tx_psdu[pos+4], tid, sn);
+          end
+          // Lose each listed SN once, as if its FCS were bad
+          if (good && tx_psdu[pos+4] == 8'h88) begin
+            foreach (peer_drop_sns[k]) begin
+              if (peer_drop_sns[k] == int'(sn)) begin
+                peer_drop_sns.delete(k);
+                good = 1'b0;
+                note($sformatf("PEER_DROP %0d %0d", psdus_sent, sn));
+                break;
+              end
+            end
           end
           if (good && get_addr(tx_psdu, pos + 4 + 4) == peer_addr) begin
             peer_mpdus_good++;
@@ -412,6 +681,7 @@ module tb_phy_model
               end
             end else begin
               tx_preamble_start = cycle + 1;
+              note_txop_start(tx_preamble_start);
             end
             if (tx_vector.psdu_length == 0) fail("transmit start with a zero PSDU length");
             tx_data_start = tx_preamble_start + preamble_cycles(tx_vector.rate);
@@ -480,6 +750,7 @@ module tb_phy_model
             last_txend_cycle = cycle + 1;
             note($sformatf("TXEND %0d %0d", cycle + 1, tx_vector.psdu_length));
             record_psdu();
+            if (txop_check_due) check_txop_start();
             psdus_sent++;
             tx_active = 1'b0;
             tx_state  = TX_IDLE;

@@ -183,6 +183,28 @@ localparam int unsigned FLAG_BAD_DELIM = 2;
 localparam int unsigned FLAG_FAKE_DELIM = 4;
 localparam int unsigned FAKE_DELIM_OFFSET = 36;
 
+// More decoys: 8 a QoS data header for another receiver behind the planted
+// delimiter, 16 the signature in every 4-octet slot of the rest of the body
+localparam int unsigned FLAG_FAKE_HEADER = 8;
+localparam int unsigned FLAG_SIG_FILL = 16;
+localparam logic [47:0] DECOY_RA = 48'h99_99_00_00_00_02;
+
+function automatic void plant_decoys(ref octets_t mpdu, input int unsigned flags);
+  int unsigned from;
+  from = FAKE_DELIM_OFFSET + 4;
+  if ((flags & FLAG_FAKE_HEADER) != 0) begin
+    mpdu[from]   = 8'h88;
+    mpdu[from+1] = 8'h00;
+    mpdu[from+2] = 8'h00;
+    mpdu[from+3] = 8'h00;
+    for (int k = 0; k < 6; k++) mpdu[from+4+k] = DECOY_RA[8*k+:8];
+    from += 12;
+  end
+  if ((flags & FLAG_SIG_FILL) != 0) begin
+    for (int k = from; k + 4 < mpdu.size(); k++) if (k % 4 == 3) mpdu[k] = DELIM_SIGNATURE;
+  end
+endfunction
+
 task automatic build_rx_psdu(input phy_rate_t rate, input int unsigned sns[$],
                              input int unsigned flags[$], input int unsigned min_len,
                              input int unsigned max_len, output octets_t psdu,
@@ -204,6 +226,9 @@ task automatic build_rx_psdu(input phy_rate_t rate, input int unsigned sns[$],
       logic [31:0] fake;
       fake = delimiter(64, 1'b0);
       for (int k = 0; k < 4; k++) mpdu[FAKE_DELIM_OFFSET+k] = fake[8*k+:8];
+    end
+    if ((flags[i] & (FLAG_FAKE_HEADER | FLAG_SIG_FILL)) != 0) plant_decoys(mpdu, flags[i]);
+    if ((flags[i] & (FLAG_FAKE_DELIM | FLAG_FAKE_HEADER | FLAG_SIG_FILL)) != 0) begin
       repeat (4) void'(mpdu.pop_back());
       append_fcs(mpdu);
     end
@@ -623,6 +648,8 @@ task automatic test_tx_mgmt();
   u_phy.lost_response_percent = 100;
   reg_write(ring_host_reg(AC_VO), 32'd2);
   wait_psdus(2, 400000, "second management frame");
+  // The peer decides on its ACK in the cycle of the transmit end, so keep the loss on past it
+  repeat (16) @(posedge clk);
   u_phy.lost_response_percent = 0;
   wait_completions(TX_CPL_BASE, 2, 800000, "second management completion");
   for (int i = 0; i < 2; i++) begin
@@ -697,7 +724,8 @@ task automatic test_rready_heavy();
   u_mem.ready_percent = 100;
   reg_write(ring_host_reg(4), 32'd64);
   wait_psdus(1, 600000, "A-MPDU");
-  wait_completions(TX_CPL_BASE, 64, 400000, "transmit completions");
+  // The first PSDU is the RTS, and the small build's A-MPDU takes about 1,150 us after it
+  wait_completions(TX_CPL_BASE, 64, 600000, "transmit completions");
   progress($sformatf(
            "%0d reads, at most %0d outstanding", u_mem.reads_taken, u_mem.max_outstanding_reads));
 endtask
@@ -738,14 +766,18 @@ task automatic test_ba_latency();
   wait_completions(RX_CPL_BASE, 64, 2000000, "receive completions");
 endtask
 
-// Saturated AC_BE goodput of a worked example
+// Saturated AC_BE goodput of a worked example. The session uses TID 0, so it contends as AC_BE
+// and each PPDU starts its own TXOP.
+localparam logic [3:0] GOODPUT_TID = 4'd0;
+
 task automatic test_goodput(input int unsigned example);
   phy_rate_t rate;
   int unsigned msdus_per_mpdu;
   int unsigned ppdus;
   int unsigned total;
+  int unsigned queued;
   int fd;
-  ppdus = 4;
+  ppdus = 32;
   if (example == 1) begin
     rate = vht_rate(9, 3, BW_80, 1'b1, 1'b1);
     msdus_per_mpdu = 5;
@@ -754,7 +786,7 @@ task automatic test_goodput(input int unsigned example);
     msdus_per_mpdu = 1;
   end
   total = ppdus * 10 * msdus_per_mpdu;
-  watchdog_cycles = 6000000;
+  watchdog_cycles = 16000000;
   apply_reset($urandom_range(40, 8));
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
   reg_write(REG_MAX_MPDUS, 32'd10);
@@ -762,26 +794,52 @@ task automatic test_goodput(input int unsigned example);
   reg_write(REG_BASIC_RATES, 32'hFF);
   station_setup(1, u_phy.peer_addr, rate, msdus_per_mpdu > 1 ? MAX_MPDU_7991 : MAX_MPDU_3895,
                 msdus_per_mpdu > 1);
-  tx_session_setup(0, 1, TX_TID, 12'd0);
+  tx_session_setup(0, 1, GOODPUT_TID, 12'd0);
   ring_setup(4, TX_RING_BASE, 12);
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 12);
-  u_phy.peer_open_session(TX_TID, 12'd0);
+  u_phy.peer_open_session(GOODPUT_TID, 12'd0);
   for (int i = 0; i < total; i++) begin
     tx_desc_t desc;
-    desc = make_desc(1, TX_TID, TX_BUF_BASE + AXI_ADDR_W'(i) * 'h800, 1500, 32'hB0_0000 + i, 1'b1);
+    desc = make_desc(1, GOODPUT_TID, TX_BUF_BASE + AXI_ADDR_W'(i) * 'h800, 1500, 32'hB0_0000 + i,
+                     1'b1);
     write_desc(TX_RING_BASE, 12, i, desc);
   end
   fd = $fopen({out_dir, "/goodput.txt"}, "w");
   $fwrite(fd, "example %0d msdus %0d per_mpdu %0d rate %h\n", example, total, msdus_per_mpdu, rate);
   $fclose(fd);
-  progress($sformatf("ring the doorbell for %0d MSDUs of 1,500 octets", total));
-  reg_write(ring_host_reg(4), 32'(total));
-  wait_completions(TX_CPL_BASE, total, 4000000, "transmit completions");
+  progress($sformatf("queue %0d MSDUs of 1,500 octets, four PPDUs ahead", total));
+
+  // Keep two to four PPDUs queued ahead of the completions, one per MPDU
+  queued = 40;
+  reg_write(ring_host_reg(4), 32'(queued * msdus_per_mpdu));
+  while (queued < ppdus * 10 && errors == 0) begin
+    wait_completions(TX_CPL_BASE, queued - 20, 4000000, "transmit completions", 2000000);
+    queued = (queued + 20 > ppdus * 10) ? ppdus * 10 : queued + 20;
+    reg_write(ring_host_reg(4), 32'(queued * msdus_per_mpdu));
+  end
+  if (errors == 0)
+    wait_completions(TX_CPL_BASE, ppdus * 10, 4000000, "transmit completions", 2000000);
   progress($sformatf("%0d PSDUs sent, %0d responses", u_phy.psdus_sent, u_phy.responses_sent));
 endtask
 
+`include "tb_tests_host.svh"
+`include "tb_tests_txagg.svh"
+
+`include "tb_tests_regs.svh"
+`include "tb_tests_txctl.svh"
+`include "tb_tests_topdv.svh"
+`include "tb_tests_rx.svh"
+`include "tb_tests_cryptotx.svh"
+`include "tb_tests_rxfix.svh"
+`include "tb_tests_txring.svh"
+
 task automatic run_test(input string name);
   case (name)
+    "host_rx_ecc": test_host_rx_ecc();
+    "host_scrub": test_host_scrub();
+    "host_write_err": test_host_write_err();
+    "host_tx_ecc": test_host_tx_ecc();
+    "host_rx_single_session": test_host_rx_single_session();
     "reg_smoke": test_reg_smoke();
     "rx_ampdu": test_rx_ampdu();
     "rx_errors": test_rx_errors();
@@ -796,6 +854,31 @@ task automatic run_test(input string name);
     "ba_latency": test_ba_latency();
     "goodput_ex1": test_goodput(1);
     "goodput_ex3": test_goodput(3);
+    "tx_foreign_ba": test_tx_foreign_ba();
+    "tx_rts_noanswer": test_tx_rts_noanswer();
+    "tx_txop_rts": test_tx_txop_rts();
+    "tx_collision": test_tx_collision();
+    "tx_retry_cont": test_tx_retry_cont();
+    "tx_peak": test_tx_peak();
+    "tx_retry_next": test_tx_retry_next();
+    "irq_coalesce": test_irq_coalesce();
+    "cnt_rx": test_cnt_rx();
+    "cnt_tx": test_cnt_tx();
+    "cnt_pending": test_cnt_pending();
+    "corner_sn_wrap_rx": test_corner_sn_wrap_rx();
+    "corner_sn_wrap_tx": test_corner_sn_wrap_tx();
+    "corner_bar_past": test_corner_bar_past();
+    "corner_eof_pad": test_corner_eof_pad();
+    "corner_sig_payload": test_corner_sig_payload();
+    "rx_cts_cca": test_rx_cts_cca();
+    "rx_group_bss": test_rx_group_bss();
+    "rx_teardown_inflight": test_rx_teardown_inflight();
+    "rx_ba_tail": test_rx_ba_tail();
+    "rx_resp_rates": test_rx_resp_rates();
+    "rx_few_buffers": test_rx_few_buffers();
+    "key_write": test_key_write();
+    "rx_old_single": test_rx_old_single();
+    "tx_window_full": test_tx_window_full();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -319,10 +319,12 @@ package clm_pkg;
   } ring_entry_t;
 
   typedef enum logic [2:0] {
-    TBL_STATION = 3'd0,
-    TBL_TX_SESS = 3'd1,
-    TBL_RX_SESS = 3'd2,
-    TBL_RING    = 3'd3
+    TBL_STATION  = 3'd0,
+    TBL_TX_SESS  = 3'd1,
+    TBL_RX_SESS  = 3'd2,
+    TBL_RING     = 3'd3,
+    TBL_KEY      = 3'd4,  // key halves, index {half, slot}
+    TBL_KEY_CTRL = 3'd5   // key slot control, writes the slot whole
   } table_e;
 
   localparam int unsigned TBL_DATA_W = 128;
@@ -474,6 +476,8 @@ package clm_pkg;
     logic             needs_ba;     // A-MPDU soliciting a block ack
     logic             needs_ack;
     logic [6:0]       mpdus;
+    logic [STA_W-1:0] station;      // peer of a session plan
+    logic [TID_W-1:0] tid;          // TID of a session plan
   } plan_info_t;
 
   // Control frame into the framer (ACK, CTS, block ack, RTS, BlockAckReq)
@@ -494,15 +498,17 @@ package clm_pkg;
     logic [TID_W-1:0] tid;
     logic [SN_W-1:0]  ssn;
     logic [63:0]      bitmap;
+    logic [STA_W-1:0] station;  // receiver of an RTS or BlockAckReq, looked up for its RA
   } ctrl_frame_t;
 
   // Transmit scoreboard events from the framer and receiver
   typedef enum logic [2:0] {
-    TBA_EV_BITMAP  = 3'd0,  // block ack or ACK merged
-    TBA_EV_SENT    = 3'd1,  // MPDU on air
-    TBA_EV_LATE    = 3'd2,  // sent as zero-length delimiters
-    TBA_EV_TIMEOUT = 3'd3,  // response timeout for the session
-    TBA_EV_ERROR   = 3'd4   // fetch error or key replaced
+    TBA_EV_BITMAP   = 3'd0,  // block ack or ACK merged
+    TBA_EV_SENT     = 3'd1,  // MPDU on air
+    TBA_EV_LATE     = 3'd2,  // sent as zero-length delimiters
+    TBA_EV_TIMEOUT  = 3'd3,  // response timeout for the session
+    TBA_EV_ERROR    = 3'd4,  // fetch error or key replaced
+    TBA_EV_RTS_FAIL = 3'd6   // no CTS, charged to the plan's MPDUs
   } tba_event_e;
 
   typedef struct packed {
@@ -680,6 +686,10 @@ package clm_pkg;
     tx_cpl_t     cpl;
   } tx_cpl_req_t;
 
+  // A receive session counts its setups, so that a drain result of an
+  // earlier setup is told apart
+  localparam int unsigned SESS_GEN_W = 4;
+
   // Receive staging entry header, written last at the entry start
   typedef struct packed {
     logic [MPDU_LEN_W-1:0] length;
@@ -691,7 +701,8 @@ package clm_pkg;
     logic [SN_W-1:0]       sn;
     logic                  protected_frame;
     logic signed [7:0]     rssi;
-    logic [7:0]            reserved;
+    logic [SESS_GEN_W-1:0] session_gen;      // setup count of the session
+    logic [3:0]            reserved;
   } rx_stage_hdr_t;
 
   // Reorder engine requests
@@ -714,6 +725,7 @@ package clm_pkg;
     logic [15:0]           buf_index;
     logic [MPDU_LEN_W-1:0] length;
     rx_status_e            status;
+    logic [SESS_GEN_W-1:0] session_gen;
   } ror_result_t;
 
   // NAV update from a frame addressed elsewhere
@@ -764,7 +776,7 @@ package clm_pkg;
   } bar_req_t;
 
   // Event bits of dag_reg_event
-  localparam int unsigned DAG_EV_W = 8;
+  localparam int unsigned DAG_EV_W = 9;
   localparam int unsigned DAG_EV_BAD_DELIM = 0;  // delimiter failed, resync started
   localparam int unsigned DAG_EV_BAD_FCS = 1;  // MPDU with a bad FCS
   localparam int unsigned DAG_EV_CUT = 2;  // MPDU cut by receive end or PHY error
@@ -773,6 +785,30 @@ package clm_pkg;
   localparam int unsigned DAG_EV_REFUSED = 5;  // reorder slot still held
   localparam int unsigned DAG_EV_STORED = 6;  // MPDU committed to staging
   localparam int unsigned DAG_EV_PHY_ERROR = 7;  // receive end with an error code
+  localparam int unsigned DAG_EV_OTHER_BSS = 8;  // group data of another BSS, dropped
+
+  // Receive deaggregator counter events, one cycle each
+  typedef struct packed {
+    logic                  bad_delim;   // delimiter failed, resync started
+    logic                  bad_fcs;     // MPDU with a bad FCS
+    logic                  cut;         // MPDU cut by receive end or PHY error
+    logic                  phy_error;   // receive end with an error code
+    logic                  no_space;    // no staging space or host buffer
+    logic                  duplicate;   // duplicate or old MPDU, not stored
+    logic                  refused;     // reorder slot still held
+    logic                  other_bss;   // group data of another BSS, dropped
+    logic                  stored;      // MPDU committed to staging
+    logic                  mpdu_valid;  // good MPDU from a known station
+    logic [STA_W-1:0]      station;     // with mpdu_valid
+    logic [MPDU_LEN_W-1:0] octets;      // with mpdu_valid, FCS included
+  } dag_event_t;
+
+  // Receive reorder counter events, one cycle each
+  typedef struct packed {
+    logic released;      // MPDU completed in sequence order
+    logic hole_flushed;  // a hole timeout moved the head
+    logic stale_result;  // drain result of an earlier setup, completed as flushed
+  } ror_event_t;
 
   // Event bits of rsp_reg_event
   localparam int unsigned RSP_EV_W = 4;
@@ -820,6 +856,37 @@ package clm_pkg;
     logic                     written;        // corrected in place by the scrub
   } stg_err_log_t;
 
+  // Receive entry fields kept in flops beside the staging header word
+  typedef struct packed {
+    phy_rate_t   rate;
+    logic [31:0] tsf_low;  // TSF at the receive start
+  } rx_stage_info_t;
+
+  // Staging ECC pulses, one cycle each
+  typedef struct packed {
+    logic tx_corrected;
+    logic tx_uncorrectable;
+    logic rx_corrected;
+    logic rx_uncorrectable;
+    logic log_lost;  // a record found the log full
+  } stg_ecc_event_t;
+
+  // Host DMA error pulses, one cycle each
+  typedef struct packed {
+    logic desc_read_err;      // descriptor read answered SLVERR or DECERR
+    logic tx_data_read_err;   // transmit buffer read error
+    logic rx_ring_read_err;   // receive buffer ring read error
+    logic rx_data_write_err;  // receive data write error
+    logic tx_cpl_write_err;   // transmit completion write error
+    logic rx_cpl_write_err;   // receive completion write error
+  } dma_err_event_t;
+
+  // DMA and staging events toward the error counters
+  typedef struct packed {
+    dma_err_event_t dma;
+    stg_ecc_event_t ecc;
+  } host_event_t;
+
   // Transmit scoreboard window entry and session word
   typedef enum logic [2:0] {
     ENTRY_IDLE     = 3'd0,
@@ -844,7 +911,8 @@ package clm_pkg;
     logic [SN_W-1:0]           next_sn;
     logic                      bar_due;
     logic                      bar_queued;
-    logic [15:0]               flight_since;
+    logic                      bar_wait;      // BlockAckReq unanswered, held for BAR_TIMEOUT
+    logic [15:0]               flight_since;  // last MPDU sent, or the unanswered BlockAckReq
     tba_entry_t [WIN_SIZE-1:0] entries;
   } tba_sess_word_t;
 
@@ -856,5 +924,42 @@ package clm_pkg;
 
   // Block ack merged, so that TBA_EV_BITMAP carries only an ACK or a group frame sent
   localparam tba_event_e TBA_EV_BLOCK_ACK = tba_event_e'(3'd5);
+
+  // Counter events toward the register block, one input per source
+  typedef struct packed {
+    queue_t                txq;
+    tx_status_e            status;
+    logic [3:0]            retries;
+    logic [MPDU_LEN_W-1:0] octets;   // MPDU length, FCS included
+  } cnt_tx_event_t;
+
+  typedef struct packed {
+    logic [STA_W-1:0]      station;
+    rx_status_e            status;
+    logic [MPDU_LEN_W-1:0] octets;   // MPDU length without the FCS
+  } cnt_rx_event_t;
+
+  typedef struct packed {
+    logic [AC_NUM-1:0] txop_won;
+    logic [AC_NUM-1:0] internal_collision;
+    logic [AC_NUM-1:0] rts_fail;
+    logic [AC_NUM-1:0] response_timeout;
+    logic [AC_NUM-1:0] foreign_ignored;      // ACK or block ack not from the exchange's peer
+    logic              session_timeout;      // no block ack, ACK or CTS for a session
+    queue_t            session_timeout_txq;
+  } cnt_ac_event_t;
+
+  localparam int unsigned CNT_DMA_ERR_W = 6;
+  localparam int unsigned CNT_INDEX_W = 5;
+
+  typedef struct packed {
+    logic                     bad_fcs;
+    logic                     bad_delim;
+    logic                     phy_error;   // MPDU cut by a PHY error or early receive end
+    logic [1:0]               ecc_uncorr;  // transmit and receive staging
+    logic                     replay;
+    logic                     mic_fail;
+    logic [CNT_DMA_ERR_W-1:0] dma_error;   // one bit per failed host request kind
+  } cnt_err_event_t;
 
 endpackage

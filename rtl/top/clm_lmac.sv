@@ -117,6 +117,9 @@ module clm_lmac
   logic                             reg_dma_tbl_wr_valid;
   tbl_wr_t                          reg_dma_tbl_wr;
   logic                             dma_reg_tbl_wr_ready;
+  logic                             reg_cry_tbl_wr_valid;
+  tbl_wr_t                          reg_cry_tbl_wr;
+  logic                             cry_reg_tbl_wr_ready;
   logic                             reg_agg_tbl_rd_valid;
   logic          [ TBL_INDEX_W-1:0] reg_agg_tbl_rd_index;
   logic                             agg_reg_tbl_rd_ready;
@@ -147,6 +150,9 @@ module clm_lmac
   logic          [    DAG_EV_W-1:0] dag_reg_event;
   logic          [TBA_REG_EV_W-1:0] tba_reg_event;
   logic          [STG_REG_EV_W-1:0] stg_reg_event;
+  dma_err_event_t                   dma_reg_err_event;
+  stg_ecc_event_t                   stg_reg_ecc_event;
+  host_event_t                      host_reg_event;
   logic          [    RSP_EV_W-1:0] rsp_reg_event;
 
   // Air time
@@ -196,7 +202,7 @@ module clm_lmac
 
   // Transmit scoreboard and planner
   logic                             agg_tba_plan_req_valid;
-  logic          [      SESS_W-1:0] agg_tba_plan_req_session;
+  queue_t                           agg_tba_plan_req;
   logic                             tba_agg_plan_req_ready;
   logic                             tba_agg_retry_valid;
   tba_retry_t                       tba_agg_retry;
@@ -246,6 +252,9 @@ module clm_lmac
   // Receive staging and drain
   logic                             dag_stg_rsv_valid;
   logic          [  MPDU_LEN_W-1:0] dag_stg_rsv_length;
+  logic          [  MPDU_LEN_W-1:0] dag_stg_ask_length;
+  rx_stage_info_t                   dag_stg_close_info;
+  rx_stage_info_t                   stg_dma_rx_info;
   logic                             stg_dag_rsv_ok;
   logic                             dag_stg_wr_valid;
   logic          [            63:0] dag_stg_wr_data;
@@ -275,6 +284,9 @@ module clm_lmac
   ror_req_t                         dag_ror_req;
   logic                             ror_dag_answer_valid;
   ror_answer_e                      ror_dag_answer;
+  logic          [  SESS_GEN_W-1:0] ror_dag_answer_gen;
+  dag_event_t                       dag_reg_rx_event;
+  ror_event_t                       ror_reg_event;
   logic                             rsp_ror_ba_req_valid;
   logic          [      SESS_W-1:0] rsp_ror_ba_req_session;
   logic                             ror_rsp_ba_valid;
@@ -301,6 +313,49 @@ module clm_lmac
   logic                             dag_ca_rxend_error;
   logic                             dag_ca_ctrl_valid;
   rx_ctrl_t                         dag_ca_ctrl;
+
+  // ---------------------------------------------------------------------
+  // Counter events
+  // ---------------------------------------------------------------------
+
+  logic                             tba_reg_cnt_tx_valid;
+  cnt_tx_event_t                    tba_reg_cnt_tx;
+  logic                             ror_reg_cnt_rx_valid;
+  cnt_rx_event_t                    ror_reg_cnt_rx;
+  cnt_ac_event_t                    ca_reg_cnt_ac;
+  cnt_err_event_t                   top_reg_cnt_err;
+
+  // Count each transmit completion as the DMA takes it. The completion
+  // request carries no MPDU length yet; the scoreboard's record length
+  // (mpdu_rec_t.mpdu_len) will drive the octets.
+  assign tba_reg_cnt_tx_valid = tba_dma_cpl_valid && dma_tba_cpl_ready;
+  assign tba_reg_cnt_tx = '{
+          txq: tba_dma_cpl.txq,
+          status: tba_dma_cpl.cpl.status,
+          retries: tba_dma_cpl.cpl.retries,
+          octets: '0
+      };
+
+  // Count receive completions of session MPDUs as the DMA takes them. MPDUs
+  // outside a session complete inside the DMA and are not counted yet.
+  assign ror_reg_cnt_rx_valid = ror_dma_release_valid && dma_ror_release_ready;
+  assign ror_reg_cnt_rx = '{
+          station: ror_dma_release.station,
+          status: ror_dma_release.status,
+          octets: ror_dma_release.length
+      };
+
+  // Gather the error events. Replay and MIC failures will be driven by the
+  // receive engine of the crypto unit.
+  assign top_reg_cnt_err = '{
+          bad_fcs: dag_reg_event[DAG_EV_BAD_FCS],
+          bad_delim: dag_reg_event[DAG_EV_BAD_DELIM],
+          phy_error: dag_reg_event[DAG_EV_CUT],
+          ecc_uncorr: {host_reg_event.ecc.rx_uncorrectable, host_reg_event.ecc.tx_uncorrectable},
+          replay: 1'b0,
+          mic_fail: 1'b0,
+          dma_error: host_reg_event.dma
+      };
 
   // ---------------------------------------------------------------------
   // Registers
@@ -342,6 +397,9 @@ module clm_lmac
       .reg_dma_tbl_wr_valid       (reg_dma_tbl_wr_valid),
       .reg_dma_tbl_wr             (reg_dma_tbl_wr),
       .dma_reg_tbl_wr_ready       (dma_reg_tbl_wr_ready),
+      .reg_cry_tbl_wr_valid       (reg_cry_tbl_wr_valid),
+      .reg_cry_tbl_wr             (reg_cry_tbl_wr),
+      .cry_reg_tbl_wr_ready       (cry_reg_tbl_wr_ready),
       .reg_agg_tbl_rd_valid       (reg_agg_tbl_rd_valid),
       .reg_agg_tbl_rd_index       (reg_agg_tbl_rd_index),
       .agg_reg_tbl_rd_ready       (agg_reg_tbl_rd_ready),
@@ -375,6 +433,12 @@ module clm_lmac
       .cry_reg_event              ('0),
       .stg_reg_event              (stg_reg_event),
       .rsp_reg_event              (rsp_reg_event),
+      .tba_reg_cnt_tx_valid       (tba_reg_cnt_tx_valid),
+      .tba_reg_cnt_tx             (tba_reg_cnt_tx),
+      .ror_reg_cnt_rx_valid       (ror_reg_cnt_rx_valid),
+      .ror_reg_cnt_rx             (ror_reg_cnt_rx),
+      .ca_reg_cnt_ac              (ca_reg_cnt_ac),
+      .top_reg_cnt_err            (top_reg_cnt_err),
       .reg_stg_scrub_interval     (reg_stg_scrub_interval),
       .reg_stg_inject_valid       (reg_stg_inject_valid),
       .reg_stg_inject_rx          (reg_stg_inject_rx),
@@ -431,6 +495,9 @@ module clm_lmac
       .reg_ca_tsf_wr          (reg_ca_tsf_wr),
       .ca_all_tsf             (ca_all_tsf),
       .phy_mac_cca_busy       (phy_mac_cca_busy),
+      .mac_phy_txstart_valid  (mac_phy_txstart_valid),
+      .phy_mac_txstart_ready  (phy_mac_txstart_ready),
+      .phy_mac_txend          (phy_mac_txend),
       .rsp_ca_nav_busy        (rsp_ca_nav_busy),
       .rsp_ca_resp_busy       (rsp_ca_resp_busy),
       .dag_ca_rx_busy         (dag_ca_rx_busy),
@@ -467,7 +534,8 @@ module clm_lmac
       .at_ca_rsp_valid        (at_ca_rsp_valid),
       .at_ca_rsp              (at_ca_rsp),
       .ca_tba_event_valid     (ca_tba_event_valid),
-      .ca_tba_event           (ca_tba_event)
+      .ca_tba_event           (ca_tba_event),
+      .ca_reg_cnt_ac          (ca_reg_cnt_ac)
   );
 
   // ---------------------------------------------------------------------
@@ -507,7 +575,7 @@ module clm_lmac
       .rsp_agg_ctrl            (rsp_agg_ctrl),
       .agg_tba_plan_req_valid  (agg_tba_plan_req_valid),
       .tba_agg_plan_req_ready  (tba_agg_plan_req_ready),
-      .agg_tba_plan_req_session(agg_tba_plan_req_session),
+      .agg_tba_plan_req        (agg_tba_plan_req),
       .tba_agg_retry_valid     (tba_agg_retry_valid),
       .agg_tba_retry_ready     (agg_tba_retry_ready),
       .tba_agg_retry           (tba_agg_retry),
@@ -517,7 +585,7 @@ module clm_lmac
       .agg_tba_event_valid     (agg_tba_event_valid),
       .agg_tba_event           (agg_tba_event),
       .tba_agg_merge_valid     (tba_agg_merge_valid),
-      .tba_agg_merge_session   (tba_agg_merge.session),
+      .tba_agg_merge           (tba_agg_merge),
       .agg_dma_desc_req_valid  (agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready  (dma_agg_desc_req_ready),
       .agg_dma_desc_req        (agg_dma_desc_req),
@@ -585,7 +653,7 @@ module clm_lmac
       .agg_tba_new_sn        (agg_tba_new.sn),
       .agg_tba_new_rec       (agg_tba_new.rec),
       .agg_tba_plan_req_valid(agg_tba_plan_req_valid),
-      .agg_tba_plan_req      (queue_t'{is_session: 1'b1, session: agg_tba_plan_req_session}),
+      .agg_tba_plan_req      (agg_tba_plan_req),
       .tba_agg_plan_req_ready(tba_agg_plan_req_ready),
       .tba_agg_retry_valid   (tba_agg_retry_valid),
       .tba_agg_retry_sn      (tba_agg_retry.sn),
@@ -620,6 +688,7 @@ module clm_lmac
       .clk                 (clk),
       .rst_n               (core_rst_n),
       .reg_all_cfg         (reg_all_cfg),
+      .ca_dag_tsf_low      (ca_all_tsf[31:0]),
       .reg_dag_tbl_wr_valid(reg_dag_tbl_wr_valid),
       .reg_dag_tbl_wr      (reg_dag_tbl_wr),
       .dag_reg_tbl_wr_ready(dag_reg_tbl_wr_ready),
@@ -632,11 +701,13 @@ module clm_lmac
       .phy_mac_rxend_error (phy_mac_rxend_error),
       .dag_stg_rsv_valid   (dag_stg_rsv_valid),
       .dag_stg_rsv_length  (dag_stg_rsv_length),
+      .dag_stg_ask_length  (dag_stg_ask_length),
       .stg_dag_rsv_ok      (stg_dag_rsv_ok),
       .dag_stg_wr_valid    (dag_stg_wr_valid),
       .dag_stg_wr_data     (dag_stg_wr_data),
       .dag_stg_close_valid (dag_stg_close_valid),
       .dag_stg_close_hdr   (dag_stg_close_hdr),
+      .dag_stg_close_info  (dag_stg_close_info),
       .dma_dag_buf_avail   (dma_dag_buf_avail),
       .dag_dma_buf_take    (dag_dma_buf_take),
       .dag_dma_buf_return  (dag_dma_buf_return),
@@ -644,6 +715,7 @@ module clm_lmac
       .dag_ror_req         (dag_ror_req),
       .ror_dag_answer_valid(ror_dag_answer_valid),
       .ror_dag_answer      (ror_dag_answer),
+      .ror_dag_answer_gen  (ror_dag_answer_gen),
       .dag_rsp_rxend_valid (dag_rsp_rxend_valid),
       .dag_rsp_rxend       (dag_rsp_rxend),
       .dag_rsp_nav_valid   (dag_rsp_nav_valid),
@@ -653,7 +725,8 @@ module clm_lmac
       .dag_ca_rxend_error  (dag_ca_rxend_error),
       .dag_ca_ctrl_valid   (dag_ca_ctrl_valid),
       .dag_ca_ctrl         (dag_ca_ctrl),
-      .dag_reg_event       (dag_reg_event)
+      .dag_reg_event       (dag_reg_event),
+      .dag_reg_rx_event    (dag_reg_rx_event)
   );
 
   // ---------------------------------------------------------------------
@@ -665,7 +738,6 @@ module clm_lmac
       .rst_n                 (core_rst_n),
       .reg_all_cfg           (reg_all_cfg),
       .phy_mac_rxstart       (phy_mac_rxstart),
-      .phy_mac_cca_busy      (phy_mac_cca_busy),
       .dag_rsp_rxend_valid   (dag_rsp_rxend_valid),
       .dag_rsp_rxend         (dag_rsp_rxend),
       .dag_rsp_nav_valid     (dag_rsp_nav_valid),
@@ -710,18 +782,21 @@ module clm_lmac
       .dag_ror_req           (dag_ror_req),
       .ror_dag_answer_valid  (ror_dag_answer_valid),
       .ror_dag_answer        (ror_dag_answer),
+      .ror_dag_answer_gen    (ror_dag_answer_gen),
       .rsp_ror_ba_req_valid  (rsp_ror_ba_req_valid),
       .rsp_ror_ba_req_session(rsp_ror_ba_req_session),
       .ror_rsp_ba_valid      (ror_rsp_ba_valid),
       .ror_rsp_ba_ssn        (ror_rsp_ba_ssn),
       .ror_rsp_ba_bitmap     (ror_rsp_ba_bitmap),
+      .dag_ror_rx_busy       (dag_ca_rx_busy),
       .dma_ror_result_valid  (dma_ror_result_valid),
       .dma_ror_result        (dma_ror_result),
       .dma_ror_result_key    (dma_ror_result_key),
       .ror_dma_release_valid (ror_dma_release_valid),
       .dma_ror_release_ready (dma_ror_release_ready),
       .ror_dma_release       (ror_dma_release),
-      .ror_dma_release_key   (ror_dma_release_key)
+      .ror_dma_release_key   (ror_dma_release_key),
+      .ror_reg_event         (ror_reg_event)
   );
 
   // No key material reaches the reorder engine until the crypto unit is
@@ -738,7 +813,6 @@ module clm_lmac
       .clk                   (clk),
       .rst_n                 (core_rst_n),
       .reg_all_cfg           (reg_all_cfg),
-      .ca_all_tsf            (ca_all_tsf),
       .reg_dma_tbl_wr_valid  (reg_dma_tbl_wr_valid),
       .dma_reg_tbl_wr_ready  (dma_reg_tbl_wr_ready),
       .reg_dma_tbl_wr        (reg_dma_tbl_wr),
@@ -752,6 +826,7 @@ module clm_lmac
       .reg_dma_doorbell_index(reg_dma_doorbell_index),
       .dma_reg_event         (dma_reg_event),
       .dma_reg_err_ring      (dma_reg_err_ring),
+      .dma_reg_err_event     (dma_reg_err_event),
       .dma_ca_qevent_valid   (dma_ca_qevent_valid),
       .dma_ca_qevent         (dma_ca_qevent),
       .agg_dma_desc_req_valid(agg_dma_desc_req_valid),
@@ -775,6 +850,7 @@ module clm_lmac
       .stg_dma_rx_valid      (stg_dma_rx_valid),
       .dma_stg_rx_ready      (dma_stg_rx_ready),
       .stg_dma_rx_data       (stg_dma_rx_data),
+      .stg_dma_rx_info       (stg_dma_rx_info),
       .stg_dma_rx_last       (stg_dma_rx_last),
       .stg_dma_rx_error      (stg_dma_rx_error),
       .dma_ror_result_valid  (dma_ror_result_valid),
@@ -824,14 +900,17 @@ module clm_lmac
       .stg_agg_rd_data            (stg_agg_rd_data),
       .dag_stg_rsv_valid          (dag_stg_rsv_valid),
       .dag_stg_rsv_length         (dag_stg_rsv_length),
+      .dag_stg_ask_length         (dag_stg_ask_length),
       .stg_dag_rsv_ok             (stg_dag_rsv_ok),
       .dag_stg_wr_valid           (dag_stg_wr_valid),
       .dag_stg_wr_data            (dag_stg_wr_data),
       .dag_stg_close_valid        (dag_stg_close_valid),
       .dag_stg_close_hdr          (dag_stg_close_hdr),
+      .dag_stg_close_info         (dag_stg_close_info),
       .stg_dma_rx_valid           (stg_dma_rx_valid),
       .dma_stg_rx_ready           (dma_stg_rx_ready),
       .stg_dma_rx_data            (stg_dma_rx_data),
+      .stg_dma_rx_info            (stg_dma_rx_info),
       .stg_dma_rx_last            (stg_dma_rx_last),
       .stg_dma_rx_error           (stg_dma_rx_error),
       .reg_stg_scrub_interval     (reg_stg_scrub_interval),
@@ -845,7 +924,64 @@ module clm_lmac
       .stg_reg_uncorrectable_count(stg_reg_uncorrectable_count),
       .stg_reg_lost_count         (stg_reg_lost_count),
       .stg_reg_event              (stg_reg_event),
+      .stg_reg_ecc_event          (stg_reg_ecc_event),
       .stg_all_init_done          (stg_all_init_done)
   );
+
+  // ---------------------------------------------------------------------
+  // Inline crypto
+  // ---------------------------------------------------------------------
+
+  // The builder and the drain do not pass their data through the engines
+  // yet, so only the key table writes reach the crypto unit.
+  logic                            cry_agg_tx_ready;
+  logic                            cry_stg_tx_valid;
+  clm_crypto_pkg::cry_out_t        cry_stg_tx;
+  logic                            cry_dma_rx_ready;
+  logic                            cry_dma_rx_valid;
+  clm_crypto_pkg::cry_out_t        cry_dma_rx;
+  logic                            cry_agg_pn_req_ready;
+  logic                            cry_agg_pn_valid;
+  clm_crypto_pkg::pn_rsp_t         cry_agg_pn;
+  logic                            cry_ror_replay_ready;
+  logic                            cry_ror_replay_answer_valid;
+  clm_crypto_pkg::replay_answer_e  cry_ror_replay_answer;
+  logic         [CRY_REG_EV_W-1:0] cry_reg_event;
+
+  clm_crypto #(
+      .SMALL_BUILD(SMALL_BUILD)
+  ) u_crypto (
+      .clk                        (clk),
+      .rst_n                      (core_rst_n),
+      .reg_cry_tbl_wr_valid       (reg_cry_tbl_wr_valid),
+      .reg_cry_tbl_wr             (reg_cry_tbl_wr),
+      .cry_reg_tbl_wr_ready       (cry_reg_tbl_wr_ready),
+      .agg_cry_tx_valid           (1'b0),
+      .cry_agg_tx_ready           (cry_agg_tx_ready),
+      .agg_cry_tx                 ('0),
+      .cry_stg_tx_valid           (cry_stg_tx_valid),
+      .stg_cry_tx_ready           (1'b1),
+      .cry_stg_tx                 (cry_stg_tx),
+      .dma_cry_rx_valid           (1'b0),
+      .cry_dma_rx_ready           (cry_dma_rx_ready),
+      .dma_cry_rx                 ('0),
+      .cry_dma_rx_valid           (cry_dma_rx_valid),
+      .dma_cry_rx_ready           (1'b1),
+      .cry_dma_rx                 (cry_dma_rx),
+      .agg_cry_pn_req_valid       (1'b0),
+      .cry_agg_pn_req_ready       (cry_agg_pn_req_ready),
+      .agg_cry_pn_req_slot        ('0),
+      .cry_agg_pn_valid           (cry_agg_pn_valid),
+      .cry_agg_pn                 (cry_agg_pn),
+      .ror_cry_replay_valid       (1'b0),
+      .cry_ror_replay_ready       (cry_ror_replay_ready),
+      .ror_cry_replay             ('0),
+      .cry_ror_replay_answer_valid(cry_ror_replay_answer_valid),
+      .cry_ror_replay_answer      (cry_ror_replay_answer),
+      .cry_reg_event              (cry_reg_event)
+  );
+
+  // Host DMA and staging events toward the error counters
+  assign host_reg_event = '{dma: dma_reg_err_event, ecc: stg_reg_ecc_event};
 
 endmodule

@@ -169,10 +169,15 @@ module tb_bench_models;
     rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
     psdu = make_ampdu(rate, 4, 12'd4094);
     u_phy.peer_open_session(4'd5, 12'd4094);
+    base_errors = u_phy.errors;
     start = cycle;
     mac_send(rate, psdu, 1'b0);
     wait (phy_mac_txend);
     txend_at = cycle;
+
+    // Expect the TXOP-start check to flag this start, which comes before AIFS
+    if (u_phy.errors != base_errors + 1) fail("TXOP start before AIFS not flagged once");
+    u_phy.errors = base_errors;
     if (u_phy.tx_psdu != psdu) fail("recorded PSDU differs from the one sent");
     if (txend_at - start < ppdu_cycles(
             rate, psdu.size()

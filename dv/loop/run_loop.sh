@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Build the loopback testbench once and run one loopback test (loop_MODE)
+set -u
+build=$1
+name=$2
+mode=${name#loop_}
+out=$build/$name
+dir=$build/loop_build
+mkdir -p "$out" "$dir"
+
+finish() {
+  echo "$1 $name${2:+ ($2)}"
+  [ "$1" = PASS ]
+}
+
+# Build under a lock so that loop tests started together share one build,
+# and again whenever a source is newer than the binary
+(
+  flock 9
+  if [ ! -x "$dir/obj/sim" ] || [ -n "$(find rtl dv/chk dv/loop dv/top/tb_air_pkg.sv dv/top/tb.f \
+      -newer "$dir/obj/sim" -print -quit)" ]; then
+    echo "loop: building the two-block testbench" >"$dir/build.log"
+    verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique \
+      -F rtl/clm_lmac.f $(grep '^dv/chk/' dv/top/tb.f) -f dv/loop/tb_loop.f \
+      --top-module tb_loop_top -Mdir "$dir/obj" -o sim >>"$dir/build.log" 2>&1
+  fi
+) 9>"$dir/lock" || {
+  finish FAIL "build, see $dir/build.log"
+  exit
+}
+
+# Take the seed and the MSDUs each way from the list; LOOP_MSDUS overrides the count
+seed=$(awk -v m="$mode" '!/^#/ && $1 == m {print $2}' dv/loop/tests.list)
+msdus=$(awk -v m="$mode" '!/^#/ && $1 == m {print $3}' dv/loop/tests.list)
+msdus=${LOOP_MSDUS:-$msdus}
+start=$(date +%s)
+stdbuf -oL "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +mode="$mode" +out="$out" \
+  ${msdus:++msdus=$msdus} >"$out/run.log" 2>&1
+rc=$?
+if [ $rc -eq 0 ]; then
+  python3 dv/loop/check_loop_soak.py "$out" >>"$out/run.log" 2>&1 || rc=1
+fi
+echo "loop: $name ran $(($(date +%s) - start)) s" >>"$out/run.log"
+if [ $rc -eq 0 ] && grep -qx "PASS $name" "$out/run.log"; then finish PASS; else finish FAIL "see $out/run.log"; fi

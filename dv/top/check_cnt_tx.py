@@ -1,0 +1,72 @@
+#!/usr/bin/env python3
+"""Check the transmit counters of the cnt_tx test against the counter model"""
+
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from model import counters as cm  # noqa: E402
+
+# What each batch of the test injects: a fetch error, a lost response, a bad word
+BATCH_FAULTS = {
+    "a": {"txops": 1},
+    "b": {"fetch_error": 3},
+    "c": {"lost": 1},
+    "d": {"bad": (0,)},
+}
+
+# The octets have no source yet and are compared by the cnt_pending test. The
+# scoreboard's drop counter, and TXOPs once a BlockAckReq may follow, are not
+# fixed by the stimulus. The test sets up no receive buffers, and the
+# deaggregator counts each received block ack in CNT_NO_BUFFER then.
+NOT_DRIVEN = {cm.station_key(1, "TX_OCTETS"), "CNT_DROP", "CNT_NO_BUFFER"}
+UNCHECKED = NOT_DRIVEN | {cm.ac_key("TXOP_WON", ac) for ac in range(4)}
+
+
+def batches(out_dir, names):
+    out = []
+    with open(os.path.join(out_dir, "tx_batches.txt")) as f:
+        for line in f:
+            parts = line.split()
+            if parts and parts[0] == "BATCH" and parts[1] in names:
+                batch = {"tid": int(parts[3]), "lengths": [int(p) for p in parts[4:]]}
+                batch.update(BATCH_FAULTS[parts[1]])
+                out.append(batch)
+    return out
+
+
+def main(out_dir):
+    errors = []
+
+    # After batch a only: eight delivered MPDUs in one TXOP
+    want = cm.predict_tx(cm.Counters(), 1, batches(out_dir, "a")).values
+    got = cm.read_dump(os.path.join(out_dir, "counters_a.txt"))
+    errors += [f"after batch a: {e}" for e in cm.compare(got, want, set(got) - NOT_DRIVEN)]
+
+    # After the lost block ack and the fetch error
+    model = cm.predict_tx(cm.Counters(), 1, batches(out_dir, "abc"))
+    model.add("CNT_RETRY", model.values.get(cm.station_key(1, "TX_RETRIES"), 0))
+    want = model.values
+    got = cm.read_dump(os.path.join(out_dir, "counters.txt"))
+    names = set(got) - UNCHECKED
+    errors += [f"after batch b: {e}" for e in cm.compare(got, want, names)]
+
+    # After the ECC error: the uncorrectable word and the MPDUs, whose retry
+    # goes alone and whose timeouts the stimulus does not fix
+    model = cm.predict_tx(cm.Counters(), 1, batches(out_dir, "abcd"))
+    model.add("CNT_ECC_UNCORR")
+    ecc_names = {"CNT_ECC_UNCORR", "CNT_DMA_ERR", cm.station_key(1, "TX_MPDUS"),
+                 cm.station_key(1, "TX_DROPS")}
+    got_d = cm.read_dump(os.path.join(out_dir, "counters_d.txt"))
+    errors += [f"after batch d: {e}" for e in cm.compare(got_d, model.values, ecc_names)]
+    for key in sorted(want):
+        print(f"check: {key} model {want[key]} read {got.get(key)}")
+    for e in errors:
+        print(f"check: ERROR {e}")
+    print(f"{'PASS' if not errors else 'FAIL'} check_cnt_tx ({len(names)} counters compared)")
+    return 0 if not errors else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1]))
