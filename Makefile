@@ -59,6 +59,6 @@ synth:
 	@syn/synth.sh $(BUILD_DIR)/synth large
 
 # Planted one-line faults of the units whose own tests pass
-MUTANT_UNITS := lib airtime chan_access tx_ba rx_reorder dma tx_agg resp rx_deagg regs stage
+MUTANT_UNITS := lib airtime chan_access tx_ba rx_reorder dma tx_agg resp rx_deagg regs stage crypto
 mutants:
 	@$(PYTHON) dv/mutants/run.py $(BUILD_DIR)/mutants $(JOBS) $(MUTANT_UNITS)
