@@ -823,15 +823,15 @@ task automatic test_goodput(input int unsigned example);
 endtask
 
 `include "tb_tests_host.svh"
-`include "tb_tests_txagg.svh"
+`include "tb_tests_tx_plan.svh"
 
 `include "tb_tests_regs.svh"
-`include "tb_tests_txctl.svh"
-`include "tb_tests_topdv.svh"
+`include "tb_tests_tx_access.svh"
+`include "tb_tests_corner.svh"
 `include "tb_tests_rx.svh"
-`include "tb_tests_cryptotx.svh"
-`include "tb_tests_rxfix.svh"
-`include "tb_tests_txring.svh"
+`include "tb_tests_keys.svh"
+`include "tb_tests_rx_ack.svh"
+`include "tb_tests_tx_window.svh"
 
 task automatic run_test(input string name);
   case (name)

@@ -1,7 +1,7 @@
 // Crypto tests: key table writes
 
-localparam int unsigned CRYPTOTX_KEY_SLOTS = 2 * STATIONS + 4;
-localparam int unsigned CRYPTOTX_KEY_HALF = 512;
+localparam int unsigned KEYS_KEY_SLOTS = 2 * STATIONS + 4;
+localparam int unsigned KEYS_KEY_HALF = 512;
 
 typedef struct {
   int unsigned  slot;
@@ -11,18 +11,18 @@ typedef struct {
   logic         spp_amsdu;
   logic         valid;
   logic [3:0]   key_gen;
-} cryptotx_slot_t;
+} keys_slot_t;
 
 // Write a key slot whole: two key halves, then the control word
-task automatic cryptotx_write_slot(input cryptotx_slot_t entry);
+task automatic keys_write_slot(input keys_slot_t entry);
   table_write(TBL_KEY, entry.slot, {128'(entry.key[127:0])});
-  table_write(TBL_KEY, CRYPTOTX_KEY_HALF + entry.slot, {128'(entry.key[255:128])});
+  table_write(TBL_KEY, KEYS_KEY_HALF + entry.slot, {128'(entry.key[255:128])});
   table_write(TBL_KEY_CTRL, entry.slot,
               128'({entry.valid, entry.spp_amsdu, entry.cipher, entry.tx_pn}));
 endtask
 
 // Send a window command and return the status once it has ended
-task automatic cryptotx_command(input table_e table_id, input int unsigned index,
+task automatic keys_command(input table_e table_id, input int unsigned index,
                                 input logic [31:0] command, output logic [31:0] status);
   int unsigned polls;
   reg_write(REG_TBL_TABLE, 32'(table_id));
@@ -39,7 +39,7 @@ task automatic cryptotx_command(input table_e table_id, input int unsigned index
 endtask
 
 // Compare the key cache with what the host wrote
-function automatic void cryptotx_check_slot(input cryptotx_slot_t entry, input string what);
+function automatic void keys_check_slot(input keys_slot_t entry, input string what);
   logic [257:0] stored;
   expect_equal($sformatf("%s: slot %0d valid", what, entry.slot),
                64'(u_dut.u_crypto.u_keys.valid_q[entry.slot]), 64'(entry.valid));
@@ -56,17 +56,17 @@ function automatic void cryptotx_check_slot(input cryptotx_slot_t entry, input s
 endfunction
 
 task automatic test_key_write();
-  cryptotx_slot_t slots[$];
-  cryptotx_slot_t entry;
+  keys_slot_t slots[$];
+  keys_slot_t entry;
   logic [31:0] status;
   int unsigned picks[4];
 
   apply_reset($urandom_range(40, 8));
 
   // First pairwise slot, last pairwise slot (key ID 1) and two group slots
-  picks = '{2, 2 * STATIONS - 1, 2 * STATIONS, CRYPTOTX_KEY_SLOTS - 1};
+  picks = '{2, 2 * STATIONS - 1, 2 * STATIONS, KEYS_KEY_SLOTS - 1};
   progress($sformatf("writing key slots %0d, %0d, %0d and %0d of %0d", picks[0], picks[1],
-                     picks[2], picks[3], CRYPTOTX_KEY_SLOTS));
+                     picks[2], picks[3], KEYS_KEY_SLOTS));
   foreach (picks[i]) begin
     entry.slot = picks[i];
     entry.key = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
@@ -75,17 +75,17 @@ task automatic test_key_write();
     entry.spp_amsdu = i[1];
     entry.valid = 1'b1;
     entry.key_gen = 4'd1;
-    cryptotx_write_slot(entry);
+    keys_write_slot(entry);
     slots.push_back(entry);
   end
-  foreach (slots[i]) cryptotx_check_slot(slots[i], "first write");
+  foreach (slots[i]) keys_check_slot(slots[i], "first write");
 
   // Untouched neighbours stay invalid at generation zero
   entry = slots[0];
   entry.slot = 3;
   entry.valid = 1'b0;
   entry.key_gen = 4'd0;
-  cryptotx_check_slot(entry, "neighbour");
+  keys_check_slot(entry, "neighbour");
 
   // Rekey the first slot, then take it out of use
   progress("rekeying slot 2 and then writing it invalid");
@@ -93,12 +93,12 @@ task automatic test_key_write();
   slots[0].cipher = 1'b0;
   slots[0].tx_pn = 48'd1;
   slots[0].key_gen = 4'd2;
-  cryptotx_write_slot(slots[0]);
-  cryptotx_check_slot(slots[0], "rekey");
+  keys_write_slot(slots[0]);
+  keys_check_slot(slots[0], "rekey");
   slots[0].valid = 1'b0;
   slots[0].key_gen = 4'd3;
-  cryptotx_write_slot(slots[0]);
-  cryptotx_check_slot(slots[0], "invalidate");
+  keys_write_slot(slots[0]);
+  keys_check_slot(slots[0], "invalidate");
 
   // The generation is modulo 16
   progress("stepping the generation of the last group slot past 15");
@@ -108,17 +108,17 @@ task automatic test_key_write();
     table_write(TBL_KEY_CTRL, slots[3].slot,
                 128'({slots[3].valid, slots[3].spp_amsdu, slots[3].cipher, slots[3].tx_pn}));
   end
-  cryptotx_check_slot(slots[3], "sixteen writes");
+  keys_check_slot(slots[3], "sixteen writes");
 
   // Reads and slots outside the build are refused and change nothing
   progress("refused key table commands");
-  cryptotx_command(TBL_KEY_CTRL, slots[1].slot, 32'h2, status);
+  keys_command(TBL_KEY_CTRL, slots[1].slot, 32'h2, status);
   expect_equal("key slot read status", 64'(status[2:0]), 64'(3'b100));
-  cryptotx_command(TBL_KEY, slots[1].slot, 32'h2, status);
+  keys_command(TBL_KEY, slots[1].slot, 32'h2, status);
   expect_equal("key half read status", 64'(status[2:0]), 64'(3'b100));
-  cryptotx_command(TBL_KEY_CTRL, CRYPTOTX_KEY_SLOTS, 32'h1, status);
+  keys_command(TBL_KEY_CTRL, KEYS_KEY_SLOTS, 32'h1, status);
   expect_equal("key slot outside the build status", 64'(status[2:0]), 64'(3'b100));
-  foreach (slots[i]) cryptotx_check_slot(slots[i], "after refused commands");
+  foreach (slots[i]) keys_check_slot(slots[i], "after refused commands");
 
   // Reset clears every slot
   progress("reset clears the key cache");
@@ -127,13 +127,13 @@ task automatic test_key_write();
   foreach (slots[i]) begin
     slots[i].valid = 1'b0;
     slots[i].key_gen = 4'd0;
-    cryptotx_check_slot(slots[i], "after reset");
+    keys_check_slot(slots[i], "after reset");
   end
 
   // Write a slot again once the window opens after reset
   entry = slots[1];
   entry.valid = 1'b1;
   entry.key_gen = 4'd1;
-  cryptotx_write_slot(entry);
-  cryptotx_check_slot(entry, "first write after reset");
+  keys_write_slot(entry);
+  keys_check_slot(entry, "first write after reset");
 endtask

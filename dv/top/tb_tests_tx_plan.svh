@@ -1,10 +1,10 @@
 // Transmit aggregator tests
 
-localparam logic [15:0] TXAGG_REG_ECC_INJECT = 16'h0154;
-localparam logic [31:0] TXAGG_INJECT_TX_DOUBLE = 32'h2;
+localparam logic [15:0] PLAN_REG_ECC_INJECT = 16'h0154;
+localparam logic [31:0] PLAN_INJECT_TX_DOUBLE = 32'h2;
 
 // Find the first MPDU of a VHT PSDU past any zero-length delimiters
-function automatic int txagg_first_mpdu(input octets_t psdu);
+function automatic int plan_first_mpdu(input octets_t psdu);
   int unsigned pos;
   pos = 0;
   while (pos + 4 <= psdu.size()) begin
@@ -19,7 +19,7 @@ endfunction
 // A block ack misses SN 0 while the next plan of the session waits. With TID 5 the session
 // contends as AC_VI, whose reset TXOP limit of 3,008 us makes the next plan a continuation
 // (DR-8). With TID 0 it contends as AC_BE with no TXOP limit, so the waiting plan is rebuilt.
-task automatic txagg_retry_next(input logic [3:0] tid, input bit continuation);
+task automatic plan_retry_next(input logic [3:0] tid, input bit continuation);
   localparam int unsigned MSDUS = 24;
   localparam int unsigned PER_PPDU = 8;
   phy_rate_t rate;
@@ -42,7 +42,7 @@ task automatic txagg_retry_next(input logic [3:0] tid, input bit continuation);
 
   // Spoil the first staged word of SN 0, so its FCS is sent bad and the block ack misses it
   progress("arm a two-bit staging error for the first MPDU");
-  reg_write(TXAGG_REG_ECC_INJECT, TXAGG_INJECT_TX_DOUBLE);
+  reg_write(PLAN_REG_ECC_INJECT, PLAN_INJECT_TX_DOUBLE);
   reg_write(ring_host_reg(4), 32'(MSDUS));
   wait_psdus(1, 800000, "first A-MPDU");
   while (u_phy.responses_sent == 0 && u_phy.psdus_sent < 2) @(posedge clk);
@@ -51,7 +51,7 @@ task automatic txagg_retry_next(input logic [3:0] tid, input bit continuation);
   wait_psdus(2, 800000, "second A-MPDU");
   if (u_phy.psdus_sent >= 2) begin
     expect_equal("second A-MPDU continues the TXOP", u_phy.tx_vector.sifs_start, continuation);
-    first = txagg_first_mpdu(u_phy.tx_psdu);
+    first = plan_first_mpdu(u_phy.tx_psdu);
     if (first < 0) begin
       fail("second A-MPDU carries no MPDU");
     end else begin
@@ -73,11 +73,11 @@ task automatic txagg_retry_next(input logic [3:0] tid, input bit continuation);
 endtask
 
 task automatic test_tx_retry_cont();
-  txagg_retry_next(TX_TID, 1'b1);
+  plan_retry_next(TX_TID, 1'b1);
 endtask
 
 task automatic test_tx_retry_next();
-  txagg_retry_next(4'd0, 1'b0);
+  plan_retry_next(4'd0, 1'b0);
 endtask
 
 // Saturated session at the build's peak rate with 1,500-octet MSDUs

@@ -1,16 +1,16 @@
 // Channel access and transmit scoreboard tests
 
-localparam logic [15:0] TXCTL_REG_RTS_THRESHOLD = 16'h0118;
-localparam logic [15:0] TXCTL_REG_RETRY_LIMIT = 16'h011C;
-localparam logic [15:0] TXCTL_REG_BA_TIMEOUT = 16'h0128;
-localparam logic [15:0] TXCTL_REG_BAR_TIMEOUT = 16'h012C;
-localparam logic [15:0] TXCTL_REG_EDCA_BE = 16'h0144;
-localparam logic [47:0] TXCTL_OTHER_ADDR = 48'h02_00_00_00_11_07;
-localparam logic [3:0] TXCTL_TID = 4'd0;
-localparam logic [AXI_ADDR_W-1:0] TXCTL_RING_B = TX_RING_BASE + 'h8000;
+localparam logic [15:0] ACCESS_REG_RTS_THRESHOLD = 16'h0118;
+localparam logic [15:0] ACCESS_REG_RETRY_LIMIT = 16'h011C;
+localparam logic [15:0] ACCESS_REG_BA_TIMEOUT = 16'h0128;
+localparam logic [15:0] ACCESS_REG_BAR_TIMEOUT = 16'h012C;
+localparam logic [15:0] ACCESS_REG_EDCA_BE = 16'h0144;
+localparam logic [47:0] ACCESS_OTHER_ADDR = 48'h02_00_00_00_11_07;
+localparam logic [3:0] ACCESS_TID = 4'd0;
+localparam logic [AXI_ADDR_W-1:0] ACCESS_RING_B = TX_RING_BASE + 'h8000;
 
 // Queue count MSDUs of one station on a session ring
-task automatic txctl_queue(input int unsigned ring, input logic [AXI_ADDR_W-1:0] base,
+task automatic access_queue(input int unsigned ring, input logic [AXI_ADDR_W-1:0] base,
                            input int unsigned station, input logic [3:0] tid,
                            input int unsigned first, input int unsigned count,
                            input logic [31:0] cookie);
@@ -23,7 +23,7 @@ task automatic txctl_queue(input int unsigned ring, input logic [AXI_ADDR_W-1:0]
 endtask
 
 // Find the first MPDU of a VHT PSDU behind its delimiter
-function automatic int txctl_first_mpdu(input octets_t psdu);
+function automatic int access_first_mpdu(input octets_t psdu);
   for (int unsigned pos = 0; pos + 4 <= psdu.size(); pos += 4) begin
     logic [15:0] bits;
     bits = get16(psdu, pos);
@@ -33,7 +33,7 @@ function automatic int txctl_first_mpdu(input octets_t psdu);
 endfunction
 
 // Count the completions written so far, phase 1 in the first pass
-function automatic int unsigned txctl_completions(input int unsigned limit);
+function automatic int unsigned access_completions(input int unsigned limit);
   for (int unsigned seen = 0; seen < limit; seen++) begin
     tx_cpl_t cpl;
     cpl = peek128(TX_CPL_BASE + 16 * seen);
@@ -44,16 +44,16 @@ endfunction
 
 // Answer the next data PPDU in place of the peer: a block ack from another station or for
 // another TID, then, if asked, the peer's own block ack SIFS later
-task automatic txctl_answer(input bit other_station, input bit other_tid, input bit peer_too);
+task automatic access_answer(input bit other_station, input bit other_tid, input bit peer_too);
   int unsigned sent;
   phy_rate_t rate;
   octets_t frame;
   sent = u_phy.psdus_sent;
   wait (u_phy.psdus_sent != sent);
   rate = nonht_rate(response_rate(u_phy.tx_vector.rate, u_phy.peer_basic_rates));
-  frame = block_ack_frame(u_phy.mac_addr, other_station ? TXCTL_OTHER_ADDR : u_phy.peer_addr,
-                          other_tid ? TXCTL_TID + 4'd3 : TXCTL_TID,
-                          u_phy.peer_win_start[TXCTL_TID], '1, 16'd0);
+  frame = block_ack_frame(u_phy.mac_addr, other_station ? ACCESS_OTHER_ADDR : u_phy.peer_addr,
+                          other_tid ? ACCESS_TID + 4'd3 : ACCESS_TID,
+                          u_phy.peer_win_start[ACCESS_TID], '1, 16'd0);
   while (cycle < u_phy.last_txend_cycle + SIFS_CYC - 1) @(posedge clk);
   progress($sformatf("foreign block ack (other station %0d, other TID %0d)", other_station,
                      other_tid));
@@ -61,8 +61,8 @@ task automatic txctl_answer(input bit other_station, input bit other_tid, input 
   if (peer_too) begin
     repeat (SIFS_CYC - 2) @(posedge clk);
     progress("the peer's own block ack");
-    frame = block_ack_frame(u_phy.mac_addr, u_phy.peer_addr, TXCTL_TID,
-                            u_phy.peer_win_start[TXCTL_TID], u_phy.peer_bitmap[TXCTL_TID], 16'd0);
+    frame = block_ack_frame(u_phy.mac_addr, u_phy.peer_addr, ACCESS_TID,
+                            u_phy.peer_win_start[ACCESS_TID], u_phy.peer_bitmap[ACCESS_TID], 16'd0);
     u_phy.send_ppdu(rate, frame);
   end
 endtask
@@ -77,20 +77,20 @@ task automatic test_tx_foreign_ba();
   apply_reset($urandom_range(40, 8));
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
   station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
-  station_setup(2, TXCTL_OTHER_ADDR, rate, MAX_MPDU_11454, 1'b0);
-  tx_session_setup(0, 1, TXCTL_TID, 12'd0);
-  tx_session_setup(1, 2, TXCTL_TID, 12'd0);
+  station_setup(2, ACCESS_OTHER_ADDR, rate, MAX_MPDU_11454, 1'b0);
+  tx_session_setup(0, 1, ACCESS_TID, 12'd0);
+  tx_session_setup(1, 2, ACCESS_TID, 12'd0);
   ring_setup(4, TX_RING_BASE, 6);
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 6);
-  u_phy.peer_open_session(TXCTL_TID, 12'd0);
-  txctl_queue(4, TX_RING_BASE, 1, TXCTL_TID, 0, 16, 32'hF0_0000);
+  u_phy.peer_open_session(ACCESS_TID, 12'd0);
+  access_queue(4, TX_RING_BASE, 1, ACCESS_TID, 0, 16, 32'hF0_0000);
 
   // The other station's block ack acknowledges every MPDU, and the exchange must time out
   progress("8 MSDUs answered only by another station's block ack");
   u_phy.peer_answers = 1'b0;
   reg_write(REG_MAX_MPDUS, 32'd8);
   fork
-    txctl_answer(1'b1, 1'b0, 1'b0);
+    access_answer(1'b1, 1'b0, 1'b0);
   join_none
   reg_write(ring_host_reg(4), 32'd8);
   wait_psdus(1, 400000, "first A-MPDU");
@@ -99,7 +99,7 @@ task automatic test_tx_foreign_ba();
     @(posedge clk);
   end
   repeat (200 * CYC_PER_US) @(posedge clk);
-  done = txctl_completions(8);
+  done = access_completions(8);
   progress($sformatf("%0d completions 200 us after the foreign block ack", done));
   if (done != 0) fail($sformatf("%0d MPDUs completed by another station's block ack", done));
 
@@ -116,10 +116,10 @@ task automatic test_tx_foreign_ba();
 
   // A block ack for another TID comes first, and the peer's own follows inside the timeout
   progress("8 MSDUs answered by a block ack for another TID, then the peer's");
-  reg_write(TXCTL_REG_BA_TIMEOUT, 32'd100);
+  reg_write(ACCESS_REG_BA_TIMEOUT, 32'd100);
   u_phy.peer_answers = 1'b0;
   fork
-    txctl_answer(1'b0, 1'b1, 1'b1);
+    access_answer(1'b0, 1'b1, 1'b1);
   join_none
   reg_write(ring_host_reg(4), 32'd16);
   wait_completions(TX_CPL_BASE, 16, 1000000, "completions of the second A-MPDU");
@@ -147,22 +147,22 @@ task automatic test_tx_rts_noanswer();
   watchdog_cycles = 4000000;
   apply_reset($urandom_range(40, 8));
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
-  reg_write(TXCTL_REG_RTS_THRESHOLD, 32'd256);
-  reg_write(TXCTL_REG_RETRY_LIMIT, 32'h0000_0700 | 32'(SHORT_LIMIT));
-  reg_write(TXCTL_REG_BAR_TIMEOUT, 32'd400);
+  reg_write(ACCESS_REG_RTS_THRESHOLD, 32'd256);
+  reg_write(ACCESS_REG_RETRY_LIMIT, 32'h0000_0700 | 32'(SHORT_LIMIT));
+  reg_write(ACCESS_REG_BAR_TIMEOUT, 32'd400);
   reg_write(REG_MAX_MPDUS, 32'(MSDUS));
   station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
-  station_setup(2, TXCTL_OTHER_ADDR, rate, MAX_MPDU_11454, 1'b0);
+  station_setup(2, ACCESS_OTHER_ADDR, rate, MAX_MPDU_11454, 1'b0);
 
   // Both sessions use AC_BE: session 1 goes to the silent station
-  tx_session_setup(0, 1, TXCTL_TID, 12'd0);
+  tx_session_setup(0, 1, ACCESS_TID, 12'd0);
   tx_session_setup(1, 2, 4'd3, 12'd0);
   ring_setup(4, TX_RING_BASE, 6);
-  ring_setup(5, TXCTL_RING_B, 6);
+  ring_setup(5, ACCESS_RING_B, 6);
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 6);
-  u_phy.peer_open_session(TXCTL_TID, 12'd0);
-  txctl_queue(5, TXCTL_RING_B, 2, 4'd3, 0, MSDUS, 32'hDD_0000);
-  txctl_queue(4, TX_RING_BASE, 1, TXCTL_TID, 0, MSDUS, 32'hAA_0000);
+  u_phy.peer_open_session(ACCESS_TID, 12'd0);
+  access_queue(5, ACCESS_RING_B, 2, 4'd3, 0, MSDUS, 32'hDD_0000);
+  access_queue(4, TX_RING_BASE, 1, ACCESS_TID, 0, MSDUS, 32'hAA_0000);
   progress("silent station first, then the answering one");
   reg_write(ring_host_reg(5), 32'(MSDUS));
   repeat (2000) @(posedge clk);
@@ -212,7 +212,7 @@ task automatic test_tx_txop_rts();
   watchdog_cycles = 5000000;
   apply_reset($urandom_range(40, 8));
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
-  reg_write(TXCTL_REG_RTS_THRESHOLD, 32'd256);
+  reg_write(ACCESS_REG_RTS_THRESHOLD, 32'd256);
   station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
 
   // TID 5 maps to AC_VI, whose reset TXOP limit is 3,008 us
@@ -236,7 +236,7 @@ task automatic test_tx_txop_rts();
   seen_preamble = u_phy.tx_preamble_start;
   txops = 0;
   rts_frames = 0;
-  while (txctl_completions(MSDUS) < MSDUS) begin
+  while (access_completions(MSDUS) < MSDUS) begin
     @(posedge clk);
     if (u_phy.tx_preamble_start != seen_preamble) begin
       seen_preamble = u_phy.tx_preamble_start;
@@ -287,18 +287,18 @@ task automatic test_tx_collision();
   reg_write(REG_MAX_MPDUS, 32'd4);
 
   // The same AIFSN and a window of zero, so both categories end their backoff together
-  reg_write(TXCTL_REG_EDCA_BE, 32'h0000_0102);
-  reg_write(TXCTL_REG_EDCA_BE + 16'h4, 32'h0000_0102);
+  reg_write(ACCESS_REG_EDCA_BE, 32'h0000_0102);
+  reg_write(ACCESS_REG_EDCA_BE + 16'h4, 32'h0000_0102);
   station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
-  tx_session_setup(0, 1, TXCTL_TID, 12'd0);
+  tx_session_setup(0, 1, ACCESS_TID, 12'd0);
   tx_session_setup(1, 1, TX_TID, 12'd0);
   ring_setup(4, TX_RING_BASE, 6);
-  ring_setup(5, TXCTL_RING_B, 6);
+  ring_setup(5, ACCESS_RING_B, 6);
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 6);
-  u_phy.peer_open_session(TXCTL_TID, 12'd0);
+  u_phy.peer_open_session(ACCESS_TID, 12'd0);
   u_phy.peer_open_session(TX_TID, 12'd0);
-  txctl_queue(4, TX_RING_BASE, 1, TXCTL_TID, 0, MSDUS, 32'hBE_0000);
-  txctl_queue(5, TXCTL_RING_B, 1, TX_TID, 0, MSDUS, 32'hC1_0000);
+  access_queue(4, TX_RING_BASE, 1, ACCESS_TID, 0, MSDUS, 32'hBE_0000);
+  access_queue(5, ACCESS_RING_B, 1, TX_TID, 0, MSDUS, 32'hC1_0000);
 
   // Hold the medium busy while both plans are built and staged
   progress("both categories ready behind a busy medium");
@@ -309,7 +309,7 @@ task automatic test_tx_collision();
   u_phy.cca_external = 0;
   wait_psdus(1, 400000, "first A-MPDU");
   if (u_phy.psdus_sent != 0) begin
-    first = txctl_first_mpdu(u_phy.tx_psdu);
+    first = access_first_mpdu(u_phy.tx_psdu);
     if (first < 0) begin
       fail("first A-MPDU carries no MPDU");
     end else begin
