@@ -1,5 +1,6 @@
 -F pkg/pkg.f
 -F lib/lib.f
+-F crypto/clm_crypto.f
 -F airtime/airtime.f
 -F chan_access/chan_access.f
 -F tx_agg/tx_agg.f
@@ -10,5 +11,4 @@
 -F dma/dma.f
 -F stage/stage.f
 -F regs/regs.f
--F crypto/clm_crypto.f
 -F top/top.f

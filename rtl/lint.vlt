@@ -36,7 +36,7 @@ lint_off -rule UNUSEDSIGNAL -file "*clm_regs_count.sv" -match "*_in_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*clm_regs_count.sv" -match "*_level*"
 // The counters take only the station of a transmit session entry written
 // through the table window.
-lint_off -rule UNUSEDSIGNAL -file "*clm_regs.sv" -match "*function variable*"
+lint_off -rule UNUSEDSIGNAL -file "*clm_regs_window.sv" -match "*function variable*"
 
 // Staging: FIFO ready flags and levels that cannot run out by construction,
 // and the pool's held-block flags, are watched only by the bound checker. The
@@ -56,6 +56,9 @@ lint_off -rule UNUSEDPARAM -file "*clm_tx_agg_pkg.sv"
 // each stage reads only the fields it needs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_record.sv" -match "Bits of signal are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_desc.sv" -match "Bits of signal are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_station.sv" -match "Bits of signal are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_mpdu.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_time.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_tables.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_store.sv" -match "Bits of signal are not used*"
@@ -96,3 +99,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/crypto/clm_crypto_keys.sv" -match "*rp_r
 // The crypto unit's data, PN and replay ports are held idle until the
 // builder and the drain are connected to it.
 lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*: 'cry_*"
+
+// Receive crypto: the parse reads the PN and key ID of the security header
+// and not its reserved bits, and the replay lane's output FIFO has room
+// reserved before each completion enters, which its bound checker watches.
+lint_off -rule UNUSEDSIGNAL -file "*clm_rx_deagg_parse.sv" -match "*sec_header*"
+lint_off -rule UNUSEDSIGNAL -file "*clm_rx_replay_lane.sv" -match "*out_in_ready*"

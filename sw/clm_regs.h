@@ -156,6 +156,8 @@
 #define CLM_STA_ADDR_WIDTH            48
 #define CLM_STA_VALID_LSB             81
 #define CLM_STA_VALID_WIDTH           1
+#define CLM_STA_TX_KEY_ID_LSB         82
+#define CLM_STA_TX_KEY_ID_WIDTH       1
 
 #define CLM_SESS_TIMER_LSB            0
 #define CLM_SESS_TIMER_WIDTH          16

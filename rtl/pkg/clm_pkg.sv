@@ -14,6 +14,18 @@ package clm_pkg;
   localparam int unsigned WIN_SIZE = 64;
   localparam int unsigned WIN_W = 6;
 
+  // Key slots: 2 x station + key ID, then four group slots
+  localparam int unsigned KEY_SLOT_W = 9;
+  localparam int unsigned KEY_GEN_W = 4;
+  localparam int unsigned PN_W = 48;
+
+  // State of a key slot as the planner sees it
+  typedef struct packed {
+    logic                 valid;
+    logic                 gcmp;     // GCMP-256, else CCMP-128
+    logic [KEY_GEN_W-1:0] key_gen;
+  } key_state_t;
+
   function automatic int unsigned build_stations(input bit small_build);
     return small_build ? 8 : 128;
   endfunction
@@ -281,6 +293,7 @@ package clm_pkg;
 
   // Station table entry
   typedef struct packed {
+    logic        tx_key_id;      // pairwise key ID of transmitted frames
     logic        valid;
     logic [47:0] addr;
     logic [11:0] aid;
@@ -351,7 +364,8 @@ package clm_pkg;
     logic [31:0]           cookie;
     logic [31:0]           reserved3;
     logic [47:0]           sa;
-    logic [15:0]           reserved2;
+    logic [13:0]           reserved2;
+    logic [1:0]            key_id;        // group key ID of a group-addressed frame
     logic [47:0]           da;
     logic [3:0]            mgmt_subtype;
     logic [3:0]            tid;
@@ -394,14 +408,17 @@ package clm_pkg;
   } tx_cpl_t;
 
   typedef enum logic [3:0] {
-    RXS_OK        = 4'd0,
-    RXS_WRITE_ERR = 4'd1,
-    RXS_MIC       = 4'd2,
-    RXS_REPLAY    = 4'd3,
-    RXS_ECC       = 4'd4,
-    RXS_FLUSHED   = 4'd5,
-    RXS_KEY_OLD   = 4'd6,
-    RXS_TOO_LONG  = 4'd7
+    RXS_OK          = 4'd0,
+    RXS_WRITE_ERR   = 4'd1,
+    RXS_MIC         = 4'd2,
+    RXS_REPLAY      = 4'd3,
+    RXS_ECC         = 4'd4,
+    RXS_FLUSHED     = 4'd5,
+    RXS_KEY_OLD     = 4'd6,
+    RXS_TOO_LONG    = 4'd7,
+    RXS_NO_KEY      = 4'd8,  // protected, and its key slot is missing or not valid
+    RXS_UNPROTECTED = 4'd9,  // unprotected data from a station with a pairwise key
+    RXS_RING_ERR    = 4'd10  // buffer ring entry read failed, no MPDU
   } rx_status_e;
 
   // Receive completion, 16 octets
@@ -413,7 +430,7 @@ package clm_pkg;
     phy_rate_t             rate;
     logic [SN_W-1:0]       sn;
     logic [TID_W-1:0]      tid;
-    logic                  reserved1;
+    logic                  station_known;
     logic [STA_W-1:0]      station;
     logic                  phase;
     logic [1:0]            reserved0;
@@ -461,9 +478,9 @@ package clm_pkg;
     logic [15:0]           desc_index;  // first descriptor in its ring
     logic [5:0]            msdus;
     logic                  retry;
-    logic [47:0]           pn;
-    logic [2:0]            key_slot;
-    logic [3:0]            key_gen;
+    logic [PN_W-1:0]       pn;
+    logic [KEY_SLOT_W-1:0] key_slot;
+    logic [KEY_GEN_W-1:0]  key_gen;
   } plan_mpdu_t;
 
   // Head plan summary toward channel access
@@ -508,7 +525,8 @@ package clm_pkg;
     TBA_EV_LATE     = 3'd2,  // sent as zero-length delimiters
     TBA_EV_TIMEOUT  = 3'd3,  // response timeout for the session
     TBA_EV_ERROR    = 3'd4,  // fetch error or key replaced
-    TBA_EV_RTS_FAIL = 3'd6   // no CTS, charged to the plan's MPDUs
+    TBA_EV_RTS_FAIL = 3'd6,  // no CTS, charged to the plan's MPDUs
+    TBA_EV_UNSENT   = 3'd7   // planned, plan discarded before it went on air
   } tba_event_e;
 
   typedef struct packed {
@@ -592,7 +610,15 @@ package clm_pkg;
     logic [63:0]      bitmap;
   } rx_ctrl_t;
 
-  // Per-MPDU record of the transmit scoreboard
+  // PN of an MPDU, taken when it is first built
+  typedef struct packed {
+    logic                  pn_valid;
+    logic [KEY_SLOT_W-1:0] key_slot;
+    logic [KEY_GEN_W-1:0]  key_gen;
+    logic [PN_W-1:0]       pn;
+  } mpdu_key_t;
+
+  // Per-MPDU record of the transmit scoreboard, its key fields last
   typedef struct packed {
     logic [31:0]           cookie;      // cookie of the first descriptor
     logic [15:0]           desc_index;  // first descriptor in its ring
@@ -600,11 +626,9 @@ package clm_pkg;
     logic [MPDU_LEN_W-1:0] mpdu_len;
     logic [1:0]            pad;
     logic                  on_air;      // sent at least once
-    logic [47:0]           pn;
-    logic [2:0]            key_slot;
-    logic [3:0]            key_gen;
     logic [15:0]           expiry_us;   // TSF bits 15:0 at which it expires
     logic                  no_expiry;
+    mpdu_key_t             key;
   } mpdu_rec_t;
 
   // Plan request from channel access to the planner
@@ -681,9 +705,10 @@ package clm_pkg;
   // Transmit completion request toward the DMA
   typedef struct packed {
     queue_t      txq;
-    logic [15:0] desc_index;
-    logic [5:0]  msdus;
-    tx_cpl_t     cpl;
+    logic [15:0]           desc_index;
+    logic [5:0]            msdus;
+    logic [MPDU_LEN_W-1:0] mpdu_len;  // MAC header to FCS, for the station counters
+    tx_cpl_t               cpl;
   } tx_cpl_req_t;
 
   // A receive session counts its setups, so that a drain result of an
@@ -702,7 +727,8 @@ package clm_pkg;
     logic                  protected_frame;
     logic signed [7:0]     rssi;
     logic [SESS_GEN_W-1:0] session_gen;      // setup count of the session
-    logic [3:0]            reserved;
+    logic                  station_known;    // station names a station table entry
+    logic [2:0]            reserved;
   } rx_stage_hdr_t;
 
   // Reorder engine requests
@@ -835,6 +861,13 @@ package clm_pkg;
     mpdu_rec_t       rec;
   } tba_new_t;
 
+  // PN taken by the builder, written into the MPDU's record
+  typedef struct packed {
+    queue_t          txq;
+    logic [SN_W-1:0] sn;
+    mpdu_key_t       key;
+  } tba_key_t;
+
   // Event bits of tba_reg_event, cry_reg_event and stg_reg_event
   localparam int unsigned TBA_REG_EV_W = 2;
   localparam int unsigned TBA_REG_EV_RETRY = 0;  // MPDU failed and counted a retry
@@ -856,10 +889,21 @@ package clm_pkg;
     logic                     written;        // corrected in place by the scrub
   } stg_err_log_t;
 
+  // Security facts of a received data MPDU, from its MAC and security headers
+  typedef struct packed {
+    logic                  data_frame;     // data or QoS data
+    logic                  decrypt;        // protected data frame
+    logic                  key_found;      // the key ID names a slot of the build
+    logic [KEY_SLOT_W-1:0] key_slot;
+    logic [PN_W-1:0]       pn;
+    logic [5:0]            header_octets;  // MAC header, security header excluded
+  } rx_security_t;
+
   // Receive entry fields kept in flops beside the staging header word
   typedef struct packed {
-    phy_rate_t   rate;
-    logic [31:0] tsf_low;  // TSF at the receive start
+    phy_rate_t    rate;
+    logic [31:0]  tsf_low;   // TSF at the receive start
+    rx_security_t security;
   } rx_stage_info_t;
 
   // Staging ECC pulses, one cycle each
@@ -894,7 +938,8 @@ package clm_pkg;
     ENTRY_INFLIGHT = 3'd2,
     ENTRY_FAILED   = 3'd3,
     ENTRY_ACKED    = 3'd4,
-    ENTRY_DROPPED  = 3'd5
+    ENTRY_DROPPED  = 3'd5,
+    ENTRY_UNSENT   = 3'd6   // back for retry, never on air
   } tba_entry_state_e;
 
   typedef struct packed {
@@ -918,8 +963,10 @@ package clm_pkg;
 
   // Key state of a received MPDU, carried through reordering for the replay check
   typedef struct packed {
-    logic [47:0] pn;
-    logic [3:0]  key_gen;
+    logic                 checked;  // decrypted with a good MIC, replay check due
+    logic                 key_id;   // pairwise slot 2 x station + key_id
+    logic [PN_W-1:0]      pn;
+    logic [KEY_GEN_W-1:0] key_gen;
   } ror_key_t;
 
   // Block ack merged, so that TBA_EV_BITMAP carries only an ACK or a group frame sent

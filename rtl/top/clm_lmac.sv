@@ -190,6 +190,7 @@ module clm_lmac
   plan_info_t    [      AC_NUM-1:0] agg_ca_plan_info;
   logic                             agg_ca_plan_empty_valid;
   ac_e                              agg_ca_plan_empty;
+  logic          [      AC_NUM-1:0] agg_ca_plan_hold;
   logic                             ca_agg_start_valid;
   plan_start_t                      ca_agg_start;
   logic                             ca_agg_ctrl_valid;
@@ -213,7 +214,9 @@ module clm_lmac
   logic                             agg_tba_event_valid;
   tba_event_t                       agg_tba_event;
   logic                             tba_agg_merge_valid;
+  logic                             tba_agg_merge_failed;
   queue_t                           tba_agg_merge;
+  logic                             tba_agg_event_ready;
   logic                             tba_dma_cpl_valid;
   tx_cpl_req_t                      tba_dma_cpl;
   logic                             dma_tba_cpl_ready;
@@ -294,12 +297,37 @@ module clm_lmac
   logic          [            63:0] ror_rsp_ba_bitmap;
   logic                             dma_ror_result_valid;
   ror_key_t                         dma_ror_result_key;
-  ror_key_t                         ror_dma_release_key;
   ror_result_t                      dma_ror_result;
   logic                             ror_dma_release_valid;
   rx_cpl_t                          ror_dma_release;
   logic                             dma_ror_release_ready;
   logic                             dag_rsp_rxend_valid;
+
+  // Receive decryption and replay checks
+  logic                             dma_cry_rx_valid;
+  logic                             cry_dma_rx_ready;
+  clm_crypto_pkg::cry_in_t          dma_cry_rx;
+  logic                             cry_dma_rx_valid;
+  logic                             dma_cry_rx_ready;
+  clm_crypto_pkg::cry_out_t         cry_dma_rx;
+  logic          [       STA_W-1:0] dma_cry_key_station;
+  logic          [             1:0] cry_dma_key_valid;
+  logic                             ror_mux_replay_valid;
+  logic                             mux_ror_replay_ready;
+  clm_crypto_pkg::replay_req_t      ror_mux_replay;
+  logic                             mux_ror_answer_valid;
+  clm_crypto_pkg::replay_answer_e   mux_ror_answer;
+  logic                             dma_mux_replay_valid;
+  logic                             mux_dma_replay_ready;
+  clm_crypto_pkg::replay_req_t      dma_mux_replay;
+  logic                             mux_dma_answer_valid;
+  clm_crypto_pkg::replay_answer_e   mux_dma_answer;
+  logic                             ror_cry_replay_valid;
+  logic                             cry_ror_replay_ready;
+  clm_crypto_pkg::replay_req_t      ror_cry_replay;
+  logic                             cry_ror_replay_answer_valid;
+  clm_crypto_pkg::replay_answer_e   cry_ror_replay_answer;
+  logic          [CRY_REG_EV_W-1:0] cry_reg_event;
   rx_end_info_t                     dag_rsp_rxend;
   logic                             dag_rsp_nav_valid;
   nav_update_t                      dag_rsp_nav;
@@ -320,40 +348,30 @@ module clm_lmac
 
   logic                             tba_reg_cnt_tx_valid;
   cnt_tx_event_t                    tba_reg_cnt_tx;
-  logic                             ror_reg_cnt_rx_valid;
-  cnt_rx_event_t                    ror_reg_cnt_rx;
+  logic                             dma_reg_cnt_rx_valid;
+  cnt_rx_event_t                    dma_reg_cnt_rx;
   cnt_ac_event_t                    ca_reg_cnt_ac;
   cnt_err_event_t                   top_reg_cnt_err;
 
-  // Count each transmit completion as the DMA takes it. The completion
-  // request carries no MPDU length yet; the scoreboard's record length
-  // (mpdu_rec_t.mpdu_len) will drive the octets.
+  // Count each transmit completion as the DMA takes it
   assign tba_reg_cnt_tx_valid = tba_dma_cpl_valid && dma_tba_cpl_ready;
   assign tba_reg_cnt_tx = '{
           txq: tba_dma_cpl.txq,
           status: tba_dma_cpl.cpl.status,
           retries: tba_dma_cpl.cpl.retries,
-          octets: '0
+          octets: tba_dma_cpl.mpdu_len
       };
 
-  // Count receive completions of session MPDUs as the DMA takes them. MPDUs
-  // outside a session complete inside the DMA and are not counted yet.
-  assign ror_reg_cnt_rx_valid = ror_dma_release_valid && dma_ror_release_ready;
-  assign ror_reg_cnt_rx = '{
-          station: ror_dma_release.station,
-          status: ror_dma_release.status,
-          octets: ror_dma_release.length
-      };
-
-  // Gather the error events. Replay and MIC failures will be driven by the
-  // receive engine of the crypto unit.
+  // Gather the error events. A replay is counted at its answer, which comes
+  // once per replayed MPDU whichever lane asked.
   assign top_reg_cnt_err = '{
           bad_fcs: dag_reg_event[DAG_EV_BAD_FCS],
           bad_delim: dag_reg_event[DAG_EV_BAD_DELIM],
           phy_error: dag_reg_event[DAG_EV_CUT],
           ecc_uncorr: {host_reg_event.ecc.rx_uncorrectable, host_reg_event.ecc.tx_uncorrectable},
-          replay: 1'b0,
-          mic_fail: 1'b0,
+          replay: cry_ror_replay_answer_valid &&
+                  (cry_ror_replay_answer == clm_crypto_pkg::REPLAY_REPLAY),
+          mic_fail: cry_reg_event[CRY_REG_EV_MIC_FAIL],
           dma_error: host_reg_event.dma
       };
 
@@ -430,13 +448,13 @@ module clm_lmac
       .dma_reg_err_ring           (dma_reg_err_ring),
       .dag_reg_event              (dag_reg_event),
       .tba_reg_event              (tba_reg_event),
-      .cry_reg_event              ('0),
+      .cry_reg_event              (cry_reg_event),
       .stg_reg_event              (stg_reg_event),
       .rsp_reg_event              (rsp_reg_event),
       .tba_reg_cnt_tx_valid       (tba_reg_cnt_tx_valid),
       .tba_reg_cnt_tx             (tba_reg_cnt_tx),
-      .ror_reg_cnt_rx_valid       (ror_reg_cnt_rx_valid),
-      .ror_reg_cnt_rx             (ror_reg_cnt_rx),
+      .dma_reg_cnt_rx_valid       (dma_reg_cnt_rx_valid),
+      .dma_reg_cnt_rx             (dma_reg_cnt_rx),
       .ca_reg_cnt_ac              (ca_reg_cnt_ac),
       .top_reg_cnt_err            (top_reg_cnt_err),
       .reg_stg_scrub_interval     (reg_stg_scrub_interval),
@@ -519,6 +537,7 @@ module clm_lmac
       .agg_ca_plan_info       (agg_ca_plan_info),
       .agg_ca_plan_empty_valid(agg_ca_plan_empty_valid),
       .agg_ca_plan_empty      (agg_ca_plan_empty),
+      .agg_ca_plan_hold       (agg_ca_plan_hold),
       .ca_agg_start_valid     (ca_agg_start_valid),
       .ca_agg_start           (ca_agg_start),
       .ca_agg_ctrl_valid      (ca_agg_ctrl_valid),
@@ -542,6 +561,28 @@ module clm_lmac
   // Transmit aggregator
   // ---------------------------------------------------------------------
 
+  // Builder to crypto unit and scoreboard
+  logic                                     agg_tba_key_valid;
+  logic                                     tba_agg_key_ready;
+  tba_key_t                                 agg_tba_key;
+  logic                                     agg_cry_pn_req_valid;
+  logic                    [KEY_SLOT_W-1:0] agg_cry_pn_req_slot;
+  logic                    [KEY_SLOT_W-1:0] agg_cry_key_slot;
+  key_state_t                               cry_agg_key_state;
+  logic                    [KEY_SLOT_W-1:0] agg_cry_bld_slot;
+  key_state_t                               cry_agg_bld_state;
+  logic                                     cry_agg_key_write_valid;
+  logic                    [KEY_SLOT_W-1:0] cry_agg_key_write_slot;
+  logic                                     agg_cry_tx_valid;
+  clm_crypto_pkg::cry_in_t                  agg_cry_tx;
+  logic                                     agg_cry_out_ready;
+  logic                                     cry_agg_tx_ready;
+  logic                                     cry_stg_tx_valid;
+  clm_crypto_pkg::cry_out_t                 cry_stg_tx;
+  logic                                     cry_agg_pn_req_ready;
+  logic                                     cry_agg_pn_valid;
+  clm_crypto_pkg::pn_rsp_t                  cry_agg_pn;
+
   clm_tx_agg #(
       .SMALL_BUILD(SMALL_BUILD)
   ) u_tx_agg (
@@ -563,6 +604,7 @@ module clm_lmac
       .agg_ca_plan_info        (agg_ca_plan_info),
       .agg_ca_plan_empty_valid (agg_ca_plan_empty_valid),
       .agg_ca_plan_empty       (agg_ca_plan_empty),
+      .agg_ca_plan_hold        (agg_ca_plan_hold),
       .ca_agg_start_valid      (ca_agg_start_valid),
       .ca_agg_start            (ca_agg_start),
       .ca_agg_ctrl_valid       (ca_agg_ctrl_valid),
@@ -584,7 +626,9 @@ module clm_lmac
       .agg_tba_new             (agg_tba_new),
       .agg_tba_event_valid     (agg_tba_event_valid),
       .agg_tba_event           (agg_tba_event),
+      .tba_agg_event_ready     (tba_agg_event_ready),
       .tba_agg_merge_valid     (tba_agg_merge_valid),
+      .tba_agg_merge_failed    (tba_agg_merge_failed),
       .tba_agg_merge           (tba_agg_merge),
       .agg_dma_desc_req_valid  (agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready  (dma_agg_desc_req_ready),
@@ -625,7 +669,27 @@ module clm_lmac
       .mac_phy_tx_data         (mac_phy_tx_data),
       .mac_phy_tx_last         (mac_phy_tx_last),
       .phy_mac_tx_ready        (phy_mac_tx_ready),
-      .phy_mac_txend           (phy_mac_txend)
+      .phy_mac_txend           (phy_mac_txend),
+      .agg_tba_key_valid       (agg_tba_key_valid),
+      .tba_agg_key_ready       (tba_agg_key_ready),
+      .agg_tba_key             (agg_tba_key),
+      .agg_cry_pn_req_valid    (agg_cry_pn_req_valid),
+      .cry_agg_pn_req_ready    (cry_agg_pn_req_ready),
+      .agg_cry_pn_req_slot     (agg_cry_pn_req_slot),
+      .cry_agg_pn_valid        (cry_agg_pn_valid),
+      .cry_agg_pn              (cry_agg_pn),
+      .agg_cry_key_slot        (agg_cry_key_slot),
+      .cry_agg_key_state       (cry_agg_key_state),
+      .agg_cry_bld_slot        (agg_cry_bld_slot),
+      .cry_agg_bld_state       (cry_agg_bld_state),
+      .cry_agg_key_write_valid (cry_agg_key_write_valid),
+      .cry_agg_key_write_slot  (cry_agg_key_write_slot),
+      .agg_cry_tx_valid        (agg_cry_tx_valid),
+      .cry_agg_tx_ready        (cry_agg_tx_ready),
+      .agg_cry_tx              (agg_cry_tx),
+      .cry_agg_out_valid       (cry_stg_tx_valid),
+      .agg_cry_out_ready       (agg_cry_out_ready),
+      .cry_agg_out             (cry_stg_tx)
   );
 
   // ---------------------------------------------------------------------
@@ -652,6 +716,9 @@ module clm_lmac
       .agg_tba_new_txq       (agg_tba_new.txq),
       .agg_tba_new_sn        (agg_tba_new.sn),
       .agg_tba_new_rec       (agg_tba_new.rec),
+      .agg_tba_key_valid     (agg_tba_key_valid),
+      .tba_agg_key_ready     (tba_agg_key_ready),
+      .agg_tba_key           (agg_tba_key),
       .agg_tba_plan_req_valid(agg_tba_plan_req_valid),
       .agg_tba_plan_req      (agg_tba_plan_req),
       .tba_agg_plan_req_ready(tba_agg_plan_req_ready),
@@ -663,9 +730,11 @@ module clm_lmac
       .tba_agg_room_sn       (tba_agg_room.next_sn),
       .tba_agg_room_count    (tba_agg_room.count),
       .tba_agg_merge_valid   (tba_agg_merge_valid),
+      .tba_agg_merge_failed  (tba_agg_merge_failed),
       .tba_agg_merge         (tba_agg_merge),
       .agg_tba_event_valid   (agg_tba_event_valid),
       .agg_tba_event         (agg_tba_event),
+      .tba_agg_event_ready   (tba_agg_event_ready),
       .ca_tba_event_valid    (ca_tba_event_valid),
       .ca_tba_event          (ca_tba_event),
       .tba_ca_qevent_valid   (tba_ca_qevent_valid),
@@ -795,13 +864,13 @@ module clm_lmac
       .ror_dma_release_valid (ror_dma_release_valid),
       .dma_ror_release_ready (dma_ror_release_ready),
       .ror_dma_release       (ror_dma_release),
-      .ror_dma_release_key   (ror_dma_release_key),
+      .ror_cry_replay_valid       (ror_mux_replay_valid),
+      .cry_ror_replay_ready       (mux_ror_replay_ready),
+      .ror_cry_replay             (ror_mux_replay),
+      .cry_ror_replay_answer_valid(mux_ror_answer_valid),
+      .cry_ror_replay_answer      (mux_ror_answer),
       .ror_reg_event         (ror_reg_event)
   );
-
-  // No key material reaches the reorder engine until the crypto unit is
-  // built, so every MPDU carries PN zero under generation zero.
-  assign dma_ror_result_key = '0;
 
   // ---------------------------------------------------------------------
   // Host DMA
@@ -827,6 +896,8 @@ module clm_lmac
       .dma_reg_event         (dma_reg_event),
       .dma_reg_err_ring      (dma_reg_err_ring),
       .dma_reg_err_event     (dma_reg_err_event),
+      .dma_reg_cnt_rx_valid  (dma_reg_cnt_rx_valid),
+      .dma_reg_cnt_rx        (dma_reg_cnt_rx),
       .dma_ca_qevent_valid   (dma_ca_qevent_valid),
       .dma_ca_qevent         (dma_ca_qevent),
       .agg_dma_desc_req_valid(agg_dma_desc_req_valid),
@@ -853,8 +924,22 @@ module clm_lmac
       .stg_dma_rx_info       (stg_dma_rx_info),
       .stg_dma_rx_last       (stg_dma_rx_last),
       .stg_dma_rx_error      (stg_dma_rx_error),
+      .dma_cry_rx_valid           (dma_cry_rx_valid),
+      .cry_dma_rx_ready           (cry_dma_rx_ready),
+      .dma_cry_rx                 (dma_cry_rx),
+      .cry_dma_rx_valid           (cry_dma_rx_valid),
+      .dma_cry_rx_ready           (dma_cry_rx_ready),
+      .cry_dma_rx                 (cry_dma_rx),
+      .dma_cry_key_station        (dma_cry_key_station),
+      .cry_dma_key_valid          (cry_dma_key_valid),
+      .dma_cry_replay_valid       (dma_mux_replay_valid),
+      .cry_dma_replay_ready       (mux_dma_replay_ready),
+      .dma_cry_replay             (dma_mux_replay),
+      .cry_dma_replay_answer_valid(mux_dma_answer_valid),
+      .cry_dma_replay_answer      (mux_dma_answer),
       .dma_ror_result_valid  (dma_ror_result_valid),
       .dma_ror_result        (dma_ror_result),
+      .dma_ror_result_key    (dma_ror_result_key),
       .ror_dma_release_valid (ror_dma_release_valid),
       .dma_ror_release_ready (dma_ror_release_ready),
       .ror_dma_release       (ror_dma_release),
@@ -932,21 +1017,26 @@ module clm_lmac
   // Inline crypto
   // ---------------------------------------------------------------------
 
-  // The builder and the drain do not pass their data through the engines
-  // yet, so only the key table writes reach the crypto unit.
-  logic                            cry_agg_tx_ready;
-  logic                            cry_stg_tx_valid;
-  clm_crypto_pkg::cry_out_t        cry_stg_tx;
-  logic                            cry_dma_rx_ready;
-  logic                            cry_dma_rx_valid;
-  clm_crypto_pkg::cry_out_t        cry_dma_rx;
-  logic                            cry_agg_pn_req_ready;
-  logic                            cry_agg_pn_valid;
-  clm_crypto_pkg::pn_rsp_t         cry_agg_pn;
-  logic                            cry_ror_replay_ready;
-  logic                            cry_ror_replay_answer_valid;
-  clm_crypto_pkg::replay_answer_e  cry_ror_replay_answer;
-  logic         [CRY_REG_EV_W-1:0] cry_reg_event;
+  // Share the replay port between release order and MPDUs outside sessions
+  clm_rx_replay_mux u_replay_mux (
+      .clk                 (clk),
+      .rst_n               (core_rst_n),
+      .ror_mux_replay_valid(ror_mux_replay_valid),
+      .mux_ror_replay_ready(mux_ror_replay_ready),
+      .ror_mux_replay      (ror_mux_replay),
+      .mux_ror_answer_valid(mux_ror_answer_valid),
+      .mux_ror_answer      (mux_ror_answer),
+      .dma_mux_replay_valid(dma_mux_replay_valid),
+      .mux_dma_replay_ready(mux_dma_replay_ready),
+      .dma_mux_replay      (dma_mux_replay),
+      .mux_dma_answer_valid(mux_dma_answer_valid),
+      .mux_dma_answer      (mux_dma_answer),
+      .mux_cry_replay_valid(ror_cry_replay_valid),
+      .cry_mux_replay_ready(cry_ror_replay_ready),
+      .mux_cry_replay      (ror_cry_replay),
+      .cry_mux_answer_valid(cry_ror_replay_answer_valid),
+      .cry_mux_answer      (cry_ror_replay_answer)
+  );
 
   clm_crypto #(
       .SMALL_BUILD(SMALL_BUILD)
@@ -956,26 +1046,34 @@ module clm_lmac
       .reg_cry_tbl_wr_valid       (reg_cry_tbl_wr_valid),
       .reg_cry_tbl_wr             (reg_cry_tbl_wr),
       .cry_reg_tbl_wr_ready       (cry_reg_tbl_wr_ready),
-      .agg_cry_tx_valid           (1'b0),
+      .agg_cry_tx_valid           (agg_cry_tx_valid),
       .cry_agg_tx_ready           (cry_agg_tx_ready),
-      .agg_cry_tx                 ('0),
+      .agg_cry_tx                 (agg_cry_tx),
       .cry_stg_tx_valid           (cry_stg_tx_valid),
-      .stg_cry_tx_ready           (1'b1),
+      .stg_cry_tx_ready           (agg_cry_out_ready),
       .cry_stg_tx                 (cry_stg_tx),
-      .dma_cry_rx_valid           (1'b0),
+      .dma_cry_rx_valid           (dma_cry_rx_valid),
       .cry_dma_rx_ready           (cry_dma_rx_ready),
-      .dma_cry_rx                 ('0),
+      .dma_cry_rx                 (dma_cry_rx),
       .cry_dma_rx_valid           (cry_dma_rx_valid),
-      .dma_cry_rx_ready           (1'b1),
+      .dma_cry_rx_ready           (dma_cry_rx_ready),
       .cry_dma_rx                 (cry_dma_rx),
-      .agg_cry_pn_req_valid       (1'b0),
+      .agg_cry_pn_req_valid       (agg_cry_pn_req_valid),
       .cry_agg_pn_req_ready       (cry_agg_pn_req_ready),
-      .agg_cry_pn_req_slot        ('0),
+      .agg_cry_pn_req_slot        (agg_cry_pn_req_slot),
       .cry_agg_pn_valid           (cry_agg_pn_valid),
       .cry_agg_pn                 (cry_agg_pn),
-      .ror_cry_replay_valid       (1'b0),
+      .agg_cry_key_slot           (agg_cry_key_slot),
+      .cry_agg_key_state          (cry_agg_key_state),
+      .agg_cry_bld_slot           (agg_cry_bld_slot),
+      .cry_agg_bld_state          (cry_agg_bld_state),
+      .cry_agg_key_write_valid    (cry_agg_key_write_valid),
+      .cry_agg_key_write_slot     (cry_agg_key_write_slot),
+      .dma_cry_key_station        (dma_cry_key_station),
+      .cry_dma_key_valid          (cry_dma_key_valid),
+      .ror_cry_replay_valid       (ror_cry_replay_valid),
       .cry_ror_replay_ready       (cry_ror_replay_ready),
-      .ror_cry_replay             ('0),
+      .ror_cry_replay             (ror_cry_replay),
       .cry_ror_replay_answer_valid(cry_ror_replay_answer_valid),
       .cry_ror_replay_answer      (cry_ror_replay_answer),
       .cry_reg_event              (cry_reg_event)
