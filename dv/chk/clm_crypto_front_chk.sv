@@ -20,12 +20,11 @@ module clm_crypto_front_chk
   localparam logic [1:0] ST_HEADER = 2'd0;
   localparam logic [1:0] ST_BODY = 2'd3;
 
-  // The body holds exactly the data, and on receive the MIC after it
+  // The body holds exactly its length, which on receive counts the MIC
   a_body_length :
   assert property (@(posedge clk) disable iff (!rst_n)
                    take && (state_q == ST_BODY) && in_data.last |->
-                   32'(offset_q) + 32'(in_data.bytes) ==
-                   32'(info_q.length) + (RECEIVE ? 32'(mic_len) : 0));
+                   32'(offset_q) + 32'(in_data.bytes) == 32'(info_q.length));
 
   // At most five header beats, and a frame has data
   a_header_beats :

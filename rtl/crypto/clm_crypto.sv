@@ -37,6 +37,18 @@ module clm_crypto
     output logic                     cry_agg_pn_valid,
     output pn_rsp_t                  cry_agg_pn,
 
+    // Slot state for the planner
+    input  logic       [KEY_SLOT_W-1:0] agg_cry_key_slot,
+    output key_state_t                  cry_agg_key_state,
+    input  logic       [KEY_SLOT_W-1:0] agg_cry_bld_slot,
+    output key_state_t                  cry_agg_bld_state,
+    output logic                        cry_agg_key_write_valid,
+    output logic       [KEY_SLOT_W-1:0] cry_agg_key_write_slot,
+
+    // Pairwise slots of one station, for the receive drain
+    input  logic [STA_W-1:0] dma_cry_key_station,
+    output logic [      1:0] cry_dma_key_valid,
+
     // Replay check
     input  logic           ror_cry_replay_valid,
     output logic           cry_ror_replay_ready,
@@ -87,6 +99,14 @@ module clm_crypto
       .agg_cry_pn_req_slot        (agg_cry_pn_req_slot),
       .cry_agg_pn_valid           (cry_agg_pn_valid),
       .cry_agg_pn                 (cry_agg_pn),
+      .agg_cry_key_slot           (agg_cry_key_slot),
+      .cry_agg_key_state          (cry_agg_key_state),
+      .agg_cry_bld_slot           (agg_cry_bld_slot),
+      .cry_agg_bld_state          (cry_agg_bld_state),
+      .cry_agg_key_write_valid    (cry_agg_key_write_valid),
+      .cry_agg_key_write_slot     (cry_agg_key_write_slot),
+      .dma_cry_key_station        (dma_cry_key_station),
+      .cry_dma_key_valid          (cry_dma_key_valid),
       .ror_cry_replay_valid       (ror_cry_replay_valid),
       .cry_ror_replay_ready       (cry_ror_replay_ready),
       .ror_cry_replay             (ror_cry_replay),

@@ -1,6 +1,7 @@
 // Crypto engine of one direction
 
 module clm_crypto_engine
+  import clm_pkg::*;
   import clm_crypto_pkg::*;
 #(
     parameter bit RECEIVE = 1'b0

@@ -86,6 +86,8 @@ module clm_crypto_front
   logic        [            BLOCK_W-1:0]       ccmp_base;
   logic        [            BLOCK_W-1:0]       length_block;
   logic        [           BLOCKS_W-1:0]       blocks;
+  logic        [         MPDU_LEN_W-1:0]       data_length;
+  logic                                        too_short;
 
   // Body beats
   logic                                        take;
@@ -271,13 +273,13 @@ module clm_crypto_front
       b0[BLOCK_W-9-8*k-:8] = nonce[k];
       ccmp_base[BLOCK_W-9-8*k-:8] = nonce[k];
     end
-    b0[15:0] = 16'(info_q.length);
+    b0[15:0] = 16'(data_length);
     ccmp_base[15:0] = 16'h0000;
-    length_block = {61'(aad_len), 3'b000, 61'(info_q.length), 3'b000};
+    length_block = {61'(aad_len), 3'b000, 61'(data_length), 3'b000};
   end
 
   assign aes_key = key_to_aes(key_q.entry.key);
-  assign blocks = BLOCKS_W'((32'(info_q.length) + 32'd15) >> 4);
+  assign blocks = BLOCKS_W'((32'(data_length) + 32'd15) >> 4);
 
   // Contexts
   assign ctr_ctx.cipher = cipher;
@@ -298,9 +300,15 @@ module clm_crypto_front
   assign context_done = (ctr_sent_q || (ctr_ctx_valid && ctr_ctx_ready)) &&
                         (mac_sent_q || (mac_ctx_valid && mac_ctx_ready));
 
+  // Take the MIC off a received length once the key names the cipher. A
+  // body no longer than its MIC is run as one data octet and fails.
+  assign too_short = RECEIVE && (info_q.length <= MPDU_LEN_W'(mic_len));
+  assign data_length = !RECEIVE ? info_q.length :
+                       too_short ? MPDU_LEN_W'(1) : info_q.length - MPDU_LEN_W'(mic_len);
+
   // Body octets of this beat that are data
-  assign remain = info_q.length - offset_q;
-  assign payload_bytes = (offset_q >= info_q.length) ? 4'd0 :
+  assign remain = data_length - offset_q;
+  assign payload_bytes = (offset_q >= data_length) ? 4'd0 :
                          (remain >= MPDU_LEN_W'(8)) ? 4'd8 : 4'(remain);
   assign payload_end = (payload_bytes != '0) && (remain <= MPDU_LEN_W'(8));
 
@@ -359,6 +367,8 @@ module clm_crypto_front
       status = CRY_NO_KEY;
     end else if (!RECEIVE && (key_q.key_gen != info_q.key_gen)) begin
       status = CRY_KEY_CHANGED;
+    end else if (too_short) begin
+      status = CRY_MIC_FAIL;
     end else begin
       status = CRY_OK;
     end

@@ -28,6 +28,18 @@ module clm_crypto_keys
     output logic                     cry_agg_pn_valid,
     output pn_rsp_t                  cry_agg_pn,
 
+    // Slot state for the planner
+    input  logic       [KEY_SLOT_W-1:0] agg_cry_key_slot,
+    output key_state_t                  cry_agg_key_state,
+    input  logic       [KEY_SLOT_W-1:0] agg_cry_bld_slot,
+    output key_state_t                  cry_agg_bld_state,
+    output logic                        cry_agg_key_write_valid,
+    output logic       [KEY_SLOT_W-1:0] cry_agg_key_write_slot,
+
+    // Pairwise slots of one station, for the receive drain
+    input  logic [STA_W-1:0] dma_cry_key_station,
+    output logic [      1:0] cry_dma_key_valid,
+
     // Replay check
     input  logic           ror_cry_replay_valid,
     output logic           cry_ror_replay_ready,
@@ -44,6 +56,10 @@ module clm_crypto_keys
   logic                                          open_q;
   logic           [    SLOTS-1:0]                valid_q;
   logic           [    SLOTS-1:0][KEY_GEN_W-1:0] gen_q;
+  logic           [    SLOTS-1:0]                gcmp_q;
+  logic                                          state_in_range;
+  logic                                          bld_in_range;
+  logic                                          drain_in_range;
   logic           [          1:0][  BLOCK_W-1:0] stage_key_q;
 
   // Table writes
@@ -207,11 +223,33 @@ module clm_crypto_keys
     if (!rst_n) begin
       valid_q <= '0;
       gen_q   <= '0;
+      gcmp_q  <= '0;
     end else if (pn_valid_q && pn_commit_q) begin
       valid_q[pn_slot_q] <= pn_ctrl_q.valid;
       gen_q[pn_slot_q]   <= gen_q[pn_slot_q] + 1'b1;
+      gcmp_q[pn_slot_q]  <= (pn_ctrl_q.cipher == CIPHER_GCMP_256);
     end
   end
+
+  // Slot state from the flops
+  assign state_in_range = (32'(agg_cry_key_slot) < SLOTS);
+  assign cry_agg_key_state.valid = state_in_range && valid_q[SLOT_W'(agg_cry_key_slot)];
+  assign cry_agg_key_state.gcmp = state_in_range && gcmp_q[SLOT_W'(agg_cry_key_slot)];
+  assign cry_agg_key_state.key_gen = state_in_range ? gen_q[SLOT_W'(agg_cry_key_slot)] : '0;
+  assign bld_in_range = (32'(agg_cry_bld_slot) < SLOTS);
+
+  // Report each slot write as its generation steps
+  assign cry_agg_key_write_valid = pn_valid_q && pn_commit_q;
+  assign cry_agg_key_write_slot = KEY_SLOT_W'(pn_slot_q);
+  assign cry_agg_bld_state.valid = bld_in_range && valid_q[SLOT_W'(agg_cry_bld_slot)];
+  assign cry_agg_bld_state.gcmp = bld_in_range && gcmp_q[SLOT_W'(agg_cry_bld_slot)];
+  assign cry_agg_bld_state.key_gen = bld_in_range ? gen_q[SLOT_W'(agg_cry_bld_slot)] : '0;
+
+  // Valid bits of the drain's station, key IDs 0 and 1
+  assign drain_in_range = (32'(dma_cry_key_station) < (SLOTS - GROUP_SLOTS) / 2);
+  assign cry_dma_key_valid = drain_in_range ?
+      {valid_q[SLOT_W'({dma_cry_key_station, 1'b1})], valid_q[SLOT_W'({dma_cry_key_station, 1'b0})]} :
+      2'b00;
 
   // Key reads, the engines in turn
   assign key_grant_rx = key_req_valid[1] && (!key_req_valid[0] || key_turn_q);

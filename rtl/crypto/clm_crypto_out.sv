@@ -1,6 +1,7 @@
 // Crypto engine output stage
 
 module clm_crypto_out
+  import clm_pkg::*;
   import clm_crypto_pkg::*;
 #(
     parameter bit RECEIVE = 1'b0

@@ -4,9 +4,6 @@ package clm_crypto_pkg;
 
   import clm_pkg::*;
 
-  localparam int unsigned KEY_SLOT_W = 9;
-  localparam int unsigned KEY_GEN_W = 4;
-  localparam int unsigned PN_W = 48;
   localparam int unsigned GROUP_SLOTS = 4;
   localparam int unsigned TIDS = 16;
   localparam int unsigned KEY_W = 256;

@@ -100,7 +100,8 @@ class Writer:
             if flip // 8 < len(body):
                 plain[flip // 8] ^= 1 << (flip % 8)
             status = STATUS_MIC_FAIL
-        self.frame(RX, slot, 0, 0, pn, len(body), header, bytes(data), bytes(plain), status,
+        # The receive engine takes the body length with its MIC
+        self.frame(RX, slot, 0, 0, pn, len(data), header, bytes(data), bytes(plain), status,
                    keys.gen[slot], status != STATUS_NO_KEY)
 
 

@@ -56,6 +56,7 @@ module tb_clm_crypto #(
   logic                              cry_ror_replay_answer_valid;
   replay_answer_e                    cry_ror_replay_answer;
   logic           [CRY_REG_EV_W-1:0] cry_reg_event;
+  key_state_t                        cry_agg_key_state;
 
   clm_crypto #(
       .SMALL_BUILD(SMALL_BUILD)
@@ -82,6 +83,14 @@ module tb_clm_crypto #(
       .agg_cry_pn_req_slot        (agg_cry_pn_req_slot),
       .cry_agg_pn_valid           (cry_agg_pn_valid),
       .cry_agg_pn                 (cry_agg_pn),
+      .agg_cry_key_slot           (agg_cry_pn_req_slot),
+      .cry_agg_key_state          (cry_agg_key_state),
+      .agg_cry_bld_slot           (agg_cry_pn_req_slot),
+      .cry_agg_bld_state          (),
+      .cry_agg_key_write_valid    (),
+      .cry_agg_key_write_slot     (),
+      .dma_cry_key_station        ('0),
+      .cry_dma_key_valid          (),
       .ror_cry_replay_valid       (ror_cry_replay_valid),
       .cry_ror_replay_ready       (cry_ror_replay_ready),
       .ror_cry_replay             (ror_cry_replay),
@@ -514,6 +523,7 @@ module tb_clm_crypto #(
         int status;
         int out_gen;
         int compare;
+        int data_octets;
         logic [PN_W-1:0] pn;
         logic [63:0] data;
         cry_frame_t frame;
@@ -537,6 +547,7 @@ module tb_clm_crypto #(
         frame.key_id = 2'(key_id);
         frame.pn = pn;
         frame.length = MPDU_LEN_W'(length);
+        data_octets = 0;
         for (int i = 0; i < n_in; i++) begin
           cry_in_t beat;
           int bytes;
@@ -565,8 +576,11 @@ module tb_clm_crypto #(
           e.compare = compare[0];
           e.frame_last = last[0];
           expect_q[dir].push_back(e);
+          if (!header[0]) begin
+            data_octets += bytes;
+          end
         end
-        frame_octets[dir].push_back(length);
+        frame_octets[dir].push_back((dir == RX) ? data_octets : length);
       end else if (word == "SYNC") begin
         wait_idle();
         if (measure_name != "") begin
