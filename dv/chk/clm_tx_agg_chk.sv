@@ -49,7 +49,12 @@ module clm_tx_agg_chk
     input logic                           lookup_ctrl_valid,
     input logic                           lookup_ready,
     input logic         [     AC_NUM-1:0] plan_stale,
-    input logic         [     AC_NUM-1:0] plan_started
+    input logic         [     AC_NUM-1:0] plan_started,
+    input logic         [     AC_NUM-1:0] agg_ca_plan_hold,
+    input logic                           agg_tba_event_valid,
+    input tba_event_t                     agg_tba_event,
+    input logic                           tba_agg_event_ready,
+    input logic                           frm_tba_event_valid
 );
 
   // Held requests stay stable until taken
@@ -137,6 +142,21 @@ module clm_tx_agg_chk
   assert property (@(posedge clk) disable iff (!rst_n) (plan_stale & plan_started) == '0)
   else $error("stale plan started");
 
+  // Hold channel access off a category while its plan is rebuilt
+  assert property (@(posedge clk) disable iff (!rst_n) (plan_stale & ~agg_ca_plan_hold) == '0)
+  else $error("stale plan without a hold");
+
+  // Only the framer reports while the scoreboard queue is short of room
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   agg_tba_event_valid && !tba_agg_event_ready |-> frm_tba_event_valid)
+  else $error("planner event while the scoreboard queue is short of room");
+
+  // Only a discarded plan reports unsent MPDUs, and never while the framer reports
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   agg_tba_event_valid && (agg_tba_event.kind == TBA_EV_UNSENT) |->
+                   !frm_tba_event_valid && (plan_stale != '0))
+  else $error("unsent report outside a discard");
+
   // Bits above the station entry read as zero
   assert property (@(posedge clk) disable iff (!rst_n)
                    agg_reg_tbl_rd_valid |->
@@ -200,5 +220,10 @@ bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
     .lookup_ctrl_valid     (ca_ctrl_valid),
     .lookup_ready          (lookup_done_q),
     .plan_stale            (u_store.stale_q),
-    .plan_started          (u_store.started_q)
+    .plan_started          (u_store.started_q),
+    .agg_ca_plan_hold      (agg_ca_plan_hold),
+    .agg_tba_event_valid   (agg_tba_event_valid),
+    .agg_tba_event         (agg_tba_event),
+    .tba_agg_event_ready   (tba_agg_event_ready),
+    .frm_tba_event_valid   (frm_tba_event_valid)
 );

@@ -28,6 +28,7 @@ module clm_tx_agg
     output plan_info_t  [AC_NUM-1:0] agg_ca_plan_info,
     output logic                     agg_ca_plan_empty_valid,
     output ac_e                      agg_ca_plan_empty,
+    output logic        [AC_NUM-1:0] agg_ca_plan_hold,
     input  logic                     ca_agg_start_valid,
     input  plan_start_t              ca_agg_start,
     input  logic                     ca_agg_ctrl_valid,
@@ -53,7 +54,9 @@ module clm_tx_agg
     output tba_new_t   agg_tba_new,
     output logic       agg_tba_event_valid,
     output tba_event_t agg_tba_event,
+    input  logic       tba_agg_event_ready,
     input  logic       tba_agg_merge_valid,
+    input  logic       tba_agg_merge_failed,
     input  queue_t     tba_agg_merge,
 
     // Host DMA
@@ -102,11 +105,33 @@ module clm_tx_agg
     output logic      [63:0] mac_phy_tx_data,
     output logic             mac_phy_tx_last,
     input  logic             phy_mac_tx_ready,
-    input  logic             phy_mac_txend
+    input  logic             phy_mac_txend,
+
+    // Crypto unit, and PNs into the scoreboard records
+    output logic                                 agg_tba_key_valid,
+    input  logic                                 tba_agg_key_ready,
+    output tba_key_t                             agg_tba_key,
+    output logic                                 agg_cry_pn_req_valid,
+    input  logic                                 cry_agg_pn_req_ready,
+    output logic                [KEY_SLOT_W-1:0] agg_cry_pn_req_slot,
+    input  logic                                 cry_agg_pn_valid,
+    input  clm_crypto_pkg::pn_rsp_t              cry_agg_pn,
+    output logic                [KEY_SLOT_W-1:0] agg_cry_key_slot,
+    input  key_state_t                           cry_agg_key_state,
+    output logic                [KEY_SLOT_W-1:0] agg_cry_bld_slot,
+    input  key_state_t                           cry_agg_bld_state,
+    input  logic                                 cry_agg_key_write_valid,
+    input  logic                [KEY_SLOT_W-1:0] cry_agg_key_write_slot,
+    output logic                                 agg_cry_tx_valid,
+    input  logic                                 cry_agg_tx_ready,
+    output clm_crypto_pkg::cry_in_t              agg_cry_tx,
+    input  logic                                 cry_agg_out_valid,
+    output logic                                 agg_cry_out_ready,
+    input  clm_crypto_pkg::cry_out_t             cry_agg_out
 );
 
   localparam int unsigned OWNER_DEPTH = 4;
-  localparam int unsigned STA_ADDR_LSB = $bits(sta_entry_t) - 1 - 48;
+  localparam int unsigned STA_ADDR_LSB = $bits(sta_entry_t) - 2 - 48;
 
   // Ports open one cycle after reset ends
   logic                                active_q;
@@ -156,16 +181,19 @@ module clm_tx_agg
   logic        [     PLAN_INDEX_W-1:0] str_bld_job_index;
   pln_rec_t                            str_bld_job_rec;
   pln_hdr_t                            str_bld_job_hdr;
+  logic                                str_bld_job_skip;
   logic                                bld_str_busy;
   ac_e                                 bld_str_busy_ac;
   logic                                bld_str_done_valid;
   ac_e                                 bld_str_done_ac;
   logic        [     PLAN_INDEX_W-1:0] bld_str_done_index;
   logic                                bld_str_done_ok;
+  logic                                bld_str_done_key_lost;
   logic        [      STG_BLOCK_W-1:0] bld_str_done_block;
   logic                                str_bld_done_keep;
 
   // Plan rebuild
+  logic                                pln_str_active;
   logic                                pln_str_busy;
   ac_e                                 pln_str_busy_ac;
   queue_t                              pln_str_busy_txq;
@@ -354,6 +382,8 @@ module clm_tx_agg
       .agg_pln_lookup_valid  (lookup_req_q),
       .agg_pln_lookup_station(lookup_station_q),
       .pln_agg_lookup_ready  (lookup_ready),
+      .agg_cry_key_slot      (agg_cry_key_slot),
+      .cry_agg_key_state     (cry_agg_key_state),
       .ca_agg_plan_req_valid (plan_req_valid),
       .agg_ca_plan_req_ready (plan_req_ready),
       .ca_agg_plan_req       (plan_req),
@@ -389,6 +419,7 @@ module clm_tx_agg
       .pln_str_hdr_valid     (pln_str_hdr_valid),
       .pln_str_hdr_ac        (pln_str_hdr_ac),
       .pln_str_hdr           (pln_str_hdr),
+      .pln_str_active        (pln_str_active),
       .pln_str_busy          (pln_str_busy),
       .pln_str_busy_ac       (pln_str_busy_ac),
       .pln_str_busy_txq      (pln_str_busy_txq)
@@ -422,16 +453,22 @@ module clm_tx_agg
       .str_bld_job_index      (str_bld_job_index),
       .str_bld_job_rec        (str_bld_job_rec),
       .str_bld_job_hdr        (str_bld_job_hdr),
+      .str_bld_job_skip       (str_bld_job_skip),
       .bld_str_busy           (bld_str_busy),
       .bld_str_busy_ac        (bld_str_busy_ac),
       .bld_str_done_valid     (bld_str_done_valid),
       .bld_str_done_ac        (bld_str_done_ac),
       .bld_str_done_index     (bld_str_done_index),
       .bld_str_done_ok        (bld_str_done_ok),
+      .bld_str_done_key_lost  (bld_str_done_key_lost),
       .bld_str_done_block     (bld_str_done_block),
       .str_bld_done_keep      (str_bld_done_keep),
       .tba_agg_merge_valid    (tba_agg_merge_valid && active_q),
+      .cry_agg_key_write_valid(cry_agg_key_write_valid),
+      .cry_agg_key_write_slot (cry_agg_key_write_slot),
+      .tba_agg_merge_failed   (tba_agg_merge_failed),
       .tba_agg_merge          (tba_agg_merge),
+      .pln_str_active         (pln_str_active),
       .pln_str_busy           (pln_str_busy),
       .pln_str_busy_ac        (pln_str_busy_ac),
       .pln_str_busy_txq       (pln_str_busy_txq),
@@ -439,6 +476,7 @@ module clm_tx_agg
       .pln_str_empty_ac       (pln_str_empty_ac),
       .agg_ca_plan_empty_valid(agg_ca_plan_empty_valid),
       .agg_ca_plan_empty      (agg_ca_plan_empty),
+      .agg_ca_plan_hold       (agg_ca_plan_hold),
       .str_pln_rebuild        (str_pln_rebuild),
       .pln_str_rebuild_taken  (rebuild_taken),
       .pln_str_rebuild_ac     (rebuild_ac),
@@ -462,12 +500,14 @@ module clm_tx_agg
       .str_bld_job_index     (str_bld_job_index),
       .str_bld_job_rec       (str_bld_job_rec),
       .str_bld_job_hdr       (str_bld_job_hdr),
+      .str_bld_job_skip      (str_bld_job_skip),
       .bld_str_busy          (bld_str_busy),
       .bld_str_busy_ac       (bld_str_busy_ac),
       .bld_str_done_valid    (bld_str_done_valid),
       .bld_str_done_ac       (bld_str_done_ac),
       .bld_str_done_index    (bld_str_done_index),
       .bld_str_done_ok       (bld_str_done_ok),
+      .bld_str_done_key_lost (bld_str_done_key_lost),
       .bld_str_done_block    (bld_str_done_block),
       .str_bld_done_keep     (str_bld_done_keep),
       .str_bld_free_valid    (str_bld_free_valid),
@@ -500,7 +540,23 @@ module clm_tx_agg
       .bld_free_ac           (bld_free_ac),
       .frm_bld_link_rd_valid (frm_bld_link_rd_valid),
       .frm_bld_link_rd_block (frm_bld_link_rd_block),
-      .bld_frm_link_next     (bld_frm_link_next)
+      .bld_frm_link_next     (bld_frm_link_next),
+      .agg_tba_key_valid     (agg_tba_key_valid),
+      .tba_agg_key_ready     (tba_agg_key_ready),
+      .agg_tba_key           (agg_tba_key),
+      .agg_cry_bld_slot      (agg_cry_bld_slot),
+      .cry_agg_bld_state     (cry_agg_bld_state),
+      .agg_cry_pn_req_valid  (agg_cry_pn_req_valid),
+      .cry_agg_pn_req_ready  (cry_agg_pn_req_ready),
+      .agg_cry_pn_req_slot   (agg_cry_pn_req_slot),
+      .cry_agg_pn_valid      (cry_agg_pn_valid),
+      .cry_agg_pn            (cry_agg_pn),
+      .agg_cry_tx_valid      (agg_cry_tx_valid),
+      .cry_agg_tx_ready      (cry_agg_tx_ready),
+      .agg_cry_tx            (agg_cry_tx),
+      .cry_bld_tx_valid      (cry_agg_out_valid),
+      .bld_cry_tx_ready      (agg_cry_out_ready),
+      .cry_bld_tx            (cry_agg_out)
   );
 
   clm_tx_framer u_framer (
@@ -567,10 +623,12 @@ module clm_tx_agg
       .count    (owner_fifo_count)
   );
 
-  // Report MPDU outcomes, the framer first, then drops, then MPDUs of a discarded plan
-  assign tba_pln_event_ready = !frm_tba_event_valid;
-  assign tba_str_event_ready = !frm_tba_event_valid && !pln_tba_event_valid;
-  assign agg_tba_event_valid = frm_tba_event_valid || pln_tba_event_valid || str_tba_event_valid;
+  // Report MPDU outcomes, the framer first, then drops, then MPDUs of a discarded plan. Only the
+  // framer may report while the scoreboard queue is short of room.
+  assign tba_pln_event_ready = !frm_tba_event_valid && tba_agg_event_ready;
+  assign tba_str_event_ready = !frm_tba_event_valid && !pln_tba_event_valid && tba_agg_event_ready;
+  assign agg_tba_event_valid = frm_tba_event_valid || (pln_tba_event_valid && tba_pln_event_ready) ||
+                               (str_tba_event_valid && tba_str_event_ready);
 
   always_comb begin
     if (frm_tba_event_valid) begin

@@ -77,14 +77,25 @@ package clm_tx_agg_pkg;
     logic [15:0]           desc_index;
     logic [3:0]            descs;
     logic                  retry;
+    logic                  on_air;      // sent before, so the Retry bit is set
     logic                  amsdu;
+    mpdu_key_t             key;         // PN of an earlier build
   } pln_rec_t;
+
+  // Security header and MIC octets of a protected MPDU
+  localparam int unsigned SEC_HDR_LEN = 8;
+  localparam int unsigned MIC_LEN_CCMP = 8;
+  localparam int unsigned MIC_LEN_GCMP = 16;
 
   // Plan summary kept per category
   typedef struct packed {
-    plan_info_t       info;
-    logic [STA_W-1:0] station;
-    logic [47:0]      ra;
+    plan_info_t            info;
+    logic [STA_W-1:0]      station;
+    logic [47:0]           ra;
+    logic                  key_protect;  // the plan's key slot is valid
+    logic                  key_gcmp;
+    logic [KEY_SLOT_W-1:0] key_slot;
+    logic [1:0]            key_id;
   } pln_hdr_t;
 
   // Descriptors not yet planned, per queue
@@ -92,6 +103,18 @@ package clm_tx_agg_pkg;
     logic [15:0] index;
     logic [4:0]  count;
   } pln_carry_t;
+
+  // MSDU totals at its latest descriptor, ahead of the limit checks
+  typedef struct packed {
+    logic [15:0]           len;
+    logic [3:0]            descs;
+    logic [15:0]           index;
+    logic [31:0]           cookie;
+    logic [MPDU_LEN_W-1:0] single_len;  // as an MPDU of its own
+    logic [PSDU_LEN_W-1:0] single_sub;  // its subframe
+    logic [MPDU_LEN_W-1:0] grow_add;    // added to an open A-MSDU
+    logic                  oversize;    // past any MPDU length
+  } pln_msdu_t;
 
   // Staging state of a planned MPDU
   typedef enum logic [1:0] {

@@ -15,12 +15,14 @@ module clm_tx_build
     input  logic     [PLAN_INDEX_W-1:0] str_bld_job_index,
     input  pln_rec_t                    str_bld_job_rec,
     input  pln_hdr_t                    str_bld_job_hdr,
+    input  logic                        str_bld_job_skip,
     output logic                        bld_str_busy,
     output ac_e                         bld_str_busy_ac,
     output logic                        bld_str_done_valid,
     output ac_e                         bld_str_done_ac,
     output logic     [PLAN_INDEX_W-1:0] bld_str_done_index,
     output logic                        bld_str_done_ok,
+    output logic                        bld_str_done_key_lost,
     output logic     [ STG_BLOCK_W-1:0] bld_str_done_block,
     input  logic                        str_bld_done_keep,
 
@@ -61,7 +63,25 @@ module clm_tx_build
     // Block links
     input  logic                   frm_bld_link_rd_valid,
     input  logic [STG_BLOCK_W-1:0] frm_bld_link_rd_block,
-    output logic [STG_BLOCK_W-1:0] bld_frm_link_next
+    output logic [STG_BLOCK_W-1:0] bld_frm_link_next,
+
+    // PN takes, slot state and the transmit engine
+    output logic                                      agg_tba_key_valid,
+    input  logic                                      tba_agg_key_ready,
+    output tba_key_t                                  agg_tba_key,
+    output logic                     [KEY_SLOT_W-1:0] agg_cry_bld_slot,
+    input  key_state_t                                cry_agg_bld_state,
+    output logic                                      agg_cry_pn_req_valid,
+    input  logic                                      cry_agg_pn_req_ready,
+    output logic                     [KEY_SLOT_W-1:0] agg_cry_pn_req_slot,
+    input  logic                                      cry_agg_pn_valid,
+    input  clm_crypto_pkg::pn_rsp_t                   cry_agg_pn,
+    output logic                                      agg_cry_tx_valid,
+    input  logic                                      cry_agg_tx_ready,
+    output clm_crypto_pkg::cry_in_t                   agg_cry_tx,
+    input  logic                                      cry_bld_tx_valid,
+    output logic                                      bld_cry_tx_ready,
+    input  clm_crypto_pkg::cry_out_t                  cry_bld_tx
 );
 
   localparam int unsigned ACC_BYTES = 24;
@@ -70,80 +90,124 @@ module clm_tx_build
   localparam int unsigned DESC_W = $clog2(MPDU_DESC_MAX);
   localparam int unsigned BLOCKS = 1 << STG_BLOCK_W;
 
-  typedef enum logic [3:0] {
-    BD_IDLE      = 4'd0,
-    BD_DESC_REQ  = 4'd1,
-    BD_DESC      = 4'd2,
-    BD_HDR0      = 4'd3,
-    BD_HDR1      = 4'd4,
-    BD_PAD       = 4'd5,
-    BD_SUBHDR    = 4'd6,
-    BD_DATA      = 4'd7,
-    BD_FLUSH     = 4'd8,
-    BD_DONE      = 4'd9,
-    BD_FREE      = 4'd10,
-    BD_FREE_RD   = 4'd11,
-    BD_FREE_NEXT = 4'd12
+  typedef enum logic [4:0] {
+    BD_IDLE      = 5'd0,
+    BD_DESC_REQ  = 5'd1,
+    BD_DESC      = 5'd2,
+    BD_HDR0      = 5'd3,
+    BD_HDR1      = 5'd4,
+    BD_PAD       = 5'd5,
+    BD_SUBHDR    = 5'd6,
+    BD_DATA      = 5'd7,
+    BD_FLUSH     = 5'd8,
+    BD_DONE      = 5'd9,
+    BD_FREE      = 5'd10,
+    BD_FREE_RD   = 5'd11,
+    BD_FREE_NEXT = 5'd12,
+    BD_PN_REQ    = 5'd13,
+    BD_PN_WAIT   = 5'd14,
+    BD_HDR_END   = 5'd15,
+    BD_KEY_READ  = 5'd16,
+    BD_KEY_PICK  = 5'd17
   } bd_state_e;
 
-  bd_state_e                           state_q;
-  bd_state_e                           state_next;
+  bd_state_e                            state_q;
+  bd_state_e                            state_next;
 
   // Job
-  ac_e                                 ac_q;
-  logic      [ PLAN_INDEX_W-1:0]       index_q;
-  pln_rec_t                            rec_q;
-  pln_hdr_t                            hdr_q;
-  logic                                failed_q;
+  ac_e                                  ac_q;
+  logic       [ PLAN_INDEX_W-1:0]       index_q;
+  pln_rec_t                             rec_q;
+  pln_hdr_t                             hdr_q;
+  logic                                 failed_q;
 
   // Descriptors of the MPDU
-  tx_desc_t  [MPDU_DESC_MAX-1:0]       desc_q;
-  logic      [MPDU_DESC_MAX-1:0][15:0] msdu_len_q;
-  logic      [         DESC_W:0]       desc_got_q;
-  logic      [         DESC_W:0]       data_req_q;
-  logic      [         DESC_W:0]       desc_cur_q;
-  logic      [       DESC_W-1:0]       chain_first_q;
-  logic      [             15:0]       chain_len_q;
-  logic      [       DESC_W-1:0]       msdu_first_q;
-  logic      [              1:0]       pad_q;
-  logic      [              1:0]       subframe_pad;
+  tx_desc_t   [MPDU_DESC_MAX-1:0]       desc_q;
+  logic       [MPDU_DESC_MAX-1:0][15:0] msdu_len_q;
+  logic       [         DESC_W:0]       desc_got_q;
+  logic       [         DESC_W:0]       data_req_q;
+  logic       [         DESC_W:0]       desc_cur_q;
+  logic       [       DESC_W-1:0]       chain_first_q;
+  logic       [             15:0]       chain_len_q;
+  logic       [       DESC_W-1:0]       msdu_first_q;
+  logic       [              1:0]       pad_q;
+  logic       [              1:0]       subframe_pad;
 
   // Byte packer
-  logic      [  ACC_BYTES*8-1:0]       acc_q;
-  logic      [              4:0]       acc_len_q;
-  logic                                chunk_valid;
-  logic      [CHUNK_BYTES*8-1:0]       chunk_data;
-  logic      [              4:0]       chunk_bytes;
-  logic                                chunk_take;
-  logic                                word_ready;
-  logic                                word_emit;
-  logic      [              4:0]       acc_len_left;
-  logic                                flushing;
+  logic       [  ACC_BYTES*8-1:0]       acc_q;
+  logic       [              4:0]       acc_len_q;
+  logic                                 chunk_valid;
+  logic       [CHUNK_BYTES*8-1:0]       chunk_data;
+  logic       [              4:0]       chunk_bytes;
+  logic                                 chunk_take;
+  logic                                 word_ready;
+  logic                                 word_valid;
+  logic                                 word_emit;
+  logic       [              4:0]       acc_len_left;
+  logic                                 flushing;
+  logic                                 word_last;
+  logic                                 word_header;
+
+  // Protection
+  logic                                 protect_q;
+  logic                                 pn_ok_q;
+  logic                                 protect_on;
+  logic       [         PN_W-1:0]       pn_q;
+  logic       [    KEY_GEN_W-1:0]       pn_gen_q;
+  logic       [   MPDU_LEN_W-1:0]       frame_len_q;
+  logic       [   MPDU_LEN_W-1:0]       body_q;
+  logic       [              1:0]       last_pad_q;
+  logic       [   MPDU_LEN_W-1:0]       msdu_total;
+  logic       [              1:0]       msdu_pad;
+  logic       [   MPDU_LEN_W-1:0]       chain_part;
+  logic       [   MPDU_LEN_W-1:0]       msdu_head;
+  logic       [   MPDU_LEN_W-1:0]       planned_sec_q;
+  key_state_t                           key_state_q;
+  logic       [   MPDU_LEN_W-1:0]       current_sec;
+  logic                                 current_protect;
+  logic                                 key_reuse;
+  logic                                 key_lost;
+  logic                                 key_lost_q;
+  logic                                 skip_q;
+  logic                                 key_fresh;
+  logic                                 key_wr_pending_q;
+  tba_key_t                             key_wr_q;
+
+  // Staging word packer
+  logic                                 pack_in_valid;
+  logic                                 pack_in_ready;
+  logic       [             63:0]       pack_in_data;
+  logic       [              3:0]       pack_in_bytes;
+  logic                                 pack_in_last;
+  logic                                 pack_word_valid;
+  logic                                 pack_word_take;
+  logic       [             63:0]       pack_word_data;
+  logic                                 pack_done;
 
   // Staging writes and blocks
-  logic      [  MPDU_WORD_W-1:0]       word_count_q;
-  logic      [  STG_BLOCK_W-1:0]       block_q;
-  logic      [  STG_BLOCK_W-1:0]       first_block_q;
-  logic      [ MPDU_BLOCK_W-1:0]       blocks_q;
-  logic                                block_valid_q;
-  logic                                need_block;
-  logic                                alloc_take;
-  logic                                link_wr_en;
-  logic      [  STG_BLOCK_W-1:0]       link_wr_addr;
-  logic      [  STG_BLOCK_W-1:0]       link_rd_data;
-  logic                                link_rd_en;
-  logic      [  STG_BLOCK_W-1:0]       link_rd_addr;
+  logic       [  MPDU_WORD_W-1:0]       word_count_q;
+  logic       [  STG_BLOCK_W-1:0]       block_q;
+  logic       [  STG_BLOCK_W-1:0]       first_block_q;
+  logic       [ MPDU_BLOCK_W-1:0]       blocks_q;
+  logic                                 block_valid_q;
+  logic                                 need_block;
+  logic                                 alloc_take;
+  logic                                 link_wr_en;
+  logic       [  STG_BLOCK_W-1:0]       link_wr_addr;
+  logic       [  STG_BLOCK_W-1:0]       link_rd_data;
+  logic                                 link_rd_en;
+  logic       [  STG_BLOCK_W-1:0]       link_rd_addr;
 
   // Free walk
-  logic      [  STG_BLOCK_W-1:0]       free_cur_q;
-  logic      [ MPDU_BLOCK_W-1:0]       free_left_q;
+  logic       [  STG_BLOCK_W-1:0]       free_cur_q;
+  logic       [ MPDU_BLOCK_W-1:0]       free_left_q;
 
   // Header octets
-  logic      [            255:0]       header;
-  logic      [              5:0]       header_len;
-  logic                                access_point;
-  tx_desc_t                            lead;
-  tx_desc_t                            cur_desc;
+  logic       [            255:0]       header;
+  logic       [              5:0]       header_len;
+  logic                                 access_point;
+  tx_desc_t                             lead;
+  tx_desc_t                             cur_desc;
 
   assign lead = desc_q[0];
 
@@ -151,6 +215,51 @@ module clm_tx_build
   assign subframe_pad = 2'd0 - (msdu_len_q[msdu_first_q][1:0] + 2'd2);
   assign cur_desc = desc_q[desc_cur_q[DESC_W-1:0]];
   assign access_point = (reg_all_cfg.own_addr == reg_all_cfg.bssid);
+
+  // Check the slot against the MPDU's planned length and recorded PN. A retry reuses its PN
+  // while the slot keeps its generation. A changed key takes a fresh PN for an MPDU never on
+  // air, and drops one that was sent, as does a key whose protection length differs from the
+  // length planned.
+  assign agg_cry_bld_slot = hdr_q.key_slot;
+  assign current_protect = hdr_q.key_protect && key_state_q.valid;
+  assign current_sec = !current_protect ? '0 :
+                       key_state_q.gcmp ? MPDU_LEN_W'(SEC_HDR_LEN + MIC_LEN_GCMP) :
+                                          MPDU_LEN_W'(SEC_HDR_LEN + MIC_LEN_CCMP);
+  assign key_reuse = rec_q.key.pn_valid && (rec_q.key.key_slot == hdr_q.key_slot) &&
+                     (rec_q.key.key_gen == key_state_q.key_gen);
+  assign key_lost = (planned_sec_q != current_sec) ||
+                    (current_protect && rec_q.key.pn_valid && rec_q.on_air && !key_reuse);
+
+  // An MPDU the framer passed before it was built only takes its PN, and has no length to check
+  assign key_fresh = current_protect && !key_reuse &&
+                     (skip_q ? !(rec_q.key.pn_valid && rec_q.on_air) : !key_lost);
+
+  // Take a PN for a protected MPDU, once the last one is in its record
+  assign agg_cry_pn_req_valid = (state_q == BD_PN_REQ) && !key_wr_pending_q;
+  assign agg_cry_pn_req_slot = hdr_q.key_slot;
+  assign agg_tba_key_valid = key_wr_pending_q;
+  assign agg_tba_key = key_wr_q;
+
+  // Record a fresh PN with the scoreboard
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_wr_pending_q <= 1'b0;
+      key_wr_q <= '0;
+    end else begin
+      if (agg_tba_key_valid && tba_agg_key_ready) begin
+        key_wr_pending_q <= 1'b0;
+      end
+      if ((state_q == BD_PN_WAIT) && cry_agg_pn_valid && cry_agg_pn.valid) begin
+        key_wr_pending_q <= 1'b1;
+        key_wr_q.txq <= hdr_q.info.txq;
+        key_wr_q.sn <= rec_q.sn;
+        key_wr_q.key.pn_valid <= 1'b1;
+        key_wr_q.key.key_slot <= hdr_q.key_slot;
+        key_wr_q.key.key_gen <= cry_agg_pn.key_gen;
+        key_wr_q.key.pn <= cry_agg_pn.pn;
+      end
+    end
+  end
 
   // Take a job when idle, a chain to free first
   assign bld_str_free_ready = (state_q == BD_IDLE);
@@ -253,10 +362,14 @@ module clm_tx_build
 
   assign agg_dma_data_ready = (state_q == BD_DATA) && chunk_take;
 
-  // Pack chunks into staging words
-  assign word_ready = !need_block && stg_agg_wr_ready;
-  assign flushing = (state_q == BD_FLUSH);
-  assign word_emit = ((acc_len_q >= 5'd8) || (flushing && (acc_len_q != '0))) && word_ready;
+  // Pack chunks into beats; a protected header ends its own beat
+  assign protect_on = protect_q && pn_ok_q;
+  assign word_ready = protect_on ? cry_agg_tx_ready : pack_in_ready;
+  assign flushing = (state_q == BD_FLUSH) || (state_q == BD_HDR_END);
+  assign word_valid = (acc_len_q >= 5'd8) || (flushing && (acc_len_q != '0));
+  assign word_emit = word_valid && word_ready;
+  assign word_last = (state_q == BD_FLUSH) && (acc_len_q <= 5'd8);
+  assign word_header = state_q inside {BD_HDR0, BD_HDR1, BD_HDR_END};
   assign acc_len_left = word_emit ? ((acc_len_q >= 5'd8) ? acc_len_q - 5'd8 : '0) : acc_len_q;
   assign chunk_take = chunk_valid && (({1'b0, acc_len_left} + {1'b0, chunk_bytes}) <= 6'(ACC_BYTES));
 
@@ -271,15 +384,53 @@ module clm_tx_build
     end
   end
 
+  // Send protected beats through the engine
+  assign agg_cry_tx_valid = protect_on && word_valid;
+  always_comb begin
+    agg_cry_tx = '0;
+    agg_cry_tx.data = acc_q[63:0];
+    agg_cry_tx.bytes = (acc_len_q >= 5'd8) ? 4'd8 : 4'(acc_len_q);
+    agg_cry_tx.header = word_header;
+    agg_cry_tx.last = word_last;
+    agg_cry_tx.frame.key_slot = hdr_q.key_slot;
+    agg_cry_tx.frame.key_gen = pn_gen_q;
+    agg_cry_tx.frame.key_id = hdr_q.key_id;
+    agg_cry_tx.frame.pn = pn_q;
+    agg_cry_tx.frame.length = frame_len_q;
+  end
+
+  // Pack engine output, or the plain beats, into staging words
+  assign pack_in_valid = protect_on ? cry_bld_tx_valid : (word_valid && (state_q != BD_IDLE));
+  assign pack_in_data = protect_on ? cry_bld_tx.data : acc_q[63:0];
+  assign pack_in_bytes = protect_on ? cry_bld_tx.bytes :
+                         ((acc_len_q >= 5'd8) ? 4'd8 : 4'(acc_len_q));
+  assign pack_in_last = protect_on ? cry_bld_tx.last : word_last;
+  assign bld_cry_tx_ready = protect_on && pack_in_ready;
+
+  clm_tx_build_pack u_pack (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .bld_pack_clear     (bld_str_job_ready && str_bld_job_valid),
+      .bld_pack_in_valid  (pack_in_valid),
+      .pack_bld_in_ready  (pack_in_ready),
+      .bld_pack_in_data   (pack_in_data),
+      .bld_pack_in_bytes  (pack_in_bytes),
+      .bld_pack_in_last   (pack_in_last),
+      .pack_bld_word_valid(pack_word_valid),
+      .bld_pack_word_take (pack_word_take),
+      .pack_bld_word_data (pack_word_data),
+      .pack_bld_done      (pack_done)
+  );
+
   // Write words, taking a block at each block start
   assign need_block = (word_count_q[STG_WORD_W-1:0] == '0) && !block_valid_q;
-  assign agg_stg_alloc_valid = (state_q != BD_IDLE) && need_block &&
-                               ((acc_len_q >= 5'd8) || (flushing && (acc_len_q != '0)));
+  assign agg_stg_alloc_valid = (state_q != BD_IDLE) && need_block && pack_word_valid;
   assign agg_stg_alloc_ac = ac_q;
   assign alloc_take = agg_stg_alloc_valid && stg_agg_alloc_ready;
-  assign agg_stg_wr_valid = ((acc_len_q >= 5'd8) || (flushing && (acc_len_q != '0))) && !need_block;
+  assign agg_stg_wr_valid = pack_word_valid && !need_block;
   assign agg_stg_wr_addr = '{block: block_q, word: word_count_q[STG_WORD_W-1:0]};
-  assign agg_stg_wr_data = acc_q[63:0];
+  assign agg_stg_wr_data = pack_word_data;
+  assign pack_word_take = agg_stg_wr_valid && stg_agg_wr_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,7 +453,7 @@ module clm_tx_build
           first_block_q <= stg_agg_alloc_block;
         end
       end
-      if (word_emit) begin
+      if (pack_word_take) begin
         word_count_q <= word_count_q + 1'b1;
         if (word_count_q[STG_WORD_W-1:0] == '1) begin
           block_valid_q <= 1'b0;
@@ -339,7 +490,7 @@ module clm_tx_build
         if (str_bld_free_valid) begin
           state_next = BD_FREE;
         end else if (str_bld_job_valid) begin
-          state_next = BD_DESC_REQ;
+          state_next = str_bld_job_skip ? BD_KEY_READ : BD_DESC_REQ;
         end
       end
       BD_DESC_REQ: begin
@@ -349,7 +500,27 @@ module clm_tx_build
       end
       BD_DESC: begin
         if (desc_got_q == (DESC_W + 1)'(rec_q.descs)) begin
-          state_next = BD_HDR0;
+          state_next = BD_KEY_READ;
+        end
+      end
+      BD_KEY_READ: begin
+        state_next = BD_KEY_PICK;
+      end
+      BD_KEY_PICK: begin
+        if (key_fresh) begin
+          state_next = BD_PN_REQ;
+        end else begin
+          state_next = skip_q ? BD_DONE : BD_HDR0;
+        end
+      end
+      BD_PN_REQ: begin
+        if (agg_cry_pn_req_valid && cry_agg_pn_req_ready) begin
+          state_next = BD_PN_WAIT;
+        end
+      end
+      BD_PN_WAIT: begin
+        if (cry_agg_pn_valid) begin
+          state_next = skip_q ? BD_DONE : BD_HDR0;
         end
       end
       BD_HDR0: begin
@@ -359,6 +530,15 @@ module clm_tx_build
       end
       BD_HDR1: begin
         if (chunk_take) begin
+          if (protect_on) begin
+            state_next = BD_HDR_END;
+          end else begin
+            state_next = (rec_q.amsdu && cur_desc.first) ? BD_SUBHDR : BD_DATA;
+          end
+        end
+      end
+      BD_HDR_END: begin
+        if ((acc_len_q == '0) || ((acc_len_q <= 5'd8) && word_emit)) begin
           state_next = (rec_q.amsdu && cur_desc.first) ? BD_SUBHDR : BD_DATA;
         end
       end
@@ -382,7 +562,7 @@ module clm_tx_build
         end
       end
       BD_FLUSH: begin
-        if ((acc_len_q == '0) || ((acc_len_q <= 5'd8) && word_emit)) begin
+        if (pack_done) begin
           state_next = BD_DONE;
         end
       end
@@ -422,6 +602,17 @@ module clm_tx_build
       index_q <= '0;
       rec_q <= '0;
       hdr_q <= '0;
+      protect_q <= 1'b0;
+      skip_q <= 1'b0;
+      pn_ok_q <= 1'b0;
+      pn_q <= '0;
+      pn_gen_q <= '0;
+      frame_len_q <= '0;
+      key_lost_q <= 1'b0;
+      body_q <= '0;
+      last_pad_q <= '0;
+      key_state_q <= '0;
+      planned_sec_q <= '0;
       failed_q <= 1'b0;
       desc_got_q <= '0;
       data_req_q <= '0;
@@ -439,6 +630,12 @@ module clm_tx_build
         index_q <= str_bld_job_index;
         rec_q <= str_bld_job_rec;
         hdr_q <= str_bld_job_hdr;
+        protect_q <= str_bld_job_hdr.key_protect;
+        skip_q <= str_bld_job_skip;
+        pn_ok_q <= 1'b0;
+        key_lost_q <= 1'b0;
+        body_q <= '0;
+        last_pad_q <= '0;
         failed_q <= 1'b0;
         desc_got_q <= '0;
         data_req_q <= '0;
@@ -461,6 +658,56 @@ module clm_tx_build
       if (agg_dma_data_req_valid && dma_agg_data_req_ready) begin
         data_req_q <= data_req_q + 1'b1;
       end
+
+      // Read the slot and the protection octets the plan allowed for
+      if (state_q == BD_KEY_READ) begin
+        key_state_q   <= cry_agg_bld_state;
+        planned_sec_q <= rec_q.mpdu_len - MPDU_LEN_W'(header_len) - MPDU_LEN_W'(FCS_LEN) - body_q;
+      end
+
+      // Pick plain, the recorded PN, a fresh PN or a drop
+      if (state_q == BD_KEY_PICK) begin
+        frame_len_q <= body_q;
+        if (key_lost) begin
+          failed_q   <= 1'b1;
+          key_lost_q <= 1'b1;
+          protect_q  <= 1'b0;
+        end else if (!current_protect) begin
+          protect_q <= 1'b0;
+        end else if (key_reuse) begin
+          pn_ok_q <= 1'b1;
+          pn_q <= rec_q.key.pn;
+          pn_gen_q <= rec_q.key.key_gen;
+        end
+      end
+
+      // Take the PN; a slot emptied since the check drops the MPDU
+      if ((state_q == BD_PN_WAIT) && cry_agg_pn_valid) begin
+        pn_ok_q <= cry_agg_pn.valid;
+        pn_q <= cry_agg_pn.pn;
+        pn_gen_q <= cry_agg_pn.key_gen;
+        if (!cry_agg_pn.valid) begin
+          failed_q   <= 1'b1;
+          key_lost_q <= 1'b1;
+          protect_q  <= 1'b0;
+        end
+      end
+
+      // A key replaced once the PN was taken drops the MPDU
+      if (cry_bld_tx_valid && bld_cry_tx_ready && cry_bld_tx.last &&
+          (cry_bld_tx.status != clm_crypto_pkg::CRY_OK)) begin
+        failed_q   <= 1'b1;
+        key_lost_q <= 1'b1;
+      end
+
+      // Sum the body octets of the MPDU from its descriptors. The pad of an A-MSDU subframe
+      // is added with the next subframe, so the last one is never counted.
+      if ((state_q == BD_DESC) && dma_bld_desc_valid && dma_bld_desc.desc.last) begin
+        body_q <= body_q + msdu_head + chain_part + MPDU_LEN_W'(dma_bld_desc.desc.buf_len);
+        if (rec_q.amsdu) begin
+          last_pad_q <= msdu_pad;
+        end
+      end
       if ((state_q == BD_DATA) && chunk_take) begin
         if (dma_agg_data.error) begin
           failed_q <= 1'b1;
@@ -477,6 +724,12 @@ module clm_tx_build
       end
     end
   end
+
+  assign msdu_total = dma_bld_desc.desc.first ? MPDU_LEN_W'(dma_bld_desc.desc.buf_len) :
+                       MPDU_LEN_W'(chain_len_q + dma_bld_desc.desc.buf_len);
+  assign msdu_pad = 2'd0 - (msdu_total[1:0] + 2'd2);
+  assign chain_part = dma_bld_desc.desc.first ? '0 : MPDU_LEN_W'(chain_len_q);
+  assign msdu_head = rec_q.amsdu ? MPDU_LEN_W'(SUBFRAME_HDR) + MPDU_LEN_W'(last_pad_q) : '0;
 
   // Keep descriptors and the length of each MSDU at its first descriptor
   always_ff @(posedge clk) begin
@@ -495,6 +748,7 @@ module clm_tx_build
   assign bld_str_done_ac = ac_q;
   assign bld_str_done_index = index_q;
   assign bld_str_done_ok = !failed_q;
+  assign bld_str_done_key_lost = key_lost_q;
   assign bld_str_done_block = first_block_q;
 
   // Return the blocks of a failed or passed MPDU

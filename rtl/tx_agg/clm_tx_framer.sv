@@ -70,6 +70,7 @@ module clm_tx_framer
   logic                                     asm_data_ready;
   logic       [           DATA_W-1:0]       data_asm_word;
   logic                                     asm_seq_credit_return;
+  logic                                     asm_seq_mpdu_bad;
   logic                                     data_fifo_in_ready;
   logic       [$clog2(TOKEN_DEPTH):0]       token_fifo_count;
   logic       [ $clog2(DATA_DEPTH):0]       data_fifo_count;
@@ -95,6 +96,7 @@ module clm_tx_framer
       .agg_stg_rd_valid     (agg_stg_rd_valid),
       .agg_stg_rd_addr      (agg_stg_rd_addr),
       .asm_seq_credit_return(asm_seq_credit_return),
+      .asm_seq_mpdu_bad     (asm_seq_mpdu_bad),
       .frm_bld_link_rd_valid(frm_bld_link_rd_valid),
       .frm_bld_link_rd_block(frm_bld_link_rd_block),
       .bld_frm_link_next    (bld_frm_link_next),
@@ -157,6 +159,7 @@ module clm_tx_framer
       .asm_data_ready       (asm_data_ready),
       .data_asm_word        (data_asm_word),
       .asm_seq_credit_return(asm_seq_credit_return),
+      .asm_seq_mpdu_bad     (asm_seq_mpdu_bad),
       .frm_bld_free_valid   (frm_bld_free_valid),
       .frm_bld_free_block   (frm_bld_free_block),
       .mac_phy_txstart_valid(mac_phy_txstart_valid),

@@ -18,6 +18,7 @@ module clm_tx_framer_asm
     output logic                              asm_data_ready,
     input  stg_rd_t                           data_asm_word,
     output logic                              asm_seq_credit_return,
+    output logic                              asm_seq_mpdu_bad,
 
     // Block returns
     output logic                   frm_bld_free_valid,
@@ -315,6 +316,7 @@ module clm_tx_framer_asm
       tail_ppdu_last_q <= 1'b0;
       bad_q <= 1'b0;
       fcs_q <= '0;
+      asm_seq_mpdu_bad <= 1'b0;
       spill_q <= '0;
     end else begin
       if (token_pop && (token.kind == TOK_DATA)) begin
@@ -329,6 +331,7 @@ module clm_tx_framer_asm
       if ((state_q == ASM_WAIT) && crc_done) begin
         fcs_q <= bad_q ? ~crc_out_fcs : crc_out_fcs;
       end
+      asm_seq_mpdu_bad <= (state_q == ASM_WAIT) && crc_done && bad_q;
       if ((state_q == ASM_TAIL) && out_space) begin
         spill_q <= tail_merged[95:64];
       end

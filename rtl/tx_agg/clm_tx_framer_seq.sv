@@ -30,6 +30,7 @@ module clm_tx_framer_seq
     output logic                           agg_stg_rd_valid,
     output stg_tx_addr_t                   agg_stg_rd_addr,
     input  logic                           asm_seq_credit_return,
+    input  logic                           asm_seq_mpdu_bad,
     output logic                           frm_bld_link_rd_valid,
     output logic         [STG_BLOCK_W-1:0] frm_bld_link_rd_block,
     input  logic         [STG_BLOCK_W-1:0] bld_frm_link_next,
@@ -81,6 +82,8 @@ module clm_tx_framer_seq
   logic        [            15:0]       ppdu_duration_q;
   ac_e                                  ppdu_ac_q;
   queue_t                               ppdu_txq_q;
+  logic                                 ecc_pending_q;
+  logic         [             SN_W-1:0] ring_sn_q;
   logic        [             6:0]       mpdus_left_q;
   logic        [PSDU_DWORD_W-1:0]       dwords_left_q;
   logic                                 psdu_partial_q;
@@ -516,6 +519,24 @@ module clm_tx_framer_seq
     end
   end
 
+  // Report an uncorrectable staging word in a category-ring frame, which no peer retries, with a
+  // second sent event at the MPDU's end. A ring PPDU holds one MPDU, so its SN is the last taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_pending_q <= 1'b0;
+      ring_sn_q <= '0;
+    end else begin
+      if (record_take) begin
+        ring_sn_q <= pln_frm_mpdu.sn;
+      end
+      if (asm_seq_mpdu_bad && !ppdu_ctrl_q && !ppdu_txq_q.is_session) begin
+        ecc_pending_q <= 1'b1;
+      end else if (!record_take) begin
+        ecc_pending_q <= 1'b0;
+      end
+    end
+  end
+
   // Report MPDU outcomes and transmit ends
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -525,7 +546,14 @@ module clm_tx_framer_seq
       agg_ca_txend <= '0;
       frm_pln_done_valid <= 1'b0;
     end else begin
-      agg_tba_event_valid <= record_take;
+      agg_tba_event_valid <= record_take || ecc_pending_q;
+      if (ecc_pending_q && !record_take) begin
+        agg_tba_event.txq <= ppdu_txq_q;
+        agg_tba_event.ssn <= ring_sn_q;
+        agg_tba_event.bitmap <= '0;
+        agg_tba_event.kind <= TBA_EV_SENT;
+        agg_tba_event.status <= TXS_ECC;
+      end
       if (record_take) begin
         agg_tba_event.txq <= ppdu_txq_q;
         agg_tba_event.ssn <= pln_frm_mpdu.sn;

@@ -23,6 +23,10 @@ module clm_tx_plan
     input  logic    [      STA_W-1:0] agg_pln_lookup_station,
     output logic                      pln_agg_lookup_ready,
 
+    // Key slot of the plan
+    output logic       [KEY_SLOT_W-1:0] agg_cry_key_slot,
+    input  key_state_t                  cry_agg_key_state,
+
     // Plan requests
     input  logic                   ca_agg_plan_req_valid,
     output logic                   agg_ca_plan_req_ready,
@@ -67,6 +71,7 @@ module clm_tx_plan
     output logic                        pln_str_hdr_valid,
     output ac_e                         pln_str_hdr_ac,
     output pln_hdr_t                    pln_str_hdr,
+    output logic                        pln_str_active,
     output logic                        pln_str_busy,
     output ac_e                         pln_str_busy_ac,
     output queue_t                      pln_str_busy_txq
@@ -116,8 +121,6 @@ module clm_tx_plan
   logic           [         STA_W-1:0] station_q;
   logic                                lookup_take;
   logic                                reg_rd_take;
-  pln_carry_t                          carry_q;
-  logic                                carry_pending_q;
 
   // Air-time results
   time_phase_e                         time_phase;
@@ -140,67 +143,46 @@ module clm_tx_plan
   logic           [               6:0] count_q;
   logic           [         LEN_W-1:0] ampdu_len_q;
   logic           [    MPDU_LEN_W-1:0] first_len_q;
-  logic           [              15:0] plan_next_q;
-  logic           [              15:0] known_end_q;
   logic                                desc_seen_q;
-  logic                                burst_refetch_q;
   logic           [           WIN_W:0] new_count_q;
   logic           [          SN_W-1:0] next_sn_q;
   logic           [           WIN_W:0] room_count_q;
   logic                                sn_lookup;
   logic                                sta_wr_taken;
+  sta_entry_t                          station_wr_entry;
   logic           [          SN_W-1:0] new_sn;
   logic                                stop_q;
   logic                                alone_q;
   logic                                ring_retry_q;
   logic           [              15:0] ring_retry_index_q;
+  logic           [          SN_W-1:0] ring_retry_sn_q;
+  logic                                ring_lost;
+  logic                                ring_lost_q;
 
-  // Open MPDU and MSDU in progress
+  // Key slot and protection of the plan
+  logic           [    KEY_SLOT_W-1:0] key_slot_q;
+  logic           [               1:0] key_id_q;
+  logic                                key_seen_q;
+  logic                                key_protect_q;
+  logic                                key_gcmp_q;
+  logic           [               5:0] sec_len_q;
+  logic           [               5:0] sec_len_new;
+
+  // Open MPDU and burst
   logic                                open_valid_q;
-  logic           [    MPDU_LEN_W-1:0] open_len_q;
-  logic           [              15:0] open_index_q;
   logic           [              31:0] open_cookie_q;
-  logic           [               3:0] open_descs_q;
-  logic           [               1:0] open_pad_q;
-  logic                                msdu_open_q;
-  logic           [              15:0] msdu_index_q;
-  logic           [              31:0] msdu_cookie_q;
-  logic           [              15:0] msdu_len_q;
-  logic           [               3:0] msdu_descs_q;
-  logic           [               5:0] msdu_hdr_q;
-  logic           [               3:0] burst_got_q;
-  logic           [               3:0] burst_count_q;
   logic                                burst_short_q;
+  logic                                burst_more;
 
   // Descriptor beat decode
   tx_desc_t                            desc;
   logic                                desc_take;
   logic                                desc_done_msdu;
-  logic           [              15:0] msdu_len_now;
-  logic           [               3:0] msdu_descs_now;
-  logic           [              15:0] msdu_index_now;
-  logic           [              31:0] msdu_cookie_now;
-  logic           [               5:0] msdu_hdr_now;
-  tx_desc_t                            desc_in;
-  logic                                beat_in_take;
-  logic           [    MPDU_LEN_W-1:0] single_len_in;
 
   // Registered beat and its MSDU totals
   logic                                beat_valid_q;
   desc_rsp_t                           beat_q;
-  logic           [              15:0] now_len_q;
-  logic           [               3:0] now_descs_q;
-  logic           [              15:0] now_index_q;
-  logic           [              31:0] now_cookie_q;
-  logic           [    MPDU_LEN_W-1:0] now_single_len_q;
-  logic           [         LEN_W-1:0] now_single_sub_q;
-  logic           [    MPDU_LEN_W-1:0] now_grow_add_q;
-  logic                                now_huge_q;
-  logic           [    MPDU_LEN_W-1:0] grown_len;
-  logic                                grow_ok;
-  logic                                single_ok;
-  logic                                room_ok;
-  logic                                commit_open;
+  pln_msdu_t                           msdu_q;
   logic                                start_open;
   logic                                grow_open;
   logic                                trim_now;
@@ -210,21 +192,16 @@ module clm_tx_plan
 
   // Retry beat decode
   logic                                retry_take;
-  logic                                retry_fits;
   logic                                retry_ok;
   logic                                retry_beat_valid_q;
   tba_retry_t                          retry_beat_q;
   tba_room_t                           room_q;
-  logic           [         LEN_W-1:0] retry_sub_q;
-  logic           [         LEN_W-1:0] open_sub_q;
-  logic           [         LEN_W-1:0] grown_sub;
-  logic           [         LEN_W-1:0] ampdu_with_retry;
-  logic           [         LEN_W-1:0] ampdu_with_open;
 
   // Commit of one MPDU
   logic                                commit_valid;
   pln_rec_t                            commit_rec;
   logic           [         LEN_W-1:0] commit_sub;
+  logic           [         LEN_W-1:0] commit_ampdu_len;
 
   // Keep the station, session and queue tables
   assign agg_reg_tbl_wr_ready = (state_q == PL_IDLE) && !ca_agg_plan_req_valid;
@@ -297,7 +274,7 @@ module clm_tx_plan
       .reg_all_cfg         (reg_all_cfg),
       .pln_time_phase      (time_phase),
       .pln_time_rate       (sta_q.rate),
-      .pln_time_vht        (vht_q),
+      .pln_time_vht        (vht_q && req_q.txq.is_session),
       .pln_time_budget     (req_q.budget_cycles),
       .pln_time_length     (vht_q ? ampdu_len_q : LEN_W'(first_len_q)),
       .time_pln_done       (time_done),
@@ -318,202 +295,89 @@ module clm_tx_plan
   assign agg_tba_plan_req_valid = (state_q == PL_RETRY_REQ);
   assign agg_tba_plan_req = req_q.txq;
   assign agg_tba_retry_ready = (state_q == PL_RETRY);
-  assign retry_take = retry_beat_valid_q && !retry_beat_q.last;
-  // Take at most one retry on a category ring, which sends one frame per plan
-  assign retry_ok = !stop_q && (req_q.txq.is_session ? retry_fits : (count_q == '0));
 
-  // Register each retry beat with its subframe length
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_beat_valid_q <= 1'b0;
-      retry_beat_q <= '0;
-      room_q <= '0;
-      retry_sub_q <= '0;
-    end else begin
-      retry_beat_valid_q <= (state_q == PL_RETRY) && tba_agg_retry_valid;
-      if ((state_q == PL_RETRY) && tba_agg_retry_valid) begin
-        retry_beat_q <= tba_agg_retry;
-        room_q <= tba_agg_room;
-        retry_sub_q <= subframe_len(tba_agg_retry.rec.mpdu_len);
-      end
-    end
-  end
-
-  // Request descriptors, carried ones first
-  assign pln_dma_desc_req_valid = (state_q == PL_NEW_REQ);
-  always_comb begin
-    pln_dma_desc_req = '0;
-    pln_dma_desc_req.txq = req_q.txq;
-    if (ring_retry_q) begin
-      pln_dma_desc_req.refetch = 1'b1;
-      pln_dma_desc_req.index   = ring_retry_index_q;
-      pln_dma_desc_req.count   = 4'd1;
-    end else if (carry_pending_q) begin
-      pln_dma_desc_req.refetch = 1'b1;
-      pln_dma_desc_req.index   = carry_q.index;
-      pln_dma_desc_req.count   = (carry_q.count > 5'd8) ? 4'd8 : carry_q.count[3:0];
-    end else begin
-      pln_dma_desc_req.refetch = 1'b0;
-      pln_dma_desc_req.count   = 4'd8;
-    end
-  end
-
-  // Follow each MSDU through its descriptors as they arrive
-  assign desc_in = dma_pln_desc.desc;
-  assign beat_in_take = (state_q == PL_NEW) && dma_pln_desc_valid && !dma_pln_desc.error;
-
-  always_comb begin
-    if (desc_in.first || !msdu_open_q) begin
-      msdu_index_now = dma_pln_desc.index;
-      msdu_cookie_now = desc_in.cookie;
-      msdu_len_now = desc_in.buf_len;
-      msdu_descs_now = 4'd1;
-      unique case (desc_in.kind)
-        KIND_QOS_DATA: msdu_hdr_now = desc_in.ht_control ? 6'd30 : 6'd26;
-        default: msdu_hdr_now = 6'd24;
-      endcase
-    end else begin
-      msdu_index_now = msdu_index_q;
-      msdu_cookie_now = msdu_cookie_q;
-      msdu_len_now = msdu_len_q + desc_in.buf_len;
-      msdu_descs_now = msdu_descs_q + 4'd1;
-      msdu_hdr_now = msdu_hdr_q;
-    end
-  end
-
-  assign single_len_in = MPDU_LEN_W'(msdu_hdr_now) + (amsdu_mode_q ? MPDU_LEN_W'(14) : '0) +
-                         MPDU_LEN_W'(msdu_len_now) + MPDU_LEN_W'(4);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      msdu_open_q <= 1'b0;
-      msdu_index_q <= '0;
-      msdu_cookie_q <= '0;
-      msdu_len_q <= '0;
-      msdu_descs_q <= '0;
-      msdu_hdr_q <= '0;
-    end else if (sess_rd_en) begin
-      msdu_open_q <= 1'b0;
-    end else if (beat_in_take) begin
-      msdu_open_q <= !desc_in.last;
-      msdu_index_q <= msdu_index_now;
-      msdu_cookie_q <= msdu_cookie_now;
-      msdu_len_q <= msdu_len_now;
-      msdu_descs_q <= msdu_descs_now;
-      msdu_hdr_q <= msdu_hdr_now;
-    end
-  end
-
-  // Register the beat with its MSDU totals, so the limit checks start from flops. The sums
-  // that do not depend on the plan so far are formed here.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_valid_q <= 1'b0;
-      beat_q <= '0;
-      now_len_q <= '0;
-      now_descs_q <= '0;
-      now_index_q <= '0;
-      now_cookie_q <= '0;
-      now_single_len_q <= '0;
-      now_single_sub_q <= '0;
-      now_grow_add_q <= '0;
-      now_huge_q <= 1'b0;
-    end else begin
-      beat_valid_q <= (state_q == PL_NEW) && dma_pln_desc_valid;
-      if ((state_q == PL_NEW) && dma_pln_desc_valid) begin
-        beat_q <= dma_pln_desc;
-        now_len_q <= msdu_len_now;
-        now_descs_q <= msdu_descs_now;
-        now_index_q <= msdu_index_now;
-        now_cookie_q <= msdu_cookie_now;
-        now_single_len_q <= single_len_in;
-        now_single_sub_q <= subframe_len(single_len_in);
-        now_grow_add_q <= MPDU_LEN_W'(14) + MPDU_LEN_W'(msdu_len_now);
-        now_huge_q <= (msdu_len_now[15:MPDU_LEN_W] != '0);
-      end
-    end
-  end
-
-  // Decide on the registered beat. After a read error the rest of the burst is dropped, so
-  // the continuation of a failed MSDU never opens an MSDU of its own.
-  assign desc = beat_q.desc;
-  assign desc_take = beat_valid_q && !beat_q.error && !burst_short_q;
-  assign desc_done_msdu = desc_take && desc.last && !stop_q;
-
-  // Decide whether the MSDU joins the open A-MSDU, opens an MPDU, or trims the plan
-  clm_tx_plan_fit u_fit (
-      .pln_fit_rts_threshold(reg_all_cfg.rts_threshold),
-      .pln_fit_plain        (fit_plain),
-      .pln_fit_rts          (fit_rts),
-      .pln_fit_max          (fit_max),
-      .pln_fit_ampdu_limit  (ampdu_limit_q),
-      .pln_fit_mpdu_limit   (mpdu_limit_q),
-      .pln_fit_count_limit  (count_limit_q),
-      .pln_fit_session      (req_q.txq.is_session),
-      .pln_fit_amsdu        (amsdu_mode_q),
-      .pln_fit_alone        (alone_q),
-      .pln_fit_ampdu_len    (ampdu_len_q),
-      .pln_fit_count        (count_q),
-      .pln_fit_new_count    (new_count_q),
-      .pln_fit_room_count   (room_count_q),
-      .pln_fit_open_valid   (open_valid_q),
-      .pln_fit_open_len     (open_len_q),
-      .pln_fit_open_pad     (open_pad_q),
-      .pln_fit_open_descs   (open_descs_q),
-      .pln_fit_single_len   (now_single_len_q),
-      .pln_fit_single_sub   (now_single_sub_q),
-      .pln_fit_grow_add     (now_grow_add_q),
-      .pln_fit_msdu_huge    (now_huge_q),
-      .pln_fit_msdu_descs   (now_descs_q),
-      .pln_fit_open_sub     (open_sub_q),
-      .pln_fit_retry_sub    (retry_sub_q),
-      .fit_pln_retry_ok     (retry_fits),
-      .fit_pln_grown_len    (grown_len),
-      .fit_pln_grown_sub    (grown_sub),
-      .fit_pln_grow_ok      (grow_ok),
-      .fit_pln_single_ok    (single_ok),
-      .fit_pln_room_ok      (room_ok)
+  // Request descriptors and follow each MSDU through them
+  clm_tx_plan_desc u_desc (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pln_desc_start        (sess_rd_en),
+      .pln_desc_tables       (state_q == PL_TABLES),
+      .pln_desc_request      (state_q == PL_NEW_REQ),
+      .pln_desc_taking       (state_q == PL_NEW),
+      .pln_desc_txq          (req_q.txq),
+      .pln_desc_ring_retry   (ring_retry_q),
+      .pln_desc_ring_index   (ring_retry_index_q),
+      .pln_desc_carry        (queue_rd_entry),
+      .pln_desc_amsdu        (amsdu_mode_q),
+      .pln_desc_sec_len      (sec_len_q),
+      .pln_desc_msdu_done    (grow_open || start_open || too_long),
+      .pln_dma_desc_req_valid(pln_dma_desc_req_valid),
+      .dma_pln_desc_req_ready(dma_pln_desc_req_ready),
+      .pln_dma_desc_req      (pln_dma_desc_req),
+      .dma_pln_desc_valid    (dma_pln_desc_valid),
+      .dma_pln_desc          (dma_pln_desc),
+      .desc_pln_beat_valid   (beat_valid_q),
+      .desc_pln_beat         (beat_q),
+      .desc_pln_take         (desc_take),
+      .desc_pln_msdu         (msdu_q),
+      .desc_pln_seen         (desc_seen_q),
+      .desc_pln_unanswered   (unanswered_q),
+      .desc_pln_burst_short  (burst_short_q),
+      .desc_pln_burst_more   (burst_more),
+      .desc_pln_queue_wr     (queue_wr_data)
   );
 
-  assign grow_open = desc_done_msdu && grow_ok;
-  assign start_open = desc_done_msdu && !grow_ok && single_ok;
-  assign trim_now = desc_done_msdu && !grow_ok && !single_ok && !too_long;
+  // Decide on the registered beat
+  assign desc = beat_q.desc;
+  assign desc_done_msdu = desc_take && desc.last && !stop_q;
 
-  // Drop a first MSDU that no PPDU can carry, so its queue moves on
-  assign too_long = desc_done_msdu && (count_q == '0) && !open_valid_q && room_ok &&
-                    (now_descs_q <= 4'(MPDU_DESC_MAX)) && !single_ok && !drop_pending;
-  assign commit_open = (start_open && open_valid_q) || (trim_now && open_valid_q) ||
-                       ((state_q == PL_CLOSE) && open_valid_q);
-
-  // Form the committed record
-  always_comb begin
-    commit_valid = 1'b0;
-    commit_rec   = '0;
-    commit_sub   = '0;
-    if (retry_take && retry_ok) begin
-      commit_valid = 1'b1;
-      commit_rec.sn = retry_beat_q.sn;
-      commit_rec.mpdu_len = retry_beat_q.rec.mpdu_len;
-      commit_rec.desc_index = retry_beat_q.rec.desc_index;
-      commit_rec.descs = 4'(retry_beat_q.rec.msdus);
-      commit_rec.retry = 1'b1;
-      commit_rec.amsdu = amsdu_mode_q;
-      commit_sub = retry_sub_q;
-    end else if (commit_open) begin
-      commit_valid = 1'b1;
-      commit_rec.sn = new_sn;
-      commit_rec.mpdu_len = open_len_q;
-      commit_rec.desc_index = open_index_q;
-      commit_rec.descs = open_descs_q;
-      commit_rec.retry = 1'b0;
-      commit_rec.amsdu = amsdu_mode_q;
-      commit_sub = open_sub_q;
-    end
-  end
-
-  // Add both candidates to the A-MPDU length ahead of the decision
-  assign ampdu_with_retry = ampdu_len_q + retry_sub_q;
-  assign ampdu_with_open = ampdu_len_q + open_sub_q;
+  // Form MPDUs from the retries and MSDUs
+  clm_tx_plan_mpdu u_mpdu (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .reg_all_rts_threshold   (reg_all_cfg.rts_threshold),
+      .pln_mpd_start           (sess_rd_en),
+      .pln_mpd_retry_phase     (state_q == PL_RETRY),
+      .pln_mpd_close           (state_q == PL_CLOSE),
+      .pln_mpd_session         (req_q.txq.is_session),
+      .pln_mpd_amsdu           (amsdu_mode_q),
+      .pln_mpd_alone           (alone_q),
+      .pln_mpd_stop            (stop_q),
+      .pln_mpd_count           (count_q),
+      .pln_mpd_ampdu_len       (ampdu_len_q),
+      .pln_mpd_new_count       (new_count_q),
+      .pln_mpd_room_count      (room_count_q),
+      .pln_mpd_new_sn          (new_sn),
+      .pln_mpd_drop_pending    (drop_pending),
+      .pln_mpd_fit_plain       (fit_plain),
+      .pln_mpd_fit_rts         (fit_rts),
+      .pln_mpd_fit_max         (fit_max),
+      .pln_mpd_ampdu_limit     (ampdu_limit_q),
+      .pln_mpd_mpdu_limit      (mpdu_limit_q),
+      .pln_mpd_count_limit     (count_limit_q),
+      .pln_mpd_key_seen        (key_seen_q),
+      .pln_mpd_sec_len_new     (sec_len_new),
+      .tba_agg_retry_valid     (tba_agg_retry_valid),
+      .tba_agg_retry           (tba_agg_retry),
+      .tba_agg_room            (tba_agg_room),
+      .pln_mpd_msdu_done       (desc_done_msdu),
+      .pln_mpd_msdu            (msdu_q),
+      .mpd_pln_retry_valid     (retry_beat_valid_q),
+      .mpd_pln_retry           (retry_beat_q),
+      .mpd_pln_room            (room_q),
+      .mpd_pln_retry_take      (retry_take),
+      .mpd_pln_retry_ok        (retry_ok),
+      .mpd_pln_open_valid      (open_valid_q),
+      .mpd_pln_open_cookie     (open_cookie_q),
+      .mpd_pln_grow            (grow_open),
+      .mpd_pln_start           (start_open),
+      .mpd_pln_trim            (trim_now),
+      .mpd_pln_too_long        (too_long),
+      .mpd_pln_commit_valid    (commit_valid),
+      .mpd_pln_commit          (commit_rec),
+      .mpd_pln_commit_sub      (commit_sub),
+      .mpd_pln_commit_ampdu_len(commit_ampdu_len)
+  );
 
   assign pln_str_rec_wr_valid = commit_valid;
   assign pln_str_rec_wr_ac = req_q.ac;
@@ -525,6 +389,7 @@ module clm_tx_plan
                      !station_known_q;
   assign sta_wr_taken = reg_agg_tbl_wr_valid && agg_reg_tbl_wr_ready &&
                         (reg_agg_tbl_wr.table_id == TBL_STATION);
+  assign station_wr_entry = sta_entry_t'(reg_agg_tbl_wr.data[$bits(sta_entry_t)-1:0]);
 
   clm_tx_plan_record #(
       .SMALL_BUILD(SMALL_BUILD)
@@ -533,7 +398,7 @@ module clm_tx_plan
       .rst_n                    (rst_n),
       .pln_rec_station_wr_valid (sta_wr_taken),
       .pln_rec_station_wr_index (reg_agg_tbl_wr.index),
-      .pln_rec_station_wr_enable(reg_agg_tbl_wr.data[$bits(sta_entry_t)-1]),
+      .pln_rec_station_wr_enable(station_wr_entry.valid),
       .pln_rec_txq              (req_q.txq),
       .pln_rec_lookup_valid     (sn_lookup),
       .pln_rec_lookup_desc      (desc),
@@ -543,11 +408,13 @@ module clm_tx_plan
       .pln_rec_commit           (commit_rec),
       .pln_rec_commit_cookie    (open_cookie_q),
       .pln_rec_drop_valid       (too_long),
-      .pln_rec_drop_index       (now_index_q),
-      .pln_rec_drop_cookie      (now_cookie_q),
-      .pln_rec_drop_descs       (now_descs_q),
-      .pln_rec_drop_len         (now_single_len_q),
+      .pln_rec_drop_index       (msdu_q.index),
+      .pln_rec_drop_cookie      (msdu_q.cookie),
+      .pln_rec_drop_descs       (msdu_q.descs),
+      .pln_rec_drop_len         (msdu_q.single_len),
       .rec_pln_drop_pending     (drop_pending),
+      .pln_rec_lost_valid       (ring_lost),
+      .pln_rec_lost_sn          (ring_retry_sn_q),
       .agg_tba_new_valid        (agg_tba_new_valid),
       .agg_tba_new              (agg_tba_new),
       .pln_tba_event_valid      (pln_tba_event_valid),
@@ -606,7 +473,7 @@ module clm_tx_plan
       PL_NEW: begin
         if (beat_valid_q && beat_q.last) begin
           if (trim_now || stop_q || beat_q.error || burst_short_q ||
-              (burst_got_q + 4'd1 < burst_count_q) ||
+              burst_more ||
               (!req_q.txq.is_session && (start_open || open_valid_q))) begin
             state_next = (req_q.txq.is_session || !(station_known_q || sta_rd_en)) ? PL_CLOSE :
                                                                                      PL_STATION;
@@ -616,7 +483,11 @@ module clm_tx_plan
         end
       end
       PL_CLOSE: begin
-        state_next = ((count_q == '0) && !open_valid_q) ? PL_DONE : PL_AT_PSDU;
+        if (ring_retry_q && !station_known_q) begin
+          state_next = ring_lost ? PL_DONE : PL_CLOSE;
+        end else begin
+          state_next = ((count_q == '0) && !open_valid_q) ? PL_DONE : PL_AT_PSDU;
+        end
       end
       PL_AT_PSDU: begin
         if (time_done) begin
@@ -637,22 +508,14 @@ module clm_tx_plan
     end
   end
 
-  // Latch the request, tables and limits
+  // Latch the request and its tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q <= '0;
       queue_index_q <= '0;
       sess_q <= '0;
-      sta_q <= '0;
       station_known_q <= 1'b0;
       station_q <= '0;
-      carry_q <= '0;
-      carry_pending_q <= 1'b0;
-      ampdu_limit_q <= '0;
-      mpdu_limit_q <= '0;
-      count_limit_q <= '0;
-      vht_q <= 1'b0;
-      amsdu_mode_q <= 1'b0;
     end else begin
       if (sess_rd_en) begin
         req_q <= ca_agg_plan_req;
@@ -661,8 +524,6 @@ module clm_tx_plan
       end
       if (state_q == PL_TABLES) begin
         sess_q <= sess_rd_entry;
-        carry_q <= queue_rd_entry;
-        carry_pending_q <= (queue_rd_entry.count != '0);
         station_known_q <= req_q.txq.is_session;
       end
       if (sta_rd_en) begin
@@ -674,32 +535,40 @@ module clm_tx_plan
       if (too_long && !req_q.txq.is_session) begin
         station_known_q <= 1'b0;
       end
-      if (state_q == PL_STATION) begin
-        sta_q <= sta_rd_entry;
-        vht_q <= (sta_rd_entry.rate.format == FMT_VHT);
-        amsdu_mode_q <= req_q.txq.is_session && sta_rd_entry.amsdu_ok;
-        unique case (sta_rd_entry.max_mpdu)
-          MAX_MPDU_7991: mpdu_limit_q <= MPDU_LEN_W'(MPDU_MAX_7991);
-          MAX_MPDU_11454: mpdu_limit_q <= MPDU_LEN_W'(MPDU_MAX_11454);
-          default: mpdu_limit_q <= MPDU_LEN_W'(MPDU_MAX_3895);
-        endcase
-        ampdu_limit_q <= LEN_W'((24'd1 << (5'd13 + 5'(sta_rd_entry.max_ampdu_exp))) - 24'd1);
-        count_limit_q <= (sta_rd_entry.rate.format == FMT_VHT) ? reg_all_cfg.max_mpdus : 7'd1;
-      end
-      if (!req_q.txq.is_session && (state_q == PL_TABLES)) begin
-        mpdu_limit_q  <= MPDU_LEN_W'(MPDU_MAX_11454);
-        count_limit_q <= 7'd1;
-        amsdu_mode_q  <= 1'b0;
-        ampdu_limit_q <= LEN_W'(AMPDU_MAX);
-      end
-      if ((state_q == PL_NEW_REQ) && dma_pln_desc_req_ready && carry_pending_q &&
-          !ring_retry_q) begin
-        carry_q.index   <= carry_q.index + 16'(pln_dma_desc_req.count);
-        carry_q.count   <= carry_q.count - 5'(pln_dma_desc_req.count);
-        carry_pending_q <= (carry_q.count > 5'd8);
-      end
     end
   end
+
+  // Take the limits and key slot from the station entry
+  clm_tx_plan_station #(
+      .SMALL_BUILD(SMALL_BUILD)
+  ) u_station (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .reg_all_max_mpdus  (reg_all_cfg.max_mpdus),
+      .pln_sta_start      (sess_rd_en),
+      .pln_sta_tables     (state_q == PL_TABLES),
+      .pln_sta_read       (state_q == PL_STATION),
+      .pln_sta_session    (req_q.txq.is_session),
+      .pln_sta_entry      (sta_rd_entry),
+      .pln_sta_station    (station_q),
+      .pln_sta_first_valid(desc_take && !desc_seen_q && !req_q.txq.is_session),
+      .pln_sta_first_desc (desc),
+      .agg_cry_key_slot   (agg_cry_key_slot),
+      .cry_agg_key_state  (cry_agg_key_state),
+      .sta_pln_entry      (sta_q),
+      .sta_pln_vht        (vht_q),
+      .sta_pln_amsdu      (amsdu_mode_q),
+      .sta_pln_ampdu_limit(ampdu_limit_q),
+      .sta_pln_mpdu_limit (mpdu_limit_q),
+      .sta_pln_count_limit(count_limit_q),
+      .sta_pln_key_protect(key_protect_q),
+      .sta_pln_key_gcmp   (key_gcmp_q),
+      .sta_pln_key_slot   (key_slot_q),
+      .sta_pln_key_id     (key_id_q),
+      .sta_pln_key_seen   (key_seen_q),
+      .sta_pln_sec_len    (sec_len_q),
+      .sta_pln_sec_len_new(sec_len_new)
+  );
 
   // Build the plan
   always_ff @(posedge clk or negedge rst_n) begin
@@ -713,22 +582,9 @@ module clm_tx_plan
       alone_q <= 1'b0;
       ring_retry_q <= 1'b0;
       ring_retry_index_q <= '0;
-      open_valid_q <= 1'b0;
-      open_len_q <= '0;
-      open_sub_q <= '0;
-      open_index_q <= '0;
-      open_cookie_q <= '0;
-      open_descs_q <= '0;
-      open_pad_q <= '0;
-      burst_got_q <= '0;
-      burst_count_q <= '0;
-      burst_short_q <= 1'b0;
+      ring_retry_sn_q <= '0;
+      ring_lost_q <= 1'b0;
       first_len_q <= '0;
-      plan_next_q <= '0;
-      known_end_q <= '0;
-      desc_seen_q <= 1'b0;
-      unanswered_q <= 1'b0;
-      burst_refetch_q <= 1'b0;
     end else begin
       if (sess_rd_en) begin
         count_q <= '0;
@@ -738,7 +594,7 @@ module clm_tx_plan
         stop_q <= 1'b0;
         alone_q <= 1'b0;
         ring_retry_q <= 1'b0;
-        open_valid_q <= 1'b0;
+        ring_lost_q <= 1'b0;
       end
 
       // Count committed MPDUs
@@ -747,7 +603,7 @@ module clm_tx_plan
         if (count_q == '0) begin
           first_len_q <= commit_rec.mpdu_len;
         end
-        ampdu_len_q <= (retry_take && retry_ok) ? ampdu_with_retry : ampdu_with_open;
+        ampdu_len_q <= commit_ampdu_len;
         if (!commit_rec.retry) begin
           new_count_q <= new_count_q + 1'b1;
         end
@@ -773,64 +629,17 @@ module clm_tx_plan
         stop_q <= 1'b1;
         ring_retry_q <= 1'b1;
         ring_retry_index_q <= retry_beat_q.rec.desc_index;
+        ring_retry_sn_q <= retry_beat_q.sn;
+      end
+      if (ring_lost) begin
+        ring_lost_q <= 1'b1;
       end
       if (retry_beat_valid_q && retry_beat_q.last) begin
         next_sn_q <= room_q.next_sn;
         room_count_q <= room_q.count;
       end
 
-      // Track the burst
-      if (state_q == PL_TABLES) begin
-        desc_seen_q  <= 1'b0;
-        unanswered_q <= 1'b0;
-        plan_next_q  <= queue_rd_entry.index;
-        known_end_q  <= queue_rd_entry.index + 16'(queue_rd_entry.count);
-      end
-      if (desc_take) begin
-        desc_seen_q <= 1'b1;
-        if (!desc_seen_q && !req_q.txq.is_session) begin
-          unanswered_q <= desc.group || desc.no_ack;
-        end
-        if (!desc_seen_q && !ring_retry_q) begin
-          plan_next_q <= beat_q.index;
-        end
-        if (!burst_refetch_q) begin
-          known_end_q <= beat_q.index + 16'd1;
-        end
-      end
-      if (grow_open || start_open || too_long) begin
-        plan_next_q <= beat_q.index + 16'd1;
-      end
-      if ((state_q == PL_NEW_REQ) && dma_pln_desc_req_ready) begin
-        burst_refetch_q <= pln_dma_desc_req.refetch;
-        burst_got_q <= '0;
-        burst_count_q <= pln_dma_desc_req.count;
-        burst_short_q <= 1'b0;
-      end
-      if (beat_valid_q) begin
-        burst_got_q <= burst_got_q + 4'd1;
-        if (beat_q.error) begin
-          burst_short_q <= 1'b1;
-        end
-      end
-      // Grow, open or trim
-      if (grow_open) begin
-        open_len_q   <= grown_len;
-        open_sub_q   <= grown_sub;
-        open_descs_q <= open_descs_q + now_descs_q;
-        open_pad_q   <= 2'd0 - (now_len_q[1:0] + 2'd2);
-      end
-      if (start_open) begin
-        open_valid_q <= 1'b1;
-        open_len_q <= now_single_len_q;
-        open_sub_q <= now_single_sub_q;
-        open_index_q <= now_index_q;
-        open_cookie_q <= now_cookie_q;
-        open_descs_q <= now_descs_q;
-        open_pad_q <= 2'd0 - (now_len_q[1:0] + 2'd2);
-      end else if (commit_open) begin
-        open_valid_q <= 1'b0;
-      end
+      // Stop at the MSDU that broke a limit
       if (trim_now) begin
         stop_q <= 1'b1;
       end
@@ -838,12 +647,14 @@ module clm_tx_plan
   end
 
   // Save the descriptors left for the next plan of this queue
-  assign queue_wr_data = {plan_next_q, 5'(known_end_q - plan_next_q)};
-
   assign queue_wr_en = (state_q == PL_DONE);
 
+  // Drop a ring retry whose descriptor refetch failed, because its station is not known. The
+  // scoreboard completes it with a fetch error, once an earlier drop has been reported.
+  assign ring_lost = (state_q == PL_CLOSE) && ring_retry_q && !station_known_q && !drop_pending;
+
   // Hand the finished plan to its buffer
-  assign pln_str_hdr_valid = (state_q == PL_DONE) && (count_q != '0);
+  assign pln_str_hdr_valid = (state_q == PL_DONE) && (count_q != '0) && !ring_lost_q;
   assign pln_str_hdr_ac = req_q.ac;
 
   always_comb begin
@@ -865,15 +676,20 @@ module clm_tx_plan
     pln_str_hdr.info.mpdus = count_q;
     pln_str_hdr.info.station = station_q;
     pln_str_hdr.info.tid = sess_q.tid;
+    pln_str_hdr.key_protect = key_protect_q;
+    pln_str_hdr.key_gcmp = key_gcmp_q;
+    pln_str_hdr.key_slot = key_slot_q;
+    pln_str_hdr.key_id = key_id_q;
   end
 
-  // Report a plan whose retries are read and which is not yet written
+  // Report a plan in progress, and one whose retries are read and which is not yet written
+  assign pln_str_active = (state_q != PL_IDLE);
   assign pln_str_busy = req_q.txq.is_session &&
                         (state_q inside {PL_RETRY, PL_NEW_REQ, PL_NEW, PL_CLOSE, PL_AT_PSDU, PL_DONE});
   assign pln_str_busy_ac = req_q.ac;
   assign pln_str_busy_txq = req_q.txq;
 
-  assign pln_str_empty_valid = (state_q == PL_DONE) && (count_q == '0);
+  assign pln_str_empty_valid = (state_q == PL_DONE) && ((count_q == '0) || ring_lost_q);
   assign pln_str_empty_ac = req_q.ac;
 
 endmodule

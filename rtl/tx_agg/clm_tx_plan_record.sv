@@ -32,6 +32,10 @@ module clm_tx_plan_record
     input  logic     [MPDU_LEN_W-1:0] pln_rec_drop_len,
     output logic                      rec_pln_drop_pending,
 
+    // Ring retries whose refetch failed
+    input logic            pln_rec_lost_valid,
+    input logic [SN_W-1:0] pln_rec_lost_sn,
+
     // Scoreboard
     output logic       agg_tba_new_valid,
     output tba_new_t   agg_tba_new,
@@ -40,18 +44,19 @@ module clm_tx_plan_record
     output tba_event_t pln_tba_event
 );
 
-  logic                sn_spend;
-  logic     [SN_W-1:0] ring_sn;
-  logic     [SN_W-1:0] ring_sn_spent;
-  logic                new_valid_q;
-  logic                new_from_ring_q;
-  tba_new_t            new_q;
-  logic                drop_pending_q;
-  logic                drop_aged_q;
-  logic                drop_ripe_q;
-  logic                drop_from_ring_q;
-  logic     [SN_W-1:0] drop_sn_q;
-  queue_t              drop_txq_q;
+  logic                  sn_spend;
+  logic       [SN_W-1:0] ring_sn;
+  logic       [SN_W-1:0] ring_sn_spent;
+  logic                  new_valid_q;
+  logic                  new_from_ring_q;
+  tba_new_t              new_q;
+  logic                  drop_pending_q;
+  logic                  drop_aged_q;
+  logic                  drop_ripe_q;
+  logic                  drop_from_ring_q;
+  logic       [SN_W-1:0] drop_sn_q;
+  queue_t                drop_txq_q;
+  tx_status_e            drop_status_q;
 
   // Take category ring SNs per station and TID for QoS data, else from one shared counter
   assign rec_pln_sn = pln_rec_txq.is_session ? pln_rec_session_sn : ring_sn;
@@ -125,7 +130,8 @@ module clm_tx_plan_record
     end
   end
 
-  // Report the drop one cycle after its record, when the framer is not reporting
+  // Report the drop one cycle after its record, when the framer is not reporting. A lost ring
+  // retry has its record already and takes the same path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_pending_q <= 1'b0;
@@ -134,6 +140,7 @@ module clm_tx_plan_record
       drop_from_ring_q <= 1'b0;
       drop_sn_q <= '0;
       drop_txq_q <= '0;
+      drop_status_q <= TXS_TOO_LONG;
     end else if (pln_rec_drop_valid) begin
       drop_txq_q <= pln_rec_txq;
       drop_pending_q <= 1'b1;
@@ -141,6 +148,15 @@ module clm_tx_plan_record
       drop_ripe_q <= 1'b0;
       drop_from_ring_q <= !pln_rec_txq.is_session;
       drop_sn_q <= rec_pln_sn;
+      drop_status_q <= TXS_TOO_LONG;
+    end else if (pln_rec_lost_valid) begin
+      drop_txq_q <= pln_rec_txq;
+      drop_pending_q <= 1'b1;
+      drop_aged_q <= 1'b0;
+      drop_ripe_q <= 1'b0;
+      drop_from_ring_q <= 1'b0;
+      drop_sn_q <= pln_rec_lost_sn;
+      drop_status_q <= TXS_FETCH_ERROR;
     end else if (pln_tba_event_valid && tba_pln_event_ready) begin
       drop_pending_q <= 1'b0;
     end else begin
@@ -161,7 +177,7 @@ module clm_tx_plan_record
     pln_tba_event.kind = TBA_EV_ERROR;
     pln_tba_event.txq = drop_txq_q;
     pln_tba_event.ssn = drop_sn_q;
-    pln_tba_event.status = TXS_TOO_LONG;
+    pln_tba_event.status = drop_status_q;
   end
 
 endmodule

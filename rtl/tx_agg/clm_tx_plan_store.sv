@@ -39,18 +39,24 @@ module clm_tx_plan_store
     output logic     [PLAN_INDEX_W-1:0] str_bld_job_index,
     output pln_rec_t                    str_bld_job_rec,
     output pln_hdr_t                    str_bld_job_hdr,
+    output logic                        str_bld_job_skip,
     input  logic                        bld_str_busy,
     input  ac_e                         bld_str_busy_ac,
     input  logic                        bld_str_done_valid,
     input  ac_e                         bld_str_done_ac,
     input  logic     [PLAN_INDEX_W-1:0] bld_str_done_index,
     input  logic                        bld_str_done_ok,
+    input  logic                        bld_str_done_key_lost,
     input  logic     [ STG_BLOCK_W-1:0] bld_str_done_block,
     output logic                        str_bld_done_keep,
 
     // Plan rebuild after a merge
     input  logic                          tba_agg_merge_valid,
+    input  logic                          cry_agg_key_write_valid,
+    input  logic       [  KEY_SLOT_W-1:0] cry_agg_key_write_slot,
+    input  logic                          tba_agg_merge_failed,
     input  queue_t                        tba_agg_merge,
+    input  logic                          pln_str_active,
     input  logic                          pln_str_busy,
     input  ac_e                           pln_str_busy_ac,
     input  queue_t                        pln_str_busy_txq,
@@ -58,6 +64,7 @@ module clm_tx_plan_store
     input  ac_e                           pln_str_empty_ac,
     output logic                          agg_ca_plan_empty_valid,
     output ac_e                           agg_ca_plan_empty,
+    output logic       [      AC_NUM-1:0] agg_ca_plan_hold,
     output logic       [      AC_NUM-1:0] str_pln_rebuild,
     input  logic                          pln_str_rebuild_taken,
     input  ac_e                           pln_str_rebuild_ac,
@@ -88,6 +95,7 @@ module clm_tx_plan_store
   logic           [      AC_NUM-1:0]                                  started_q;
   logic           [      AC_NUM-1:0][           6:0]                  build_next_q;
   stage_state_e   [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  stage_q;
+  logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  key_lost_q;
   logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0][STG_BLOCK_W-1:0] block_q;
 
   // Feed state
@@ -123,12 +131,15 @@ module clm_tx_plan_store
   // Discard and rebuild
   logic           [      AC_NUM-1:0]                                  stale_q;
   logic           [      AC_NUM-1:0]                                  pending_q;
-  logic           [      AC_NUM-1:0]                                  seen_q;
+  logic           [      AC_NUM-1:0]                                  pending_failed_q;
   logic           [      AC_NUM-1:0]                                  rebuild_q;
   logic           [      AC_NUM-1:0]                                  merge_hit;
   logic           [      AC_NUM-1:0]                                  skip_mark;
   logic           [      AC_NUM-1:0]                                  stale_set;
   logic                                                               merge_busy_hit;
+  logic                                                               merge_busy_failed;
+  logic           [      AC_NUM-1:0]                                  key_hit;
+  logic           [      AC_NUM-1:0]                                  key_pending_q;
   logic                                                               replan;
   discard_state_e                                                     disc_state_q;
   ac_e                                                                disc_ac_q;
@@ -142,6 +153,13 @@ module clm_tx_plan_store
   logic                                                               disc_rd;
   logic                                                               disc_finish;
   pln_rec_t                                                           disc_rd_rec;
+
+  // Merge awaited after a session PPDU
+  logic                                                               await_q;
+  ac_e                                                                await_ac_q;
+  queue_t                                                             await_txq_q;
+  logic                                                               await_hit;
+  logic           [      AC_NUM-1:0]                                  offered_q;
 
   clm_ram_1r1w #(
       .WIDTH(REC_W),
@@ -217,6 +235,15 @@ module clm_tx_plan_store
   end
 
   assign feed_stage = stage_q[feed_ac_q][feed_index_q];
+
+  // Keep why a failed MPDU failed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_lost_q <= '0;
+    end else if (bld_str_done_valid) begin
+      key_lost_q[bld_str_done_ac][bld_str_done_index] <= bld_str_done_key_lost;
+    end
+  end
   assign pln_frm_mpdu_valid = feed_rec_valid_q;
   assign feed_take = pln_frm_mpdu_valid && frm_pln_mpdu_ready;
 
@@ -224,9 +251,9 @@ module clm_tx_plan_store
     pln_frm_mpdu = '0;
     pln_frm_mpdu.sn = feed_rec_q.sn;
     pln_frm_mpdu.mpdu_len = feed_rec_q.mpdu_len;
-    pln_frm_mpdu.retry = feed_rec_q.retry;
+    pln_frm_mpdu.retry = feed_rec_q.on_air;
     pln_frm_mpdu.first_block = block_q[feed_ac_q][feed_index_q];
-    pln_frm_mpdu.status = TXS_FETCH_ERROR;
+    pln_frm_mpdu.status = key_lost_q[feed_ac_q][feed_index_q] ? TXS_KEY_REPLACED : TXS_FETCH_ERROR;
     unique case (feed_stage)
       STAGE_DONE: pln_frm_mpdu.state = MPDU_STAGED;
       STAGE_FAILED: pln_frm_mpdu.state = MPDU_FAILED;
@@ -305,10 +332,15 @@ module clm_tx_plan_store
     end
   end
 
-  // Drop a job whose plan has gone or whose MPDU the framer has passed
+  // Drop a job whose plan has gone or whose MPDU the framer has passed. A passed MPDU of a
+  // protected plan still goes to the builder, which only takes its PN, so that PNs are taken
+  // in plan order.
+  assign str_bld_job_skip = (stage_q[job_ac_q][build_next_q[job_ac_q][PLAN_INDEX_W-1:0]] ==
+                             STAGE_SKIPPED);
   assign str_bld_job_valid = job_valid_q && built_q[job_ac_q] && !stale_q[job_ac_q] &&
-                             (stage_q[job_ac_q][build_next_q[job_ac_q][PLAN_INDEX_W-1:0]] ==
-                              STAGE_WAIT);
+                             ((stage_q[job_ac_q][build_next_q[job_ac_q][PLAN_INDEX_W-1:0]] ==
+                               STAGE_WAIT) ||
+                              (str_bld_job_skip && hdr_q[job_ac_q].key_protect));
   assign str_bld_job_ac = job_ac_q;
   assign str_bld_job_index = build_next_q[job_ac_q][PLAN_INDEX_W-1:0];
   assign str_bld_job_rec = job_rec_q;
@@ -370,25 +402,50 @@ module clm_tx_plan_store
     end
   end
 
-  // Mark a waiting plan of the merged session stale. A merge that meets a plan still being
-  // planned after its retries were read marks that plan stale as soon as it is written. A plan
-  // already offered to channel access is kept, because withdrawing it stalls saturated AC_BE
-  // traffic at the top level for a cause not yet found.
+  // Mark a waiting plan of the merged session stale, offered or not, when the merge failed an
+  // MPDU. A failing merge that meets a plan still being planned after its retries were read marks
+  // that plan stale as soon as it is written. A plan started in the merge cycle goes on unchanged.
   always_comb begin
     for (int unsigned a = 0; a < AC_NUM; a++) begin
-      merge_hit[a] = tba_agg_merge_valid && tba_agg_merge.is_session && built_q[a] &&
-                     !started_q[a] && !stale_q[a] && !seen_q[a] &&
+      merge_hit[a] = tba_agg_merge_valid && tba_agg_merge_failed && tba_agg_merge.is_session &&
+                     built_q[a] &&
+                     !started_q[a] && !stale_q[a] &&
                      (hdr_q[a].info.txq == tba_agg_merge) &&
                      !(start_take && (ca_agg_start.ac == ac_e'(a)));
-      skip_mark[a] = merge_hit[a];
-      stale_set[a] = merge_hit[a] ||
+      key_hit[a] = cry_agg_key_write_valid && built_q[a] && !started_q[a] && !stale_q[a] &&
+                   hdr_q[a].info.txq.is_session && hdr_q[a].key_protect &&
+                   (hdr_q[a].key_slot == cry_agg_key_write_slot) &&
+                   !(start_take && (ca_agg_start.ac == ac_e'(a)));
+      skip_mark[a] = merge_hit[a] || key_hit[a];
+      stale_set[a] = merge_hit[a] || key_hit[a] ||
                      (pln_str_hdr_valid && (pln_str_hdr_ac == ac_e'(a)) &&
-                      (pending_q[a] || (merge_busy_hit && (pln_str_busy_ac == ac_e'(a)))));
+                      (pending_failed_q[a] || key_pending_q[a] ||
+                       ((merge_busy_failed || cry_agg_key_write_valid) &&
+                        (pln_str_busy_ac == ac_e'(a)))));
+    end
+  end
+
+  // A key write marks a waiting plan of its slot stale, so that MPDUs staged under the old key
+  // are built again. A plan being planned is marked when it is written, whatever its slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_pending_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < AC_NUM; a++) begin
+        if (pln_str_hdr_valid && (pln_str_hdr_ac == ac_e'(a))) begin
+          key_pending_q[a] <= 1'b0;
+        end else if (cry_agg_key_write_valid && pln_str_busy && (pln_str_busy_ac == ac_e'(a))) begin
+          key_pending_q[a] <= 1'b1;
+        end else if (!pln_str_busy) begin
+          key_pending_q[a] <= 1'b0;
+        end
+      end
     end
   end
 
   assign merge_busy_hit = tba_agg_merge_valid && tba_agg_merge.is_session && pln_str_busy &&
                           (pln_str_busy_txq == tba_agg_merge);
+  assign merge_busy_failed = merge_busy_hit && tba_agg_merge_failed;
 
   // Plan again, instead of reporting empty, a session whose window moved while it was planned.
   // Channel access would otherwise drop the session from its list for good, because the merge
@@ -400,25 +457,26 @@ module clm_tx_plan_store
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stale_q   <= '0;
+      stale_q <= '0;
       pending_q <= '0;
-      seen_q    <= '0;
+      pending_failed_q <= '0;
       rebuild_q <= '0;
     end else begin
       for (int unsigned a = 0; a < AC_NUM; a++) begin
         if (stale_set[a]) begin
           stale_q[a] <= 1'b1;
         end
-        if (agg_ca_plan_valid[a]) begin
-          seen_q[a] <= 1'b1;
-        end
         if (pln_str_hdr_valid && (pln_str_hdr_ac == ac_e'(a))) begin
-          seen_q[a] <= 1'b0;
           pending_q[a] <= 1'b0;
+          pending_failed_q[a] <= 1'b0;
         end else if (merge_busy_hit && (pln_str_busy_ac == ac_e'(a))) begin
           pending_q[a] <= 1'b1;
+          if (tba_agg_merge_failed) begin
+            pending_failed_q[a] <= 1'b1;
+          end
         end else if (!pln_str_busy) begin
           pending_q[a] <= 1'b0;
+          pending_failed_q[a] <= 1'b0;
         end
       end
       if (disc_finish) begin
@@ -438,6 +496,47 @@ module clm_tx_plan_store
   // still wait for the plan it asked for
   assign str_pln_rebuild = rebuild_q;
 
+  // Await the merge of the response to a session PPDU. Any later start ends the wait, so a merge
+  // that never comes (a session torn down meanwhile) holds nothing for long.
+  assign await_hit = tba_agg_merge_valid && (tba_agg_merge == await_txq_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      await_q <= 1'b0;
+      await_ac_q <= AC_BK;
+      await_txq_q <= '0;
+    end else begin
+      if (frm_pln_done_valid && hdr_q[feed_ac_q].info.needs_ba) begin
+        await_q <= 1'b1;
+        await_ac_q <= feed_ac_q;
+        await_txq_q <= hdr_q[feed_ac_q].info.txq;
+      end else if (await_hit || start_take) begin
+        await_q <= 1'b0;
+      end
+    end
+  end
+
+  // Tell channel access that a plan of the category is on its way: a merge is awaited, a stale
+  // plan is discarded or asked for again, the planner works for the category, or the first MPDU
+  // of a new plan is not yet staged. The hold also covers the first cycle of an offer, because
+  // channel access registers the plan's summary before it decides on a continuation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q <= '0;
+    end else begin
+      offered_q <= agg_ca_plan_valid;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned a = 0; a < AC_NUM; a++) begin
+      agg_ca_plan_hold[a] = (await_q && (await_ac_q == ac_e'(a))) || stale_q[a] || rebuild_q[a] ||
+                            (pln_str_active && (pln_str_busy_ac == ac_e'(a))) ||
+                            (built_q[a] && !started_q[a] && (stage_q[a][0] == STAGE_WAIT)) ||
+                            (agg_ca_plan_valid[a] && !offered_q[a]);
+    end
+  end
+
   // Pick a stale plan to discard
   always_comb begin
     disc_pick_valid = 1'b0;
@@ -450,7 +549,8 @@ module clm_tx_plan_store
     end
   end
 
-  // Walk the discarded plan: return new MPDUs to the scoreboard as not sent and free staged copies
+  // Walk the discarded plan: return new MPDUs to the scoreboard as unsent and free staged copies.
+  // Retries are still failed in the scoreboard and need no report.
   assign disc_rd_rec = pln_rec_t'(rd_data);
   assign disc_finish = (disc_state_q == DS_READ) && (disc_next_q >= hdr_q[disc_ac_q].info.mpdus);
 
@@ -507,7 +607,7 @@ module clm_tx_plan_store
 
   always_comb begin
     str_tba_event = '0;
-    str_tba_event.kind = TBA_EV_LATE;
+    str_tba_event.kind = TBA_EV_UNSENT;
     str_tba_event.txq = hdr_q[disc_ac_q].info.txq;
     str_tba_event.ssn = disc_rec_q.sn;
     str_tba_event.status = TXS_OK;

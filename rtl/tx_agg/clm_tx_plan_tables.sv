@@ -54,6 +54,7 @@ module clm_tx_plan_tables
   logic                           reg_rd_forward_q;
   logic       [      ENTRY_W-1:0] reg_rd_forward_data_q;
   logic       [      ENTRY_W-1:0] reg_rd_entry;
+  sta_entry_t                     sta_wr_entry;
   logic                           sess_wr;
   logic       [   TBL_DATA_W-1:0] sta_rd_data;
   logic       [   TBL_DATA_W-1:0] sess_rd_data;
@@ -67,6 +68,7 @@ module clm_tx_plan_tables
 
   // Ignore station indices outside the build rather than folding them onto real entries
   assign sta_wr_in_build = (reg_agg_tbl_wr.index < TBL_INDEX_W'(STATIONS));
+  assign sta_wr_entry = sta_entry_t'(reg_agg_tbl_wr.data[ENTRY_W-1:0]);
   assign sta_wr = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_STATION) && sta_wr_in_build;
   assign sess_wr = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_TX_SESS);
 
@@ -124,7 +126,7 @@ module clm_tx_plan_tables
       queue_known_q <= '0;
     end else begin
       if (sta_wr) begin
-        sta_valid_q[STATION_W'(reg_agg_tbl_wr.index)]   <= reg_agg_tbl_wr.data[ENTRY_W-1];
+        sta_valid_q[STATION_W'(reg_agg_tbl_wr.index)]   <= sta_wr_entry.valid;
         sta_written_q[STATION_W'(reg_agg_tbl_wr.index)] <= 1'b1;
       end
       if (sess_wr) begin

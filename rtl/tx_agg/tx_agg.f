@@ -7,7 +7,11 @@ clm_tx_plan_tables.sv
 clm_tx_plan_sn.sv
 clm_tx_plan_record.sv
 clm_tx_plan_fit.sv
+clm_tx_plan_desc.sv
+clm_tx_plan_station.sv
+clm_tx_plan_mpdu.sv
 clm_tx_plan.sv
 clm_tx_plan_store.sv
+clm_tx_build_pack.sv
 clm_tx_build.sv
 clm_tx_agg.sv

@@ -2,10 +2,15 @@
 """Check the whole-unit run: deaggregate every PSDU and compare it with an independent plan."""
 
 import json
+import os
 import struct
 import sys
 import zlib
 from pathlib import Path
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+
+from model import crypto  # noqa: E402
 
 CYC_PER_US = 320
 SIFS = 16 * CYC_PER_US
@@ -22,10 +27,14 @@ SUB_HDR = 14
 KIND_QOS_DATA = 0
 STATIONS = 128
 SMALL_STATIONS = 8
-STA_ENTRY_BITS = 82
+STA_ENTRY_BITS = 83
+STA_VALID_BIT = 81
 MAX_MPDU_CODES = {3895: 0, 7991: 1, 11454: 2}
 EV_SENT = 1
 EV_LATE = 2
+EV_UNSENT = 7
+TXS_FETCH_ERROR = 3
+TXS_KEY_REPLACED = 4
 EV_ERROR = 4
 
 
@@ -116,11 +125,41 @@ def expected_table(cases, events):
             reads.append((True, index, small.get(index, 0)))
         elif kind == "case":
             c = cases[len(restarts)]
-            restarts.append(not table.get(c["station"], 0) >> (STA_ENTRY_BITS - 1))
+            restarts.append(not (table.get(c["station"], 0) >> STA_VALID_BIT) & 1)
             table[c["station"]] = station_entry(c)
             if "reset_after" in c:
                 table = {}
     return reads, restarts
+
+
+def key_in_force(c):
+    """The session key written for the case, or kept from an earlier case."""
+    return c.get("key") or c.get("key_kept")
+
+
+def security_octets(c):
+    key = key_in_force(c)
+    return crypto.overhead(key["cipher"]) if key else 0
+
+
+def expected_pns(c, plan, next_pn):
+    """PN of each MPDU in plan order, None for one dropped with TXS_KEY_REPLACED, and the
+    fresh takes in order. A retry keeps a PN of the slot's generation, one sent under an
+    older key is dropped, and every other MPDU takes the next PN."""
+    key = key_in_force(c)
+    pns = []
+    fresh = []
+    for m in plan:
+        r = m.get("rkey", {})
+        if "pn" in r and r["gen"] == key["gen"]:
+            pns.append(r["pn"])
+        elif "pn" in r and r["on_air"]:
+            pns.append(None)
+        else:
+            pns.append(next_pn)
+            fresh.append((m["sn"], next_pn))
+            next_pn += 1
+    return pns, fresh, next_pn
 
 
 def expected_plan(c, ring_sn):
@@ -167,7 +206,8 @@ def expected_plan(c, ring_sn):
     for r in c["retries"]:
         if not stop and len(plan) < count_limit and fits(total + subframe(r["mpdu_len"]),
                                                          len(plan) + 1, not plan):
-            commit({"retry": True, "sn": r["sn"], "len": r["mpdu_len"],
+            commit({"retry": True, "on_air": r.get("on_air", True), "sn": r["sn"],
+                    "len": r["mpdu_len"], "rkey": r,
                     "descs": list(range(r["desc_index"], r["desc_index"] + r["descs"]))})
         else:
             stop = True
@@ -195,7 +235,7 @@ def expected_plan(c, ring_sn):
                 open_m["msdus"].append(parts)
                 continue
         hdr = QOS_HDR + 4 * c["ht"] if c["kind"] == KIND_QOS_DATA else 24
-        single = hdr + (SUB_HDR if amsdu else 0) + length + 4
+        single = hdr + security_octets(c) + (SUB_HDR if amsdu else 0) + length + 4
         extra = subframe(open_m["len"]) if open_m else 0
         # A ring plan holds one MPDU, and a dropped MSDU does not count against it
         room_ok = (new + (1 if open_m else 0)) < room if session else not open_m
@@ -235,7 +275,7 @@ def rebuilt_plan(c):
     again["retries"] = [{"sn": rb["sn"], "desc_index": rb["desc_index"], "descs": rb["descs"],
                          "mpdu_len": rb["mpdu_len"]}]
     again["retries"] += [{"sn": m["sn"], "desc_index": m["descs"][0], "descs": len(m["descs"]),
-                          "mpdu_len": m["len"]} for m in first]
+                          "mpdu_len": m["len"], "on_air": False} for m in first]
     again["first_new"] = max(d for m in first for d in m["descs"]) + 1 - c["start_index"]
     again["room_next"] = (c["room_next"] + len(first)) % 4096
     again["room_count"] = c["room_count"] - len(first)
@@ -273,6 +313,8 @@ def parse_capture(path):
             cases[-1]["info_at"] = len(cases[-1]["events"])
         elif p[0] == "MERGE":
             cases[-1]["merge_at"] = len(cases[-1]["events"])
+        elif p[0] == "KEYREC":
+            cases[-1].setdefault("keyrec", []).append(tuple(int(x) for x in p[1:]))
     return cases, new_by_queue, reads
 
 
@@ -314,10 +356,12 @@ def deaggregate(psdu, plan, errors, name):
     return out
 
 
-def check_mpdu(c, body, m, duration, errors, name):
+def check_mpdu(c, body, m, duration, errors, name, pn=None):
     fc, dur = body[0], struct.unpack("<H", body[2:4])[0]
     flags = body[1]
-    want_flags = 0x02 | (0x08 if m["retry"] else 0) | (0x80 if c["ht"] else 0)
+    key = key_in_force(c)
+    want_flags = 0x02 | (0x08 if m.get("on_air", m["retry"]) else 0) | (0x80 if c["ht"] else 0)
+    want_flags |= 0x40 if key else 0
     qos_data = c["kind"] == KIND_QOS_DATA
     if fc != (0x88 if qos_data else 0x08) or flags != want_flags or dur != duration:
         errors.append(f"{name}: header FC {fc:02x} flags {flags:02x} duration {dur}")
@@ -338,6 +382,16 @@ def check_mpdu(c, body, m, duration, errors, name):
     if any(body[QOS_HDR:hdr_len]):
         errors.append(f"{name}: HT Control not zero")
     payload = body[hdr_len:]
+    # Open a protected body with the reference model
+    if key:
+        try:
+            got_pn, key_id, payload = crypto.unprotect(key["cipher"], bytes.fromhex(key["key"]),
+                                                       body, hdr_len)
+        except crypto.InvalidTag:
+            errors.append(f"{name}: MIC does not verify")
+            return
+        if got_pn != pn or key_id != 0:
+            errors.append(f"{name}: PN {got_pn:#x} key ID {key_id}, want PN {pn:#x} key ID 0")
     # Rebuild the body from the descriptors' buffers
     chains = []
     for i in m["descs"]:
@@ -380,6 +434,7 @@ def main():
     # Ring SNs: QoS data per station and TID, restarted when the station turns valid again
     ring_sn = {}
     new_seen = {}
+    next_pn = {}
     want_reads, restarts = expected_table(cases, table_events((out / "cmds.txt").read_text()))
     if reads != want_reads:
         for got, want in zip(reads, want_reads):
@@ -401,6 +456,16 @@ def main():
             continue
         if restart:
             ring_sn = {k: v for k, v in ring_sn.items() if k == "shared" or k[0] != c["station"]}
+        if c.get("ring_lost"):
+            # Nothing is planned or recorded, and the retry is reported failed
+            want = [(EV_ERROR, r_["sn"], TXS_FETCH_ERROR) for r_ in c["retries"]]
+            seen = new_seen.get(c["queue"], 0)
+            extra = new_by_queue.get(c["queue"], [])[seen:]
+            if r["events"] != want or r["ppdus"] or extra:
+                errors.append(f"{name}: events {r['events']}, {len(r['ppdus'])} PPDUs, "
+                              f"{len(extra)} records, want {want} and none")
+            print(f"check: {name}: ring retry reported {r['events']}")
+            continue
         flow = (c["station"], c["tid"]) if c["kind"] == KIND_QOS_DATA else "shared"
         plan, dropped = expected_plan(c, ring_sn.get(flow, 0))
         first = []
@@ -409,9 +474,9 @@ def main():
             if "merge_at" not in r:
                 errors.append(f"{name}: no merge")
                 continue
-            # Each new MPDU of the discarded plan is returned to the scoreboard as late
+            # Each new MPDU of the discarded plan is returned to the scoreboard as unsent
             returned = [sn for kind, sn, _ in r["events"][r["merge_at"]:r.get("info_at", 0)]
-                        if kind == EV_LATE]
+                        if kind == EV_UNSENT]
             if returned != [m["sn"] for m in first]:
                 errors.append(f"{name}: returned {returned}, want {[m['sn'] for m in first]}")
             r["events"] = r["events"][r.get("info_at", 0):]
@@ -450,14 +515,17 @@ def main():
                 errors.append(f"{name}: builder rate {octets / busy:.2f} below 1.35 octets a cycle")
         if name == "worked_example" and total != 76160:
             errors.append(f"{name}: A-MPDU of {total} octets, want 76,160")
-        # Duration covers SIFS and the block ack, or the ACK for non-HT
-        resp_len = 32 if c["format"] == 2 else 14
+        # Duration covers SIFS and the block ack of a VHT session, or an ACK
+        resp_len = 32 if (c["format"] == 2 and c["queue"] >= 4) else 14
         want_dur = -(-(SIFS + AirTime(0, RESP_RATE, 1, 0).time(resp_len)) // CYC_PER_US)
         if c["group"]:
             want_dur = 0
         if r["info"][0] != want_dur:
             errors.append(f"{name}: Duration {r['info'][0]}, want {want_dur}")
         if c["format"] == 0:
+            # Its scoreboard records are passed over, so later cases of the ring find their own
+            new_seen[c["queue"]] = new_seen.get(c["queue"], 0) + sum(
+                1 for m in first + dropped + plan if not m["retry"])
             check_nonht(c, plan, ppdu, r, errors, name)
             continue
         if ppdu["apep"] != total:
@@ -476,6 +544,25 @@ def main():
         if got_new != want_new:
             errors.append(f"{name}: scoreboard records {got_new[:3]} want {want_new[:3]}")
         mpdus = deaggregate(bytes(ppdu["data"][:ppdu["psdu"]]), plan, errors, name)
+        pns = [None] * len(plan)
+        key = key_in_force(c)
+        if key:
+            slot = key["slot"]
+            if "key" in c:
+                next_pn[slot] = key["pn"]
+            pns, fresh, next_pn[slot] = expected_pns(c, plan, next_pn[slot])
+            want_rec = [(c["queue"], sn, slot, key["gen"], pn) for sn, pn in fresh]
+            if r.get("keyrec", []) != want_rec:
+                errors.append(f"{name}: PNs recorded {r.get('keyrec', [])[:3]}, "
+                              f"want {want_rec[:3]}")
+            dropped_key = [m["sn"] for m, pn in zip(plan, pns) if pn is None]
+            got_key = [sn for kind, sn, status in r["events"]
+                       if kind == EV_ERROR and status == TXS_KEY_REPLACED]
+            if got_key != dropped_key:
+                errors.append(f"{name}: key-replaced drops {got_key}, want {dropped_key}")
+            print(f"check: {name}: {len(fresh)} fresh PNs from {fresh[0][1] if fresh else 0:#x}, "
+                  f"{sum(1 for m in plan if 'pn' in m.get('rkey', {}))} retries with a PN, "
+                  f"{len(dropped_key)} dropped as key replaced")
         late = {sn for kind, sn, _ in r["events"] if kind == EV_LATE}
         failed = {sn for kind, sn, status in r["events"] if kind == EV_ERROR and status != 6}
         if "error_msdu" in c:
@@ -487,7 +574,7 @@ def main():
         if len(mpdus) != len(plan):
             errors.append(f"{name}: {len(mpdus)} subframes, want {len(plan)}")
             continue
-        for m, got in zip(plan, mpdus):
+        for m, got, pn in zip(plan, mpdus, pns):
             if got is None:
                 if m["sn"] not in late | failed:
                     errors.append(f"{name}: SN {m['sn']} sent empty without a late report")
@@ -495,7 +582,7 @@ def main():
             body, eof = got
             if eof != (len(plan) == 1):
                 errors.append(f"{name}: EOF bit {eof} on SN {m['sn']}")
-            check_mpdu(c, body, m, r["info"][0], errors, f"{name} SN {m['sn']}")
+            check_mpdu(c, body, m, r["info"][0], errors, f"{name} SN {m['sn']}", pn)
         if len(sent) + len(late) + len(failed) != len(plan):
             errors.append(f"{name}: {len(sent)} sent and {len(late)} late reports")
         print(f"check: {name}: {len(mpdus) - len(late) - len(failed)} MPDUs verified, "

@@ -72,6 +72,11 @@ def case(host, cases, name, **kw):
     c["queue"] = queue
     c["descs"] = make_ring(host, queue, c["msdus"], kind=c["kind"], ht=c["ht"], group=c["group"],
                            tid=c["tid"], station=c["station"], start_index=c["start_index"])
+    # Write the session's key slot before the plan is asked for
+    if "key" in c:
+        k = c["key"]
+        host.lines.append(f"KEY {k['slot']} {int(k['cipher'] == 'gcmp256')} {k['pn']} "
+                          f"{int.from_bytes(bytes.fromhex(k['key']), 'little'):064x}")
     # Retries point at the first descriptors of the ring, which the host keeps for refetch
     sta_rate = (c["format"], c["mcs"], c["nss"] - 1, c["sgi"])
     host.lines.append(
@@ -90,7 +95,10 @@ def case(host, cases, name, **kw):
     if "reset_after" in c:
         host.lines.append(f"RESET {c['reset_after']}")
     for r in c["retries"]:
-        host.lines.append(f"RETRY {r['sn']} {r['desc_index']} {r['descs']} {r['mpdu_len']}")
+        line = f"RETRY {r['sn']} {r['desc_index']} {r['descs']} {r['mpdu_len']}"
+        if "pn" in r:
+            line += f" {int(r['on_air'])} 1 {r['slot']} {r['gen']} {r['pn']}"
+        host.lines.append(line)
     if c.get("wake"):
         host.lines.append(f"WAKE {c['room_count']}")
     if "rebuild" in c:
@@ -157,7 +165,7 @@ def main():
                    "mpdu_len": 26 + 14 + 1500 + 2 + 14 + 1500 + 4} for i in range(2)])
     # A merge fails one older MPDU while the plan waits: the plan is rebuilt with that retry
     # first and its own MPDUs after it, once after channel access saw it ready and once before
-    for mode, name in ((2, "rebuild_early"),):
+    for mode, name in ((1, "rebuild_offered"), (2, "rebuild_early")):
         room_next = rng.randrange(1, 4096)
         case(host, cases, name, msdus=[[1500]] * 2 + [[rng.randrange(200, 1600)] for _ in range(8)],
              first_new=2, room_next=room_next, room_count=10, max_mpdus=4, amsdu_ok=0,
@@ -203,9 +211,41 @@ def main():
     case(host, cases, "ring_station4_restart", ring=0, msdus=[[200]], amsdu_ok=0, station=4,
          start_index=len(flows) + 4)
 
+    # A ring retry whose descriptor refetch fails is dropped with a fetch error, not planned
+    case(host, cases, "ring_retry_lost", ring=3, msdus=[[300]], amsdu_ok=0, start_index=1,
+         desc_error=0, ring_lost=True,
+         retries=[{"sn": 77, "desc_index": 1, "descs": 1, "mpdu_len": 26 + 300 + 4}])
+
     # The window is full when the plan is asked for, and a merge opens it while the plan is
     # still being planned: the session is planned again instead of reported empty
     case(host, cases, "window_wake", msdus=[[500]] * 12, room_count=5, amsdu_ok=0, wake=True)
+
+    # Protected sessions, last because their key stays written. The session's pairwise slot is
+    # 2 x station 3 + key ID 0.
+    slot = 6
+    case(host, cases, "protected_ccmp", msdus=[[rng.randrange(40, 1600)] for _ in range(16)],
+         key={"slot": slot, "cipher": "ccmp128", "pn": 0xFFFFFFF4, "gen": 1,
+              "key": rng.randbytes(16).hex()})
+    gcmp = {"slot": slot, "cipher": "gcmp256", "pn": 0x1_0000_0000, "gen": 2,
+            "key": rng.randbytes(32).hex()}
+    case(host, cases, "protected_gcmp", msdus=[[rng.randrange(40, 1600)] for _ in range(12)],
+         amsdu_ok=0, key=gcmp)
+    # Retries under the GCMP key: one keeps its PN, one sent under the replaced key is dropped,
+    # and one never sent under it takes a fresh PN ahead of the new MPDUs
+    room_next = rng.randrange(3, 4096)
+    retry_len = 26 + 24 + 700 + 4
+    case(host, cases, "protected_retries", msdus=[[700]] * 3 + [[500]] * 6, first_new=3,
+         amsdu_ok=0, room_next=room_next, key_kept=gcmp,
+         retries=[{"sn": (room_next - 3 + i) % 4096, "desc_index": i, "descs": 1,
+                   "mpdu_len": retry_len, "on_air": on_air, "slot": slot, "gen": gen, "pn": pn}
+                  for i, (on_air, gen, pn) in enumerate(((1, 2, 0x77), (1, 1, 0x99),
+                                                          (0, 1, 0xAA)))])
+
+    # A group frame of a category ring under group key 0, slot 2 x 128 stations, with a second
+    # MSDU behind it in the same burst
+    case(host, cases, "protected_group", ring=2, msdus=[[300], [200]], amsdu_ok=0, group=1,
+         start_index=1, key={"slot": 256, "cipher": "ccmp128", "pn": 0x55, "gen": 1,
+                             "key": rng.randbytes(16).hex()})
 
     # Read back at the end: the mid-PPDU reset forgot every write made before it
     table_reads(host, "end", [3, 4, 7, 72, 200])

@@ -59,7 +59,10 @@ module tb_tx_agg;
   logic                              agg_tba_event_valid;
   tba_event_t                        agg_tba_event;
   logic                              tba_agg_merge_valid;
+  logic                              tba_agg_merge_failed;
   queue_t                            tba_agg_merge;
+  logic                              tba_agg_event_ready;
+  logic            [     AC_NUM-1:0] agg_ca_plan_hold;
   logic                              agg_dma_desc_req_valid;
   logic                              dma_agg_desc_req_ready;
   desc_req_t                         agg_dma_desc_req;
@@ -100,8 +103,71 @@ module tb_tx_agg;
   logic                              mac_phy_tx_last;
   logic                              phy_mac_tx_ready;
   logic                              phy_mac_txend;
+  logic                              agg_tba_key_valid;
+  logic                              tba_agg_key_ready;
+  tba_key_t                          agg_tba_key;
+  logic                              agg_cry_pn_req_valid;
+  logic                              cry_agg_pn_req_ready;
+  logic            [ KEY_SLOT_W-1:0] agg_cry_pn_req_slot;
+  logic                              cry_agg_pn_valid;
+  clm_crypto_pkg::pn_rsp_t           cry_agg_pn;
+  logic            [ KEY_SLOT_W-1:0] agg_cry_key_slot;
+  key_state_t                        cry_agg_key_state;
+  logic            [ KEY_SLOT_W-1:0] agg_cry_bld_slot;
+  key_state_t                        cry_agg_bld_state;
+  logic                              cry_agg_key_write_valid;
+  logic            [ KEY_SLOT_W-1:0] cry_agg_key_write_slot;
+  logic                              agg_cry_tx_valid;
+  logic                              cry_agg_tx_ready;
+  clm_crypto_pkg::cry_in_t           agg_cry_tx;
+  logic                              cry_agg_out_valid;
+  logic                              agg_cry_out_ready;
+  clm_crypto_pkg::cry_out_t          cry_agg_out;
+  logic                              cry_reg_tbl_wr_valid;
+  tbl_wr_t                           cry_reg_tbl_wr;
+  logic                              cry_reg_tbl_wr_ready;
+
+  assign tba_agg_key_ready = 1'b1;
 
   clm_tx_agg u_dut (.*);
+
+  // Crypto unit, keyed only by the protected cases
+  clm_crypto u_crypto (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .reg_cry_tbl_wr_valid       (cry_reg_tbl_wr_valid),
+      .reg_cry_tbl_wr             (cry_reg_tbl_wr),
+      .cry_reg_tbl_wr_ready       (cry_reg_tbl_wr_ready),
+      .agg_cry_tx_valid           (agg_cry_tx_valid),
+      .cry_agg_tx_ready           (cry_agg_tx_ready),
+      .agg_cry_tx                 (agg_cry_tx),
+      .cry_stg_tx_valid           (cry_agg_out_valid),
+      .stg_cry_tx_ready           (agg_cry_out_ready),
+      .cry_stg_tx                 (cry_agg_out),
+      .dma_cry_rx_valid           (1'b0),
+      .cry_dma_rx_ready           (),
+      .dma_cry_rx                 ('0),
+      .cry_dma_rx_valid           (),
+      .dma_cry_rx_ready           (1'b1),
+      .cry_dma_rx                 (),
+      .agg_cry_pn_req_valid       (agg_cry_pn_req_valid),
+      .cry_agg_pn_req_ready       (cry_agg_pn_req_ready),
+      .agg_cry_pn_req_slot        (agg_cry_pn_req_slot),
+      .cry_agg_pn_valid           (cry_agg_pn_valid),
+      .cry_agg_pn                 (cry_agg_pn),
+      .agg_cry_key_slot           (agg_cry_key_slot),
+      .cry_agg_key_state          (cry_agg_key_state),
+      .agg_cry_bld_slot           (agg_cry_bld_slot),
+      .cry_agg_bld_state          (cry_agg_bld_state),
+      .cry_agg_key_write_valid    (cry_agg_key_write_valid),
+      .cry_agg_key_write_slot     (cry_agg_key_write_slot),
+      .ror_cry_replay_valid       (1'b0),
+      .cry_ror_replay_ready       (),
+      .ror_cry_replay             ('0),
+      .cry_ror_replay_answer_valid(),
+      .cry_ror_replay_answer      (),
+      .cry_reg_event              ()
+  );
 
   // Small build, table ports only
   logic                           small_reg_agg_tbl_wr_valid;
@@ -194,8 +260,11 @@ module tb_tx_agg;
       .agg_tba_new(small_agg_tba_new),
       .agg_tba_event_valid(small_agg_tba_event_valid),
       .agg_tba_event(small_agg_tba_event),
+      .tba_agg_event_ready(1'b1),
       .tba_agg_merge_valid(1'b0),
+      .tba_agg_merge_failed(1'b0),
       .tba_agg_merge('0),
+      .agg_ca_plan_hold(),
       .agg_dma_desc_req_valid(small_agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready('0),
       .agg_dma_desc_req(small_agg_dma_desc_req),
@@ -235,13 +304,36 @@ module tb_tx_agg;
       .mac_phy_tx_data(small_mac_phy_tx_data),
       .mac_phy_tx_last(small_mac_phy_tx_last),
       .phy_mac_tx_ready('0),
-      .phy_mac_txend('0)
+      .phy_mac_txend('0),
+      .agg_tba_key_valid(),
+      .tba_agg_key_ready(1'b0),
+      .agg_tba_key(),
+      .agg_cry_pn_req_valid(),
+      .cry_agg_pn_req_ready(1'b0),
+      .agg_cry_pn_req_slot(),
+      .cry_agg_pn_valid(1'b0),
+      .cry_agg_pn('0),
+      .agg_cry_key_slot(),
+      .cry_agg_key_state('0),
+      .agg_cry_bld_slot(),
+      .cry_agg_bld_state('0),
+      .cry_agg_key_write_valid(1'b0),
+      .cry_agg_key_write_slot('0),
+      .agg_cry_tx_valid(),
+      .cry_agg_tx_ready(1'b0),
+      .agg_cry_tx(),
+      .cry_agg_out_valid(1'b0),
+      .agg_cry_out_ready(),
+      .cry_agg_out('0)
   );
 
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
   end
+
+  // Scoreboard queue short of room one cycle in four, which only the framer may ignore
+  assign tba_agg_event_ready = (cycle % 4) != 1;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -351,7 +443,7 @@ module tb_tx_agg;
   end
 
   // Scoreboard model: retries in order, then the window room. After a merge, an MPDU reported
-  // late is failed and comes back as a retry, as the scoreboard would return it.
+  // unsent comes back as a retry that has not been on air, as the scoreboard would return it.
   tba_retry_t retry_beats[$];
   tba_room_t  room;
   tba_room_t  room_of    [int unsigned];
@@ -368,12 +460,17 @@ module tb_tx_agg;
     end
     if (agg_tba_plan_req_valid && tba_agg_plan_req_ready) begin
       automatic tba_retry_t last_beat = '0;
-      // Answer a category ring with no retries
+      // Answer a category ring with the retries given as session 0, once
       if (agg_tba_plan_req.is_session) begin
         foreach (retries_of[agg_tba_plan_req.session][i]) begin
           retry_beats.push_back(retries_of[agg_tba_plan_req.session][i]);
         end
         room = room_of[agg_tba_plan_req.session];
+      end else if (retries_of.exists(0)) begin
+        foreach (retries_of[0][i]) begin
+          retry_beats.push_back(retries_of[0][i]);
+        end
+        retries_of.delete(0);
       end
       last_beat.last = 1'b1;
       retry_beats.push_back(last_beat);
@@ -386,7 +483,7 @@ module tb_tx_agg;
       rec.rec = agg_tba_new.rec;
       new_of[agg_tba_new.txq.session][agg_tba_new.sn] = rec;
     end
-    if (rst_n && agg_tba_event_valid && (agg_tba_event.kind == TBA_EV_LATE) &&
+    if (rst_n && agg_tba_event_valid && (agg_tba_event.kind == TBA_EV_UNSENT) &&
         agg_tba_event.txq.is_session && merged_of.exists(
             agg_tba_event.txq.session
         ) && new_of[agg_tba_event.txq.session].exists(
@@ -398,6 +495,16 @@ module tb_tx_agg;
     if (rst_n && agg_tba_new_valid) begin
       $fdisplay(fout, "NEW %0d %0d %0d %0d %0d", queue_number(agg_tba_new.txq), agg_tba_new.sn,
                 agg_tba_new.rec.desc_index, agg_tba_new.rec.msdus, agg_tba_new.rec.mpdu_len);
+    end
+    // Keep each PN the builder records, as the scoreboard does
+    if (rst_n && agg_tba_key_valid && tba_agg_key_ready) begin
+      $fdisplay(fout, "KEYREC %0d %0d %0d %0d %0d", queue_number(agg_tba_key.txq),
+                agg_tba_key.sn, agg_tba_key.key.key_slot, agg_tba_key.key.key_gen,
+                agg_tba_key.key.pn);
+      if (agg_tba_key.txq.is_session && new_of.exists(agg_tba_key.txq.session) &&
+          new_of[agg_tba_key.txq.session].exists(agg_tba_key.sn)) begin
+        new_of[agg_tba_key.txq.session][agg_tba_key.sn].rec.key = agg_tba_key.key;
+      end
     end
     if (rst_n && agg_tba_event_valid) begin
       $fdisplay(fout, "EV %0d %0d %0d", agg_tba_event.kind, agg_tba_event.ssn,
@@ -714,6 +821,25 @@ module tb_tx_agg;
     reg_agg_tbl_wr_valid = 1'b0;
   endtask
 
+  // Write a key slot of the crypto unit: two key halves, then the control word
+  task automatic key_write(input int unsigned slot, input logic gcmp, input logic [PN_W-1:0] pn,
+                           input logic [255:0] key);
+    for (int unsigned step = 0; step < 3; step++) begin
+      @(negedge clk);
+      cry_reg_tbl_wr_valid = 1'b1;
+      cry_reg_tbl_wr.table_id = (step < 2) ? TBL_KEY : TBL_KEY_CTRL;
+      cry_reg_tbl_wr.index = (step < 2) ? TBL_INDEX_W'((step << 9) | slot) : TBL_INDEX_W'(slot);
+      unique case (step)
+        0: cry_reg_tbl_wr.data = key[127:0];
+        1: cry_reg_tbl_wr.data = key[255:128];
+        default: cry_reg_tbl_wr.data = TBL_DATA_W'({1'b1, 1'b0, gcmp, pn});
+      endcase
+      do @(posedge clk); while (!cry_reg_tbl_wr_ready);
+      @(negedge clk);
+      cry_reg_tbl_wr_valid = 1'b0;
+    end
+  endtask
+
   // Ask for two plans of different categories back to back, then wait for both
   task automatic plan_pair(input plan_req_t first, input plan_req_t second);
     longint unsigned start = cycle;
@@ -787,9 +913,11 @@ module tb_tx_agg;
     room_of[session].count = room_of[session].count - (WIN_W + 1)'(recorded);
     $fdisplay(fout, "MERGE %0d", recorded);
     tba_agg_merge_valid = 1'b1;
+    tba_agg_merge_failed = 1'b1;
     tba_agg_merge = '{is_session: 1'b1, session: SESS_W'(session)};
     @(negedge clk);
-    tba_agg_merge_valid = 1'b0;
+    tba_agg_merge_valid  = 1'b0;
+    tba_agg_merge_failed = 1'b0;
   endtask
 
   // Read the command file and run each case
@@ -861,10 +989,13 @@ module tb_tx_agg;
     rsp_agg_ctrl = '0;
     room = '0;
     tba_agg_merge_valid = 1'b0;
+    tba_agg_merge_failed = 1'b0;
     tba_agg_merge = '0;
     rebuild_mode = 0;
     desc_error_on = 1'b0;
     desc_error_index = 0;
+    cry_reg_tbl_wr_valid = 1'b0;
+    cry_reg_tbl_wr = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -1031,19 +1162,35 @@ module tb_tx_agg;
         retry.rec.desc_index = 16'(a[2]);
         retry.rec.msdus = 6'(a[3]);
         retry.rec.mpdu_len = MPDU_LEN_W'(a[4]);
+        retry.rec.on_air = 1'b1;
         rebuild_retries = {retry};
       end else if (cmd == "WAKE") begin
         n = $sscanf(line, "WAKE %d", a[0]);
         rebuild_mode = 3;
         wake_count = 32'(a[0]);
       end else if (cmd == "RETRY") begin
-        n = $sscanf(line, "RETRY %d %d %d %d", a[0], a[1], a[2], a[3]);
+        n = $sscanf(line, "RETRY %d %d %d %d %d %d %d %d %d", a[0], a[1], a[2], a[3], a[4], a[5],
+                    a[6], a[7], a[8]);
         retry = '0;
         retry.sn = SN_W'(a[0]);
         retry.rec.desc_index = 16'(a[1]);
         retry.rec.msdus = 6'(a[2]);
         retry.rec.mpdu_len = MPDU_LEN_W'(a[3]);
+        retry.rec.on_air = 1'b1;
+        // A retry may carry the PN of its first build
+        if (n == 9) begin
+          retry.rec.on_air = a[4][0];
+          retry.rec.key.pn_valid = a[5][0];
+          retry.rec.key.key_slot = KEY_SLOT_W'(a[6]);
+          retry.rec.key.key_gen = KEY_GEN_W'(a[7]);
+          retry.rec.key.pn = PN_W'(a[8]);
+        end
         retries_of[case_session].push_back(retry);
+      end else if (cmd == "KEY") begin
+        logic [255:0] key;
+        n = $sscanf(line, "KEY %d %d %d %h", a[0], a[1], a[2], key);
+        $display("tb: key slot %0d written, cipher %0d, PN %0d", a[0], a[1], a[2]);
+        key_write(32'(a[0]), a[1][0], PN_W'(a[2]), key);
       end else if (cmd == "RUN2") begin
         case_start = cycle;
         slow_base  = data_reqs_seen;
@@ -1099,6 +1246,10 @@ module tb_tx_agg;
           merge_now(case_session);
           while (agg_ca_plan_valid[plan_ac]) @(posedge clk);
           while (!agg_ca_plan_valid[plan_ac]) begin
+            if (!agg_ca_plan_hold[plan_ac]) begin
+              $display("FAIL tb_tx_agg: case %0d withdrawn without a hold", cases_done);
+              $fatal(1);
+            end
             @(posedge clk);
             if (cycle - case_start > CASE_CYCLES) begin
               $display("FAIL tb_tx_agg: case %0d never rebuilt", cases_done);

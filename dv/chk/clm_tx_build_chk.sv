@@ -1,0 +1,102 @@
+// MPDU builder checker
+
+module clm_tx_build_chk
+  import clm_pkg::*;
+(
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     agg_cry_pn_req_valid,
+    input logic                                     cry_agg_pn_req_ready,
+    input logic                    [KEY_SLOT_W-1:0] agg_cry_pn_req_slot,
+    input logic                                     cry_agg_pn_valid,
+    input logic                                     pn_wait,
+    input logic                                     agg_cry_tx_valid,
+    input logic                                     cry_agg_tx_ready,
+    input clm_crypto_pkg::cry_in_t                  agg_cry_tx,
+    input logic                                     cry_bld_tx_valid,
+    input logic                                     bld_cry_tx_ready,
+    input logic                                     protect_on,
+    input logic                                     agg_tba_key_valid,
+    input logic                                     tba_agg_key_ready,
+    input tba_key_t                                 agg_tba_key,
+    input logic                                     pack_in_valid,
+    input logic                                     pack_last_seen,
+    input logic                                     job_take,
+    input logic                                     job_skip,
+    input logic                                     job_protect,
+    input logic                                     done_valid,
+    input logic                                     done_key_lost,
+    input logic                                     done_failed
+);
+
+  // Held requests stay stable until taken
+  a_pn_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    agg_cry_pn_req_valid && !cry_agg_pn_req_ready |=>
+      agg_cry_pn_req_valid && $stable(
+      agg_cry_pn_req_slot
+  ));
+
+  a_engine_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    agg_cry_tx_valid && !cry_agg_tx_ready |=> agg_cry_tx_valid && $stable(
+      agg_cry_tx
+  ));
+
+  a_key_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    agg_tba_key_valid && !tba_agg_key_ready |=> agg_tba_key_valid && $stable(
+      agg_tba_key
+  ));
+
+  // A PN answer comes only for the builder's one take
+  a_pn_answer_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) cry_agg_pn_valid |-> pn_wait);
+
+  // Engine output is taken only for a protected MPDU
+  a_engine_out_protected :
+  assert property (@(posedge clk) disable iff (!rst_n) bld_cry_tx_ready |-> protect_on);
+
+  a_engine_in_protected :
+  assert property (@(posedge clk) disable iff (!rst_n) agg_cry_tx_valid |-> protect_on);
+
+  // Nothing is packed past the last beat of an MPDU
+  a_pack_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_in_valid |-> !pack_last_seen);
+
+  // Only protected plans hand over MPDUs the framer has passed
+  a_skip_protected :
+  assert property (@(posedge clk) disable iff (!rst_n) job_take && job_skip |-> job_protect);
+
+  // An MPDU dropped for its key is reported failed
+  a_key_lost_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid && done_key_lost |-> done_failed);
+
+endmodule
+
+bind clm_tx_build clm_tx_build_chk u_tx_build_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .agg_cry_pn_req_valid(agg_cry_pn_req_valid),
+    .cry_agg_pn_req_ready(cry_agg_pn_req_ready),
+    .agg_cry_pn_req_slot (agg_cry_pn_req_slot),
+    .cry_agg_pn_valid    (cry_agg_pn_valid),
+    .pn_wait             (state_q == BD_PN_WAIT),
+    .agg_cry_tx_valid    (agg_cry_tx_valid),
+    .cry_agg_tx_ready    (cry_agg_tx_ready),
+    .agg_cry_tx          (agg_cry_tx),
+    .cry_bld_tx_valid    (cry_bld_tx_valid),
+    .bld_cry_tx_ready    (bld_cry_tx_ready),
+    .protect_on          (protect_on),
+    .agg_tba_key_valid   (agg_tba_key_valid),
+    .tba_agg_key_ready   (tba_agg_key_ready),
+    .agg_tba_key         (agg_tba_key),
+    .pack_in_valid       (pack_in_valid),
+    .pack_last_seen      (u_pack.last_seen_q),
+    .job_take            (bld_str_job_ready && str_bld_job_valid),
+    .job_skip            (str_bld_job_skip),
+    .job_protect         (str_bld_job_hdr.key_protect),
+    .done_valid          (bld_str_done_valid),
+    .done_key_lost       (bld_str_done_key_lost),
+    .done_failed         (!bld_str_done_ok)
+);
