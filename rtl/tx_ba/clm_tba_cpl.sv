@@ -92,8 +92,7 @@ module clm_tba_cpl
   );
 
   // Credits at issue keep the queue from overflowing
-  assign unused_in_ready = ^{in_ready, rec_rd_data.pn, rec_rd_data.key_slot, rec_rd_data.key_gen,
-      rec_rd_data.mpdu_len, rec_rd_data.pad, rec_rd_data.on_air, rec_rd_data.expiry_us,
+  assign unused_in_ready = ^{in_ready, rec_rd_data.key, rec_rd_data.pad, rec_rd_data.on_air, rec_rd_data.expiry_us,
       rec_rd_data.no_expiry};
 
   // Find the next resolved MPDU in sequence order
@@ -166,6 +165,7 @@ module clm_tba_cpl
           SESS_W'(job.session - QUEUE_ID_W'(AC_NUM)) : SESS_W'(job.session);
       tba_dma_cpl.desc_index <= rec_rd_data.desc_index;
       tba_dma_cpl.msdus <= rec_rd_data.msdus;
+      tba_dma_cpl.mpdu_len <= rec_rd_data.mpdu_len;
       tba_dma_cpl.cpl.tsf_low <= tsf_low;
       tba_dma_cpl.cpl.cookie <= rec_rd_data.cookie;
       tba_dma_cpl.cpl.msdus <= 16'(rec_rd_data.msdus);

@@ -9,6 +9,7 @@ module clm_tba_merge
     input  logic                               op_new,
     input  logic                               op_sent,
     input  logic                               op_late,
+    input  logic                               op_unsent,
     input  logic                               op_error,
     input  logic                               op_bitmap,
     input  logic                               op_timeout,
@@ -31,10 +32,9 @@ module clm_tba_merge
     output tx_status_e                         ok_status,
     output tx_status_e                         drop_status,
     output logic           [WIN_SIZE-1:0][3:0] retries,
-    output logic           [WIN_SIZE-1:0]      retry_mask
+    output logic           [WIN_SIZE-1:0]      retry_mask,
+    output logic                               ssn_set
 );
-
-  localparam logic [SN_W-1:0] SN_HALF = SN_W'(SN_MOD / 2);
 
   typedef logic [WIN_SIZE-1:0] window_t;
 
@@ -53,26 +53,17 @@ module clm_tba_merge
   window_t                   covered_offset;
   window_t                   flushed_offset;
   window_t                   inflight_before;
-  window_t                   done;
-  window_t                   done_offset;
-  window_t                   passed;
-  logic       [     WIN_W:0] run;
   logic       [         3:0] retry_limit;
   logic       [         3:0] short_limit;
   logic                      sweep_expired;
   logic                      bar_released;
   logic                      age_out;
-  logic                      any_passed_drop;
   tba_entry_t [WIN_SIZE-1:0] entries;
   tba_entry_t [WIN_SIZE-1:0] entries_before;
   logic                      unused_lifetime;
 
   function automatic window_t rotate_left(input window_t value, input logic [WIN_W-1:0] amount);
     return (value << amount) | (value >> (WIN_W'(WIN_SIZE) - amount));
-  endfunction
-
-  function automatic window_t rotate_right(input window_t value, input logic [WIN_W-1:0] amount);
-    return (value >> amount) | (value << (WIN_W'(WIN_SIZE) - amount));
   endfunction
 
   // Count one failure against the retry limit
@@ -114,9 +105,10 @@ module clm_tba_merge
   assign retry_limit = clip_limit(is_ring ? short_retry_limit : long_retry_limit);
   assign short_limit = clip_limit(short_retry_limit);
 
-  // Align the bitmap to the session's SSN modulo 4,096
+  // Align the bitmap to the session's SSN modulo 4,096. Only an SSN up to the next SN flushes,
+  // which makes the result the same from an SSN that still trails acked and dropped MPDUs.
   assign delta = event_sn - word_in.ssn;
-  assign ahead = (delta != '0) && (delta < SN_HALF);
+  assign ahead = (delta != '0) && (delta <= used);
   assign behind = word_in.ssn - event_sn;
 
   always_comb begin
@@ -153,30 +145,40 @@ module clm_tba_merge
     end
 
     if (op_sent && event_in_window) begin
-      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT}) begin
+      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT,
+          ENTRY_UNSENT}) begin
         entries[event_index].state = ENTRY_INFLIGHT;
       end
     end
 
     if (op_late && event_in_window) begin
-      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT}) begin
+      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT,
+          ENTRY_UNSENT}) begin
         entries[event_index] = fail_entry(entries[event_index].retries, retry_limit);
         retry_mask[event_index] = 1'b1;
       end
     end
 
+    // Return a new MPDU of a discarded plan for retry, uncharged
+    if (op_unsent && event_in_window && (entries[event_index].state == ENTRY_QUEUED)) begin
+      entries[event_index].state = ENTRY_UNSENT;
+    end
+
     if (op_error && event_in_window) begin
-      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT}) begin
+      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT,
+          ENTRY_UNSENT}) begin
         entries[event_index].state = ENTRY_DROPPED;
       end
     end
 
-    if (op_drop && event_in_window && (entries[event_index].state == ENTRY_FAILED)) begin
+    if (op_drop && event_in_window &&
+        (entries[event_index].state inside {ENTRY_FAILED, ENTRY_UNSENT})) begin
       entries[event_index].state = ENTRY_DROPPED;
     end
 
     // The lifetime sweep names a window index, not an SN
-    if (op_expire && in_window[event_index] && (entries[event_index].state == ENTRY_FAILED)) begin
+    if (op_expire && in_window[event_index] &&
+        (entries[event_index].state inside {ENTRY_FAILED, ENTRY_UNSENT})) begin
       entries[event_index].state = ENTRY_DROPPED;
     end
 
@@ -185,8 +187,8 @@ module clm_tba_merge
         if (covered[i] && event_bits[i] &&
             (entries[i].state inside {ENTRY_INFLIGHT, ENTRY_FAILED})) begin
           entries[i].state = ENTRY_ACKED;
-        end else if (flushed[i] &&
-            (entries[i].state inside {ENTRY_QUEUED, ENTRY_INFLIGHT, ENTRY_FAILED})) begin
+        end else if (flushed[i] && (entries[i].state inside {ENTRY_QUEUED, ENTRY_INFLIGHT,
+            ENTRY_FAILED, ENTRY_UNSENT})) begin
           entries[i].state = ENTRY_DROPPED;
         end else if (entries[i].state == ENTRY_INFLIGHT) begin
           entries[i] = fail_entry(entries[i].retries, retry_limit);
@@ -207,7 +209,7 @@ module clm_tba_merge
     // Charge a missing CTS to every MPDU waiting to go, against the short limit
     if (op_rts_fail) begin
       for (int i = 0; i < WIN_SIZE; i++) begin
-        if (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED}) begin
+        if (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT}) begin
           entries[i] = fail_entry(entries[i].retries, short_limit);
           retry_mask[i] = 1'b1;
         end
@@ -222,12 +224,11 @@ module clm_tba_merge
       was_done = entries_before[i].state inside {ENTRY_ACKED, ENTRY_DROPPED};
       ok_mask[i] = !was_done && (entries[i].state == ENTRY_ACKED);
       drop_mask[i] = !was_done && (entries[i].state == ENTRY_DROPPED);
-      done[i] = entries[i].state inside {ENTRY_ACKED, ENTRY_DROPPED};
     end
     for (int i = 0; i < WIN_SIZE; i++) begin
       retries[i] = entries[i].retries;
     end
-    ok_status = (event_status == TXS_GROUP_SENT) ? TXS_GROUP_SENT : TXS_OK;
+    ok_status = (event_status inside {TXS_GROUP_SENT, TXS_ECC}) ? event_status : TXS_OK;
     if (op_error) begin
       drop_status = event_status;
     end else if (op_drop || op_expire) begin
@@ -237,35 +238,12 @@ module clm_tba_merge
     end
   end
 
-  // Move the window past leading acked and dropped MPDUs
-  always_comb begin
-    done_offset = rotate_right(done, word_in.ssn[WIN_W-1:0]);
-    run = (WIN_W + 1)'(WIN_SIZE);
-    for (int k = WIN_SIZE - 1; k >= 0; k--) begin
-      if (!done_offset[k]) begin
-        run = (WIN_W + 1)'(k);
-      end
-    end
-    passed = '0;
-    any_passed_drop = 1'b0;
-    for (int i = 0; i < WIN_SIZE; i++) begin
-      logic [WIN_W-1:0] offset;
-      offset = WIN_W'(i) - word_in.ssn[WIN_W-1:0];
-      passed[i] = ((WIN_W + 1)'(offset) < run);
-      any_passed_drop = any_passed_drop || (passed[i] && (entries[i].state == ENTRY_DROPPED));
-    end
-  end
+  // Assemble the new word, leaving the window move to the next stage
+  assign ssn_set = op_setup || (op_new && is_ring && (used == '0));
 
-  // Assemble the new word
   always_comb begin
     word_out = word_in;
     word_out.entries = entries;
-    for (int i = 0; i < WIN_SIZE; i++) begin
-      if (passed[i]) begin
-        word_out.entries[i] = '0;
-      end
-    end
-    word_out.ssn = word_in.ssn + SN_W'(run);
 
     // Start a new MPDU
     if (op_new) begin
@@ -308,9 +286,6 @@ module clm_tba_merge
       end
       if (bar_released) begin
         word_out.bar_wait = 1'b0;
-      end
-      if (any_passed_drop) begin
-        word_out.bar_due = 1'b1;
       end
     end
 

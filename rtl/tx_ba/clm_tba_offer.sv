@@ -8,11 +8,10 @@ module clm_tba_offer
     input  logic                          bar_allowed,
     input  logic                          bar_room,
     input  tba_sess_word_t                word_merged,
-    input  tba_sess_word_t                word_before,
     output tba_sess_word_t                word_out,
     output logic                          bar_push,
-    output logic                          changed,
     output logic           [WIN_SIZE-1:0] failed_mask,
+    output logic           [WIN_SIZE-1:0] unsent_mask,
     output logic           [     WIN_W:0] room,
     output logic                          has_work
 );
@@ -30,12 +29,12 @@ module clm_tba_offer
     end
   end
 
-  assign changed = write_valid && (word_out != word_before);
-
   // Offer failed MPDUs and room, none while a BlockAckReq is due
   always_comb begin
     for (int i = 0; i < WIN_SIZE; i++) begin
-      failed_mask[i] = (word_merged.entries[i].state == ENTRY_FAILED) && !word_merged.bar_due;
+      failed_mask[i] = (word_merged.entries[i].state inside {ENTRY_FAILED, ENTRY_UNSENT}) &&
+          !word_merged.bar_due;
+      unsent_mask[i] = (word_merged.entries[i].state == ENTRY_UNSENT);
     end
   end
 

@@ -14,6 +14,7 @@ module clm_tba_retry
     input  logic [QUEUE_ID_W-1:0] load_session,
     input  logic [      SN_W-1:0] load_base,
     input  logic [  WIN_SIZE-1:0] load_failed,
+    input  logic [  WIN_SIZE-1:0] load_unsent,
     input  logic [      SN_W-1:0] load_room_sn,
     input  logic [       WIN_W:0] load_room_count,
     output logic                  idle,
@@ -55,6 +56,8 @@ module clm_tba_retry
   logic         [QUEUE_ID_W-1:0] session_q;
   logic         [      SN_W-1:0] base_q;
   logic         [  WIN_SIZE-1:0] pending_q;
+  logic         [  WIN_SIZE-1:0] unsent_q;
+  logic                          sent_before_q;
   logic         [      SN_W-1:0] room_sn_q;
   logic         [       WIN_W:0] room_count_q;
   logic         [  WIN_SIZE-1:0] pending_offset;
@@ -92,6 +95,8 @@ module clm_tba_retry
       session_q    <= '0;
       base_q       <= '0;
       pending_q    <= '0;
+      unsent_q     <= '0;
+      sent_before_q <= 1'b0;
       room_sn_q    <= '0;
       room_count_q <= '0;
       sn_q         <= '0;
@@ -102,6 +107,7 @@ module clm_tba_retry
             session_q    <= load_session;
             base_q       <= load_base;
             pending_q    <= load_failed;
+            unsent_q     <= load_unsent;
             room_sn_q    <= load_room_sn;
             room_count_q <= load_room_count;
             state_q      <= RETRY_PICK;
@@ -112,6 +118,7 @@ module clm_tba_retry
             state_q <= RETRY_LAST;
           end else if (rec_rd_grant) begin
             sn_q <= base_q + SN_W'(first);
+            sent_before_q <= !unsent_q[base_q[WIN_W-1:0]+first];
             pending_q[base_q[WIN_W-1:0]+first] <= 1'b0;
             state_q <= RETRY_WAIT;
           end
@@ -160,7 +167,13 @@ module clm_tba_retry
   assign tba_agg_retry_valid = (state_q == RETRY_OUT) || (state_q == RETRY_LAST);
   assign tba_agg_retry_last = (state_q == RETRY_LAST);
   assign tba_agg_retry_sn = sn_q;
-  assign tba_agg_retry_rec = rec_q;
+
+  // Mark whether the MPDU has been on air, which sets its Retry bit
+  always_comb begin
+    tba_agg_retry_rec = rec_q;
+    tba_agg_retry_rec.on_air = sent_before_q;
+  end
+
   assign tba_agg_room_sn = room_sn_q;
   assign tba_agg_room_count = room_count_q;
 

@@ -27,6 +27,9 @@ module clm_tx_ba
     input  queue_t               agg_tba_new_txq,
     input  logic      [SN_W-1:0] agg_tba_new_sn,
     input  mpdu_rec_t            agg_tba_new_rec,
+    input  logic                 agg_tba_key_valid,
+    output logic                 tba_agg_key_ready,
+    input  tba_key_t             agg_tba_key,
     input  logic                 agg_tba_plan_req_valid,
     input  queue_t               agg_tba_plan_req,
     output logic                 tba_agg_plan_req_ready,
@@ -38,13 +41,15 @@ module clm_tx_ba
     output logic      [SN_W-1:0] tba_agg_room_sn,
     output logic      [ WIN_W:0] tba_agg_room_count,
     output logic                 tba_agg_merge_valid,
+    output logic                 tba_agg_merge_failed,
     output queue_t               tba_agg_merge,
 
     // Events
-    input logic       agg_tba_event_valid,
-    input tba_event_t agg_tba_event,
-    input logic       ca_tba_event_valid,
-    input tba_event_t ca_tba_event,
+    input  logic       agg_tba_event_valid,
+    input  tba_event_t agg_tba_event,
+    output logic       tba_agg_event_ready,
+    input  logic       ca_tba_event_valid,
+    input  tba_event_t ca_tba_event,
 
     // Channel access
     output logic         tba_ca_qevent_valid,
@@ -68,6 +73,7 @@ module clm_tx_ba
   localparam int unsigned QUEUE_ID_W = $clog2(QUEUES);
   localparam int unsigned REC_ADDR_W = QUEUE_ID_W + WIN_W;
   localparam int unsigned EVENT_DEPTH = 8;
+  localparam int unsigned FRAMER_RESERVE = 2;
   localparam int unsigned CPL_DEPTH = 4;
   localparam int unsigned BAR_DEPTH = 4;
   localparam logic [1:0] SWEEP_GAP = 2'd3;
@@ -85,7 +91,8 @@ module clm_tx_ba
     OP_EXPIRE,
     OP_PLAN,
     OP_SWEEP,
-    OP_READ
+    OP_READ,
+    OP_UNSENT
   } op_e;
 
   typedef struct packed {
@@ -113,6 +120,9 @@ module clm_tx_ba
   logic                                        agg_out_valid;
   tba_event_t                                  agg_out;
   logic                                        agg_pop;
+  logic                                        agg_no_cpl;
+  logic           [           AC_NUM-1:0]      ring_ecc_q;
+  logic                                        ring_ecc_hit;
   logic                                        agg_in_ready;
   logic                                        new_out_valid;
   new_event_t                                  new_out;
@@ -131,7 +141,7 @@ module clm_tx_ba
   tba_sess_word_t                              word_s2_q;
   tba_sess_word_t                              word_s3_q;
   tba_sess_word_t                              word_s3;
-  tba_sess_word_t                              word_before_s3_q;
+  logic           [                  2:0]      bar_flags_s3_q;
   logic                                        ack_only_s2_q;
   logic                                        forward_s2_q;
   tba_sess_word_t                              word_s4_q;
@@ -140,6 +150,16 @@ module clm_tx_ba
   tba_sess_word_t                              word_ram;
   tba_sess_word_t                              word_s1;
   tba_sess_word_t                              word_s2;
+  tba_sess_word_t                              word_forward;
+  tba_sess_word_t                              word_advanced;
+  logic           [             SN_W-1:0]      base_s3;
+  logic                                        ssn_set_s2;
+  logic                                        ssn_set_s3_q;
+  logic                                        same_s4_q;
+  logic           [                 15:0]      tsf_us_q;
+  logic           [                  7:0]      short_limit_q;
+  logic           [                  7:0]      long_limit_q;
+  logic           [                 15:0]      bar_timeout_q;
   logic           [           QUEUES-1:0]      ram_ok_q;
   logic           [       QUEUE_ID_W-1:0]      sweep_q;
   logic           [                  1:0]      sweep_wait_q;
@@ -168,6 +188,7 @@ module clm_tx_ba
   logic                                        bar_push_s3;
   logic                                        changed_s3;
   logic           [         WIN_SIZE-1:0]      failed_mask_s3;
+  logic           [         WIN_SIZE-1:0]      unsent_mask_s3;
   logic           [              WIN_W:0]      room_s3;
   logic                                        has_work_s3;
   logic                                        bar_push_s4_q;
@@ -199,6 +220,9 @@ module clm_tx_ba
   logic                                        rec_wr_en_q;
   logic           [       REC_ADDR_W-1:0]      rec_wr_addr_q;
   mpdu_rec_t                                   rec_wr_data_q;
+  logic                                        key_wr_en_q;
+  logic           [       REC_ADDR_W-1:0]      key_wr_addr_q;
+  mpdu_key_t                                   key_wr_data_q;
   logic           [  $clog2(BAR_DEPTH):0]      bar_count;
   logic                                        bar_in_ready;
   bar_req_t                                    bar_push_data;
@@ -233,7 +257,7 @@ module clm_tx_ba
     endcase
   endfunction
 
-  // Queue events that arrive without a ready
+  // Queue channel access events, which arrive without a ready
   clm_fifo #(
       .WIDTH($bits(tba_event_t)),
       .DEPTH(EVENT_DEPTH)
@@ -248,6 +272,9 @@ module clm_tx_ba
       .out_data (ca_out),
       .count    (ca_count)
   );
+
+  // Keep room for the framer's events, which cannot wait, and hold the aggregator's others
+  assign tba_agg_event_ready = running_q && ((32'(agg_count) + FRAMER_RESERVE) < EVENT_DEPTH);
 
   clm_fifo #(
       .WIDTH($bits(tba_event_t)),
@@ -282,10 +309,11 @@ module clm_tx_ba
   );
 
   function automatic logic may_complete(input logic valid, input op_e op);
-    return valid && !(op inside {OP_SETUP, OP_NEW, OP_SENT, OP_PLAN, OP_READ});
+    return valid && !(op inside {OP_SETUP, OP_NEW, OP_SENT, OP_PLAN, OP_READ, OP_UNSENT});
   endfunction
 
   // Issue only what the completion queue can take
+  assign agg_no_cpl = (agg_out.kind == TBA_EV_SENT) || (agg_out.kind == TBA_EV_UNSENT);
   assign pipe_empty = !s1_q.valid && !s2_q.valid && !s3_q.valid;
   assign credit = (32'(cpl_count) + 32'(may_complete(
       s1_q.valid, s1_q.op
@@ -335,21 +363,23 @@ module clm_tx_ba
       issue.op = OP_NEW;
       issue.session = new_out.session;
       issue.sn = new_out.sn;
-    end else if (credit) begin
+    end else if (agg_out_valid && (credit || agg_no_cpl)) begin
+      // Take the framer's events first, because they always precede the answer to their PPDU.
+      // Sent and unsent reports complete nothing, so they go even while completions wait.
       issue.valid = 1'b1;
-
-      // Take the framer's events first, because they always precede the answer to their PPDU
-      if (agg_out_valid) begin
-        agg_pop = 1'b1;
-        case (agg_out.kind)
-          TBA_EV_SENT: issue.op = OP_SENT;
-          TBA_EV_LATE: issue.op = OP_LATE;
-          default: issue.op = OP_ERROR;
-        endcase
-        issue.session = queue_index(agg_out.txq);
-        issue.sn = agg_out.ssn;
-        issue.status = agg_out.status;
-      end else if (ca_out_valid) begin
+      agg_pop = 1'b1;
+      case (agg_out.kind)
+        TBA_EV_SENT: issue.op = OP_SENT;
+        TBA_EV_LATE: issue.op = OP_LATE;
+        TBA_EV_UNSENT: issue.op = OP_UNSENT;
+        default: issue.op = OP_ERROR;
+      endcase
+      issue.session = queue_index(agg_out.txq);
+      issue.sn = agg_out.ssn;
+      issue.status = agg_out.status;
+    end else if (credit && !agg_out_valid) begin
+      issue.valid = 1'b1;
+      if (ca_out_valid) begin
         ca_pop = 1'b1;
         case (ca_out.kind)
           TBA_EV_BITMAP, TBA_EV_BLOCK_ACK: issue.op = OP_BITMAP;
@@ -360,7 +390,7 @@ module clm_tx_ba
         issue.session = queue_index(ca_out.txq);
         issue.sn = ca_out.ssn;
         issue.bits = ca_out.bitmap;
-        issue.status = ca_out.status;
+        issue.status = ring_ecc_hit ? TXS_ECC : ca_out.status;
       end else if (drop_valid) begin
         drop_ready = 1'b1;
         issue.op = OP_DROP;
@@ -386,6 +416,18 @@ module clm_tx_ba
     end
   end
 
+  // Complete a ring frame with no response as TXS_ECC when the framer read an uncorrectable word
+  assign ring_ecc_hit = !ca_out.txq.is_session && (ca_out.status == TXS_GROUP_SENT) &&
+      ring_ecc_q[ca_out.txq.session[1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_ecc_q <= '0;
+    end else if (agg_pop && !agg_out.txq.is_session && (agg_out.kind == TBA_EV_SENT)) begin
+      ring_ecc_q[agg_out.txq.session[1:0]] <= (agg_out.status == TXS_ECC);
+    end
+  end
+
   // Answer session reads from the write stage
   clm_tba_read #(
       .SESSIONS (SESSIONS),
@@ -406,7 +448,7 @@ module clm_tx_ba
       .write_station       (word_s3_q.station),
       .write_tid           (word_s3_q.tid),
       .write_win_size      (word_s3_q.win_size),
-      .write_ssn           (word_s3_q.ssn),
+      .write_ssn           (word_s3.ssn),
       .tba_reg_tbl_rd_valid(tba_reg_tbl_rd_valid),
       .tba_reg_tbl_rd_data (tba_reg_tbl_rd_data)
   );
@@ -453,8 +495,19 @@ module clm_tx_ba
     end
   end
 
+  // Forward the write stage's merged word before its window move, so the move stays off the
+  // merge loop. Its SSN is the one before that event, which trails the true SSN only by acked
+  // and dropped MPDUs, and the merge gives the same result from it. The BlockAckReq flags are
+  // taken after the move and the push.
+  always_comb begin
+    word_forward = word_s3_q;
+    word_forward.ssn = base_s3;
+    word_forward.bar_due = word_s3.bar_due;
+    word_forward.bar_queued = word_s3.bar_queued;
+  end
+
   // Select the forwarded word with a flop, because the select fans out to the whole merge
-  assign word_s2 = forward_s2_q ? word_s3 : word_s2_q;
+  assign word_s2 = forward_s2_q ? word_forward : word_s2_q;
 
   // Move events down the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -466,11 +519,15 @@ module clm_tx_ba
       session_s4_q <= '0;
       ack_only_s2_q <= 1'b0;
       forward_s2_q <= 1'b0;
+      same_s4_q <= 1'b0;
+      ssn_set_s3_q <= 1'b0;
     end else begin
       s1_q <= issue;
       s2_q <= s1_q;
       s3_q <= s2_q;
       forward_s2_q <= s2_q.valid && (s2_q.session == s1_q.session);
+      same_s4_q <= s3_q.valid && (s3_q.session == s2_q.session);
+      ssn_set_s3_q <= ssn_set_s2;
       valid_s4_q <= s3_q.valid;
       session_s4_q <= s3_q.session;
 
@@ -494,6 +551,21 @@ module clm_tx_ba
     word_s4_q <= word_s3;
   end
 
+  // Register the TSF and the limits the merge reads, which change slowly
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tsf_us_q <= '0;
+      short_limit_q <= '0;
+      long_limit_q <= '0;
+      bar_timeout_q <= '0;
+    end else begin
+      tsf_us_q <= ca_all_tsf[15:0];
+      short_limit_q <= reg_all_cfg.short_retry_limit;
+      long_limit_q <= reg_all_cfg.long_retry_limit;
+      bar_timeout_q <= reg_all_cfg.bar_timeout_us;
+    end
+  end
+
   // Compute the new word
   assign is_ring_s2 = (s2_q.session < QUEUE_ID_W'(AC_NUM));
 
@@ -504,6 +576,7 @@ module clm_tx_ba
       .op_new           (s2_q.valid && (s2_q.op == OP_NEW)),
       .op_sent          (s2_q.valid && (s2_q.op == OP_SENT)),
       .op_late          (s2_q.valid && (s2_q.op == OP_LATE)),
+      .op_unsent        (s2_q.valid && (s2_q.op == OP_UNSENT)),
       .op_error         (s2_q.valid && (s2_q.op == OP_ERROR)),
       .op_bitmap        (s2_q.valid && (s2_q.op == OP_BITMAP) && word_s2.valid),
       .op_timeout       (s2_q.valid && (s2_q.op == OP_TIMEOUT)),
@@ -516,17 +589,18 @@ module clm_tx_ba
       .event_bits       (s2_q.bits),
       .event_ack_only   (ack_only_s2_q),
       .event_status     (s2_q.status),
-      .tsf_us           (ca_all_tsf[15:0]),
-      .short_retry_limit(reg_all_cfg.short_retry_limit),
-      .long_retry_limit (reg_all_cfg.long_retry_limit),
-      .bar_timeout_us   (reg_all_cfg.bar_timeout_us),
+      .tsf_us           (tsf_us_q),
+      .short_retry_limit(short_limit_q),
+      .long_retry_limit (long_limit_q),
+      .bar_timeout_us   (bar_timeout_q),
       .word_out         (word_out),
       .ok_mask          (ok_mask),
       .drop_mask        (drop_mask),
       .ok_status        (ok_status),
       .drop_status      (drop_status),
       .retries          (retries),
-      .retry_mask       (retry_mask)
+      .retry_mask       (retry_mask),
+      .ssn_set          (ssn_set_s2)
   );
 
   // Register the results for the write stage
@@ -544,7 +618,7 @@ module clm_tx_ba
 
   always_ff @(posedge clk) begin
     word_s3_q <= word_out;
-    word_before_s3_q <= word_s2;
+    bar_flags_s3_q <= {word_s2.bar_due, word_s2.bar_queued, word_s2.bar_wait};
     ok_status_s3_q <= ok_status;
     drop_status_s3_q <= drop_status;
     retries_s3_q <= retries;
@@ -552,25 +626,38 @@ module clm_tx_ba
   end
 
   // Finish the word in the write stage
-  // The BlockAckReq push, the offers and the change flag are taken off the merge cone here,
-  // because it is the longest path of the unit.
+  // The window move, the BlockAckReq push and the offers are taken off the merge loop here,
+  // because it is the longest path of the unit. The move starts from the SSN after the event
+  // before, written last cycle, unless this event set the SSN itself.
   assign is_ring_s3 = (s3_q.session < QUEUE_ID_W'(AC_NUM));
   assign bar_room   = (32'(bar_count) + 32'(bar_push_s4_q)) < BAR_DEPTH;
+  assign base_s3    = (same_s4_q && !ssn_set_s3_q) ? word_s4_q.ssn : word_s3_q.ssn;
+
+  clm_tba_advance u_advance (
+      .word_in (word_s3_q),
+      .base_ssn(base_s3),
+      .is_ring (is_ring_s3),
+      .word_out(word_advanced)
+  );
 
   clm_tba_offer u_offer (
       .write_valid(s3_q.valid),
       .is_ring    (is_ring_s3),
       .bar_allowed(s3_q.op != OP_READ),
       .bar_room   (bar_room),
-      .word_merged(word_s3_q),
-      .word_before(word_before_s3_q),
+      .word_merged(word_advanced),
       .word_out   (word_s3),
       .bar_push   (bar_push_s3),
-      .changed    (changed_s3),
       .failed_mask(failed_mask_s3),
+      .unsent_mask(unsent_mask_s3),
       .room       (room_s3),
       .has_work   (has_work_s3)
   );
+
+  // Flag a sweep or lifetime drop that changed the session
+  assign changed_s3 = s3_q.valid && ((retry_mask_s3_q != '0) || (drop_mask_s3_q != '0) ||
+      bar_push_s3 ||
+      ({word_s3_q.bar_due, word_s3_q.bar_queued, word_s3_q.bar_wait} != bar_flags_s3_q));
 
   // Trust a RAM word once it has been written
   always_ff @(posedge clk or negedge rst_n) begin
@@ -607,18 +694,52 @@ module clm_tx_ba
     end
   end
 
-  // Store each new MPDU record as it arrives
+  // Store each new MPDU record as it arrives, its key fields apart
   clm_ram_1r1w #(
-      .WIDTH($bits(mpdu_rec_t)),
+      .WIDTH($bits(mpdu_rec_t) - $bits(mpdu_key_t)),
       .DEPTH(QUEUES * WIN_SIZE)
   ) u_rec_ram (
       .clk    (clk),
       .rd_en  (rec_rd_en_q),
       .rd_addr(rec_rd_addr_q),
-      .rd_data(rec_rd_data),
+      .rd_data(rec_rd_data[$bits(mpdu_rec_t)-1:$bits(mpdu_key_t)]),
       .wr_en  (rec_wr_en_q),
       .wr_addr(rec_wr_addr_q),
-      .wr_data(rec_wr_data_q)
+      .wr_data(rec_wr_data_q[$bits(mpdu_rec_t)-1:$bits(mpdu_key_t)])
+  );
+
+  // Clear the key fields with each new record, and take the builder's PN otherwise
+  assign tba_agg_key_ready = !agg_tba_new_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_wr_en_q <= 1'b0;
+    end else begin
+      key_wr_en_q <= agg_tba_new_valid || agg_tba_key_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (agg_tba_new_valid) begin
+      key_wr_addr_q <= {new_session, agg_tba_new_sn[WIN_W-1:0]};
+      key_wr_data_q <= '0;
+    end else if (agg_tba_key_valid) begin
+      key_wr_addr_q <= {queue_index(agg_tba_key.txq), agg_tba_key.sn[WIN_W-1:0]};
+      key_wr_data_q <= agg_tba_key.key;
+    end
+  end
+
+  clm_ram_1r1w #(
+      .WIDTH($bits(mpdu_key_t)),
+      .DEPTH(QUEUES * WIN_SIZE)
+  ) u_key_ram (
+      .clk    (clk),
+      .rd_en  (rec_rd_en_q),
+      .rd_addr(rec_rd_addr_q),
+      .rd_data(rec_rd_data.key),
+      .wr_en  (key_wr_en_q),
+      .wr_addr(key_wr_addr_q),
+      .wr_data(key_wr_data_q)
   );
 
   clm_tba_cpl #(
@@ -652,11 +773,12 @@ module clm_tx_ba
   ) u_retry (
       .clk                (clk),
       .rst_n              (rst_n),
-      .tsf_us             (ca_all_tsf[15:0]),
+      .tsf_us             (tsf_us_q),
       .load_valid         (s3_q.valid && (s3_q.op == OP_PLAN)),
       .load_session       (s3_q.session),
-      .load_base          (word_s3_q.ssn),
+      .load_base          (word_s3.ssn),
       .load_failed        (failed_mask_s3),
+      .load_unsent        (unsent_mask_s3),
       .load_room_sn       (word_s3_q.next_sn),
       .load_room_count    (room_s3),
       .idle               (retry_idle),
@@ -684,7 +806,7 @@ module clm_tx_ba
   ) u_life (
       .clk                (clk),
       .rst_n              (rst_n),
-      .tsf_us             (ca_all_tsf[15:0]),
+      .tsf_us             (tsf_us_q),
       .rec_rd_req         (life_rd_req),
       .rec_rd_addr        (life_rd_addr),
       .rec_rd_grant       (!cpl_rd_req && !retry_rd_req),
@@ -703,7 +825,7 @@ module clm_tx_ba
     bar_push_data.txq = queue_of(s3_q.session);
     bar_push_data.station = word_s3_q.station;
     bar_push_data.tid = word_s3_q.tid;
-    bar_push_data.ssn = word_s3_q.ssn;
+    bar_push_data.ssn = word_s3.ssn;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -740,13 +862,15 @@ module clm_tx_ba
     if (!rst_n) begin
       tba_ca_qevent_valid <= 1'b0;
       tba_agg_merge_valid <= 1'b0;
+      tba_agg_merge_failed <= 1'b0;
     end else begin
       tba_ca_qevent_valid <= s3_q.valid && word_s3_q.valid &&
-          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL, OP_LATE, OP_ERROR, OP_DROP,
-          OP_SETUP}) || ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
+          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL, OP_LATE, OP_UNSENT, OP_ERROR,
+          OP_DROP, OP_SETUP}) || ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
       tba_agg_merge_valid <= s3_q.valid && word_s3_q.valid &&
           ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL}) ||
           ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
+      tba_agg_merge_failed <= (retry_mask_s3_q != '0) || (drop_mask_s3_q != '0);
     end
   end
 
@@ -776,6 +900,7 @@ module clm_tx_ba
 
   // Leave fields used elsewhere and the checker's taps
   assign unused_fields = ^{reg_all_cfg, reg_tba_tbl_wr, ca_in_ready, agg_in_ready, new_in_ready,
-      bar_in_ready, ca_count, agg_count, new_count, agg_out, s3_q, ca_all_tsf[63:32], count_full};
+      bar_in_ready, ca_count, agg_count, new_count, agg_out, s3_q, ca_all_tsf[63:32], count_full,
+      rec_wr_data_q.key};
 
 endmodule

@@ -1,4 +1,5 @@
 clm_tba_merge.sv
+clm_tba_advance.sv
 clm_tba_offer.sv
 clm_tba_cpl.sv
 clm_tba_retry.sv

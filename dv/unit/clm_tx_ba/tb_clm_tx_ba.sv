@@ -13,7 +13,8 @@ module tb_clm_tx_ba;
     M_INFLIGHT,
     M_FAILED,
     M_ACKED,
-    M_DROPPED
+    M_DROPPED,
+    M_UNSENT
   } model_state_e;
 
   typedef struct {
@@ -63,6 +64,8 @@ module tb_clm_tx_ba;
   logic         [        SN_W-1:0] room_sn;
   logic         [         WIN_W:0] room_count;
   logic                            merge_valid;
+  logic                            merge_failed;
+  logic                            agg_ready;
   queue_t                          merge;
   logic                            agg_valid;
   tba_event_t                      agg_event;
@@ -102,6 +105,9 @@ module tb_clm_tx_ba;
       .agg_tba_new_txq       (new_txq),
       .agg_tba_new_sn        (new_sn),
       .agg_tba_new_rec       (new_rec),
+      .agg_tba_key_valid     (1'b0),
+      .tba_agg_key_ready     (),
+      .agg_tba_key           ('0),
       .agg_tba_plan_req_valid(plan_valid),
       .agg_tba_plan_req      (plan_txq),
       .tba_agg_plan_req_ready(plan_ready),
@@ -113,9 +119,11 @@ module tb_clm_tx_ba;
       .tba_agg_room_sn       (room_sn),
       .tba_agg_room_count    (room_count),
       .tba_agg_merge_valid   (merge_valid),
+      .tba_agg_merge_failed  (merge_failed),
       .tba_agg_merge         (merge),
       .agg_tba_event_valid   (agg_valid),
       .agg_tba_event         (agg_event),
+      .tba_agg_event_ready   (agg_ready),
       .ca_tba_event_valid    (ca_valid),
       .ca_tba_event          (ca_event),
       .tba_ca_qevent_valid   (qevent_valid),
@@ -138,6 +146,7 @@ module tb_clm_tx_ba;
   int unsigned  m_ssn              [QUEUES];
   int unsigned  m_next             [QUEUES];
   bit           m_bar_due          [QUEUES];
+  bit           m_ring_ecc         [QUEUES];
   model_state_e m_state            [QUEUES] [SN_MOD];
   int unsigned  m_retries          [QUEUES] [SN_MOD];
   int unsigned  m_expiry           [QUEUES] [SN_MOD];
@@ -180,6 +189,7 @@ module tb_clm_tx_ba;
       m_ssn[q] = 0;
       m_next[q] = 0;
       m_bar_due[q] = 0;
+      m_ring_ecc[q] = 0;
       m_cpl[q].delete();
       for (int s = 0; s < SN_MOD; s++) begin
         m_state[q][s]   = M_IDLE;
@@ -247,10 +257,13 @@ module tb_clm_tx_ba;
     bit was_due;
     prior   = m_state[q];
     was_due = m_bar_due[q];
-    if (in_window(q, sn) && m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED}) begin
+    if (is_ring(q) && kind == TBA_EV_SENT) m_ring_ecc[q] = (status == TXS_ECC);
+    if (in_window(q, sn) && m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED, M_UNSENT})
+    begin
       case (kind)
         TBA_EV_SENT: m_state[q][sn] = M_INFLIGHT;
         TBA_EV_LATE: model_fail(q, sn);
+        TBA_EV_UNSENT: if (m_state[q][sn] == M_QUEUED) m_state[q][sn] = M_UNSENT;
         default: m_state[q][sn] = M_DROPPED;
       endcase
     end
@@ -266,7 +279,8 @@ module tb_clm_tx_ba;
     bit was_due;
     prior   = m_state[q];
     was_due = m_bar_due[q];
-    ahead   = (mod_sn(ba - m_ssn[q]) >= 1) && (mod_sn(ba - m_ssn[q]) < 2048);
+    // Only an SSN up to the next SN flushes the MPDUs below it
+    ahead   = (mod_sn(ba - m_ssn[q]) >= 1) && (mod_sn(ba - m_ssn[q]) <= mod_sn(m_next[q] - m_ssn[q]));
     for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
       int unsigned sn;
       int unsigned d;
@@ -278,15 +292,17 @@ module tb_clm_tx_ba;
           (mod_sn(ba - sn) < 2048);
       if (d < 64 && bitmap[d] && m_state[q][sn] inside {M_INFLIGHT, M_FAILED}) begin
         m_state[q][sn] = M_ACKED;
-      end else if (below && m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED}) begin
+      end else if (below && m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED, M_UNSENT}) begin
         m_state[q][sn] = M_DROPPED;
       end else if (m_state[q][sn] == M_INFLIGHT) begin
         model_fail(q, sn);
       end
     end
     if (!is_ring(q)) m_bar_due[q] = 0;
-    model_finish(q, prior, (status == TXS_GROUP_SENT) ? TXS_GROUP_SENT : TXS_OK, TXS_RETRY_LIMIT,
-                 1'b0);
+    // A ring frame with no response completes as TXS_ECC after an uncorrectable staging word
+    if (status == TXS_GROUP_SENT && is_ring(q) && m_ring_ecc[q]) status = TXS_ECC;
+    model_finish(q, prior, (status inside {TXS_GROUP_SENT, TXS_ECC}) ? status : TXS_OK,
+                 TXS_RETRY_LIMIT, 1'b0);
   endfunction
 
   // Age out every MPDU in flight
@@ -322,7 +338,7 @@ module tb_clm_tx_ba;
     for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
       int unsigned sn;
       sn = mod_sn(m_ssn[q] + k);
-      if (m_state[q][sn] inside {M_QUEUED, M_FAILED}) begin
+      if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT}) begin
         if (m_retries[q][sn] < 15) m_retries[q][sn]++;
         m_retry_events++;
         m_state[q][sn] = (m_retries[q][sn] >= limit) ? M_DROPPED : M_FAILED;
@@ -403,6 +419,12 @@ module tb_clm_tx_ba;
   endtask
 
   task automatic send_new(input int unsigned q, input int unsigned sn, input int lifetime);
+    drive_begin();
+    drive_new(q, sn, lifetime);
+  endtask
+
+  // Drive a new record in the current cycle
+  task automatic drive_new(input int unsigned q, input int unsigned sn, input int lifetime);
     mpdu_rec_t r;
     r = '0;
     r.desc_index = desc_of(q, sn);
@@ -412,7 +434,6 @@ module tb_clm_tx_ba;
     r.no_expiry = (lifetime < 0);
     m_expiry[q][sn] = int'(tsf_us) + lifetime;
     m_expires[q][sn] = (lifetime >= 0);
-    drive_begin();
     new_valid = 1'b1;
     new_txq = qof(q);
     new_sn = SN_W'(sn);
@@ -604,19 +625,30 @@ module tb_clm_tx_ba;
     rd_valid = 1'b0;
   endtask
 
-  // Compare BlockAckReqs with the model
+  // Compare BlockAckReqs with the model, in order unless a full queue deferred some
   int unsigned bar_seen = 0;
+  bit bar_any_order = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && bar_valid && bar_ready) begin
+      int at;
       bar_seen++;
-      if (m_bar.size() == 0) begin
+      at = 0;
+      if (bar_any_order) begin
+        at = -1;
+        foreach (m_bar[i]) begin
+          if (at < 0 && m_bar[i] == qindex(bar.txq)) at = i;
+        end
+      end
+      if (m_bar.size() == 0 || at < 0) begin
         check(0, $sformatf("unexpected BlockAckReq q %0d", qindex(bar.txq)));
       end else begin
         int unsigned q;
         int unsigned ssn;
-        q   = m_bar.pop_front();
-        ssn = m_bar_ssn.pop_front();
+        q   = m_bar[at];
+        ssn = m_bar_ssn[at];
+        m_bar.delete(at);
+        m_bar_ssn.delete(at);
         check(qindex(bar.txq) == q && int'(bar.ssn) == ssn, $sformatf(
               "BlockAckReq q %0d ssn %0d, expected %0d %0d", qindex(bar.txq), bar.ssn, q, ssn));
       end
@@ -646,7 +678,7 @@ module tb_clm_tx_ba;
     for (int k = 0; k < used; k++) begin
       int unsigned sn;
       sn = mod_sn(base + k);
-      if (m_state[q][sn] == M_FAILED && !due) begin
+      if (m_state[q][sn] inside {M_FAILED, M_UNSENT} && !due) begin
         if (m_expires[q][sn] && longint'(m_expiry[q][sn]) <= longint'(tsf_us)) begin
           model_state_e prior[SN_MOD];
           prior = m_state[q];
@@ -682,6 +714,8 @@ module tb_clm_tx_ba;
         check(
             got < exp_sn.size() && int'(retry_sn) == exp_sn[got] && retry_rec.desc_index == desc_of(
             q, retry_sn), $sformatf("retry %0d of q %0d: sn %0d", got, q, retry_sn));
+        check(retry_rec.on_air == (m_state[q][retry_sn] != M_UNSENT), $sformatf(
+              "retry of q %0d sn %0d: on_air %0b", q, retry_sn, retry_rec.on_air));
         got++;
       end
     end
@@ -701,7 +735,9 @@ module tb_clm_tx_ba;
 
 
   assign retry_ready = 1'b1;
-  assign bar_ready   = 1'b1;
+  bit bar_hold = 1'b0;
+
+  assign bar_ready   = !bar_hold;
 
   task automatic reset_all();
     @(negedge clk);
@@ -855,7 +891,7 @@ module tb_clm_tx_ba;
     for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
       int unsigned sn;
       sn = mod_sn(m_ssn[q] + k);
-      if (m_state[q][sn] == M_FAILED && m_expires[q][sn] &&
+      if (m_state[q][sn] inside {M_FAILED, M_UNSENT} && m_expires[q][sn] &&
           longint'(m_expiry[q][sn]) <= longint'(tsf_us) + 20) begin
         m_state[q][sn] = M_DROPPED;
       end
@@ -1069,6 +1105,256 @@ module tb_clm_tx_ba;
     settle();
   endtask
 
+  // Count merge pulses toward the planner
+  int unsigned merges_seen = 0;
+  int unsigned failed_merges_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && merge_valid) merges_seen++;
+    if (rst_n && merge_valid && merge_failed) failed_merges_seen++;
+  end
+
+  // Report an MPDU as the plan store does, waiting for the queue's ready
+  int unsigned held_cycles = 0;
+
+  task automatic send_agg_held(input int unsigned q, input tba_event_e kind, input int unsigned sn);
+    drive_begin();
+    while (!agg_ready) begin
+      held_cycles++;
+      @(negedge clk);
+    end
+    agg_valid = 1'b1;
+    agg_event = '0;
+    agg_event.kind = kind;
+    agg_event.txq = qof(q);
+    agg_event.ssn = SN_W'(sn);
+    agg_event.status = TXS_OK;
+    model_single(q, kind, sn, TXS_OK);
+  endtask
+
+  task automatic test_group_ecc();
+    $display("test group ecc: a group frame with an uncorrectable word completes as TXS_ECC");
+    send_new(3, 40, -1);
+    send_agg(3, TBA_EV_SENT, 40, TXS_OK);
+    send_agg(3, TBA_EV_SENT, 40, TXS_ECC);
+    send_bitmap(3, 40, 64'h1, TXS_GROUP_SENT);
+    settle();
+
+    // The next frame of the ring is sent whole, and a lost ACK retries the unicast one
+    send_new(3, 41, -1);
+    send_agg(3, TBA_EV_SENT, 41, TXS_OK);
+    send_bitmap(3, 41, 64'h1, TXS_GROUP_SENT);
+    send_new(2, 7, -1);
+    send_agg(2, TBA_EV_SENT, 7, TXS_OK);
+    send_agg(2, TBA_EV_SENT, 7, TXS_ECC);
+    send_timeout(2);
+    settle();
+    send_agg(2, TBA_EV_SENT, 7, TXS_OK);
+    send_bitmap(2, 7, 64'h1, TXS_OK);
+    settle();
+  endtask
+
+  // Merge block acks of one session in consecutive cycles, each moving the window, so every
+  // merge takes the word forwarded before the previous move
+  task automatic test_forward_move();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test forward move: back-to-back merges that move the window and flush");
+    q = AC_NUM + 3;
+    setup(3, 4080, 32);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 24; k++) send_new(q, mod_sn(4080 + k), -1);
+    for (int k = 0; k < 24; k++) send_agg(q, TBA_EV_SENT, mod_sn(4080 + k), TXS_OK);
+    send_block_ack(q, 4082, 64'h3);
+    send_block_ack(q, 4084, 64'hFF);
+    send_bitmap(q, 4092, 64'h0F, TXS_OK);
+    send_block_ack(q, 0, 64'h3);
+    settle();
+    plan(q, room, next_sn);
+    foreach (plan_retries[i]) send_agg(q, TBA_EV_SENT, plan_retries[i], TXS_OK);
+    send_timeout(q);
+    send_block_ack(q, m_ssn[q], 64'h1);
+    send_block_ack(q, mod_sn(m_ssn[q] + 3), 64'h5);
+    send_block_ack(q, m_next[q], 64'h0);
+    settle();
+    check(m_ssn[q] == m_next[q], "window empty after the last block ack");
+  endtask
+
+  // Hold channel access while six sessions time out, so two BlockAckReqs find the queue full
+  task automatic test_bar_full();
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned bars;
+    $display("test bar full: BlockAckReqs deferred by a full queue are sent once it drains");
+    bars = bar_seen;
+    for (int s = 8; s < 14; s++) begin
+      setup(s, 100 * s, 16);
+      plan(AC_NUM + s, room, next_sn);
+      send_new(AC_NUM + s, 100 * s, -1);
+      send_new(AC_NUM + s, 100 * s + 1, -1);
+      send_agg(AC_NUM + s, TBA_EV_SENT, 100 * s, TXS_OK);
+      send_agg(AC_NUM + s, TBA_EV_SENT, 100 * s + 1, TXS_OK);
+    end
+    settle();
+    @(negedge clk);
+    bar_hold = 1'b1;
+    bar_any_order = 1'b1;
+    for (int s = 8; s < 14; s++) send_timeout(AC_NUM + s);
+    wait_us(2);
+    check(bar_seen == bars, "BlockAckReq taken while channel access held them");
+    @(negedge clk);
+    bar_hold = 1'b0;
+    wait_us(2);
+    settle();
+    check(bar_seen == bars + 6 && m_bar.size() == 0, $sformatf(
+          "%0d of 6 BlockAckReqs sent, %0d still expected", bar_seen - bars, m_bar.size()));
+    bar_any_order = 1'b0;
+    for (int s = 8; s < 14; s++) send_block_ack(AC_NUM + s, 100 * s, 64'h3);
+    settle();
+  endtask
+
+  // Write a new MPDU over an expired record in each cycle of the lifetime sweep's read of it,
+  // so a drop of the old record would name the new MPDU
+  task automatic test_life_replace();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned target;
+    $display("test life replace: a new MPDU written to the record the sweep is reading");
+    q = AC_NUM + 1;
+    setup(1, 0, 64);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 64; k++) send_new(q, k, 1);
+    for (int k = 0; k < 64; k++) send_agg(q, TBA_EV_SENT, k, TXS_OK);
+    send_block_ack(q, 0, '1);
+    settle();
+    wait_us(3);
+
+    // Line the write up with the request cycle and with each of the three cycles after it
+    for (int d = 0; d < 4; d++) begin
+      target = {q[4:0], 6'(d)};
+      do @(negedge clk);
+      while (!(u_dut.u_life.rec_rd_req && !u_dut.cpl_rd_req && !u_dut.retry_rd_req &&
+               {u_dut.u_life.session_q, u_dut.u_life.index_q} == 11'(target)));
+      repeat (d) @(negedge clk);
+      drive_new(q, 64 + d, -1);
+      send_agg(q, TBA_EV_UNSENT, 64 + d, TXS_OK);
+      release_inputs();
+      repeat (40) tick();
+    end
+    settle();
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 4, $sformatf("%0d of 4 new MPDUs kept", plan_retries.size()));
+    foreach (plan_retries[i]) send_agg(q, TBA_EV_SENT, plan_retries[i], TXS_OK);
+    send_block_ack(q, 64, 64'hF);
+    settle();
+  endtask
+
+  task automatic test_merge_failed();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned merges_before;
+    int unsigned failed_before;
+    $display("test merge failed: a merge is flagged failed only when an MPDU failed or dropped");
+    q = AC_NUM + 15;
+    setup(15, 300, 16);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 6; k++) send_new(q, 300 + k, -1);
+    for (int k = 0; k < 3; k++) send_agg(q, TBA_EV_SENT, 300 + k, TXS_OK);
+    merges_before = merges_seen;
+    failed_before = failed_merges_seen;
+    send_block_ack(q, 300, 64'h7);
+    settle();
+    check(merges_seen == merges_before + 1 && failed_merges_seen == failed_before,
+          "block ack with every MPDU acknowledged flagged as failed");
+    for (int k = 3; k < 6; k++) send_agg(q, TBA_EV_SENT, 300 + k, TXS_OK);
+    send_block_ack(q, 303, 64'h5);
+    settle();
+    check(merges_seen == merges_before + 2 && failed_merges_seen == failed_before + 1,
+          "block ack with a missing MPDU not flagged as failed");
+    plan(q, room, next_sn);
+    foreach (plan_retries[i]) send_agg(q, TBA_EV_SENT, plan_retries[i], TXS_OK);
+    send_bitmap(q, 304, 64'h1, TXS_OK);
+    settle();
+  endtask
+
+  // Stall completions, then report a long run of late MPDUs through the held port
+  task automatic test_event_ready();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test event ready: late reports held while completions wait");
+    q = AC_NUM + 5;
+    setup(5, 2000, 64);
+    cfg.long_retry_limit = 8'd1;
+    plan(q, room, next_sn);
+    for (int k = 0; k < 48; k++) send_new(q, 2000 + k, -1);
+    release_inputs();
+    force cpl_ready = 1'b0;
+    held_cycles = 0;
+    fork
+      begin
+        for (int k = 0; k < 48; k++) send_agg_held(q, TBA_EV_LATE, 2000 + k);
+        release_inputs();
+      end
+      begin
+        repeat (300) tick();
+        release cpl_ready;
+      end
+    join
+    check(held_cycles != 0, "the event queue never held the aggregator");
+    settle();
+    cfg.long_retry_limit = 8'd4;
+    check(m_ssn[q] == 2048 && m_bar_due[q], "late MPDUs dropped at the limit of one");
+    send_bitmap(q, 2048, 64'h0, TXS_OK);
+    settle();
+  endtask
+
+  task automatic test_unsent();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned retries_before;
+    int unsigned merges_before;
+    $display("test unsent: a discarded plan's MPDUs return in SN order, uncharged, never on air");
+    q = AC_NUM + 14;
+    setup(14, 4090, 16);
+
+    // Put four MPDUs on air and plan four more behind them
+    plan(q, room, next_sn);
+    for (int k = 0; k < 8; k++) send_new(q, mod_sn(4090 + k), -1);
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, mod_sn(4090 + k), TXS_OK);
+    send_block_ack(q, 4090, 64'hD);
+    settle();
+    check(m_ssn[q] == 4091, $sformatf("window at %0d after the block ack", m_ssn[q]));
+
+    // Discard the second plan, which signals nothing and charges nothing
+    retries_before = m_retry_events;
+    merges_before  = merges_seen;
+    for (int k = 4; k < 8; k++) send_agg(q, TBA_EV_UNSENT, mod_sn(4090 + k), TXS_OK);
+    send_agg(q, TBA_EV_UNSENT, 4092, TXS_OK);
+    settle();
+    check(merges_seen == merges_before && m_retry_events == retries_before,
+          "unsent MPDUs charged a retry or signalled a merge");
+    plan(q, room, next_sn);
+    check(
+        plan_retries.size() == 5 && plan_retries[0] == 4091 && plan_retries[1] == 4094 &&
+          plan_retries[4] == 1 && room == 9,
+        "failed and unsent MPDUs in SN order across the wrap");
+
+    // A second discard leaves the failed MPDU failed and the others unsent
+    foreach (plan_retries[i]) send_agg(q, TBA_EV_UNSENT, plan_retries[i], TXS_OK);
+    settle();
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 5, "second discard kept every MPDU for retry");
+    foreach (plan_retries[i]) send_agg(q, TBA_EV_SENT, plan_retries[i], TXS_OK);
+    send_block_ack(q, 4091, 64'h7F);
+    settle();
+    check(m_ssn[q] == 2 && m_retry_events == retries_before, "all acknowledged with no new retry");
+  endtask
+
   // Collect one retry list and compare it with the model
   task automatic collect_list(input int unsigned q, input int unsigned exp_sn[$],
                               input int unsigned exp_room, input int unsigned exp_next,
@@ -1235,8 +1521,8 @@ module tb_clm_tx_ba;
       foreach (sent[i]) begin
         int unsigned r;
         r = rand_below(100);
-        send_agg(q, (r < 8) ? TBA_EV_LATE : (r < 10) ? TBA_EV_ERROR : TBA_EV_SENT, sent[i],
-                 TXS_FETCH_ERROR);
+        send_agg(q, (r < 8) ? TBA_EV_LATE : (r < 10) ? TBA_EV_ERROR :
+                 (r < 14) ? TBA_EV_UNSENT : TBA_EV_SENT, sent[i], TXS_FETCH_ERROR);
       end
 
       // Reset in the middle of an exchange, then set up again at once
@@ -1300,6 +1586,13 @@ module tb_clm_tx_ba;
     test_read();
     test_block_ack_flag();
     test_plan_overlap();
+    test_unsent();
+    test_merge_failed();
+    test_group_ecc();
+    test_forward_move();
+    test_bar_full();
+    test_life_replace();
+    test_event_ready();
     test_reset_read();
     test_random(1, 1000, 500);
     test_random(2, 1000, -1);
