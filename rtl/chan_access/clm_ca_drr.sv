@@ -22,6 +22,8 @@ module clm_ca_drr
     input  logic      [AC_NUM-1:0] agg_ca_plan_valid,
     input  logic                   agg_ca_plan_empty_valid,
     input  ac_e                    agg_ca_plan_empty,
+    input  logic                   ca_agg_start_valid,
+    input  ac_e                    ca_agg_start_ac,
 
     // Budget and charge from the exchange
     input logic [AC_NUM-1:0][CYC_W-1:0] budget_cycles,
@@ -57,6 +59,7 @@ module clm_ca_drr
   logic        [            QUEUES-1:0]                 tba_work_q;
   logic        [            QUEUES-1:0]                 listed_q;
   logic        [            QUEUES-1:0]                 fresh_q;
+  logic        [            QUEUES-1:0]                 woken_q;
 
   // Per-category lists and the served head
   logic        [            AC_NUM-1:0][QUEUE_ID_W-1:0] head_q;
@@ -66,6 +69,7 @@ module clm_ca_drr
   logic        [            AC_NUM-1:0][ DEFICIT_W-1:0] deficit_q;
   logic        [            AC_NUM-1:0]                 requested_q;
   logic        [            AC_NUM-1:0]                 empty_pending_q;
+  logic        [            AC_NUM-1:0]                 plan_out_q;
   logic        [         DEFICIT_W-1:0]                 quantum_cycles_q;
 
   // Pick pipeline
@@ -93,6 +97,8 @@ module clm_ca_drr
   // Event decode
   logic        [        QUEUE_ID_W-1:0]                 dma_index;
   logic        [        QUEUE_ID_W-1:0]                 tba_index;
+  logic                                                 dma_active;
+  logic                                                 tba_active;
   logic                                                 dma_push;
   logic                                                 tba_push;
   logic                                                 dma_in_ready;
@@ -112,13 +118,13 @@ module clm_ca_drr
   ac_e                                                  remove_ac;
   logic                                                 rotate_valid;
   logic                                                 drop_valid;
+  logic                                                 relist_valid;
   logic        [             CYC_W-1:0]                 request_budget_q;
   logic                                                 request_continuation_q;
   logic                                                 append_valid;
   append_t                                              append;
   logic                                                 serve;
   logic        [         DEFICIT_W-1:0]                 eval_deficit;
-  logic                                                 eval_has_work;
   logic                                                 quantum_zero;
 
   function automatic logic [QUEUE_ID_W-1:0] queue_index(input queue_t txq);
@@ -152,8 +158,6 @@ module clm_ca_drr
 
   // Queue a newly active queue for its list, once
   always_comb begin
-    logic dma_active;
-    logic tba_active;
     logic dma_free;
     logic tba_free;
     dma_active = dma_ca_qevent.has_work ||
@@ -212,6 +216,7 @@ module clm_ca_drr
       tba_work_q <= '0;
       listed_q   <= '0;
       fresh_q    <= '0;
+      woken_q    <= '0;
     end else begin
       if (dma_ca_qevent_valid) begin
         dma_work_q[dma_index] <= dma_ca_qevent.has_work;
@@ -225,6 +230,18 @@ module clm_ca_drr
       if (pick_state_q == PICK_EVAL) begin
         fresh_q[pick_queue_q] <= 1'b0;
       end
+      if (serve || relist_valid) begin
+        woken_q[pick_queue_q] <= 1'b0;
+      end
+      if (relist_valid) begin
+        fresh_q[pick_queue_q] <= 1'b1;
+      end
+      if (dma_ca_qevent_valid && dma_active && listed_q[dma_index]) begin
+        woken_q[dma_index] <= 1'b1;
+      end
+      if (tba_ca_qevent_valid && tba_active && listed_q[tba_index]) begin
+        woken_q[tba_index] <= 1'b1;
+      end
       if (dma_push && dma_in_ready) begin
         listed_q[dma_index] <= 1'b1;
         fresh_q[dma_index]  <= 1'b1;
@@ -236,6 +253,23 @@ module clm_ca_drr
     end
   end
 
+  // Track the plan the aggregator holds for each category, from its offer to its start or empty
+  // report. A plan withdrawn for a rebuild is still held.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_out_q <= '0;
+    end else begin
+      for (int c = 0; c < AC_NUM; c++) begin
+        if ((ca_agg_start_valid && (ca_agg_start_ac == ac_e'(c))) ||
+            (agg_ca_plan_empty_valid && (agg_ca_plan_empty == ac_e'(c)))) begin
+          plan_out_q[c] <= 1'b0;
+        end else if (agg_ca_plan_valid[c]) begin
+          plan_out_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Choose a category that needs a plan, highest first. A category on hold waits for the charge
   // of its last PPDU, because an earlier pick would read a deficit that is about to change.
   always_comb begin
@@ -243,7 +277,7 @@ module clm_ca_drr
     pick_ac = AC_BK;
     for (int c = 0; c < AC_NUM; c++) begin
       need[c] = nonempty_q[c] && !hold[c] && !requested_q[c] &&
-          (empty_pending_q[c] || !agg_ca_plan_valid[c]);
+          (empty_pending_q[c] || !plan_out_q[c]);
       if (need[c]) begin
         pick_start = (pick_state_q == PICK_IDLE);
         pick_ac = ac_e'(c);
@@ -255,9 +289,9 @@ module clm_ca_drr
   assign next_fwd = (next_wr_en_q && (next_wr_addr_q == pick_queue_q)) ?
       next_wr_data_q : next_rd_data;
 
-  // Evaluate the head: drop it, give it a new round, or serve it
+  // Evaluate the head: drop it, give it a new round, or serve it. Only the planner's empty report
+  // drops a queue, because descriptors it has read but not planned no longer show as ring work.
   always_comb begin
-    eval_has_work = dma_work_q[pick_queue_q] || tba_work_q[pick_queue_q];
     if (cached_q[pick_ac_q]) begin
       eval_deficit = deficit_q[pick_ac_q];
     end else if (fresh_q[pick_queue_q]) begin
@@ -267,10 +301,15 @@ module clm_ca_drr
     end
     remove_valid = 1'b0;
     rotate_valid = 1'b0;
+    relist_valid = 1'b0;
     serve = 1'b0;
     if (pick_state_q == PICK_EVAL) begin
-      if (empty_pending_q[pick_ac_q] || !eval_has_work) begin
+      if (empty_pending_q[pick_ac_q]) begin
+        // Move a head that got work after its plan was asked for to the tail, because the
+        // empty report may predate that work and a drop would park the queue
         remove_valid = 1'b1;
+        rotate_valid = woken_q[pick_queue_q];
+        relist_valid = woken_q[pick_queue_q];
       end else if (!eval_deficit[DEFICIT_W-1] && (eval_deficit != '0)) begin
         serve = 1'b1;
       end else begin

@@ -44,6 +44,7 @@ module clm_chan_access
     input  plan_info_t  [AC_NUM-1:0] agg_ca_plan_info,
     input  logic                     agg_ca_plan_empty_valid,
     input  ac_e                      agg_ca_plan_empty,
+    input  logic        [AC_NUM-1:0] agg_ca_plan_hold,
     output logic                     ca_agg_start_valid,
     output plan_start_t              ca_agg_start,
     output logic                     ca_agg_ctrl_valid,
@@ -74,6 +75,8 @@ module clm_chan_access
   localparam logic [CYC_W-1:0] CYC_MAX = '1;
   localparam logic [CYC_W-1:0] PPDU_MAX_CYC = CYC_W'(PPDU_MAX_US * CYC_PER_US);
   localparam int unsigned SIFS_US = SIFS_CYC / CYC_PER_US;
+  localparam int unsigned RXEND_W = 10;
+  localparam logic [RXEND_W-1:0] NEXT_WAIT_CYC = RXEND_W'(576);
 
   // Compressed block-ack times in microseconds per non-HT rate
   localparam logic [7:0] BA_US[8] = '{68, 52, 44, 36, 32, 28, 28, 28};
@@ -93,6 +96,13 @@ module clm_chan_access
     ST_NEXT,
     ST_END
   } state_e;
+
+  // What the RTS Duration of a plan depends on
+  typedef struct packed {
+    logic [CYC_W-1:0] ppdu_cycles;
+    phy_bw_e          bw;
+    nonht_rate_e      rate;
+  } rts_key_t;
 
   state_e                                     state_q;
   ac_e                                        xac_q;
@@ -126,8 +136,20 @@ module clm_chan_access
   logic          [AC_NUM-1:0][     CYC_W-1:0] budget_cycles;
   logic          [AC_NUM-1:0]                 budget_continuation;
 
+  // RTS Duration per category, asked before the win
+  logic          [AC_NUM-1:0]                 cat_use_rts;
+  rts_key_t      [AC_NUM-1:0]                 rts_key;
+  rts_key_t      [AC_NUM-1:0]                 rts_key_q;
+  logic          [AC_NUM-1:0][    US_W-1:0]   rts_duration_q;
+  logic          [AC_NUM-1:0]                 rts_busy_q;
+  logic          [AC_NUM-1:0]                 rts_done_q;
+  logic          [AC_NUM-1:0]                 rts_match;
+  logic          [AC_NUM-1:0]                 rts_want;
+  logic                                       rts_any;
+  ac_e                                        rts_pick;
+  ac_e                                        rts_rsp_ac;
+
   // Air-time requests
-  logic                                       rts_want_q;
   logic                                       at_valid_q;
   at_req_t                                    at_req_q;
   logic                                       at_load;
@@ -180,6 +202,7 @@ module clm_chan_access
   state_e                                     state_next;
   logic                                       unused_fields;
   logic                                       running_q;
+  logic          [ RXEND_W-1:0]               since_rxend_q;
 
   // Keep the TSF
   clm_ca_tsf u_tsf (
@@ -206,7 +229,7 @@ module clm_chan_access
   // Decode the medium
   assign medium_free = !phy_mac_cca_busy && !rsp_ca_nav_busy && !rsp_ca_resp_busy &&
       !dag_ca_rx_busy && !own_tx_busy;
-  assign medium_idle = medium_free && (state_q == ST_CONTEND);
+  assign medium_idle = medium_free && (state_q inside {ST_CONTEND, ST_NEXT, ST_END});
   assign contend = (agg_ca_plan_valid | bar_pending_q) & {AC_NUM{reg_all_cfg.tx_enable}};
 
   // Pick the lowest basic rate for RTS and BlockAckReq
@@ -292,6 +315,8 @@ module clm_chan_access
       .agg_ca_plan_valid      (agg_ca_plan_valid),
       .agg_ca_plan_empty_valid(agg_ca_plan_empty_valid),
       .agg_ca_plan_empty      (agg_ca_plan_empty),
+      .ca_agg_start_valid     (start_now),
+      .ca_agg_start_ac        (xac_q),
       .budget_cycles          (budget_cycles),
       .budget_continuation    (budget_continuation),
       .hold                   (hold_q),
@@ -354,7 +379,7 @@ module clm_chan_access
         end else if (!xplan_valid) begin
           state_next = ST_CONTEND;
         end else if (use_rts) begin
-          state_next = ST_RTS_DURATION;
+          state_next = rts_match[xac_q] ? ST_RTS_SEND : ST_RTS_DURATION;
         end else if (medium_free) begin
           start_now  = 1'b1;
           state_next = ST_DATA_TX;
@@ -363,8 +388,11 @@ module clm_chan_access
         end
       end
 
+      // Wait for a Duration asked after a late plan change
       ST_RTS_DURATION: begin
-        if (rts_duration_valid) begin
+        if (!xplan_valid || !use_rts) begin
+          state_next = ST_CONTEND;
+        end else if (rts_match[xac_q]) begin
           state_next = ST_RTS_SEND;
         end
       end
@@ -474,12 +502,17 @@ module clm_chan_access
       end
 
       // Continue SIFS after the peer's response once its reception has closed. A response
-      // this block owes in the meantime goes first and ends the TXOP.
+      // this block owes in the meantime goes first and ends the TXOP. A plan the aggregator
+      // still holds for the merge is waited for only while a SIFS start can still be made. The
+      // idle medium counts toward AIFS during that wait, so that a TXOP that ends after it keeps
+      // the slot grid.
       ST_NEXT: begin
         if (rsp_ca_resp_busy || own_tx_busy) begin
           state_next = ST_END;
         end else if (dag_ca_rx_busy) begin
           state_next = ST_NEXT;
+        end else if (txop_on_q && agg_ca_plan_hold[xac_q]) begin
+          state_next = (since_rxend_q < NEXT_WAIT_CYC) ? ST_NEXT : ST_END;
         end else if (txop_on_q && xplan_valid && plan_valid_q[xac_q] &&
             (plan_need_q[xac_q] <= txop_left_q)) begin
           start_now  = 1'b1;
@@ -571,6 +604,17 @@ module clm_chan_access
     end
   end
 
+  // Count cycles from the last receive end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_rxend_q <= '1;
+    end else if (dag_ca_rxend_valid) begin
+      since_rxend_q <= '0;
+    end else if (since_rxend_q != '1) begin
+      since_rxend_q <= since_rxend_q + 1'b1;
+    end
+  end
+
   // Time the response. The timer pauses during a reception and restarts with a short grace
   // afterwards, because the control-frame report can trail the end of reception.
   assign timer_expired = (timer_q == '0) && !dag_ca_rx_busy;
@@ -650,32 +694,82 @@ module clm_chan_access
       ctrl_q.txvector.psdu_length <= PSDU_LEN_W'(RTS_LEN);
       ctrl_q.txvector.tx_power <= xplan.txvector.tx_power;
       ctrl_q.ta <= reg_all_cfg.own_addr;
-    end else if ((state_q == ST_RTS_DURATION) && rts_duration_valid) begin
-      ctrl_q.duration_us <= at_ca_rsp.duration_us + xplan.duration_us;
+      ctrl_q.duration_us <= rts_duration_q[xac_q] + xplan.duration_us;
+    end else if ((state_q == ST_RTS_DURATION) && rts_match[xac_q]) begin
+      ctrl_q.duration_us <= rts_duration_q[xac_q] + xplan.duration_us;
+    end
+  end
+
+  // Ask the RTS Duration of each head plan while it counts down, so that the RTS leaves on the
+  // slot boundary. An answer counts only while the plan still has the time and rates it was
+  // asked for, because a rebuilt plan can change them before the win.
+  always_comb begin
+    for (int c = 0; c < AC_NUM; c++) begin
+      cat_use_rts[c] = agg_ca_plan_info[c].needs_rts ||
+          (agg_ca_plan_info[c].txvector.psdu_length > PSDU_LEN_W'(reg_all_cfg.rts_threshold));
+      rts_key[c].ppdu_cycles = agg_ca_plan_info[c].ppdu_cycles;
+      rts_key[c].bw = agg_ca_plan_info[c].txvector.rate.bw;
+      rts_key[c].rate = control_rate;
+      rts_match[c] = rts_done_q[c] && (rts_key_q[c] == rts_key[c]);
+      rts_want[c] = agg_ca_plan_valid[c] && cat_use_rts[c] && !rts_busy_q[c] && !rts_match[c];
+    end
+  end
+
+  // Ask for the highest category first
+  always_comb begin
+    rts_any  = |rts_want;
+    rts_pick = AC_BK;
+    for (int c = 0; c < AC_NUM; c++) begin
+      if (rts_want[c]) begin
+        rts_pick = ac_e'(c);
+      end
+    end
+  end
+
+  assign rts_rsp_ac = ac_e'(at_ca_rsp.tag[1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rts_busy_q <= '0;
+      rts_done_q <= '0;
+    end else begin
+      for (int c = 0; c < AC_NUM; c++) begin
+        if (at_load && rts_any && (rts_pick == ac_e'(c))) begin
+          rts_busy_q[c] <= 1'b1;
+          rts_done_q[c] <= 1'b0;
+        end else if (rts_duration_valid && (rts_rsp_ac == ac_e'(c))) begin
+          rts_busy_q[c] <= 1'b0;
+          rts_done_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < AC_NUM; c++) begin
+      if (at_load && rts_any && (rts_pick == ac_e'(c))) begin
+        rts_key_q[c] <= rts_key[c];
+      end
+      if (rts_duration_valid && (rts_rsp_ac == ac_e'(c))) begin
+        rts_duration_q[c] <= at_ca_rsp.duration_us;
+      end
     end
   end
 
   assign ca_agg_ctrl = ctrl_q;
 
-  // Queue air-time requests, the RTS Duration first
+  // Queue air-time requests, the RTS Durations first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rts_want_q    <= 1'b0;
       charge_want_q <= '0;
       hold_q        <= '0;
     end else begin
-      if ((state_q == ST_WIN) && !bar_pending_q[xac_q] && xplan_valid && use_rts) begin
-        rts_want_q <= 1'b1;
-      end else if (at_load) begin
-        rts_want_q <= 1'b0;
-      end
-
       for (int c = 0; c < AC_NUM; c++) begin
         if (start_now && (xac_q == ac_e'(c))) begin
           charge_want_q[c] <= 1'b1;
           hold_q[c]        <= 1'b1;
         end else begin
-          if (at_load && !rts_want_q && (charge_pick == ac_e'(c))) begin
+          if (at_load && !rts_any && (charge_pick == ac_e'(c))) begin
             charge_want_q[c] <= 1'b0;
           end
           if (charge_valid && (charge_ac == ac_e'(c))) begin
@@ -705,20 +799,23 @@ module clm_chan_access
 
   assign charge_valid = at_ca_rsp_valid && at_ca_rsp.tag[AT_TAG_W-1];
   assign charge_ac = ac_e'(at_ca_rsp.tag[1:0]);
-  assign at_load = (!at_valid_q || at_ca_req_ready) && (rts_want_q || (charge_want_q != '0));
+  assign at_load = (!at_valid_q || at_ca_req_ready) && (rts_any || (charge_want_q != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       at_valid_q <= 1'b0;
       at_req_q   <= '0;
     end else if (!at_valid_q || at_ca_req_ready) begin
-      at_valid_q <= rts_want_q || (charge_want_q != '0);
-      if (rts_want_q) begin
+      at_valid_q <= rts_any || (charge_want_q != '0);
+      if (rts_any) begin
         at_req_q.op <= AT_OP_DUR_ADD;
-        at_req_q.tag <= '0;
-        at_req_q.rate <= ctrl_q.txvector.rate;
+        at_req_q.tag <= {1'b0, (AT_TAG_W - 3)'(0), rts_pick};
+        at_req_q.rate <= '0;
+        at_req_q.rate.format <= FMT_NON_HT;
+        at_req_q.rate.mcs <= 4'(control_rate);
+        at_req_q.rate.bw <= rts_key[rts_pick].bw;
         at_req_q.length <= PSDU_LEN_W'(CTS_LEN);
-        at_req_q.cycles <= xplan.ppdu_cycles + CYC_W'(2 * SIFS_CYC);
+        at_req_q.cycles <= rts_key[rts_pick].ppdu_cycles + CYC_W'(2 * SIFS_CYC);
       end else begin
         at_req_q.op <= AT_OP_TIME;
         at_req_q.tag <= {1'b1, (AT_TAG_W - 3)'(0), charge_pick};
@@ -776,7 +873,7 @@ module clm_chan_access
   // Leave the fields used elsewhere, and the checker's taps
   assign unused_fields = ^{reg_all_cfg, dag_ca_ctrl.ta, agg_ca_txend.ac, agg_tba_event.bitmap,
       agg_tba_event.status, at_ca_rsp.tag[AT_TAG_W-2:2], at_ca_rsp.nsym, at_ca_rsp.psdu_padded,
-      at_ca_rsp.fit_length, append_overflow};
+      at_ca_rsp.fit_length, append_overflow, xplan.ppdu_cycles};
 
   assign ca_tba_event_valid = event_valid_q;
   assign ca_tba_event = event_q;

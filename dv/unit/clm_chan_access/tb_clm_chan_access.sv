@@ -60,6 +60,7 @@ module tb_clm_chan_access;
   plan_info_t    [AC_NUM-1:0] plan_info;
   logic                       plan_empty_valid;
   ac_e                        plan_empty;
+  logic          [AC_NUM-1:0] plan_hold;
   logic                       start_valid;
   plan_start_t                start;
   logic                       ca_ctrl_valid;
@@ -112,6 +113,7 @@ module tb_clm_chan_access;
       .agg_ca_plan_info       (plan_info),
       .agg_ca_plan_empty_valid(plan_empty_valid),
       .agg_ca_plan_empty      (plan_empty),
+      .agg_ca_plan_hold       (plan_hold),
       .ca_agg_start_valid     (start_valid),
       .ca_agg_start           (start),
       .ca_agg_ctrl_valid      (ca_ctrl_valid),
@@ -176,6 +178,9 @@ module tb_clm_chan_access;
   bit          plan_busy     [AC_NUM];
   plan_req_t   last_req      [AC_NUM];
   int unsigned sn_next = 100;
+  bit          rebuild_valid = 1'b0;
+  ac_e         rebuild_ac;
+  int unsigned rebuild_length;
 
   function automatic int unsigned duration_of(input int unsigned q);
     return plan_ba[q] ? 16 + BA_US : plan_ack[q] ? 16 + ACK_US : 0;
@@ -187,6 +192,13 @@ module tb_clm_chan_access;
       plan_valid <= '0;
       plan_busy = '{default: 0};
     end else begin
+      // Rebuild a ready plan in place with a new length
+      if (rebuild_valid) begin
+        rebuild_valid = 1'b0;
+        plan_length[qindex(plan_info[rebuild_ac].txq)] = rebuild_length;
+        plan_info[rebuild_ac].txvector.psdu_length <= PSDU_LEN_W'(rebuild_length);
+        plan_info[rebuild_ac].ppdu_cycles <= CYC_W'(ppdu_of(rebuild_length));
+      end
       if (plan_req_valid && plan_req_ready) begin
         reqs.push_back(plan_req);
         req_cycles.push_back(cycle);
@@ -295,16 +307,25 @@ module tb_clm_chan_access;
   bit              cts_respond = 1'b1;
   int unsigned     ctrl_sent = 0;
   ctrl_frame_t     last_ctrl;
+  longint unsigned last_ctrl_cycle = 0;
   tba_event_t      events             [     $];
   bit              quiet_after = 1'b1;
+  int unsigned     follow_cycles = 3;
   longint unsigned airtime            [QUEUES];
 
   task automatic tick();
     @(posedge clk);
   endtask
 
+  // Sleep through a long wait in one step, because waking every cycle costs run time. Only a
+  // caller just after a rising edge sleeps, so that the wait still ends n edges later.
   task automatic wait_cycles(input longint unsigned n);
-    repeat (n) @(posedge clk);
+    if (n > 2 && clk === 1'b1) begin
+      #(2 * n - 1);
+      @(posedge clk);
+    end else begin
+      repeat (n) @(posedge clk);
+    end
   endtask
 
   // Receive a control response from the peer after SIFS
@@ -439,6 +460,7 @@ module tb_clm_chan_access;
     ctrl_frame_t frame;
     frame = ca_ctrl;
     last_ctrl = frame;
+    last_ctrl_cycle = cycle;
     ctrl_sent++;
     tick();
     wait_cycles(((frame.kind == CTRL_RTS) ? RTS_US : BAR_US) * CYC_PER_US - 1);
@@ -466,7 +488,7 @@ module tb_clm_chan_access;
     forever begin
       bit answered;
       bit follow;
-      tick();
+      @(posedge clk iff (start_valid || (ca_ctrl_valid && ca_ctrl_ready)));
       if (start_valid || (ca_ctrl_valid && ca_ctrl_ready)) begin
         phy_busy = 1'b1;
         follow   = 1'b1;
@@ -478,7 +500,7 @@ module tb_clm_chan_access;
           end
           // A SIFS continuation or the plan after a CTS starts at once
           follow = 1'b0;
-          for (int i = 0; i < 3 && !follow; i++) begin
+          for (int i = 0; i < follow_cycles && !follow; i++) begin
             if (start_valid || (ca_ctrl_valid && ca_ctrl_ready)) begin
               follow = 1'b1;
             end else begin
@@ -590,6 +612,7 @@ module tb_clm_chan_access;
     bar_valid <= 1'b0;
     bar <= '0;
     ca_ctrl_ready <= 1'b1;
+    plan_hold <= '0;
     txend_valid <= 1'b0;
     txend <= '0;
     sent_valid <= 1'b0;
@@ -947,6 +970,134 @@ module tb_clm_chan_access;
           "%0d TXOPs counted for %0d RTS and one plain start", count_txop[AC_BE], ctrl_sent));
   endtask
 
+  // RTS Duration of a plan of length bytes, with the block ack after it
+  function automatic int unsigned rts_duration_of(input int unsigned length);
+    return ceil_us(2 * SIFS_CYC + ppdu_of(length) + CTS_US * CYC_PER_US) + 16 + BA_US;
+  endfunction
+
+  // Rebuild the head plan of a category in place
+  task automatic rebuild_plan(input ac_e ac, input int unsigned length);
+    rebuild_ac = ac;
+    rebuild_length = length;
+    rebuild_valid = 1'b1;
+    tick();
+    tick();
+  endtask
+
+  task automatic test_rts_grid();
+    int unsigned aifs;
+    int          slots;
+    $display("test rts grid: the RTS leaves on the slot boundary, also after a plan change");
+    cfg = base_cfg();
+    cfg.rts_threshold = 16'd4000;
+    cfg.edca[AC_BE].cwmin_exp = 4'd3;
+    cfg.edca[AC_BE].cwmax_exp = 4'd3;
+    reset_all();
+    aifs = aifs_of(2);
+
+    // Plan ready behind a busy medium
+    plan_length[1] = 6000;
+    add_work(1, AC_BE, 1);
+    wait_cycles(200);
+    medium_quiet(1);
+    while (ctrl_sent < 1) tick();
+    slots = grid_slots(last_ctrl_cycle, idle_since, aifs);
+    check(slots >= 0, $sformatf("RTS %0d cycles after idle, off the slot grid",
+                                last_ctrl_cycle - idle_since));
+    check(last_ctrl.duration_us == 16'(rts_duration_of(6000)), $sformatf(
+          "RTS duration %0d", last_ctrl.duration_us));
+    wait_phy_idle();
+
+    // A plan rebuilt before the win is asked again
+    plan_length[1] = 6000;
+    add_work(1, AC_BE, 1);
+    wait_cycles(200);
+    rebuild_plan(AC_BE, 7000);
+    wait_cycles(100);
+    medium_quiet(1);
+    while (ctrl_sent < 2) tick();
+    slots = grid_slots(last_ctrl_cycle, idle_since, aifs);
+    check(slots >= 0, $sformatf("RTS after a rebuild %0d cycles after idle, off the slot grid",
+                                last_ctrl_cycle - idle_since));
+    check(last_ctrl.duration_us == 16'(rts_duration_of(7000)), $sformatf(
+          "RTS duration after a rebuild %0d, expected %0d", last_ctrl.duration_us,
+          rts_duration_of(7000)));
+    wait_phy_idle();
+
+    // A plan rebuilt at the win waits for its own Duration
+    cfg.edca[AC_BE].cwmin_exp = 4'd0;
+    cfg.edca[AC_BE].cwmax_exp = 4'd0;
+    plan_length[1] = 6000;
+    add_work(1, AC_BE, 1);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_cycles(aifs - 3);
+    rebuild_plan(AC_BE, 8000);
+    while (ctrl_sent < 3) tick();
+    check(last_ctrl.duration_us == 16'(rts_duration_of(8000)), $sformatf(
+          "RTS duration after a rebuild at the win %0d, expected %0d", last_ctrl.duration_us,
+          rts_duration_of(8000)));
+    wait_starts(3, 200_000);
+    check(starts.size() == 3 && starts[2].length == 8000, "rebuilt plan sent after the CTS");
+    wait_phy_idle();
+  endtask
+
+  // A queue whose ring is read out while the planner still holds its work stays listed until
+  // the planner reports it empty
+  task automatic test_carried();
+    $display("test carried: ring work gone, plans left in the planner");
+    cfg = base_cfg();
+    reset_all();
+    plan_length[AC_NUM+2] = 2000;
+    add_work(AC_NUM + 2, AC_BE, 3);
+    dma_qevent_valid <= 1'b1;
+    dma_qevent.has_work <= 1'b0;
+    tick();
+    dma_qevent_valid <= 1'b0;
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(3, 1_000_000);
+    wait_phy_idle();
+    check(starts.size() == 3, $sformatf("%0d of 3 plans sent", starts.size()));
+  endtask
+
+  // Work that reaches a session between its plan request and its drop relists it
+  task automatic test_relist();
+    int unsigned q;
+    $display("test relist: a merge wakes a session the planner just reported empty");
+    for (int variant = 0; variant < 2; variant++) begin
+      cfg = base_cfg();
+      reset_all();
+      q = AC_NUM + 3;
+      plan_length[q] = 2000;
+
+      // Ring work the planner cannot take, as for a full window
+      add_work(q, AC_BE, 0);
+      while (!(plan_req_valid && plan_req_ready)) tick();
+      if (variant == 0) begin
+        // Merge while the plan is built, after the planner looked at the window
+        wait_cycles(PLAN_DELAY / 2);
+      end else begin
+        // Merge in the cycle of the empty report
+        while (!plan_empty_valid) tick();
+      end
+      tba_qevent_valid <= 1'b1;
+      tba_qevent.txq <= qof(q);
+      tba_qevent.ac <= AC_BE;
+      tba_qevent.has_work <= 1'b1;
+      tick();
+      tba_qevent_valid <= 1'b0;
+      while (variant == 0 && !plan_empty_valid) tick();
+      plans_left[q] = 1;
+      wait_cycles(200);
+      medium_quiet(1);
+      wait_starts(1, 200_000);
+      check(starts.size() == 1 && starts[0].queue == q, $sformatf(
+            "variant %0d: woken session sent %0d plans", variant, starts.size()));
+      wait_phy_idle();
+    end
+  endtask
+
   task automatic test_ack_bar();
     bar_req_t   b;
     tba_event_t ev;
@@ -1096,12 +1247,53 @@ module tb_clm_chan_access;
     $display("");
   endtask
 
+  // A plan the aggregator holds after the block ack is waited for while a SIFS start can be made
+  task automatic test_next_hold();
+    int unsigned hold_cyc[2] = '{300, 700};
+    $display("test next hold: the continuation waits for a held plan, up to the SIFS deadline");
+    follow_cycles = 1000;
+    foreach (hold_cyc[k]) begin
+      longint unsigned reply_at;
+      cfg = base_cfg();
+      cfg.edca[AC_VI].txop_limit_us = 16'd2000;
+      reset_all();
+      quiet_after = 1'b0;
+      plan_length[2] = 4000;
+      add_work(2, AC_VI, 2);
+      wait_cycles(200);
+      medium_quiet(1);
+      wait_starts(1, 200_000);
+      while (last_reply <= starts[0].cycle) tick();
+      reply_at = last_reply;
+      plan_hold[AC_VI] <= 1'b1;
+      wait_cycles(hold_cyc[k]);
+      plan_hold[AC_VI] <= 1'b0;
+      wait_starts(2, 200_000);
+      wait_phy_idle();
+      if (starts.size() == 2) begin
+        if (hold_cyc[k] < 576) begin
+          check(starts[1].sifs && starts[1].cycle >= reply_at + hold_cyc[k], $sformatf(
+                "hold %0d: continuation at %0d cycles after the block ack, SIFS %0d", hold_cyc[k],
+                starts[1].cycle - reply_at, starts[1].sifs));
+        end else begin
+          check(!starts[1].sifs, $sformatf("hold %0d: TXOP continued past the SIFS deadline",
+                                           hold_cyc[k]));
+          check(grid_slots(starts[1].cycle, reply_at, aifs_of(2)) >= 0, $sformatf(
+                "hold %0d: next TXOP %0d cycles after the block ack, off the slot grid",
+                hold_cyc[k], starts[1].cycle - reply_at));
+        end
+      end
+    end
+    follow_cycles = 3;
+  endtask
+
   // Toggle CCA and NAV at random while traffic runs
   bit chaos = 1'b0;
   int unsigned chaos_seed = 7;
 
   task automatic chaos_loop();
     forever begin
+      if (!chaos) wait (chaos);
       tick();
       if (chaos) begin
         int unsigned r;
@@ -1539,10 +1731,14 @@ module tb_clm_chan_access;
     test_cw();
     test_collision();
     test_txop();
+    test_next_hold();
     test_rts();
+    test_rts_grid();
     test_ack_bar();
     test_drr();
     test_drr_leave();
+    test_carried();
+    test_relist();
     test_busy();
     test_reset();
     test_ba_gap();
