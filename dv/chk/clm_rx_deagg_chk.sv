@@ -26,7 +26,10 @@ module clm_rx_deagg_chk
     input logic                decision_push,
     input logic                decision_ready,
     input logic                decision_pop,
-    input logic                decision_valid
+    input logic                decision_valid,
+    input logic                scan_bad_delim,
+    input logic                commit_too_long,
+    input logic                bad_delim_defer
 );
 
   localparam int unsigned OPEN_W = 8;
@@ -94,6 +97,14 @@ module clm_rx_deagg_chk
   c_resync_start :
   cover property (@(posedge clk) disable iff (!rst_n) scan_fire && (scan_unit_start != '0));
 
+  // No bad-delimiter count is lost when the scan and the commit report together
+  a_bad_delim_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(scan_bad_delim && commit_too_long && bad_delim_defer));
+
+  c_too_long :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_too_long);
+
   c_skip_close :
   cover property (@(posedge clk) disable iff (!rst_n)
     dag_stg_close_valid && dag_stg_close_hdr.skip);
@@ -124,5 +135,8 @@ bind clm_rx_deagg clm_rx_deagg_chk u_chk (
     .decision_push       (u_commit.decision_push),
     .decision_ready      (u_commit.decision_ready),
     .decision_pop        (u_commit.decision_pop),
-    .decision_valid      (u_commit.decision_valid)
+    .decision_valid      (u_commit.decision_valid),
+    .scan_bad_delim      (scan_event_bad_delim),
+    .commit_too_long     (commit_event_too_long),
+    .bad_delim_defer     (bad_delim_defer_q)
 );

@@ -88,6 +88,9 @@ module clm_rx_deagg
   dag_mpdu_t                     parse_commit_mpdu;
 
   logic                          commit_event_bad_fcs;
+  logic                          commit_event_too_long;
+  logic                          bad_delim_defer_q;
+  logic                          bad_delim_event;
   logic                          commit_event_cut;
   logic                          commit_event_duplicate;
   logic                          commit_event_refused;
@@ -176,6 +179,8 @@ module clm_rx_deagg
       .parse_commit_ppdu_end  (parse_commit_ppdu_end),
       .parse_commit_error     (parse_commit_error),
       .parse_commit_mpdu      (parse_commit_mpdu),
+      .parse_peer_valid       (parse_scan_peer_valid),
+      .parse_peer_limit       (parse_scan_peer_limit),
       .dag_ror_req_valid      (dag_ror_req_valid),
       .dag_ror_req            (dag_ror_req),
       .ror_dag_answer_valid   (ror_dag_answer_valid),
@@ -197,6 +202,7 @@ module clm_rx_deagg
       .dag_ca_rxend_error     (dag_ca_rxend_error),
       .dag_ca_rx_busy         (dag_ca_rx_busy),
       .commit_event_bad_fcs   (commit_event_bad_fcs),
+      .commit_event_too_long  (commit_event_too_long),
       .commit_event_cut       (commit_event_cut),
       .commit_event_duplicate (commit_event_duplicate),
       .commit_event_refused   (commit_event_refused),
@@ -207,10 +213,23 @@ module clm_rx_deagg
       .commit_event_octets    (commit_event_octets)
   );
 
+  // Count an MPDU too long for its peer as a bad delimiter. When the scan
+  // reports one in the same cycle, the later one is counted a cycle late.
+  assign bad_delim_event = scan_event_bad_delim || commit_event_too_long || bad_delim_defer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_delim_defer_q <= 1'b0;
+    end else begin
+      bad_delim_defer_q <= (scan_event_bad_delim && commit_event_too_long) ||
+                           (bad_delim_defer_q && (scan_event_bad_delim || commit_event_too_long));
+    end
+  end
+
   // Gather counter events
   always_comb begin
     dag_reg_event = '0;
-    dag_reg_event[DAG_EV_BAD_DELIM] = scan_event_bad_delim;
+    dag_reg_event[DAG_EV_BAD_DELIM] = bad_delim_event;
     dag_reg_event[DAG_EV_BAD_FCS] = commit_event_bad_fcs;
     dag_reg_event[DAG_EV_CUT] = commit_event_cut;
     dag_reg_event[DAG_EV_NO_SPACE] = scan_event_no_space;
@@ -223,7 +242,7 @@ module clm_rx_deagg
 
   always_comb begin
     dag_reg_rx_event = '0;
-    dag_reg_rx_event.bad_delim = scan_event_bad_delim;
+    dag_reg_rx_event.bad_delim = bad_delim_event;
     dag_reg_rx_event.bad_fcs = commit_event_bad_fcs;
     dag_reg_rx_event.cut = commit_event_cut;
     dag_reg_rx_event.phy_error = scan_event_phy_error;

@@ -23,6 +23,9 @@ module clm_rx_deagg_commit
     input rxend_error_e parse_commit_error,
     input dag_mpdu_t    parse_commit_mpdu,
 
+    input logic                  parse_peer_valid,
+    input logic [MPDU_LEN_W-1:0] parse_peer_limit,
+
     output logic                         dag_ror_req_valid,
     output ror_req_t                     dag_ror_req,
     input  logic                         ror_dag_answer_valid,
@@ -47,6 +50,7 @@ module clm_rx_deagg_commit
     output logic         dag_ca_rx_busy,
 
     output logic                  commit_event_bad_fcs,
+    output logic                  commit_event_too_long,
     output logic                  commit_event_cut,
     output logic                  commit_event_duplicate,
     output logic                  commit_event_refused,
@@ -62,22 +66,23 @@ module clm_rx_deagg_commit
   localparam int unsigned DUP_SLOT_W = TID_W + 1;
   localparam int unsigned DUP_DEPTH = STATIONS * (1 << DUP_SLOT_W);
   localparam int unsigned DUP_INDEX_W = $clog2(DUP_DEPTH);
-  localparam int unsigned QOS_VALID_W = STATIONS * (1 << TID_W);
-  localparam int unsigned OTHER_VALID_W = STATIONS * 2;
-  localparam int unsigned QOS_INDEX_W = $clog2(QOS_VALID_W);
-  localparam int unsigned OTHER_INDEX_W = $clog2(OTHER_VALID_W);
+  localparam int unsigned QOS_SLOTS = 1 << TID_W;
+  localparam int unsigned USED_SLOTS = QOS_SLOTS + 2;
+  localparam int unsigned USED_SLOT_W = $clog2(USED_SLOTS);
+  localparam int unsigned STATION_INDEX_W = DUP_INDEX_W - DUP_SLOT_W;
 
   // MPDU or PPDU end waiting for its reorder answer
   typedef struct packed {
-    logic         mpdu;
-    logic         ppdu_end;
-    rxend_error_e error;
-    logic         good;
-    logic         commit;
-    logic         bar;
-    logic         plain;
-    logic         duplicate;
-    dag_mpdu_t    info;
+    logic                   mpdu;
+    logic                   ppdu_end;
+    rxend_error_e           error;
+    logic                   good;
+    logic                   commit;
+    logic                   bar;
+    logic                   plain;
+    logic                   duplicate;
+    logic                   too_long;
+    dag_mpdu_t              info;
   } pending_t;
 
   typedef struct packed {
@@ -87,6 +92,9 @@ module clm_rx_deagg_commit
   } decision_t;
 
   dag_mpdu_t                                 mpdu;
+  logic                                      peer_valid_q;
+  logic           [          MPDU_LEN_W-1:0] peer_limit_q;
+  logic                                      too_long;
   logic                                      good;
   logic                                      to_us;
   logic                                      group_ok;
@@ -105,14 +113,16 @@ module clm_rx_deagg_commit
   pending_t                                  pending_e0;
   pending_t                                  done;
 
-  logic           [         QOS_VALID_W-1:0] dup_qos_valid_q;
-  logic           [       OTHER_VALID_W-1:0] dup_other_valid_q;
+  logic           [          USED_SLOTS-1:0] dup_valid_q       [  STATIONS];
   logic                                      dup_entry_valid;
   dag_mpdu_t                                 dup_mpdu;
+  logic           [         DUP_INDEX_W-1:0] dup_wr_index_q;
+  logic           [     STATION_INDEX_W-1:0] dup_station;
+  logic           [          DUP_SLOT_W-1:0] dup_wr_slot;
+  logic           [         USED_SLOT_W-1:0] dup_valid_bit;
   logic           [                    15:0] dup_rd_data;
   logic                                      dup_hit;
   logic                                      dup_write;
-  logic           [         DUP_INDEX_W-1:0] dup_wr_index;
 
   logic                                      answer_acked;
   logic                                      store;
@@ -149,6 +159,7 @@ module clm_rx_deagg_commit
   logic                                      end_busy_q;
 
   logic                                      bad_fcs_q;
+  logic                                      too_long_q;
   logic                                      cut_q;
   logic                                      duplicate_q;
   logic                                      refused_q;
@@ -168,9 +179,28 @@ module clm_rx_deagg_commit
     return {1'b1, (TID_W - 1)'(0), frame == RXF_MGMT};
   endfunction
 
-  // Classify the MPDU at its end
+  // Line up the peer limit with the MPDU that named it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_valid_q <= 1'b0;
+      peer_limit_q <= MPDU_LEN_W'(MPDU_MAX_11454);
+    end else begin
+      peer_valid_q <= parse_peer_valid;
+      if (parse_peer_valid) begin
+        peer_limit_q <= parse_peer_limit;
+      end
+    end
+  end
+
+  // Drop an aggregated MPDU longer than its peer allows. The first delimiter
+  // of a PPDU is scanned before its station is known, so this catches it at
+  // the FCS, which has also confirmed the delimiter length.
   assign mpdu = parse_commit_mpdu;
-  assign good = parse_commit_valid && mpdu.fcs_ok && !mpdu.cut;
+  assign too_long = parse_commit_valid && peer_valid_q && (mpdu.length > peer_limit_q) &&
+                    (scan_all_rxvector.rate.format != FMT_NON_HT);
+
+  // Classify the MPDU at its end
+  assign good = parse_commit_valid && mpdu.fcs_ok && !mpdu.cut && !too_long;
   assign to_us = mpdu.hdr.to_us;
   assign group_ok = mpdu.hdr.group && cfg_accept_group &&
                     ((mpdu.hdr.frame == RXF_MGMT) || mpdu.bss_match);
@@ -218,17 +248,23 @@ module clm_rx_deagg_commit
       .rd_addr(dup_index),
       .rd_data(dup_rd_data),
       .wr_en  (dup_write),
-      .wr_addr(dup_wr_index),
+      .wr_addr(dup_wr_index_q),
       .wr_data({pending_q[0].info.hdr.sn, pending_q[0].info.fragment})
   );
 
+  // Reuse the read index for the write and the valid bit
+  always_ff @(posedge clk) begin
+    if (dup_lookup) begin
+      dup_wr_index_q <= dup_index;
+    end
+  end
+
   assign dup_mpdu = pending_q[0].info;
-  assign dup_wr_index = DUP_INDEX_W'({
-    dup_mpdu.hdr.station, dup_slot(dup_mpdu.qos, dup_mpdu.hdr.tid, dup_mpdu.hdr.frame)
-  });
-  assign dup_entry_valid = dup_mpdu.qos ?
-      dup_qos_valid_q[QOS_INDEX_W'({dup_mpdu.hdr.station, dup_mpdu.hdr.tid})] :
-      dup_other_valid_q[OTHER_INDEX_W'({dup_mpdu.hdr.station, dup_mpdu.hdr.frame == RXF_MGMT})];
+  assign {dup_station, dup_wr_slot} = dup_wr_index_q;
+  assign dup_valid_bit = dup_wr_slot[DUP_SLOT_W-1] ?
+      USED_SLOT_W'(QOS_SLOTS) + USED_SLOT_W'(dup_wr_slot[0]) :
+      USED_SLOT_W'(dup_wr_slot[TID_W-1:0]);
+  assign dup_entry_valid = dup_valid_q[dup_station][dup_valid_bit];
   assign dup_hit = pending_q[0].plain && dup_mpdu.hdr.to_us && dup_mpdu.hdr.sta_hit &&
                    dup_mpdu.hdr.retry && dup_entry_valid &&
                    (dup_rd_data == {dup_mpdu.hdr.sn, dup_mpdu.fragment});
@@ -238,16 +274,11 @@ module clm_rx_deagg_commit
   // for data without QoS and for management frames
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dup_qos_valid_q   <= '0;
-      dup_other_valid_q <= '0;
-    end else if (dup_write) begin
-      if (dup_mpdu.qos) begin
-        dup_qos_valid_q[QOS_INDEX_W'({dup_mpdu.hdr.station, dup_mpdu.hdr.tid})] <= 1'b1;
-      end else begin
-        dup_other_valid_q[OTHER_INDEX_W'({
-          dup_mpdu.hdr.station, dup_mpdu.hdr.frame==RXF_MGMT
-        })] <= 1'b1;
+      for (int s = 0; s < STATIONS; s++) begin
+        dup_valid_q[s] <= '0;
       end
+    end else if (dup_write) begin
+      dup_valid_q[dup_station][dup_valid_bit] <= 1'b1;
     end
   end
 
@@ -261,6 +292,7 @@ module clm_rx_deagg_commit
     pending_e0.commit = need_commit;
     pending_e0.bar = need_bar;
     pending_e0.plain = plain;
+    pending_e0.too_long = too_long;
     pending_e0.info = mpdu;
   end
 
@@ -298,6 +330,7 @@ module clm_rx_deagg_commit
     decision.hdr.in_session = done.commit;
     decision.hdr.session = done.info.hdr.session;
     decision.hdr.station = done.info.hdr.station;
+    decision.hdr.station_known = done.info.hdr.sta_hit;
     decision.hdr.tid = done.info.hdr.tid;
     decision.hdr.sn = done.info.hdr.sn;
     decision.hdr.session_gen = done.commit ? ror_dag_answer_gen : '0;
@@ -305,6 +338,7 @@ module clm_rx_deagg_commit
     decision.hdr.rssi = scan_all_rxvector.rssi;
     decision.info.rate = scan_all_rxvector.rate;
     decision.info.tsf_low = start_tsf_low;
+    decision.info.security = done.info.security;
   end
 
   assign decision_push = done.mpdu;
@@ -490,12 +524,14 @@ module clm_rx_deagg_commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bad_fcs_q <= 1'b0;
+      too_long_q <= 1'b0;
       cut_q <= 1'b0;
       duplicate_q <= 1'b0;
       refused_q <= 1'b0;
       stored_q <= 1'b0;
     end else begin
       bad_fcs_q <= done.mpdu && !done.info.cut && !done.info.fcs_ok;
+      too_long_q <= done.mpdu && done.too_long;
       cut_q <= done.mpdu && done.info.cut;
       duplicate_q <= done.mpdu && ((done.plain && done.duplicate) ||
                                    (done.commit && ror_dag_answer_valid &&
@@ -508,6 +544,7 @@ module clm_rx_deagg_commit
   end
 
   assign commit_event_bad_fcs = bad_fcs_q;
+  assign commit_event_too_long = too_long_q;
   assign commit_event_cut = cut_q;
   assign commit_event_duplicate = duplicate_q;
   assign commit_event_refused = refused_q;

@@ -33,6 +33,10 @@ module clm_rx_deagg_parse
 
   localparam int unsigned END_STAGES = 4;
   localparam int unsigned OFFER_STAGES = 3;
+  localparam int unsigned MAC_HDR_BASE = 24;
+  localparam int unsigned SEC_WORD_FIRST = 3;
+  localparam int unsigned SEC_WORDS = 3;
+  localparam int unsigned GROUP_SLOT_BASE = 2 * STATIONS;
 
   // Header fields gathered word by word
   typedef struct packed {
@@ -52,6 +56,7 @@ module clm_rx_deagg_parse
     logic         mpdu;
     logic         ppdu_end;
     rxend_error_e error;
+    logic [1:0]   key_id;
     dag_mpdu_t    info;
   } end_stage_t;
 
@@ -75,6 +80,14 @@ module clm_rx_deagg_parse
   logic         [            47:0] bssid;
   rx_hdr_t                         hdr_e0;
   dag_mpdu_t                       info_e0;
+
+  logic         [SEC_WORDS-1:0][63:0] sec_words_q;
+  logic         [SEC_WORDS-1:0][63:0] sec_words_next;
+  logic                            four_addr;
+  logic         [             5:0] header_octets;
+  logic         [            63:0] sec_header;
+  logic         [             1:0] key_id;
+  logic                            group_key;
 
   logic         [             7:0] crc_mask;
   logic                            crc_valid;
@@ -191,6 +204,42 @@ module clm_rx_deagg_parse
 
   assign ctrl_block = (frame == RXF_BA) || (frame == RXF_BAR);
 
+  // Keep words 3 to 5, which hold the security header
+  always_comb begin
+    sec_words_next = sec_words_q;
+    if (word.valid && (index >= WORD_INDEX_W'(SEC_WORD_FIRST)) &&
+        (index < WORD_INDEX_W'(SEC_WORD_FIRST + SEC_WORDS))) begin
+      sec_words_next[2'(index-WORD_INDEX_W'(SEC_WORD_FIRST))] = word.data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word.valid) begin
+      sec_words_q <= sec_words_next;
+    end
+  end
+
+  // Find the security header behind the MAC header
+  assign four_addr = (fields_next.frame_control[9:8] == 2'b11);
+  assign header_octets = 6'(MAC_HDR_BASE) + (four_addr ? 6'd6 : 6'd0) + (qos ? 6'd2 : 6'd0) +
+                         ((qos && fields_next.frame_control[15]) ? 6'd4 : 6'd0);
+
+  always_comb begin
+    case (header_octets)
+      6'd26:   sec_header = {sec_words_next[1][15:0], sec_words_next[0][63:16]};
+      6'd30:   sec_header = {sec_words_next[1][47:0], sec_words_next[0][63:48]};
+      6'd32:   sec_header = sec_words_next[1];
+      6'd36:   sec_header = {sec_words_next[2][31:0], sec_words_next[1][63:32]};
+      default: sec_header = sec_words_next[0];
+    endcase
+  end
+
+  assign key_id = sec_header[31:30];
+
+  // A frame to the own address takes a pairwise key even if that address has
+  // its group bit set, as a testbench address may
+  assign group_key = end_q[2].info.hdr.group && !end_q[2].info.hdr.to_us;
+
   // Pick the BSSID field by the To DS and From DS bits. A frame with both
   // set carries no BSSID, so it never matches.
   always_comb begin
@@ -229,6 +278,10 @@ module clm_rx_deagg_parse
     info_e0.fragment = fields_next.sequence_control[3:0];
     info_e0.bitmap = fields_next.bitmap;
     info_e0.bss_match = (bssid == cfg_bssid);
+    info_e0.security.data_frame = (frame_type == FC_TYPE_DATA);
+    info_e0.security.decrypt = (frame_type == FC_TYPE_DATA) && fields_next.frame_control[14];
+    info_e0.security.pn = {sec_header[63:32], sec_header[15:0]};
+    info_e0.security.header_octets = header_octets;
   end
 
   // Check the FCS over the MPDU and its own FCS
@@ -279,6 +332,7 @@ module clm_rx_deagg_parse
     end_e0.mpdu = word.valid && word.last;
     end_e0.ppdu_end = word.ppdu_end;
     end_e0.error = word.error;
+    end_e0.key_id = key_id;
     end_e0.info = info_e0;
   end
 
@@ -301,6 +355,11 @@ module clm_rx_deagg_parse
         end_q[3].info.hdr.sess_hit <= sess_hit_s2 &&
                                       (end_q[2].info.qos || (end_q[2].info.hdr.frame == RXF_BAR));
         end_q[3].info.hdr.session <= session_s2;
+        end_q[3].info.security.key_found <= group_key ||
+                                            (end_q[2].info.hdr.sta_hit && !end_q[2].key_id[1]);
+        end_q[3].info.security.key_slot <= group_key ?
+            KEY_SLOT_W'(GROUP_SLOT_BASE) + KEY_SLOT_W'(end_q[2].key_id) :
+            KEY_SLOT_W'({end_q[2].info.hdr.station, end_q[2].key_id[0]});
       end
     end
   end

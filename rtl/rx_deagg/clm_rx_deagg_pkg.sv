@@ -55,6 +55,7 @@ package clm_rx_deagg_pkg;
     logic [3:0]            fragment;
     logic [63:0]           bitmap;
     logic                  bss_match;
+    rx_security_t          security;
   } dag_mpdu_t;
 
 endpackage

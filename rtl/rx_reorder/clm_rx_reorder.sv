@@ -2,6 +2,7 @@
 
 module clm_rx_reorder
   import clm_pkg::*;
+  import clm_crypto_pkg::*;
   import clm_rx_reorder_pkg::*;
 #(
     parameter bit          SMALL_BUILD    = 1'b0,
@@ -46,7 +47,13 @@ module clm_rx_reorder
     output logic        ror_dma_release_valid,
     input  logic        dma_ror_release_ready,
     output rx_cpl_t     ror_dma_release,
-    output ror_key_t    ror_dma_release_key,
+
+    // Replay checks in release order
+    output logic           ror_cry_replay_valid,
+    input  logic           cry_ror_replay_ready,
+    output replay_req_t    ror_cry_replay,
+    input  logic           cry_ror_replay_answer_valid,
+    input  replay_answer_e cry_ror_replay_answer,
 
     // Counter events
     output ror_event_t ror_reg_event
@@ -96,6 +103,7 @@ module clm_rx_reorder
   logic           [          SESSION_W-1:0] sweep_session_q;
   logic           [           SESSIONS-1:0] valid_q;
   logic           [         SESS_GEN_W-1:0] gen_q                [    SESSIONS];
+  logic           [           SESSIONS-1:0] orphans_q;
 
   // Arbiter
   logic                                     setup_in_range;
@@ -170,6 +178,10 @@ module clm_rx_reorder
   release_entry_t                           release_in;
   release_entry_t                           release_out;
   logic                                     release_push_ready;
+  logic                                     release_out_valid;
+  logic                                     release_out_ready;
+  logic                                     release_check;
+  replay_req_t                              release_replay;
   logic           [$clog2(RELEASE_DEPTH):0] release_count;
   rx_sess_entry_t                           read_entry;
 
@@ -379,6 +391,14 @@ module clm_rx_reorder
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orphans_q <= '0;
+    end else if (write_valid_q && write_step_q.write) begin
+      orphans_q[write_session_q] <= write_step_q.state.orphans;
+    end
+  end
+
   // Session words
   clm_ram_1r1w #(
       .WIDTH($bits(session_word_t)),
@@ -417,9 +437,10 @@ module clm_rx_reorder
   assign read_forward_compute = compute_valid_q && (compute_session_q == read_session_q);
 
   always_comb begin
-    read_state.valid = valid_q[read_session_q];
-    read_state.gen   = gen_q[read_session_q];
-    read_state.word  = session_rd_word;
+    read_state.valid   = valid_q[read_session_q];
+    read_state.gen     = gen_q[read_session_q];
+    read_state.orphans = orphans_q[read_session_q];
+    read_state.word    = session_rd_word;
     if (read_forward_write) begin
       read_state = write_step_q.state;
     end else if (read_forward_last) begin
@@ -620,14 +641,38 @@ module clm_rx_reorder
       .in_valid (release_in_valid),
       .in_ready (release_push_ready),
       .in_data  (release_fifo_in),
-      .out_valid(ror_dma_release_valid),
-      .out_ready(dma_ror_release_ready),
+      .out_valid(release_out_valid),
+      .out_ready(release_out_ready),
       .out_data (release_out),
       .count    (release_count)
   );
 
-  assign ror_dma_release = release_out.cpl;
-  assign ror_dma_release_key = release_out.key;
+  // Check the PN of each decrypted MPDU against its pairwise slot and TID
+  assign release_check = release_out.key.checked && (release_out.cpl.status == RXS_OK);
+  assign release_replay = '{
+          key_slot: KEY_SLOT_W'({release_out.cpl.station, release_out.key.key_id}),
+          tid: release_out.cpl.tid,
+          key_gen: release_out.key.key_gen,
+          pn: release_out.key.pn
+      };
+
+  clm_rx_replay_lane u_replay (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .in_valid             (release_out_valid),
+      .in_ready             (release_out_ready),
+      .in_cpl               (release_out.cpl),
+      .in_check             (release_check),
+      .in_req               (release_replay),
+      .lane_cry_replay_valid(ror_cry_replay_valid),
+      .cry_lane_replay_ready(cry_ror_replay_ready),
+      .lane_cry_replay      (ror_cry_replay),
+      .cry_lane_answer_valid(cry_ror_replay_answer_valid),
+      .cry_lane_answer      (cry_ror_replay_answer),
+      .out_valid            (ror_dma_release_valid),
+      .out_ready            (dma_ror_release_ready),
+      .out_cpl              (ror_dma_release)
+  );
 
   // Count releases, hole timeouts and stale drain results
   always_ff @(posedge clk or negedge rst_n) begin

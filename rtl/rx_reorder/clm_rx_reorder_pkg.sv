@@ -33,12 +33,17 @@ package clm_rx_reorder_pkg;
     logic [STA_W-1:0]    station;
     logic [TID_W-1:0]    tid;
     logic [WIN_W:0]      win_size;
+    logic [WIN_SIZE-1:0] orphan;
+    logic [WIN_W-1:0]    orphan_from;
   } session_word_t;
 
-  // Session state in the pipeline, valid bit and setup count from flops
+  // Session state in the pipeline, valid bit, setup count and orphan flag
+  // from flops. Orphans are slots of an earlier setup whose drain result had
+  // come, released ahead of the present setup's MPDUs.
   typedef struct packed {
     logic                  valid;
     logic [SESS_GEN_W-1:0] gen;
+    logic                  orphans;
     session_word_t         word;
   } session_t;
 
@@ -74,14 +79,15 @@ package clm_rx_reorder_pkg;
     logic             flushed;
   } step_t;
 
-  // Head slot done, or empty below WinStartR
+  // An orphan left, head slot done, or empty below WinStartR
   function automatic logic releasable(input session_t state);
     logic [WIN_W-1:0] slot;
     logic [ SN_W-1:0] ahead;
     slot  = state.word.head[WIN_W-1:0];
     ahead = state.word.head - state.word.start;
-    return state.valid && ((state.word.held[slot] && state.word.done[slot]) ||
-                           (!state.word.held[slot] && (ahead > SN_W'(WIN_SIZE))));
+    return (state.orphans && (state.word.orphan != '0)) ||
+           (state.valid && ((state.word.held[slot] && state.word.done[slot]) ||
+                            (!state.word.held[slot] && (ahead > SN_W'(WIN_SIZE)))));
   endfunction
 
 endpackage

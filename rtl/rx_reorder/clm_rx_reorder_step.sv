@@ -31,6 +31,10 @@ module clm_rx_reorder_step
   logic          [ SN_W-1:0] pass_head;
   logic          [WIN_W-1:0] store_bit;
   logic                      hole_expired;
+  logic          [WIN_W-1:0] orphan_slot;
+  logic          [  WIN_W:0] orphan_offset;
+  logic          [WIN_SIZE-1:0] orphan;
+  logic          [WIN_SIZE-1:0] orphan_next;
   logic          [     15:0] hole_age;
   step_t                     result;
 
@@ -94,6 +98,12 @@ module clm_rx_reorder_step
   assign store_bit = in_window ? from_start[WIN_W-1:0] : WIN_W'(window - 1'b1);
   assign hole_age = step_now_us - word.mark_us;
 
+  // Orphan slots in SN order from the head of their setup
+  assign orphan = step_state.orphans ? word.orphan : '0;
+  assign orphan_offset = first_held(orphan, word.orphan_from);
+  assign orphan_slot = word.orphan_from + orphan_offset[WIN_W-1:0];
+  assign orphan_next = step_state.valid ? (orphan | (word.held & word.done)) : orphan;
+
   // Hole at the head with later slots held, past the session's timeout, and
   // no reception that may still report it
   assign hole_expired = step_state.valid && !step_event.hold && (word.timeout_us != '0) &&
@@ -132,6 +142,11 @@ module clm_rx_reorder_step
             result.answer = ROR_STORE;
           end
 
+          // Refuse a slot whose MPDU of an earlier setup is not yet released
+          if ((result.answer == ROR_STORE) && orphan[sn_slot]) begin
+            result.answer = ROR_REFUSE;
+          end
+
           // Store into the slot
           if (result.answer == ROR_STORE) begin
             result.state.word.bitmap[store_bit] = 1'b1;
@@ -160,11 +175,15 @@ module clm_rx_reorder_step
         end
       end
 
-      // Count setups of the session
+      // Count setups of the session, and keep the slots whose drain result
+      // has come as orphans, so that their buffers are completed
       EV_SETUP: begin
         result.state.valid = step_event.setup.valid;
         result.state.gen = step_state.gen + 1'b1;
+        result.state.orphans = (orphan_next != '0);
         result.state.word = '0;
+        result.state.word.orphan = orphan_next;
+        result.state.word.orphan_from = (orphan != '0) ? word.orphan_from : head_slot;
         result.state.word.start = step_event.setup.ssn;
         result.state.word.head = step_event.setup.ssn;
         result.state.word.mark_us = step_now_us;
@@ -187,10 +206,16 @@ module clm_rx_reorder_step
         end
       end
 
-      // Release the head, or pass empty slots below WinStartR
+      // Release an orphan first, then the head, or pass empty slots below WinStartR
       EV_RELEASE: begin
         result.slot = head_slot;
-        if (step_state.valid && word.held[head_slot] && word.done[head_slot]) begin
+        if (orphan != '0) begin
+          result.slot = orphan_slot;
+          result.release_valid = 1'b1;
+          result.state.word.orphan[orphan_slot] = 1'b0;
+          result.state.orphans = ((orphan & ~(WIN_SIZE'(1) << orphan_slot)) != '0);
+          result.write = 1'b1;
+        end else if (step_state.valid && word.held[head_slot] && word.done[head_slot]) begin
           result.release_valid = 1'b1;
           result.state.word.held[head_slot] = 1'b0;
           result.state.word.done[head_slot] = 1'b0;

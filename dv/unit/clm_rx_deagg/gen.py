@@ -76,7 +76,7 @@ class Reference:
         # Setup count that the reorder engine reports for each session
         self.gens = {0: 5, 3: 14}
 
-    def mpdu(self, data, complete, staged, single, summary):
+    def mpdu(self, data, complete, staged, single, summary, vht=False):
         length = len(data)
         self.exp["rsv"].append(length) if staged else None
         if not staged:
@@ -91,6 +91,10 @@ class Reference:
         to_us = hdr.ra == fr.mac(OWN)
         group = fr.is_group(hdr.ra)
         station = self.sta_by_addr.get(hdr.ta) if kind not in ("cts", "ack") else None
+        # An aggregated MPDU longer than its station allows counts as a bad delimiter
+        if good and vht and station is not None and length > MAX_MPDU_OCTETS[STATION_MAX[station]]:
+            good = False
+            self.events["bad_delim"] += 1
         tid = hdr.tid if kind in ("qos", "ba", "bar") else NON_QOS_TID
         qos = kind == "qos"
         session = None
@@ -234,7 +238,8 @@ class Writer:
             if start > received:
                 # The scan never reached this delimiter
                 continue
-            self.ref.mpdu(psdu[start:start + length], complete, staged, eof, summary)
+            self.ref.mpdu(psdu[start:start + length], complete, staged, eof, summary,
+                          vht=fmt == FMT_VHT)
         if error != RXEND_OK:
             self.ref.events["phy_error"] += 1
         summary["error"] = int(error != RXEND_OK or not summary["any_good"])
@@ -388,6 +393,12 @@ def main():
     mp = [qos_mpdu(6, 50, tid=2, size=1000), qos_mpdu(6, 51, tid=2, size=200),
           qos_mpdu(6, 52, tid=2, size=3900), qos_mpdu(6, 53, tid=2, size=200)]
     w.ppdu("peer_limit", FMT_VHT, fr.vht_psdu(mp), max_mpdu=MAX_MPDU_OCTETS[STATION_MAX[6]])
+
+    # Peer limit on the first MPDU, found when its FCS names the station
+    mp = [qos_mpdu(6, 60, tid=2, size=3900), qos_mpdu(6, 61, tid=2, size=200)]
+    w.ppdu("peer_limit_first", FMT_VHT, fr.vht_psdu(mp))
+    mp = [qos_mpdu(6, 62, tid=2, size=3865), qos_mpdu(6, 63, tid=2, size=200)]
+    w.ppdu("peer_limit_first_fits", FMT_VHT, fr.vht_psdu(mp))
 
     # VHT single MPDU with EOF set
     w.ppdu("vht_single", FMT_VHT, fr.vht_psdu([qos_mpdu(1, 125)]) + fr.EOF_DELIMITER * 2)

@@ -19,6 +19,8 @@ package ror_model_pkg;
     int          buf_index;
     int          length;
     rx_status_e  status;
+    bit          checked;
+    bit          key_id;
     logic [47:0] pn;
     logic [3:0]  key_gen;
   } record_t;
@@ -39,6 +41,9 @@ package ror_model_pkg;
     bit          released_any;
     int          released_last;
     int          gen;
+    bit          orphan[WINDOW];
+    record_t     orphan_record[WINDOW];
+    int          orphan_from;
   } session_t;
 
   typedef struct {
@@ -66,6 +71,7 @@ package ror_model_pkg;
       foreach (sessions[s]) begin
         sessions[s].valid = 0;
         sessions[s].gen = 0;
+        foreach (sessions[s].orphan[k]) sessions[s].orphan[k] = 0;
       end
     endfunction
 
@@ -104,7 +110,24 @@ package ror_model_pkg;
       ) < HALF;
     endfunction
 
+    function bit any_orphan(int s);
+      foreach (sessions[s].orphan[k]) begin
+        if (sessions[s].orphan[k]) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Slots of the ended setup whose drain result came are released first
     function void setup(int s, rx_sess_entry_t entry, int now);
+      if (sessions[s].valid) begin
+        if (!any_orphan(s)) sessions[s].orphan_from = sessions[s].head % WINDOW;
+        foreach (sessions[s].slot_state[k]) begin
+          if (sessions[s].slot_state[k] == SLOT_DONE) begin
+            sessions[s].orphan[k] = 1;
+            sessions[s].orphan_record[k] = sessions[s].slot_record[k];
+          end
+        end
+      end
       sessions[s].valid = entry.valid;
       sessions[s].gen = (sessions[s].gen + 1) % 16;
       sessions[s].win = (entry.win_size == 0) ? 1 : (entry.win_size > WINDOW) ? WINDOW :
@@ -138,6 +161,7 @@ package ror_model_pkg;
       if ((distance < sessions[s].win) && sessions[s].acked[sn]) return ROR_DUPLICATE;
       // Slots are indexed modulo 64 whatever the window, so the head limit stays at 64
       if (sn_diff(sn, sessions[s].head) >= WINDOW) return ROR_REFUSE;
+      if (sessions[s].orphan[sn%WINDOW]) return ROR_REFUSE;
       if (!commit) return ROR_STORE;
 
       slot = sn % WINDOW;
@@ -175,6 +199,17 @@ package ror_model_pkg;
     // One release step: release the head, or pass empty slots up to WinStartR
     function bit release_step(int s, int now, output release_t out);
       int slot;
+      for (int k = 0; k < WINDOW; k++) begin
+        slot = (sessions[s].orphan_from + k) % WINDOW;
+        if (sessions[s].orphan[slot]) begin
+          out.session = s;
+          out.station = sessions[s].station;
+          out.tid = sessions[s].tid;
+          out.record = sessions[s].orphan_record[slot];
+          sessions[s].orphan[slot] = 0;
+          return 1;
+        end
+      end
       if (!sessions[s].valid) return 0;
       slot = sessions[s].head % WINDOW;
       if (sessions[s].slot_state[slot] == SLOT_DONE) begin
@@ -245,6 +280,7 @@ package ror_model_pkg;
 
     function bit releasable(int s);
       int slot;
+      if (any_orphan(s)) return 1;
       if (!sessions[s].valid) return 0;
       slot = sessions[s].head % WINDOW;
       return (sessions[s].slot_state[slot] == SLOT_DONE) ||

@@ -5,6 +5,7 @@ module tb_clm_rx_reorder #(
 );
 
   import clm_pkg::*;
+  import clm_crypto_pkg::*;
   import clm_rx_reorder_pkg::*;
   import ror_model_pkg::*;
 
@@ -46,7 +47,11 @@ module tb_clm_rx_reorder #(
   logic                          ror_dma_release_valid;
   logic                          dma_ror_release_ready;
   rx_cpl_t                       ror_dma_release;
-  ror_key_t                      ror_dma_release_key;
+  logic                          ror_cry_replay_valid;
+  logic                          cry_ror_replay_ready;
+  replay_req_t                   ror_cry_replay;
+  logic                          cry_ror_replay_answer_valid;
+  replay_answer_e                cry_ror_replay_answer;
 
   clm_rx_reorder #(
       .SMALL_BUILD   (SMALL_BUILD),
@@ -79,7 +84,11 @@ module tb_clm_rx_reorder #(
       .ror_dma_release_valid (ror_dma_release_valid),
       .dma_ror_release_ready (dma_ror_release_ready),
       .ror_dma_release       (ror_dma_release),
-      .ror_dma_release_key   (ror_dma_release_key),
+      .ror_cry_replay_valid       (ror_cry_replay_valid),
+      .cry_ror_replay_ready       (cry_ror_replay_ready),
+      .ror_cry_replay             (ror_cry_replay),
+      .cry_ror_replay_answer_valid(cry_ror_replay_answer_valid),
+      .cry_ror_replay_answer      (cry_ror_replay_answer),
       .ror_reg_event         (ror_reg_event)
   );
 
@@ -130,6 +139,17 @@ module tb_clm_rx_reorder #(
   int             ready_percent;
   int             setup_wait_max;
   int             setup_wait;
+
+  // Replay counters of the crypto unit, one copy answering the port and one
+  // checking releases, both keyed by slot x 16 + TID
+  logic    [47:0] answer_counter   [int];
+  logic    [47:0] expect_counter   [int];
+  logic    [47:0] drain_pn         [int];
+  replay_req_t    replay_seen      [$];
+  logic           replay_stage_valid;
+  replay_answer_e replay_stage;
+  int             replay_checks;
+  int             replay_counts    [3];
 
   // Clock, watchdog
   initial begin
@@ -209,6 +229,8 @@ module tb_clm_rx_reorder #(
           record.buf_index = dut.grant_event.record.buf_index;
           record.length = dut.grant_event.record.length;
           record.status = dut.grant_event.record.status;
+          record.checked = dut.grant_event.record.key.checked;
+          record.key_id = dut.grant_event.record.key.key_id;
           record.pn = dut.grant_event.record.key.pn;
           record.key_gen = dut.grant_event.record.key.key_gen;
           if (model.drain(s, record, int'(dut.grant_event.gen))) begin
@@ -258,6 +280,7 @@ module tb_clm_rx_reorder #(
     answer_t  a;
     ba_t      b;
     release_t r;
+    rx_status_e status;
     if (rst_n) begin
       if (ror_dag_answer_valid) begin
         if (expect_answers.size() == 0) begin
@@ -327,15 +350,17 @@ module tb_clm_rx_reorder #(
           check(0, "release the model did not make");
         end else begin
           r = expect_releases.pop_front();
+          status = r.record.status;
+          if (r.record.checked && (r.record.status == RXS_OK)) begin
+            status = expect_replay(r);
+          end
           check(
               (int'(ror_dma_release.sn) == r.record.sn) &&
                 (int'(ror_dma_release.buf_index) == r.record.buf_index) &&
                 (int'(ror_dma_release.length) == r.record.length) &&
-                (ror_dma_release.status == r.record.status) &&
+                (ror_dma_release.status == status) &&
                 (int'(ror_dma_release.station) == r.station) &&
-                (int'(ror_dma_release.tid) == r.tid) && ror_dma_release.in_session &&
-                (ror_dma_release_key.pn == r.record.pn) &&
-                (ror_dma_release_key.key_gen == r.record.key_gen),
+                (int'(ror_dma_release.tid) == r.tid) && ror_dma_release.in_session,
               $sformatf(
               "release SN %0d buffer %0d, model session %0d SN %0d buffer %0d",
               ror_dma_release.sn,
@@ -350,9 +375,75 @@ module tb_clm_rx_reorder #(
     end
   end
 
-  // Drain model: report each stored MPDU after a delay, in commit order
+  // Generation of a key slot as the crypto model holds it
+  function automatic logic [3:0] slot_gen(int slot);
+    return 4'((slot * 7 + 3) % 16);
+  endfunction
+
+  function automatic int counter_key(int slot, int tid);
+    return slot * 16 + tid;
+  endfunction
+
+  // Answer a replay check as the crypto unit does
+  function automatic replay_answer_e replay_answer(ref logic [47:0] counter[int], input int slot,
+                                                   input int tid, input logic [3:0] gen,
+                                                   input logic [47:0] pn);
+    int key;
+    key = counter_key(slot, tid);
+    if (!counter.exists(key)) counter[key] = '0;
+    if (gen != slot_gen(slot)) return REPLAY_KEY_OLD;
+    if (pn <= counter[key]) return REPLAY_REPLAY;
+    counter[key] = pn;
+    return REPLAY_PASS;
+  endfunction
+
+  // Expected status of a decrypted release, and the check the engine asked for it
+  function automatic rx_status_e expect_replay(release_t r);
+    replay_req_t    req;
+    replay_answer_e answer;
+    int             slot;
+    slot = 2 * r.station + int'(r.record.key_id);
+    if (replay_seen.size() == 0) begin
+      check(0, $sformatf("SN %0d released without a replay check", r.record.sn));
+      return r.record.status;
+    end
+    req = replay_seen.pop_front();
+    check((int'(req.key_slot) == slot) && (int'(req.tid) == r.tid) && (req.pn == r.record.pn) &&
+            (req.key_gen == r.record.key_gen),
+          $sformatf("replay check slot %0d TID %0d PN %h for SN %0d, model slot %0d PN %h",
+                    req.key_slot, req.tid, req.pn, r.record.sn, slot, r.record.pn));
+    answer = replay_answer(expect_counter, slot, r.tid, r.record.key_gen, r.record.pn);
+    replay_counts[int'(answer)]++;
+    case (answer)
+      REPLAY_REPLAY:  return RXS_REPLAY;
+      REPLAY_KEY_OLD: return RXS_KEY_OLD;
+      default:        return r.record.status;
+    endcase
+  endfunction
+
+  // Crypto model of the replay port, answering two cycles after each check
+  always @(posedge clk) begin
+    cry_ror_replay_answer_valid <= replay_stage_valid;
+    cry_ror_replay_answer <= replay_stage;
+    replay_stage_valid <= 1'b0;
+    if (rst_n && ror_cry_replay_valid && cry_ror_replay_ready) begin
+      replay_seen.push_back(ror_cry_replay);
+      replay_checks++;
+      replay_stage_valid <= 1'b1;
+      replay_stage <= replay_answer(answer_counter, int'(ror_cry_replay.key_slot),
+                                    int'(ror_cry_replay.tid), ror_cry_replay.key_gen,
+                                    ror_cry_replay.pn);
+    end
+    cry_ror_replay_ready <= ($urandom_range(0, 99) < 80);
+  end
+
+  // Drain model: report each stored MPDU after a delay, in commit order. Most
+  // good MPDUs are decrypted; their PNs rise per slot and TID, with some
+  // replayed and some under an old generation.
   function automatic void schedule_drain(int s, int sn, int gen);
     drain_t d;
+    int     slot;
+    int     key;
     d.due = cycle + 4 + $urandom_range(0, 60);
     if (drains.size() != 0 && drains[$].due > d.due) d.due = drains[$].due;
     d.session = s;
@@ -361,8 +452,15 @@ module tb_clm_rx_reorder #(
     d.record.buf_index = next_buffer;
     d.record.length = 40 + $urandom_range(0, 1400);
     d.record.status = ($urandom_range(0, 19) == 0) ? RXS_MIC : RXS_OK;
-    d.record.pn = {$urandom(), 16'($urandom())};
-    d.record.key_gen = 4'($urandom());
+    d.record.checked = (d.record.status == RXS_OK) && ($urandom_range(0, 4) != 0);
+    d.record.key_id = 1'($urandom());
+    slot = 2 * model.sessions[s].station + int'(d.record.key_id);
+    key = counter_key(slot, model.sessions[s].tid);
+    if (!drain_pn.exists(key)) drain_pn[key] = 48'd1000;
+    drain_pn[key] = drain_pn[key] + 48'($urandom_range(1, 3));
+    d.record.pn = ($urandom_range(0, 11) == 0) ? drain_pn[key] - 48'($urandom_range(0, 6)) :
+        drain_pn[key];
+    d.record.key_gen = ($urandom_range(0, 15) == 0) ? slot_gen(slot) + 4'd1 : slot_gen(slot);
     next_buffer = (next_buffer + 1) % 65536;
     drains.push_back(d);
   endfunction
@@ -384,6 +482,8 @@ module tb_clm_rx_reorder #(
       dma_ror_result.length <= MPDU_LEN_W'(d.record.length);
       dma_ror_result.status <= d.record.status;
       dma_ror_result.session_gen <= SESS_GEN_W'(d.gen);
+      dma_ror_result_key.checked <= d.record.checked;
+      dma_ror_result_key.key_id <= d.record.key_id;
       dma_ror_result_key.pn <= d.record.pn;
       dma_ror_result_key.key_gen <= d.record.key_gen;
     end
@@ -537,6 +637,11 @@ module tb_clm_rx_reorder #(
     expect_stale.delete();
     drains.delete();
     hold_drain.delete();
+    replay_checks -= replay_seen.size();
+    replay_seen.delete();
+    answer_counter.delete();
+    expect_counter.delete();
+    drain_pn.delete();
     model.reset();
     rst_n <= 1'b1;
     @(posedge clk);
@@ -957,6 +1062,13 @@ module tb_clm_rx_reorder #(
     dma_ror_result = '0;
     dma_ror_result_key = '0;
     dma_ror_release_ready = 1'b1;
+    cry_ror_replay_ready = 1'b1;
+    cry_ror_replay_answer_valid = 1'b0;
+    cry_ror_replay_answer = REPLAY_PASS;
+    replay_stage_valid = 1'b0;
+    replay_stage = REPLAY_PASS;
+    replay_checks = 0;
+    replay_counts = '{0, 0, 0};
     model = new(SESSIONS);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1000,6 +1112,12 @@ module tb_clm_rx_reorder #(
                released_count, errors + model.error_count);
     end
 
+    check(replay_checks == replay_counts[0] + replay_counts[1] + replay_counts[2], $sformatf(
+          "%0d replay checks for %0d decrypted releases", replay_checks,
+          replay_counts[0] + replay_counts[1] + replay_counts[2]));
+    $display("replay checks: %0d passed, %0d replayed, %0d old key", replay_counts[0],
+             replay_counts[1], replay_counts[2]);
+    check((replay_counts[1] != 0) && (replay_counts[2] != 0), "no replay or no old key was seen");
     if (errors + model.error_count == 0) begin
       $display("PASS tb_clm_rx_reorder, %s: %0d answers, %0d releases, %0d flushed, %0d table reads",
                BUILD_NAME, answered_count, released_count, stale_count, reads_seen);
