@@ -32,6 +32,9 @@ module clm_dma_chk
     input logic      [5:0] reads_in_flight,
     input logic            free_valid,
     input logic            free_ready,
+    input logic            ring_cpl_valid,
+    input logic            ring_cpl_ready,
+    input rx_cpl_t         ring_cpl,
     input logic      [7:0] never_refused,
     input logic      [7:0] port_ready,
     input logic            drain_final_word,
@@ -147,6 +150,13 @@ module clm_dma_chk
   ));
 
   // Staging handshake
+  // A failed buffer entry's completion holds until the completion ring takes it
+  a_ring_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_cpl_valid && !ring_cpl_ready |=> ring_cpl_valid && $stable(
+      ring_cpl
+  ));
+
   a_stage_known :
   assert property (@(posedge clk) disable iff (!rst_n) stg_dma_rx_valid |-> !$isunknown(
       dma_stg_rx_ready
@@ -183,6 +193,9 @@ bind clm_dma clm_dma_chk u_dma_chk (
     .reads_in_flight(reads_in_flight),
     .free_valid(free_valid),
     .free_ready(free_ready),
+    .ring_cpl_valid(ring_cpl_valid),
+    .ring_cpl_ready(ring_cpl_ready),
+    .ring_cpl(ring_cpl),
     .never_refused({
       !u_desc.u_land.read_valid_q || u_desc.u_land.out_fifo_ready,
       !u_data.u_land.read_valid_q || u_data.u_land.out_fifo_ready,
@@ -190,11 +203,11 @@ bind clm_dma clm_dma_chk u_dma_chk (
       !u_drain.axi_drain_b_valid || u_drain.b_in_ready,
       !u_tx_cpl.axi_cpl_b_valid || (u_tx_cpl.side_valid && u_tx_cpl.done_in_ready),
       !u_rx_cpl.axi_cpl_b_valid || (u_rx_cpl.side_valid && u_rx_cpl.done_in_ready),
-      !u_rxbuf.land_ok || u_rxbuf.fifo_in_ready,
+      !u_rxbuf.axi_rxbuf_r_valid || u_rxbuf.fifo_in_ready,
       !u_drain.drain_rxbuf_ready || u_drain.rxbuf_drain_valid
     }),
     .drain_final_word(u_drain.final_word),
-    .drain_data_word(u_drain.take_word && (u_drain.state_q == 2'd1)),
+    .drain_data_word(u_drain.read_data_take),
     .stg_dma_rx_last(stg_dma_rx_last),
     .cpl_halted({u_rx_cpl.halted_q, u_tx_cpl.halted_q}),
     .cpl_take({u_rx_cpl.take, u_tx_cpl.take}),

@@ -29,8 +29,8 @@ module clm_regs_chk
     input logic             reg_dma_tbl_rd_valid,
     input logic             dma_reg_tbl_rd_ready,
     input logic             mac_host_irq,
-    input logic      [ 5:0] irq_raw_q,
-    input logic      [ 5:0] irq_mask_q,
+    input logic      [ 5:0] irq_raw,
+    input logic      [ 5:0] irq_mask,
     input logic             stg_reg_log_valid,
     input logic             reg_stg_log_ready,
     input logic             ecc_log_read,
@@ -134,7 +134,7 @@ module clm_regs_chk
   // Raise the interrupt one cycle after an enabled status bit
   a_irq_follows :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 mac_host_irq == $past(
-      |(irq_raw_q & irq_mask_q)
+      |(irq_raw & irq_mask)
   ));
 
   // Take log records only out of reset and into an empty head

@@ -30,6 +30,8 @@ module clm_dma
     output logic           [DMA_EV_W-1:0] dma_reg_event,
     output logic           [  RING_W-1:0] dma_reg_err_ring,
     output dma_err_event_t                dma_reg_err_event,
+    output logic                          dma_reg_cnt_rx_valid,
+    output cnt_rx_event_t                 dma_reg_cnt_rx,
 
     // Channel access
     output logic         dma_ca_qevent_valid,
@@ -67,9 +69,25 @@ module clm_dma
     input  logic                  stg_dma_rx_last,
     input  logic                  stg_dma_rx_error,
 
+    // Receive engine of the crypto unit and replay checks, for the drain
+    output logic                           dma_cry_rx_valid,
+    input  logic                           cry_dma_rx_ready,
+    output clm_crypto_pkg::cry_in_t        dma_cry_rx,
+    input  logic                           cry_dma_rx_valid,
+    output logic                           dma_cry_rx_ready,
+    input  clm_crypto_pkg::cry_out_t       cry_dma_rx,
+    output logic                 [STA_W-1:0] dma_cry_key_station,
+    input  logic                 [      1:0] cry_dma_key_valid,
+    output logic                           dma_cry_replay_valid,
+    input  logic                           cry_dma_replay_ready,
+    output clm_crypto_pkg::replay_req_t    dma_cry_replay,
+    input  logic                           cry_dma_replay_answer_valid,
+    input  clm_crypto_pkg::replay_answer_e cry_dma_replay_answer,
+
     // Receive reorder engine
     output logic        dma_ror_result_valid,
     output ror_result_t dma_ror_result,
+    output ror_key_t    dma_ror_result_key,
     input  logic        ror_dma_release_valid,
     output logic        dma_ror_release_ready,
     input  rx_cpl_t     ror_dma_release,
@@ -152,7 +170,11 @@ module clm_dma
   logic                                            rx_cpl_written;
   logic                                            rx_cpl_error;
   logic                                            rx_pick_release_q;
+  logic                                            rx_take_ring;
   logic                                            rx_take_release;
+  logic                                            ring_cpl_valid;
+  logic                                            ring_cpl_ready;
+  rx_cpl_t                                         ring_cpl;
   logic                                            drain_cpl_valid;
   logic                                            drain_cpl_ready;
   rx_cpl_t                                         drain_cpl;
@@ -366,6 +388,9 @@ module clm_dma
       .drain_rxbuf_ready(free_ready),
       .rxbuf_drain_addr(free_addr),
       .rxbuf_drain_index(free_index),
+      .rxbuf_cpl_valid(ring_cpl_valid),
+      .cpl_rxbuf_ready(ring_cpl_ready),
+      .rxbuf_cpl(ring_cpl),
       .rxbuf_top_error(rxbuf_error)
   );
 
@@ -384,6 +409,19 @@ module clm_dma
       .drain_rxbuf_ready(free_ready),
       .rxbuf_drain_addr(free_addr),
       .rxbuf_drain_index(free_index),
+      .dma_cry_rx_valid(dma_cry_rx_valid),
+      .cry_dma_rx_ready(cry_dma_rx_ready),
+      .dma_cry_rx(dma_cry_rx),
+      .cry_dma_rx_valid(cry_dma_rx_valid),
+      .dma_cry_rx_ready(dma_cry_rx_ready),
+      .cry_dma_rx(cry_dma_rx),
+      .dma_cry_key_station(dma_cry_key_station),
+      .cry_dma_key_valid(cry_dma_key_valid),
+      .dma_cry_replay_valid(dma_cry_replay_valid),
+      .cry_dma_replay_ready(cry_dma_replay_ready),
+      .dma_cry_replay(dma_cry_replay),
+      .cry_dma_replay_answer_valid(cry_dma_replay_answer_valid),
+      .cry_dma_replay_answer(cry_dma_replay_answer),
       .drain_axi_aw_valid(write_aw_valid[CLIENT_RX_DATA]),
       .axi_drain_aw_ready(write_aw_ready[CLIENT_RX_DATA]),
       .drain_axi_aw_addr(write_aw_addr[CLIENT_RX_DATA]),
@@ -395,6 +433,7 @@ module clm_dma
       .axi_drain_b_error(write_b_error),
       .dma_ror_result_valid(dma_ror_result_valid),
       .dma_ror_result(dma_ror_result),
+      .dma_ror_result_key(dma_ror_result_key),
       .drain_rxcpl_valid(drain_cpl_valid),
       .rxcpl_drain_ready(drain_cpl_ready),
       .drain_rxcpl(drain_cpl),
@@ -449,20 +488,34 @@ module clm_dma
       .cpl_top_error(tx_cpl_error)
   );
 
-  // Share the receive completion ring between releases and drained MPDUs
-  assign rx_take_release = release_valid && (rx_pick_release_q || !drain_cpl_valid);
-  assign rx_cpl_valid = release_valid || drain_cpl_valid;
-  assign rx_cpl_data = rx_take_release ? ror_dma_release : drain_cpl;
+  // Share the receive completion ring between failed buffer entries, releases
+  // and drained MPDUs. Failed entries go first, because they hold up the free
+  // buffers behind them.
+  assign rx_take_ring = ring_cpl_valid;
+  assign rx_take_release = !rx_take_ring && release_valid
+                           && (rx_pick_release_q || !drain_cpl_valid);
+  assign rx_cpl_valid = ring_cpl_valid || release_valid || drain_cpl_valid;
+  assign rx_cpl_data = rx_take_ring ? ring_cpl : rx_take_release ? ror_dma_release : drain_cpl;
+  assign ring_cpl_ready = rx_take_ring && rx_cpl_ready;
   assign dma_ror_release_ready = rx_take_release && rx_cpl_ready;
-  assign drain_cpl_ready = !rx_take_release && rx_cpl_ready;
+  assign drain_cpl_ready = !rx_take_ring && !rx_take_release && rx_cpl_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_pick_release_q <= 1'b0;
-    end else if (rx_cpl_valid && rx_cpl_ready) begin
+    end else if (rx_cpl_valid && rx_cpl_ready && !rx_take_ring) begin
       rx_pick_release_q <= !rx_take_release;
     end
   end
+
+  // Count every receive completion whose station is known, in session or not
+  assign dma_reg_cnt_rx_valid = rx_cpl_valid && rx_cpl_ready
+                                && (rx_cpl_data.in_session || rx_cpl_data.station_known);
+  assign dma_reg_cnt_rx = '{
+          station: rx_cpl_data.station,
+          status: rx_cpl_data.status,
+          octets: rx_cpl_data.length
+      };
 
   clm_dma_cpl_wr #(
       .PHASE_BIT(RX_CPL_PHASE_BIT),
@@ -560,6 +613,8 @@ module clm_dma
       };
       if (desc_error) begin
         dma_reg_err_ring <= desc_error_ring;
+      end else if (rxbuf_error) begin
+        dma_reg_err_ring <= RING_RX_BUF;
       end
     end
   end

@@ -134,6 +134,8 @@ module clm_dma_ring
   logic           [RING_INDEX_W-1:0] avail_s1;
   logic           [             3:0] count_s1;
   logic           [RING_INDEX_W-1:0] consumer_step_s1;
+  logic           [RING_INDEX_W-1:0] fetch_start_s1;
+  logic                              fetch_held_s1;
   logic                              work_old_s1;
   logic                              work_new_s1;
   logic                              next_valid_s1;
@@ -276,9 +278,16 @@ module clm_dma_ring
 
   assign head_done_s1 = done_merged_s1[head_slot_s1];
   assign step_more_s1 = head_done_s1 && done_merged_s1[head_slot_s1+1'b1];
-  assign work_old_s1 = valid_s1 && !halted_s1 && (avail_s1 != '0);
+  assign work_old_s1 = valid_s1 && !halted_s1 && (session_ring_s1 ? (avail_s1 != '0) :
+                                                    (word_s1.producer != word_s1.consumer));
   assign setup_entry_s1 = ring_entry_t'(data_s1[$bits(ring_entry_t)-1:0]);
   assign session_entry_s1 = tx_sess_entry_t'(data_s1[$bits(tx_sess_entry_t)-1:0]);
+
+  // Hold a category ring fetch that does not start at the consumer index. The transmit
+  // scoreboard keeps one MPDU of a category ring at a time, so its next MPDU is planned only
+  // once the completion of the one before has been written.
+  assign fetch_start_s1 = fetch_s1.refetch ? fetch_s1.index : word_s1.fetch;
+  assign fetch_held_s1 = !session_ring_s1 && (fetch_start_s1 != word_s1.consumer);
 
   // Clip a new fetch to the descriptors the host has posted
   always_comb begin
@@ -289,7 +298,7 @@ module clm_dma_ring
     end else begin
       count_s1 = fetch_s1.count;
     end
-    if (!valid_s1 || halted_s1) begin
+    if (!valid_s1 || halted_s1 || fetch_held_s1) begin
       count_s1 = '0;
     end
   end
@@ -354,7 +363,10 @@ module clm_dma_ring
     ram_wr_data = next_word_s1;
   end
 
-  assign work_new_s1 = next_valid_s1 && !next_halted_s1 && (next_word_s1.producer != next_word_s1.fetch);
+  // A category ring has work until every posted descriptor is completed
+  assign work_new_s1 = next_valid_s1 && !next_halted_s1 &&
+                       (session_ring_s1 ? (next_word_s1.producer != next_word_s1.fetch) :
+                                          (next_word_s1.producer != next_word_s1.consumer));
 
   // Queue another step while the MPDU after the consumer is also done
   assign step_push = op_valid_s1 && ((op_s1 == OP_DONE) || (op_s1 == OP_STEP)) && valid_s1 &&
@@ -433,12 +445,14 @@ module clm_dma_ring
     end
   end
 
-  // Report queues that gain or lose descriptors
+  // Report queues that gain or lose descriptors. A completion on a category ring that leaves
+  // descriptors behind reports again, so that a queue dropped while its fetch was held is listed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dma_ca_qevent_valid <= 1'b0;
     end else begin
-      dma_ca_qevent_valid <= op_valid_s1 && is_tx_s1 && (work_old_s1 != work_new_s1);
+      dma_ca_qevent_valid <= op_valid_s1 && is_tx_s1 && ((work_old_s1 != work_new_s1) ||
+                             ((op_s1 == OP_DONE) && !session_ring_s1 && work_new_s1));
     end
   end
 

@@ -36,17 +36,22 @@ module clm_dma_rxbuf
     output logic [AXI_ADDR_W-1:0] rxbuf_drain_addr,
     output logic [          15:0] rxbuf_drain_index,
 
+    // Completions of entries whose read failed
+    output logic    rxbuf_cpl_valid,
+    input  logic    cpl_rxbuf_ready,
+    output rx_cpl_t rxbuf_cpl,
+
     // Error event
     output logic rxbuf_top_error
 );
 
   localparam int unsigned COUNT_W = $clog2(FREE_DEPTH) + 1;
-  localparam int unsigned ENTRY_W = AXI_ADDR_W + 16;
+  localparam int unsigned ENTRY_W = 1 + AXI_ADDR_W + 16;
 
   ring_entry_t                      ring_q;
-  logic                             halted_q;
   logic          [RING_INDEX_W-1:0] producer_q;
   logic          [RING_INDEX_W-1:0] fetch_q;
+  logic          [RING_INDEX_W-1:0] land_q;
   logic          [RING_INDEX_W-1:0] consumer_q;
   logic          [RING_INDEX_W-1:0] avail;
   logic          [             4:0] to_boundary;
@@ -61,6 +66,9 @@ module clm_dma_rxbuf
   logic                             land_bad;
   logic                             fifo_in_ready;
   logic                             pop;
+  logic                             head_valid;
+  logic                             head_bad;
+  logic          [     ENTRY_W-1:0] fifo_in;
   logic          [     ENTRY_W-1:0] fifo_out;
   logic          [     COUNT_W-1:0] fifo_count;
 
@@ -70,16 +78,16 @@ module clm_dma_rxbuf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_q <= '0;
-      halted_q <= 1'b0;
       producer_q <= '0;
       fetch_q <= '0;
+      land_q <= '0;
       consumer_q <= '0;
     end else begin
       if (top_rxbuf_setup_valid) begin
         ring_q <= top_rxbuf_setup;
-        halted_q <= 1'b0;
         producer_q <= '0;
         fetch_q <= '0;
+        land_q <= '0;
         consumer_q <= '0;
       end else begin
         if (top_rxbuf_doorbell_valid) begin
@@ -88,8 +96,8 @@ module clm_dma_rxbuf
         if (burst_take) begin
           fetch_q <= fetch_q + RING_INDEX_W'(burst_count);
         end
-        if (land_bad) begin
-          halted_q <= 1'b1;
+        if (axi_rxbuf_r_valid) begin
+          land_q <= land_q + 1'b1;
         end
         if (pop) begin
           consumer_q <= consumer_q + 1'b1;
@@ -103,7 +111,6 @@ module clm_dma_rxbuf
     rxbuf_top_state.ring = ring_q;
     rxbuf_top_state.host_index = producer_q;
     rxbuf_top_state.hw_index = consumer_q;
-    rxbuf_top_state.halted = halted_q;
   end
 
   // Read up to 16 entries, never past a 256-octet boundary or the ring end
@@ -111,16 +118,20 @@ module clm_dma_rxbuf
   assign to_boundary = 5'd16 - 5'(fetch_q[3:0]);
   assign burst_count = (avail < RING_INDEX_W'(to_boundary)) ? 5'(avail) : to_boundary;
 
-  assign rxbuf_axi_ar_valid = ring_q.valid && !halted_q && (avail != '0)
+  assign rxbuf_axi_ar_valid = ring_q.valid && (avail != '0)
                               && (32'(burst_count) <= FREE_DEPTH - 32'(used_q));
   assign rxbuf_axi_ar_addr = ring_q.base + {(AXI_ADDR_W - 4)'(fetch_q & mask), 4'd0};
   assign rxbuf_axi_ar_len = 8'(burst_count - 5'd1);
   assign burst_take = rxbuf_axi_ar_valid && axi_rxbuf_ar_ready;
 
-  // Keep good entries, drop failed ones and halt the ring
+  // Keep entries in ring order. A failed entry keeps its slot number, so its
+  // completion can name the slot in place of the buffer.
   assign landed = rx_buf_entry_t'(axi_rxbuf_r.data);
   assign land_ok = axi_rxbuf_r_valid && (axi_rxbuf_r.resp == AXI_RESP_OKAY);
   assign land_bad = axi_rxbuf_r_valid && (axi_rxbuf_r.resp != AXI_RESP_OKAY);
+  assign fifo_in = land_bad ? {1'b1, AXI_ADDR_W'(0), 16'(land_q & mask)}
+                            : {1'b0, landed.addr_high[7:0], landed.addr_low[31:4], 4'd0,
+                               landed.buf_index};
 
   clm_fifo #(
       .WIDTH(ENTRY_W),
@@ -128,18 +139,28 @@ module clm_dma_rxbuf
   ) u_free (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(land_ok),
+      .in_valid(axi_rxbuf_r_valid),
       .in_ready(fifo_in_ready),
-      .in_data({landed.addr_high[7:0], landed.addr_low[31:4], 4'd0, landed.buf_index}),
-      .out_valid(rxbuf_drain_valid),
-      .out_ready(drain_rxbuf_ready),
+      .in_data(fifo_in),
+      .out_valid(head_valid),
+      .out_ready(pop),
       .out_data(fifo_out),
       .count(fifo_count)
   );
 
-  assign rxbuf_drain_addr = fifo_out[ENTRY_W-1:16];
+  // Hand good entries to the drain and complete failed ones
+  assign head_bad = fifo_out[ENTRY_W-1];
+  assign rxbuf_drain_valid = head_valid && !head_bad;
+  assign rxbuf_drain_addr = fifo_out[ENTRY_W-2:16];
   assign rxbuf_drain_index = fifo_out[15:0];
-  assign pop = rxbuf_drain_valid && drain_rxbuf_ready;
+  assign rxbuf_cpl_valid = head_valid && head_bad;
+  assign pop = (rxbuf_drain_valid && drain_rxbuf_ready) || (rxbuf_cpl_valid && cpl_rxbuf_ready);
+
+  always_comb begin
+    rxbuf_cpl = '0;
+    rxbuf_cpl.buf_index = fifo_out[15:0];
+    rxbuf_cpl.status = RXS_RING_ERR;
+  end
 
   // Count reserved slots and buffers free for the deaggregator
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,9 +169,9 @@ module clm_dma_rxbuf
       free_q <= '0;
       rxbuf_top_error <= 1'b0;
     end else begin
-      used_q <= used_q + (burst_take ? COUNT_W'(burst_count) : '0) - COUNT_W'(pop) - COUNT_W'(land_bad);
+      used_q <= used_q + (burst_take ? COUNT_W'(burst_count) : '0) - COUNT_W'(pop);
       free_q <= free_q + COUNT_W'(land_ok) + COUNT_W'(dag_dma_buf_return) - COUNT_W'(dag_dma_buf_take);
-      rxbuf_top_error <= land_bad && !halted_q;
+      rxbuf_top_error <= land_bad;
     end
   end
 

@@ -2,6 +2,7 @@
 
 module clm_regs
   import clm_pkg::*;
+  import clm_regs_pkg::*;
 #(
     parameter bit SMALL_BUILD = 1'b0
 ) (
@@ -92,8 +93,8 @@ module clm_regs
     // Counter events
     input logic           tba_reg_cnt_tx_valid,
     input cnt_tx_event_t  tba_reg_cnt_tx,
-    input logic           ror_reg_cnt_rx_valid,
-    input cnt_rx_event_t  ror_reg_cnt_rx,
+    input logic           dma_reg_cnt_rx_valid,
+    input cnt_rx_event_t  dma_reg_cnt_rx,
     input cnt_ac_event_t  ca_reg_cnt_ac,
     input cnt_err_event_t top_reg_cnt_err,
 
@@ -113,117 +114,14 @@ module clm_regs
     output logic mac_host_irq
 );
 
-  // Register offsets
-  localparam logic [REG_ADDR_W-1:0] ADDR_ID = 16'h0000;
-  localparam logic [REG_ADDR_W-1:0] ADDR_VERSION = 16'h0004;
-  localparam logic [REG_ADDR_W-1:0] ADDR_BUILD = 16'h0008;
-  localparam logic [REG_ADDR_W-1:0] ADDR_OWN_ADDR_LO = 16'h0100;
-  localparam logic [REG_ADDR_W-1:0] ADDR_OWN_ADDR_HI = 16'h0104;
-  localparam logic [REG_ADDR_W-1:0] ADDR_BSSID_LO = 16'h0108;
-  localparam logic [REG_ADDR_W-1:0] ADDR_BSSID_HI = 16'h010C;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CTRL = 16'h0110;
-  localparam logic [REG_ADDR_W-1:0] ADDR_BASIC_RATES = 16'h0114;
-  localparam logic [REG_ADDR_W-1:0] ADDR_RTS_THRESHOLD = 16'h0118;
-  localparam logic [REG_ADDR_W-1:0] ADDR_RETRY_LIMIT = 16'h011C;
-  localparam logic [REG_ADDR_W-1:0] ADDR_MAX_MPDUS = 16'h0120;
-  localparam logic [REG_ADDR_W-1:0] ADDR_ACK_TIMEOUT = 16'h0124;
-  localparam logic [REG_ADDR_W-1:0] ADDR_BA_TIMEOUT = 16'h0128;
-  localparam logic [REG_ADDR_W-1:0] ADDR_BAR_TIMEOUT = 16'h012C;
-  localparam logic [REG_ADDR_W-1:0] ADDR_EIFS = 16'h0130;
-  localparam logic [REG_ADDR_W-1:0] ADDR_RX_BUF_SIZE = 16'h0134;
-  localparam logic [REG_ADDR_W-1:0] ADDR_DRR_QUANTUM = 16'h0138;
-  localparam logic [REG_ADDR_W-1:0] ADDR_EDCA_BK = 16'h0140;
-  localparam logic [REG_ADDR_W-1:0] ADDR_EDCA_BE = 16'h0144;
-  localparam logic [REG_ADDR_W-1:0] ADDR_EDCA_VI = 16'h0148;
-  localparam logic [REG_ADDR_W-1:0] ADDR_EDCA_VO = 16'h014C;
-  localparam logic [REG_ADDR_W-1:0] ADDR_ECC_SCRUB = 16'h0150;
-  localparam logic [REG_ADDR_W-1:0] ADDR_ECC_INJECT = 16'h0154;
-  localparam logic [REG_ADDR_W-1:0] ADDR_TSF_LO = 16'h0200;
-  localparam logic [REG_ADDR_W-1:0] ADDR_TSF_HI = 16'h0204;
-  localparam logic [REG_ADDR_W-1:0] ADDR_TBL_TABLE = 16'h0300;
-  localparam logic [REG_ADDR_W-1:0] ADDR_TBL_INDEX = 16'h0304;
-  localparam logic [REG_ADDR_W-1:0] ADDR_TBL_CMD = 16'h0308;
-  localparam logic [REG_ADDR_W-1:0] ADDR_TBL_STATUS = 16'h030C;
-  localparam logic [REG_ADDR_W-1:0] ADDR_TBL_DATA0 = 16'h0310;
-  localparam logic [REG_ADDR_W-1:0] ADDR_TBL_DATA1 = 16'h0314;
-  localparam logic [REG_ADDR_W-1:0] ADDR_TBL_DATA2 = 16'h0318;
-  localparam logic [REG_ADDR_W-1:0] ADDR_TBL_DATA3 = 16'h031C;
-  localparam logic [REG_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h0400;
-  localparam logic [REG_ADDR_W-1:0] ADDR_IRQ_MASK = 16'h0404;
-  localparam logic [REG_ADDR_W-1:0] ADDR_IRQ_RAW = 16'h0408;
-  localparam logic [REG_ADDR_W-1:0] ADDR_IRQ_ERR_RING = 16'h040C;
-  localparam logic [REG_ADDR_W-1:0] ADDR_IRQ_COAL_TX = 16'h0410;
-  localparam logic [REG_ADDR_W-1:0] ADDR_IRQ_COAL_RX = 16'h0414;
-  localparam logic [REG_ADDR_W-1:0] ADDR_ECC_LOG = 16'h0418;
-  localparam logic [REG_ADDR_W-1:0] ADDR_ECC_LOG_SYNDROME = 16'h041C;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_BAD_FCS = 16'h0500;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_BAD_DELIM = 16'h0504;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_PHY_ERR = 16'h0508;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_NO_BUFFER = 16'h050C;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_DUPLICATE = 16'h0510;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_RETRY = 16'h0514;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_DROP = 16'h0518;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_ACK_SENT = 16'h051C;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_CTS_SENT = 16'h0520;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_BA_SENT = 16'h0524;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_CTS_NAV = 16'h0528;
-  localparam logic [REG_ADDR_W-1:0] ADDR_ECC_COUNTS = 16'h0540;
-  localparam logic [REG_ADDR_W-1:0] ADDR_ECC_LOST = 16'h0544;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_ECC_UNCORR = 16'h0548;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_REPLAY = 16'h054C;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_MIC_FAIL = 16'h0550;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_DMA_ERR = 16'h0554;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_AC_BASE = 16'h0600;
-  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_STA_BASE = 16'h2000;
-  localparam logic [REG_ADDR_W-1:0] ADDR_RING_BASE = 16'h1000;
-  localparam int unsigned RING_STRIDE = 8;
-  localparam int unsigned CNT_AC_KINDS = 5;
-  localparam int unsigned CNT_STA_STRIDE = 32;
-  localparam int unsigned CNT_STA_COUNTERS = 7;
-  localparam int unsigned CNT_FLAT_AC_FIRST = 4;
-
-  // Fixed values and reset values
-  localparam logic [31:0] ID_VALUE = 32'h434C4D41;
-  localparam logic [31:0] VERSION_VALUE = 32'h00010000;
-  localparam logic [31:0] RESET_BASIC_RATES = 32'h00000015;
-  localparam logic [31:0] RESET_RTS_THRESHOLD = 32'h0000FFFF;
-  localparam logic [31:0] RESET_RETRY_LIMIT = 32'h00000407;
-  localparam logic [31:0] RESET_MAX_MPDUS = 32'h00000040;
-  localparam logic [31:0] RESET_ACK_TIMEOUT = 32'h0000002D;
-  localparam logic [31:0] RESET_BA_TIMEOUT = 32'h0000002D;
-  localparam logic [31:0] RESET_BAR_TIMEOUT = 32'h000003E8;
-  localparam logic [31:0] RESET_EIFS = 32'h0000005E;
-  localparam logic [31:0] RESET_RX_BUF_SIZE = 32'h00003000;
-  localparam logic [31:0] RESET_DRR_QUANTUM = 32'h00000800;
-  localparam logic [31:0] RESET_EDCA_BK = 32'h00000A47;
-  localparam logic [31:0] RESET_EDCA_BE = 32'h00000A43;
-  localparam logic [31:0] RESET_EDCA_VI = 32'h0BC00432;
-  localparam logic [31:0] RESET_EDCA_VO = 32'h05E00322;
-  localparam logic [31:0] RESET_IRQ_COAL_TX = 32'h00000001;
-  localparam logic [31:0] RESET_IRQ_COAL_RX = 32'h00000001;
-  localparam logic [31:0] RESET_ECC_SCRUB = 32'h00000100;
-
   localparam int unsigned STATIONS = build_stations(SMALL_BUILD);
   localparam int unsigned SESSIONS = build_sessions(SMALL_BUILD);
-  localparam int unsigned KEY_SLOTS = 2 * STATIONS + 4;
   localparam int unsigned STREAMS = build_streams(SMALL_BUILD);
   localparam logic [31:0] BUILD_VALUE = {
     16'(SESSIONS), 8'(STATIONS), 2'b00, build_has_160(SMALL_BUILD), SMALL_BUILD, 4'(STREAMS)
   };
-  localparam int unsigned IRQ_W = 6;
-  localparam int unsigned IRQ_TX_CPL = 0;
-  localparam int unsigned IRQ_RX_CPL = 1;
-  localparam int unsigned IRQ_DESC_ERR = 2;
-  localparam int unsigned IRQ_CPL_WR_ERR = 3;
-  localparam int unsigned IRQ_MIC_FAIL = 4;
-  localparam int unsigned IRQ_ECC_UNCORR = 5;
   localparam int unsigned COUNTERS = 11;
   localparam int unsigned COUNTER_W = 32;
-
-  typedef struct packed {
-    logic [7:0]  count;
-    logic [15:0] timer_us;
-  } coalesce_t;
 
   typedef struct packed {
     logic                   known;
@@ -231,45 +129,6 @@ module clm_regs
     logic [STA_W-1:0]       station;
     logic [CNT_INDEX_W-1:0] index;
   } count_sel_t;
-
-  // Convert EDCA parameters to and from their register
-  function automatic edca_cfg_t edca_from_word(input logic [11:0] params, input logic [15:0] txop);
-    edca_cfg_t edca;
-    edca.aifsn = params[3:0];
-    edca.cwmin_exp = params[7:4];
-    edca.cwmax_exp = params[11:8];
-    edca.txop_limit_us = txop;
-    return edca;
-  endfunction
-
-  function automatic logic [31:0] edca_to_word(input edca_cfg_t edca);
-    return {edca.txop_limit_us, 4'h0, edca.cwmax_exp, edca.cwmin_exp, edca.aifsn};
-  endfunction
-
-  // Say whether a ring number exists in this build
-  function automatic logic ring_exists(input logic [RING_W-1:0] ring);
-    return (32'(ring) < AC_NUM + SESSIONS) || ((ring >= RING_TX_CPL) && (ring <= RING_RX_CPL));
-  endfunction
-
-  // Say whether a table index exists in this build
-  function automatic logic entry_exists(input logic [2:0] table_id,
-                                        input logic [TBL_INDEX_W-1:0] index);
-    case (table_id)
-      3'(TBL_STATION): return 32'(index) < STATIONS;
-      3'(TBL_TX_SESS), 3'(TBL_RX_SESS): return 32'(index) < SESSIONS;
-      3'(TBL_RING): return (index < TBL_INDEX_W'(512)) && ring_exists(RING_W'(index));
-      3'(TBL_KEY): return 1'b1;
-      3'(TBL_KEY_CTRL): return 32'(index) < KEY_SLOTS;
-      default: return 1'b0;
-    endcase
-  endfunction
-
-  // Take the station of a transmit session entry
-  function automatic logic [STA_W-1:0] sess_station(input logic [TBL_DATA_W-1:0] data);
-    tx_sess_entry_t entry;
-    entry = data[$bits(tx_sess_entry_t)-1:0];
-    return entry.station;
-  endfunction
 
   // Decode an event counter address
   function automatic count_sel_t count_decode(input logic [REG_ADDR_W-1:0] addr);
@@ -410,7 +269,7 @@ module clm_regs
           ADDR_CNT_DUPLICATE, ADDR_CNT_RETRY, ADDR_CNT_DROP, ADDR_CNT_ACK_SENT, ADDR_CNT_CTS_SENT,
           ADDR_CNT_BA_SENT, ADDR_CNT_CTS_NAV, ADDR_ECC_COUNTS, ADDR_ECC_LOST:
       write_known = 1'b1;
-      default: write_known = (write_ring_space && ring_exists(write_ring)) || write_count_sel.known;
+      default: write_known = (write_ring_space && ring_exists(write_ring, SESSIONS)) || write_count_sel.known;
     endcase
   end
 
@@ -427,60 +286,18 @@ module clm_regs
   // Configuration
   // -------------------------------------------------------------------
 
-  cfg_t cfg_q;
+  cfg_t cfg;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_q <= '0;
-      cfg_q.basic_rates <= RESET_BASIC_RATES[7:0];
-      cfg_q.rts_threshold <= RESET_RTS_THRESHOLD[15:0];
-      cfg_q.short_retry_limit <= RESET_RETRY_LIMIT[7:0];
-      cfg_q.long_retry_limit <= RESET_RETRY_LIMIT[15:8];
-      cfg_q.max_mpdus <= RESET_MAX_MPDUS[6:0];
-      cfg_q.ack_timeout_us <= RESET_ACK_TIMEOUT[15:0];
-      cfg_q.ba_timeout_us <= RESET_BA_TIMEOUT[15:0];
-      cfg_q.bar_timeout_us <= RESET_BAR_TIMEOUT[15:0];
-      cfg_q.eifs_us <= RESET_EIFS[15:0];
-      cfg_q.rx_buf_size <= RESET_RX_BUF_SIZE[15:0];
-      cfg_q.drr_quantum_us <= RESET_DRR_QUANTUM[15:0];
-      cfg_q.edca[AC_BK] <= edca_from_word(RESET_EDCA_BK[11:0], RESET_EDCA_BK[31:16]);
-      cfg_q.edca[AC_BE] <= edca_from_word(RESET_EDCA_BE[11:0], RESET_EDCA_BE[31:16]);
-      cfg_q.edca[AC_VI] <= edca_from_word(RESET_EDCA_VI[11:0], RESET_EDCA_VI[31:16]);
-      cfg_q.edca[AC_VO] <= edca_from_word(RESET_EDCA_VO[11:0], RESET_EDCA_VO[31:16]);
-    end else if (write_apply) begin
-      case (aw_addr_q)
-        ADDR_OWN_ADDR_LO: cfg_q.own_addr[31:0] <= w_data_q;
-        ADDR_OWN_ADDR_HI: cfg_q.own_addr[47:32] <= w_data_q[15:0];
-        ADDR_BSSID_LO: cfg_q.bssid[31:0] <= w_data_q;
-        ADDR_BSSID_HI: cfg_q.bssid[47:32] <= w_data_q[15:0];
-        ADDR_CTRL: begin
-          cfg_q.tx_enable <= w_data_q[0];
-          cfg_q.rx_enable <= w_data_q[1];
-          cfg_q.accept_group <= w_data_q[2];
-        end
-        ADDR_BASIC_RATES: cfg_q.basic_rates <= w_data_q[7:0];
-        ADDR_RTS_THRESHOLD: cfg_q.rts_threshold <= w_data_q[15:0];
-        ADDR_RETRY_LIMIT: begin
-          cfg_q.short_retry_limit <= w_data_q[7:0];
-          cfg_q.long_retry_limit  <= w_data_q[15:8];
-        end
-        ADDR_MAX_MPDUS: cfg_q.max_mpdus <= w_data_q[6:0];
-        ADDR_ACK_TIMEOUT: cfg_q.ack_timeout_us <= w_data_q[15:0];
-        ADDR_BA_TIMEOUT: cfg_q.ba_timeout_us <= w_data_q[15:0];
-        ADDR_BAR_TIMEOUT: cfg_q.bar_timeout_us <= w_data_q[15:0];
-        ADDR_EIFS: cfg_q.eifs_us <= w_data_q[15:0];
-        ADDR_RX_BUF_SIZE: cfg_q.rx_buf_size <= w_data_q[15:0];
-        ADDR_DRR_QUANTUM: cfg_q.drr_quantum_us <= w_data_q[15:0];
-        ADDR_EDCA_BK: cfg_q.edca[AC_BK] <= edca_from_word(w_data_q[11:0], w_data_q[31:16]);
-        ADDR_EDCA_BE: cfg_q.edca[AC_BE] <= edca_from_word(w_data_q[11:0], w_data_q[31:16]);
-        ADDR_EDCA_VI: cfg_q.edca[AC_VI] <= edca_from_word(w_data_q[11:0], w_data_q[31:16]);
-        ADDR_EDCA_VO: cfg_q.edca[AC_VO] <= edca_from_word(w_data_q[11:0], w_data_q[31:16]);
-        default: ;
-      endcase
-    end
-  end
+  clm_regs_cfg u_cfg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .top_cfg_write_valid(write_apply),
+      .top_cfg_write_addr(aw_addr_q),
+      .top_cfg_write_data(w_data_q),
+      .reg_all_cfg(cfg)
+  );
 
-  assign reg_all_cfg = cfg_q;
+  assign reg_all_cfg = cfg;
 
   // -------------------------------------------------------------------
   // TSF and doorbells
@@ -521,55 +338,39 @@ module clm_regs
   // Table window
   // -------------------------------------------------------------------
 
-  logic   [            2:0] tbl_table_q;
-  logic   [TBL_INDEX_W-1:0] tbl_index_q;
-  logic   [ TBL_DATA_W-1:0] tbl_data_q;
-  logic                     tbl_done_q;
-  logic                     tbl_error_q;
-  logic                     tbl_ring_owner_q;
-  logic                     tbl_busy;
-  logic                     tbl_done_valid;
-  logic   [ TBL_DATA_W-1:0] tbl_done_data;
-  logic                     tbl_command;
-  logic                     tbl_command_ok;
-  logic                     tbl_key_read;
-  logic                     tbl_start_valid;
-  logic                     tbl_start_write;
-  table_e                   tbl_start_table;
-  logic   [TBL_INDEX_W-1:0] tbl_start_index;
-  logic                     ring_read_start;
-  logic   [     RING_W-1:0] ring_read_ring_q;
-  logic                     ring_read_host_q;
-  logic                     window_busy;
+  logic [            2:0] tbl_table;
+  logic [TBL_INDEX_W-1:0] tbl_index;
+  logic [ TBL_DATA_W-1:0] tbl_data;
+  logic [            2:0] tbl_status;
+  logic                   sess_wr_valid;
+  logic [$clog2(SESSIONS)-1:0] sess_wr_index;
+  logic [      STA_W-1:0] sess_wr_station;
+  logic                   ring_read_done;
+  logic [           15:0] ring_host_index;
+  logic [           15:0] ring_hw_index;
+  logic [     RING_W-1:0] ring_read_ring_q;
+  logic                   ring_read_host_q;
 
-  assign tbl_command = write_apply && (aw_addr_q == ADDR_TBL_CMD) && (w_data_q[1:0] != 2'b00);
-
-  // Refuse reads of the key tables, which are write-only
-  assign tbl_key_read = w_data_q[1] && ((tbl_table_q == 3'(TBL_KEY)) ||
-                                        (tbl_table_q == 3'(TBL_KEY_CTRL)));
-  assign tbl_command_ok = !tbl_busy && (w_data_q[1:0] != 2'b11) && !tbl_key_read && entry_exists(
-      tbl_table_q, tbl_index_q
-  );
-  assign window_busy = tbl_busy && !tbl_ring_owner_q;
-
-  // Start a window command, or a ring index read when the engine is free
-  assign ring_read_start = ring_read_pending_q && !tbl_busy && !tbl_ring_owner_q;
-  assign tbl_start_valid = (tbl_command && tbl_command_ok) || ring_read_start;
-  assign tbl_start_write = !ring_read_start && w_data_q[0];
-  assign tbl_start_table = ring_read_start ? TBL_RING : table_e'(tbl_table_q);
-  assign tbl_start_index = ring_read_start ? TBL_INDEX_W'(ring_read_ring_q) : tbl_index_q;
-
-  clm_regs_tbl u_tbl (
+  clm_regs_window #(
+      .SMALL_BUILD(SMALL_BUILD)
+  ) u_window (
       .clk(clk),
       .rst_n(rst_n),
-      .top_tbl_start_valid(tbl_start_valid),
-      .top_tbl_start_write(tbl_start_write),
-      .top_tbl_start_table(tbl_start_table),
-      .top_tbl_start_index(tbl_start_index),
-      .top_tbl_start_data(tbl_data_q),
-      .tbl_top_busy(tbl_busy),
-      .tbl_top_done_valid(tbl_done_valid),
-      .tbl_top_done_data(tbl_done_data),
+      .top_window_write_valid(write_apply),
+      .top_window_write_addr(aw_addr_q),
+      .top_window_write_data(w_data_q),
+      .top_window_ring_read_valid(ring_read_pending_q),
+      .top_window_ring_read_ring(ring_read_ring_q),
+      .window_top_ring_read_done(ring_read_done),
+      .window_top_ring_host_index(ring_host_index),
+      .window_top_ring_hw_index(ring_hw_index),
+      .window_top_table(tbl_table),
+      .window_top_index(tbl_index),
+      .window_top_data(tbl_data),
+      .window_top_status(tbl_status),
+      .window_top_sess_wr_valid(sess_wr_valid),
+      .window_top_sess_wr_index(sess_wr_index),
+      .window_top_sess_wr_station(sess_wr_station),
       .reg_agg_tbl_wr_valid(reg_agg_tbl_wr_valid),
       .reg_agg_tbl_wr(reg_agg_tbl_wr),
       .agg_reg_tbl_wr_ready(agg_reg_tbl_wr_ready),
@@ -610,126 +411,36 @@ module clm_regs
       .dma_reg_tbl_rd_data(dma_reg_tbl_rd_data)
   );
 
-  // Keep the window state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_table_q <= '0;
-      tbl_index_q <= '0;
-      tbl_done_q <= 1'b0;
-      tbl_error_q <= 1'b0;
-      tbl_ring_owner_q <= 1'b0;
-    end else begin
-      if (write_apply && (aw_addr_q == ADDR_TBL_TABLE)) begin
-        tbl_table_q <= w_data_q[2:0];
-      end
-      if (write_apply && (aw_addr_q == ADDR_TBL_INDEX)) begin
-        tbl_index_q <= w_data_q[TBL_INDEX_W-1:0];
-      end
-      if (tbl_command) begin
-        if (tbl_command_ok) begin
-          tbl_done_q  <= 1'b0;
-          tbl_error_q <= 1'b0;
-        end else begin
-          tbl_error_q <= 1'b1;
-          if (!tbl_busy) begin
-            tbl_done_q <= 1'b0;
-          end
-        end
-      end else if (tbl_done_valid && !tbl_ring_owner_q) begin
-        tbl_done_q <= 1'b1;
-      end
-      if (ring_read_start) begin
-        tbl_ring_owner_q <= 1'b1;
-      end else if (tbl_done_valid) begin
-        tbl_ring_owner_q <= 1'b0;
-      end
-    end
-  end
-
-  // Fill the data words from the host or from a read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_data_q <= '0;
-    end else if (write_apply && (aw_addr_q[REG_ADDR_W-1:4] == ADDR_TBL_DATA0[REG_ADDR_W-1:4])) begin
-      tbl_data_q[32*aw_addr_q[3:2]+:32] <= w_data_q;
-    end else if (tbl_done_valid && !tbl_ring_owner_q) begin
-      tbl_data_q <= tbl_done_data;
-    end
-  end
-
   // -------------------------------------------------------------------
   // Interrupts
   // -------------------------------------------------------------------
 
-  logic      [ IRQ_W-1:0] irq_raw_q;
-  logic      [ IRQ_W-1:0] irq_mask_q;
-  logic      [ IRQ_W-1:0] irq_set;
-  logic      [ IRQ_W-1:0] irq_clear;
-  logic      [RING_W-1:0] err_ring_q;
-  logic                   err_seen_q;
-  coalesce_t              coal_tx_q;
-  coalesce_t              coal_rx_q;
-  logic                   tx_fire;
-  logic                   rx_fire;
+  logic      [ IRQ_W-1:0] irq_raw;
+  logic      [ IRQ_W-1:0] irq_mask;
+  logic      [RING_W-1:0] err_ring;
+  logic                   err_seen;
+  coalesce_t              coal_tx;
+  coalesce_t              coal_rx;
 
-  clm_regs_coalesce u_coal_tx (
+  clm_regs_irq u_irq (
       .clk(clk),
       .rst_n(rst_n),
-      .top_coal_event(dma_reg_event[DMA_EV_TX_CPL]),
-      .top_coal_count(coal_tx_q.count),
-      .top_coal_timer_us(coal_tx_q.timer_us),
-      .coal_top_fire(tx_fire)
+      .top_irq_write_valid(write_apply),
+      .top_irq_write_addr(aw_addr_q),
+      .top_irq_write_bits(w_data_q[IRQ_W-1:0]),
+      .top_irq_write_coal(coalesce_t'({w_data_q[7:0], w_data_q[31:16]})),
+      .dma_reg_event(dma_reg_event),
+      .dma_reg_err_ring(dma_reg_err_ring),
+      .cry_reg_event(cry_reg_event),
+      .stg_reg_event(stg_reg_event),
+      .irq_top_raw(irq_raw),
+      .irq_top_mask(irq_mask),
+      .irq_top_err_ring(err_ring),
+      .irq_top_err_seen(err_seen),
+      .irq_top_coal_tx(coal_tx),
+      .irq_top_coal_rx(coal_rx),
+      .mac_host_irq(mac_host_irq)
   );
-
-  clm_regs_coalesce u_coal_rx (
-      .clk(clk),
-      .rst_n(rst_n),
-      .top_coal_event(dma_reg_event[DMA_EV_RX_CPL]),
-      .top_coal_count(coal_rx_q.count),
-      .top_coal_timer_us(coal_rx_q.timer_us),
-      .coal_top_fire(rx_fire)
-  );
-
-  always_comb begin
-    irq_set = '0;
-    irq_set[IRQ_TX_CPL] = tx_fire;
-    irq_set[IRQ_RX_CPL] = rx_fire;
-    irq_set[IRQ_DESC_ERR] = dma_reg_event[DMA_EV_DESC_ERR] || dma_reg_event[DMA_EV_RX_RING_ERR];
-    irq_set[IRQ_CPL_WR_ERR] = dma_reg_event[DMA_EV_CPL_WR_ERR];
-    irq_set[IRQ_MIC_FAIL] = cry_reg_event[CRY_REG_EV_MIC_FAIL];
-    irq_set[IRQ_ECC_UNCORR] = stg_reg_event[STG_REG_EV_ECC_UNCORR];
-  end
-
-  assign irq_clear = (write_apply && (aw_addr_q == ADDR_IRQ_STATUS)) ? w_data_q[IRQ_W-1:0] : '0;
-
-  // Let a set win over a clear in the same cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_raw_q <= '0;
-      irq_mask_q <= '0;
-      err_ring_q <= '0;
-      err_seen_q <= 1'b0;
-      coal_tx_q <= coalesce_t'({RESET_IRQ_COAL_TX[7:0], RESET_IRQ_COAL_TX[31:16]});
-      coal_rx_q <= coalesce_t'({RESET_IRQ_COAL_RX[7:0], RESET_IRQ_COAL_RX[31:16]});
-      mac_host_irq <= 1'b0;
-    end else begin
-      irq_raw_q <= (irq_raw_q & ~irq_clear) | irq_set;
-      mac_host_irq <= |(irq_raw_q & irq_mask_q);
-      if (write_apply && (aw_addr_q == ADDR_IRQ_MASK)) begin
-        irq_mask_q <= w_data_q[IRQ_W-1:0];
-      end
-      if (write_apply && (aw_addr_q == ADDR_IRQ_COAL_TX)) begin
-        coal_tx_q <= coalesce_t'({w_data_q[7:0], w_data_q[31:16]});
-      end
-      if (write_apply && (aw_addr_q == ADDR_IRQ_COAL_RX)) begin
-        coal_rx_q <= coalesce_t'({w_data_q[7:0], w_data_q[31:16]});
-      end
-      if (dma_reg_event[DMA_EV_DESC_ERR] || dma_reg_event[DMA_EV_RX_RING_ERR]) begin
-        err_ring_q <= dma_reg_err_ring;
-        err_seen_q <= 1'b1;
-      end
-    end
-  end
 
   // -------------------------------------------------------------------
   // Staging ECC
@@ -817,17 +528,16 @@ module clm_regs
       .rst_n(rst_n),
       .tba_reg_cnt_tx_valid(tba_reg_cnt_tx_valid),
       .tba_reg_cnt_tx(tba_reg_cnt_tx),
-      .ror_reg_cnt_rx_valid(ror_reg_cnt_rx_valid),
-      .ror_reg_cnt_rx(ror_reg_cnt_rx),
+      .dma_reg_cnt_rx_valid(dma_reg_cnt_rx_valid),
+      .dma_reg_cnt_rx(dma_reg_cnt_rx),
       .ca_reg_cnt_ac(ca_reg_cnt_ac),
       .top_count_ecc_uncorr(top_reg_cnt_err.ecc_uncorr),
       .top_count_replay(top_reg_cnt_err.replay),
       .top_count_mic_fail(top_reg_cnt_err.mic_fail),
       .top_count_dma_error(top_reg_cnt_err.dma_error),
-      .top_count_sess_wr_valid      (tbl_start_valid && tbl_start_write
-                                     && (tbl_start_table == TBL_TX_SESS)),
-      .top_count_sess_wr_index($clog2(SESSIONS)'(tbl_start_index)),
-      .top_count_sess_wr_station(sess_station(tbl_data_q)),
+      .top_count_sess_wr_valid(sess_wr_valid),
+      .top_count_sess_wr_index(sess_wr_index),
+      .top_count_sess_wr_station(sess_wr_station),
       .top_count_read_valid(count_read_start),
       .top_count_read_station_space(read_count_sel.station_space),
       .top_count_read_station(read_count_sel.station),
@@ -873,43 +583,43 @@ module clm_regs
       ADDR_ID: read_data = ID_VALUE;
       ADDR_VERSION: read_data = VERSION_VALUE;
       ADDR_BUILD: read_data = BUILD_VALUE;
-      ADDR_OWN_ADDR_LO: read_data = cfg_q.own_addr[31:0];
-      ADDR_OWN_ADDR_HI: read_data = 32'(cfg_q.own_addr[47:32]);
-      ADDR_BSSID_LO: read_data = cfg_q.bssid[31:0];
-      ADDR_BSSID_HI: read_data = 32'(cfg_q.bssid[47:32]);
-      ADDR_CTRL: read_data = 32'({cfg_q.accept_group, cfg_q.rx_enable, cfg_q.tx_enable});
-      ADDR_BASIC_RATES: read_data = 32'(cfg_q.basic_rates);
-      ADDR_RTS_THRESHOLD: read_data = 32'(cfg_q.rts_threshold);
-      ADDR_RETRY_LIMIT: read_data = 32'({cfg_q.long_retry_limit, cfg_q.short_retry_limit});
-      ADDR_MAX_MPDUS: read_data = 32'(cfg_q.max_mpdus);
-      ADDR_ACK_TIMEOUT: read_data = 32'(cfg_q.ack_timeout_us);
-      ADDR_BA_TIMEOUT: read_data = 32'(cfg_q.ba_timeout_us);
-      ADDR_BAR_TIMEOUT: read_data = 32'(cfg_q.bar_timeout_us);
-      ADDR_EIFS: read_data = 32'(cfg_q.eifs_us);
-      ADDR_RX_BUF_SIZE: read_data = 32'(cfg_q.rx_buf_size);
-      ADDR_DRR_QUANTUM: read_data = 32'(cfg_q.drr_quantum_us);
-      ADDR_EDCA_BK: read_data = edca_to_word(cfg_q.edca[AC_BK]);
-      ADDR_EDCA_BE: read_data = edca_to_word(cfg_q.edca[AC_BE]);
-      ADDR_EDCA_VI: read_data = edca_to_word(cfg_q.edca[AC_VI]);
-      ADDR_EDCA_VO: read_data = edca_to_word(cfg_q.edca[AC_VO]);
+      ADDR_OWN_ADDR_LO: read_data = cfg.own_addr[31:0];
+      ADDR_OWN_ADDR_HI: read_data = 32'(cfg.own_addr[47:32]);
+      ADDR_BSSID_LO: read_data = cfg.bssid[31:0];
+      ADDR_BSSID_HI: read_data = 32'(cfg.bssid[47:32]);
+      ADDR_CTRL: read_data = 32'({cfg.accept_group, cfg.rx_enable, cfg.tx_enable});
+      ADDR_BASIC_RATES: read_data = 32'(cfg.basic_rates);
+      ADDR_RTS_THRESHOLD: read_data = 32'(cfg.rts_threshold);
+      ADDR_RETRY_LIMIT: read_data = 32'({cfg.long_retry_limit, cfg.short_retry_limit});
+      ADDR_MAX_MPDUS: read_data = 32'(cfg.max_mpdus);
+      ADDR_ACK_TIMEOUT: read_data = 32'(cfg.ack_timeout_us);
+      ADDR_BA_TIMEOUT: read_data = 32'(cfg.ba_timeout_us);
+      ADDR_BAR_TIMEOUT: read_data = 32'(cfg.bar_timeout_us);
+      ADDR_EIFS: read_data = 32'(cfg.eifs_us);
+      ADDR_RX_BUF_SIZE: read_data = 32'(cfg.rx_buf_size);
+      ADDR_DRR_QUANTUM: read_data = 32'(cfg.drr_quantum_us);
+      ADDR_EDCA_BK: read_data = edca_to_word(cfg.edca[AC_BK]);
+      ADDR_EDCA_BE: read_data = edca_to_word(cfg.edca[AC_BE]);
+      ADDR_EDCA_VI: read_data = edca_to_word(cfg.edca[AC_VI]);
+      ADDR_EDCA_VO: read_data = edca_to_word(cfg.edca[AC_VO]);
       ADDR_ECC_SCRUB: read_data = 32'(ecc_scrub_interval);
       ADDR_ECC_INJECT: read_data = '0;
       ADDR_TSF_LO: read_data = ca_all_tsf[31:0];
       ADDR_TSF_HI: read_data = tsf_high_capture_q;
-      ADDR_TBL_TABLE: read_data = 32'(tbl_table_q);
-      ADDR_TBL_INDEX: read_data = 32'(tbl_index_q);
+      ADDR_TBL_TABLE: read_data = 32'(tbl_table);
+      ADDR_TBL_INDEX: read_data = 32'(tbl_index);
       ADDR_TBL_CMD: read_data = '0;
-      ADDR_TBL_STATUS: read_data = 32'({tbl_error_q, tbl_done_q, window_busy});
-      ADDR_TBL_DATA0: read_data = tbl_data_q[31:0];
-      ADDR_TBL_DATA1: read_data = tbl_data_q[63:32];
-      ADDR_TBL_DATA2: read_data = tbl_data_q[95:64];
-      ADDR_TBL_DATA3: read_data = tbl_data_q[127:96];
-      ADDR_IRQ_STATUS: read_data = 32'(irq_raw_q & irq_mask_q);
-      ADDR_IRQ_MASK: read_data = 32'(irq_mask_q);
-      ADDR_IRQ_RAW: read_data = 32'(irq_raw_q);
-      ADDR_IRQ_ERR_RING: read_data = {err_seen_q, 22'd0, err_ring_q};
-      ADDR_IRQ_COAL_TX: read_data = {coal_tx_q.timer_us, 8'd0, coal_tx_q.count};
-      ADDR_IRQ_COAL_RX: read_data = {coal_rx_q.timer_us, 8'd0, coal_rx_q.count};
+      ADDR_TBL_STATUS: read_data = 32'(tbl_status);
+      ADDR_TBL_DATA0: read_data = tbl_data[31:0];
+      ADDR_TBL_DATA1: read_data = tbl_data[63:32];
+      ADDR_TBL_DATA2: read_data = tbl_data[95:64];
+      ADDR_TBL_DATA3: read_data = tbl_data[127:96];
+      ADDR_IRQ_STATUS: read_data = 32'(irq_raw & irq_mask);
+      ADDR_IRQ_MASK: read_data = 32'(irq_mask);
+      ADDR_IRQ_RAW: read_data = 32'(irq_raw);
+      ADDR_IRQ_ERR_RING: read_data = {err_seen, 22'd0, err_ring};
+      ADDR_IRQ_COAL_TX: read_data = {coal_tx.timer_us, 8'd0, coal_tx.count};
+      ADDR_IRQ_COAL_RX: read_data = {coal_rx.timer_us, 8'd0, coal_rx.count};
       ADDR_ECC_LOG: read_data = ecc_log_word;
       ADDR_ECC_LOG_SYNDROME: read_data = ecc_syndrome_word;
       ADDR_CNT_BAD_FCS: read_data = counter_q[0];
@@ -936,7 +646,7 @@ module clm_regs
       ring_read_pending_q <= 1'b0;
       count_read_pending_q <= 1'b0;
     end else begin
-      if (read_take && read_ring_space && ring_exists(read_ring)) begin
+      if (read_take && read_ring_space && ring_exists(read_ring, SESSIONS)) begin
         ring_read_pending_q <= 1'b1;
         r_valid_q <= 1'b0;
       end else if (count_read_start) begin
@@ -944,7 +654,7 @@ module clm_regs
         r_valid_q <= 1'b0;
       end else if (read_take) begin
         r_valid_q <= 1'b1;
-      end else if (ring_read_pending_q && tbl_done_valid && tbl_ring_owner_q) begin
+      end else if (ring_read_pending_q && ring_read_done) begin
         ring_read_pending_q <= 1'b0;
         r_valid_q <= 1'b1;
       end else if (count_read_pending_q && count_read_done) begin
@@ -962,8 +672,8 @@ module clm_regs
       r_q.resp <= read_known ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
       ring_read_ring_q <= read_ring;
       ring_read_host_q <= (read_addr[2] == 1'b0);
-    end else if (ring_read_pending_q && tbl_done_valid && tbl_ring_owner_q) begin
-      r_q.data <= 32'(ring_read_host_q ? tbl_done_data[79:64] : tbl_done_data[95:80]);
+    end else if (ring_read_pending_q && ring_read_done) begin
+      r_q.data <= 32'(ring_read_host_q ? ring_host_index : ring_hw_index);
       r_q.resp <= AXI_RESP_OKAY;
     end else if (count_read_pending_q && count_read_done) begin
       r_q.data <= count_read_data;

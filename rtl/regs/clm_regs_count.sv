@@ -11,8 +11,8 @@ module clm_regs_count
     // Counter events
     input logic          tba_reg_cnt_tx_valid,
     input cnt_tx_event_t tba_reg_cnt_tx,
-    input logic          ror_reg_cnt_rx_valid,
-    input cnt_rx_event_t ror_reg_cnt_rx,
+    input logic          dma_reg_cnt_rx_valid,
+    input cnt_rx_event_t dma_reg_cnt_rx,
     input cnt_ac_event_t ca_reg_cnt_ac,
 
     // Error events kept here
@@ -191,12 +191,12 @@ module clm_regs_count
           retries: RETRY_SUM_W'(tba_reg_cnt_tx.retries),
           octets: (tba_reg_cnt_tx.status == TXS_OK) ? OCTET_SUM_W'(tba_reg_cnt_tx.octets) : '0
       };
-  assign rx_push = ror_reg_cnt_rx_valid && (ror_reg_cnt_rx.status == RXS_OK)
-      && (32'(ror_reg_cnt_rx.station) < STATIONS);
+  assign rx_push = dma_reg_cnt_rx_valid && (dma_reg_cnt_rx.status == RXS_OK)
+      && (32'(dma_reg_cnt_rx.station) < STATIONS);
   assign rx_in = '{
-          station: ror_reg_cnt_rx.station,
+          station: dma_reg_cnt_rx.station,
           delivered: MERGE_W'(1),
-          octets: OCTET_SUM_W'(ror_reg_cnt_rx.octets)
+          octets: OCTET_SUM_W'(dma_reg_cnt_rx.octets)
       };
 
   // Hold each event one cycle before its queue. While the queue is full, a

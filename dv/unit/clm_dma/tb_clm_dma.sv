@@ -96,10 +96,18 @@ module tb_clm_dma
   logic         [            63:0] stg_dma_rx_data;
   rx_stage_info_t                  stg_dma_rx_info;
   dma_err_event_t                  dma_reg_err_event;
+  logic                            dma_reg_cnt_rx_valid;
+  cnt_rx_event_t                   dma_reg_cnt_rx;
   logic                            stg_dma_rx_last;
   logic                            stg_dma_rx_error;
   logic                            dma_ror_result_valid;
   ror_result_t                     dma_ror_result;
+  ror_key_t                        dma_ror_result_key;
+  logic                            dma_cry_rx_valid;
+  clm_crypto_pkg::cry_in_t         dma_cry_rx;
+  logic                            dma_cry_rx_ready;
+  logic                            dma_cry_replay_valid;
+  clm_crypto_pkg::replay_req_t     dma_cry_replay;
   logic                            ror_dma_release_valid;
   logic                            dma_ror_release_ready;
   rx_cpl_t                         ror_dma_release;
@@ -139,6 +147,8 @@ module tb_clm_dma
       .dma_reg_event(dma_reg_event),
       .dma_reg_err_ring(dma_reg_err_ring),
       .dma_reg_err_event(dma_reg_err_event),
+      .dma_reg_cnt_rx_valid(dma_reg_cnt_rx_valid),
+      .dma_reg_cnt_rx(dma_reg_cnt_rx),
       .dma_ca_qevent_valid(dma_ca_qevent_valid),
       .dma_ca_qevent(dma_ca_qevent),
       .agg_dma_desc_req_valid(agg_dma_desc_req_valid),
@@ -165,8 +175,22 @@ module tb_clm_dma
       .stg_dma_rx_info(stg_dma_rx_info),
       .stg_dma_rx_last(stg_dma_rx_last),
       .stg_dma_rx_error(stg_dma_rx_error),
+      .dma_cry_rx_valid(dma_cry_rx_valid),
+      .cry_dma_rx_ready(1'b0),
+      .dma_cry_rx(dma_cry_rx),
+      .cry_dma_rx_valid(1'b0),
+      .dma_cry_rx_ready(dma_cry_rx_ready),
+      .cry_dma_rx('0),
+      .dma_cry_key_station(),
+      .cry_dma_key_valid(2'b00),
+      .dma_cry_replay_valid(dma_cry_replay_valid),
+      .cry_dma_replay_ready(1'b0),
+      .dma_cry_replay(dma_cry_replay),
+      .cry_dma_replay_answer_valid(1'b0),
+      .cry_dma_replay_answer(clm_crypto_pkg::REPLAY_PASS),
       .dma_ror_result_valid(dma_ror_result_valid),
       .dma_ror_result(dma_ror_result),
+      .dma_ror_result_key(dma_ror_result_key),
       .ror_dma_release_valid(ror_dma_release_valid),
       .dma_ror_release_ready(dma_ror_release_ready),
       .ror_dma_release(ror_dma_release),
@@ -740,7 +764,10 @@ module tb_clm_dma
     e.hdr.tid = 4'(session ? 5 : 0);
     e.hdr.sn = SN_W'(sn);
     e.hdr.rssi = -8'sd40;
-    e.info = rx_stage_info_t'({$urandom, $urandom});
+    // Frames of this bench are unprotected, the receive engine is not here
+    e.info = '0;
+    e.info.rate = phy_rate_t'($urandom);
+    e.info.tsf_low = $urandom;
     e.data = new[length];
     foreach (e.data[k]) e.data[k] = 8'($urandom);
     e.ecc = 1'b0;
@@ -831,18 +858,15 @@ module tb_clm_dma
     doorbell(1, 20);
     expect_qevent(1, 1'b1, "ring 1 doorbell");
     desc_request(1, 0, 8, 1'b0);
-    desc_request(1, 0, 8, 1'b0);
-    desc_request(1, 0, 8, 1'b0);
     expect_descs(1, RING_BE_BASE, 6, 0, 8, "ring 1 first burst");
-    expect_descs(1, RING_BE_BASE, 6, 8, 8, "ring 1 second burst");
-    expect_descs(1, RING_BE_BASE, 6, 16, 4, "ring 1 clipped burst");
-    expect_qevent(1, 1'b0, "ring 1 drained");
-    desc_request(1, 0, 8, 1'b0);
-    expect_empty("ring 1 empty fetch");
 
-    $display("phase: refetch across a 16-descriptor boundary");
-    desc_request(1, 13, 5, 1'b1);
-    expect_descs(1, RING_BE_BASE, 6, 13, 5, "ring 1 refetch");
+    $display("phase: category ring fetches held away from the consumer index");
+    desc_request(1, 0, 8, 1'b0);
+    expect_empty("ring 1 new fetch before a completion");
+    desc_request(1, 3, 5, 1'b1);
+    expect_empty("ring 1 refetch before a completion");
+    desc_request(1, 0, 8, 1'b1);
+    expect_descs(1, RING_BE_BASE, 6, 0, 8, "ring 1 refetch at the consumer index");
 
     $display("phase: session ring with wrap");
     doorbell(4, 12);
@@ -884,8 +908,7 @@ module tb_clm_dma
       check(d.last == (i == 3), "ring 2 last flag");
     end
     expect_descs(3, RING_VO_BASE, 4, 0, 4, "ring 3 beside the halted ring");
-    expect_qevent(2, 1'b0, "ring 2 fetched");
-    expect_qevent(3, 1'b0, "ring 3 fetched");
+    expect_qevent(2, 1'b0, "ring 2 halted");
     tick(20);
     check(event_count[DMA_EV_DESC_ERR] == 1, $sformatf(
           "%0d descriptor error events", event_count[DMA_EV_DESC_ERR]));
@@ -1381,9 +1404,9 @@ module tb_clm_dma
     doorbell(3, 14);
     fork
       test_data(40, "transmit data beside other clients");
-      tx_cpl_run(3, 0, 12);
       rx_drain_run(0, 1);
       begin
+        tx_cpl_run(3, 0, 4);
         desc_request(3, 0, 8, 1'b0);
         expect_descs(3, RING_VO_BASE, 4, 6, 8, "ring 3 beside other clients");
       end
@@ -1404,11 +1427,11 @@ module tb_clm_dma
     data_ready_pct = 100;
     desc_ready_pct = 100;
     fill_descs(RING_BE_BASE, 0, 64, 6);
-    ring_setup(1, RING_BE_BASE, 6);
-    doorbell(1, 16'(msdus));
+    ring_setup(4, RING_BE_BASE, 6);
+    doorbell(4, 16'(msdus));
     start = cycle;
     fork
-      for (int unsigned i = 0; i < msdus / 8; i++) desc_request(1, 0, 8, 1'b0);
+      for (int unsigned i = 0; i < msdus / 8; i++) desc_request(4, 0, 8, 1'b0);
       for (int unsigned i = 0; i < msdus; i++) begin
         data_request(DATA_BASE + 40'(i * 'h100 + ($urandom % 256)), 64, i % 16);
       end
@@ -1429,6 +1452,45 @@ module tb_clm_dma
     desc_seen.delete();
   endtask
 
+  // Receive buffer ring entries read with an error are completed in ring order
+  task automatic test_ring_error();
+    localparam logic [39:0] ERR_RING_BASE = DECERR_BASE + 40'h30_0000;
+    localparam logic [39:0] ERR_CPL_BASE = RX_CPL_BASE + 40'h10_0000;
+    localparam int unsigned ERR_ENTRIES = 3;
+    dma_ring_rd_t state;
+    int unsigned errors_before;
+    $display("phase: receive buffer ring entries read with DECERR");
+
+    // Start from reset, so no good buffer of an earlier phase waits ahead of them
+    tick(2000);
+    rst_n <= 1'b0;
+    tick(5);
+    rst_n <= 1'b1;
+    tick(2);
+    errors_before = event_count[DMA_EV_RX_RING_ERR];
+    ring_setup(RING_RX_CPL, ERR_CPL_BASE, 5);
+    ring_setup(RING_RX_BUF, ERR_RING_BASE, 5);
+    doorbell(RING_RX_BUF, ERR_ENTRIES);
+    for (int unsigned n = 0; n < ERR_ENTRIES; n++) begin
+      logic [127:0] word;
+      rx_cpl_t c;
+      rx_cpl_t bare;
+      wait_cpl(ERR_CPL_BASE, 5, n, 39, word);
+      c = rx_cpl_t'(word);
+      bare = '0;
+      bare.status = RXS_RING_ERR;
+      bare.buf_index = 16'(n);
+      bare.phase = 1'b1;
+      check(c == bare, $sformatf("completion of failed ring slot %0d: %p", n, c));
+    end
+    tick(200);
+    check(event_count[DMA_EV_RX_RING_ERR] - errors_before == ERR_ENTRIES, $sformatf(
+          "%0d ring read error events", event_count[DMA_EV_RX_RING_ERR] - errors_before));
+    table_read(RING_RX_BUF, state);
+    check(state.hw_index == 16'(ERR_ENTRIES) && !state.halted, $sformatf(
+          "buffer ring after failed entries %p", state));
+  endtask
+
   initial begin
     idle_inputs();
     rst_n = 1'b0;
@@ -1446,6 +1508,7 @@ module tb_clm_dma
     test_reset();
     test_mixed();
     test_peak();
+    test_ring_error();
     tick(20);
     if (errors == 0) begin
       $display("PASS tb_clm_dma (%0d reads, %0d writes)", ar_count, aw_count);
