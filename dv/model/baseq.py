@@ -102,9 +102,13 @@ class Recipient:
         return self.slots[sn % WIN_MAX]
 
     def classify(self, sn):
-        """Answer for an MPDU with SN sn, read only."""
+        """Answer for an MPDU with SN sn, read only.
+
+        As in the recipient scoreboard of the standard, an SN inside the
+        window whose bit is set is a duplicate even after its release, and
+        only an SN before WinStartR is old."""
         sn %= SN_MOD
-        if before(sn, self.head) or before(sn, self.win_start):
+        if before(sn, self.win_start):
             return OLD
         offset = dist(sn, self.win_start)
         slot = self._slot(sn)
@@ -123,7 +127,7 @@ class Recipient:
     def commit(self, sn, cookie=None):
         """Good FCS: move the window for an SN beyond its end, classify, act."""
         sn %= SN_MOD
-        if not (before(sn, self.head) or before(sn, self.win_start)):
+        if not before(sn, self.win_start):
             offset = dist(sn, self.win_start)
             if self.win_size <= offset < HALF:
                 self._move_window(sn - self.win_size + 1)

@@ -157,3 +157,24 @@ def compare(got, want, names=None):
         if key not in got and (names is None or key in names):
             errors.append(f"{key} was not read back")
     return errors
+
+
+def predict_rx_single(out_dir, counters, station, mac):
+    """Receive counters of QoS data MPDUs outside any session from a known
+    station: each good one addressed to this block is delivered under that
+    station and acknowledged."""
+    for record in tf.rx_records(out_dir):
+        if record[0] != "PSDU":
+            continue
+        parsed = fr.parse_psdu(record[2], own_addrs=[mac])
+        for mpdu in parsed.mpdus:
+            if not mpdu.fcs_ok:
+                counters.add("CNT_BAD_FCS")
+                continue
+            hdr = fr.parse_header(mpdu.data)
+            if hdr.ra != mac or hdr.fc0 != fr.FC_QOS_DATA:
+                continue
+            counters.station(station, "RX_MPDUS")
+            counters.station(station, "RX_OCTETS", mpdu.length - FCS_LEN)
+            counters.add("CNT_ACK_SENT")
+    return counters

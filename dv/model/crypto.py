@@ -8,6 +8,7 @@ slots' generations, transmit PNs and receive replay counters.
 
 import struct
 
+from cryptography.exceptions import InvalidTag
 from cryptography.hazmat.primitives.ciphers.aead import AESCCM, AESGCM
 
 from . import frames as fr
@@ -164,3 +165,115 @@ class KeyCache:
             self.replay_counter[(slot, tid)] = pn
             return REPLAY_PASS
         return REPLAY_REPLAY
+
+
+# Key slots of the key table
+def pairwise_slot(station, key_id):
+    return 2 * station + key_id
+
+
+def group_slot(stations, key_id):
+    return 2 * stations + key_id
+
+
+CIPHER_CODE = {0: CCMP_128, 1: GCMP_256}
+
+
+class KeyWrite:
+    """One key slot write as a test made it, at a clock cycle."""
+
+    def __init__(self, cycle, slot, cipher, key, tx_pn, spp, valid):
+        self.cycle = cycle
+        self.slot = slot
+        self.cipher = cipher
+        self.key = key
+        self.tx_pn = tx_pn
+        self.spp = spp
+        self.valid = valid
+
+    def __repr__(self):
+        return f"slot {self.slot} write at cycle {self.cycle}"
+
+
+def read_key_writes(path):
+    """KEY lines of a testbench file: cycle, slot, cipher code, key octets
+    (octet 0 first), first transmit PN, SPP flag and valid flag."""
+    writes = []
+    with open(path) as f:
+        for line in f:
+            parts = line.split()
+            if not parts or parts[0] != "KEY":
+                continue
+            cipher = CIPHER_CODE[int(parts[3])]
+            key = bytes.fromhex(parts[4])[:KEY_LEN[cipher]]
+            writes.append(KeyWrite(int(parts[1]), int(parts[2]), cipher, key, int(parts[5]),
+                                   parts[6] == "1", parts[7] == "1"))
+    return writes
+
+
+class Opened:
+    """A protected MPDU opened with the reference implementation."""
+
+    def __init__(self, pn, key_id, body, write, current):
+        self.pn = pn
+        self.key_id = key_id
+        self.body = body
+        self.write = write
+        self.current = current
+
+
+def open_mpdu(writes, slot, mpdu, header_length, cycle):
+    """Decrypt an MPDU (FCS included) with the key that slot held at cycle.
+    When that fails, every older key of the slot is tried, so the caller can
+    tell a replaced key from a corrupt MIC. Returns None if no key opens it."""
+    frame = bytes(mpdu[:-fr.FCS_LEN])
+    history = [w for w in writes if w.slot == slot and w.cycle <= cycle]
+    for index, write in enumerate(reversed(history)):
+        if not write.valid:
+            continue
+        try:
+            pn, key_id, body = unprotect(write.cipher, write.key, frame, header_length, write.spp)
+        except InvalidTag:
+            continue
+        return Opened(pn, key_id, body, write, index == 0)
+    return None
+
+
+# Peer side: seal the MPDUs a test sends
+SEAL_CORRUPT_MIC = 1
+SEAL_PLAIN = 2
+
+
+def seal_records(in_path, out_path):
+    """Read KEY (cipher code, key octets, SPP flag) and SEAL (PN, key ID,
+    flags, MPDU octets without FCS) lines. Write each sealed MPDU with its FCS
+    as a length and that many octets, one per token."""
+    cipher, key, spp = CCMP_128, bytes(16), False
+    sealed = []
+    with open(in_path) as f:
+        for line in f:
+            parts = line.split()
+            if not parts:
+                continue
+            if parts[0] == "KEY":
+                cipher = CIPHER_CODE[int(parts[1])]
+                key = bytes.fromhex(parts[2])[:KEY_LEN[cipher]]
+                spp = parts[3] == "1"
+            elif parts[0] == "SEAL":
+                pn, key_id, flags = int(parts[1]), int(parts[2]), int(parts[3])
+                plain = bytes.fromhex(parts[4])
+                length = header_len(plain)
+                if flags & SEAL_PLAIN:
+                    frame = plain
+                else:
+                    frame = bytearray(protect(cipher, key, plain[:length], plain[length:], pn,
+                                              key_id, spp))
+                    if flags & SEAL_CORRUPT_MIC:
+                        frame[-1] ^= 0x01
+                    frame = bytes(frame)
+                sealed.append(fr.add_fcs(frame))
+    with open(out_path, "w") as f:
+        for frame in sealed:
+            f.write(f"{len(frame)}\n")
+            f.write(" ".join(f"{b:02x}" for b in frame) + "\n")
+    return len(sealed)

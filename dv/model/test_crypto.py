@@ -3,6 +3,7 @@
 
 import os
 import sys
+import tempfile
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
@@ -75,10 +76,49 @@ def key_cache():
     check("outside the cache", cache.replay(9, 0, 0, 1), crypto.REPLAY_KEY_OLD)
 
 
+def seal_and_open():
+    """The peer's sealing file and the opening of MPDUs against a key
+    history, as the top-level crypto checks use them."""
+    print("seal file and key history")
+    with tempfile.TemporaryDirectory() as tmp:
+        key = bytes(range(32))
+        header = fr.qos_data_header("02:00:00:00:00:01", "02:00:00:00:00:02", "02:00:00:00:00:02",
+                                    5, tid=6)
+        plain = header + bytes(range(100))
+        with open(os.path.join(tmp, "in.txt"), "w") as f:
+            f.write(f"KEY 1 {key.hex()} 0\n")
+            f.write(f"SEAL 300 1 0 {plain.hex()}\n")
+            f.write(f"SEAL 301 1 {crypto.SEAL_CORRUPT_MIC} {plain.hex()}\n")
+            f.write(f"SEAL 302 0 {crypto.SEAL_PLAIN} {plain.hex()}\n")
+        check("sealed count", crypto.seal_records(os.path.join(tmp, "in.txt"),
+                                                  os.path.join(tmp, "out.txt")), 3)
+        tokens = open(os.path.join(tmp, "out.txt")).read().split()
+        frames = []
+        while tokens:
+            count = int(tokens.pop(0))
+            frames.append(bytes(int(t, 16) for t in tokens[:count]))
+            tokens = tokens[count:]
+        check("FCS of every sealed MPDU", all(fr.fcs_ok(f) for f in frames), True)
+        check("plain MPDU", frames[2] == fr.add_fcs(plain), True)
+        old = crypto.KeyWrite(10, 3, crypto.GCMP_256, bytes(32), 1, False, True)
+        new = crypto.KeyWrite(20, 3, crypto.GCMP_256, key, 1, False, True)
+        opened = crypto.open_mpdu([old, new], 3, frames[0], 26, 30)
+        check("opened under the current key", (opened.pn, opened.key_id, opened.current,
+                                                 opened.body == bytes(range(100))),
+              (300, 1, True, True))
+        check("no key before the write", crypto.open_mpdu([old, new], 3, frames[0], 26, 15), None)
+        check("corrupt MIC opens under no key", crypto.open_mpdu([old, new], 3, frames[1], 26, 30),
+              None)
+        later = crypto.KeyWrite(40, 3, crypto.CCMP_128, bytes(16), 1, False, True)
+        opened = crypto.open_mpdu([old, new, later], 3, frames[0], 26, 50)
+        check("opened under a replaced key", opened is not None and not opened.current, True)
+
+
 def main():
     known_answer()
     four_address_and_spp()
     key_cache()
+    seal_and_open()
     header = fr.qos_data_header("02:00:00:00:00:02", "02:00:00:00:00:01", "02:00:00:00:00:01", 77,
                                 tid=3, retry=True, amsdu=True)
     body = bytes(range(256)) * 3

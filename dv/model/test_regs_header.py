@@ -316,8 +316,8 @@ def table_after(tables, first_field):
 
 
 def check_rtl(header):
-    """Compare the register block's decode constants with the header."""
-    rtl = ROOT / "rtl" / "regs" / "clm_regs.sv"
+    """Compare the register map's decode constants with the header."""
+    rtl = ROOT / "rtl" / "regs" / "clm_regs_pkg.sv"
     print("test_regs_header: parsing %s" % rtl.relative_to(ROOT))
     text = rtl.read_text()
     consts = {m.group(1): int(m.group(2), 16) for m in

@@ -16,11 +16,10 @@ BATCH_FAULTS = {
     "d": {"bad": (0,)},
 }
 
-# The octets have no source yet and are compared by the cnt_pending test. The
-# scoreboard's drop counter, and TXOPs once a BlockAckReq may follow, are not
-# fixed by the stimulus. The test sets up no receive buffers, and the
+# The scoreboard's drop counter, and TXOPs once a BlockAckReq may follow, are
+# not fixed by the stimulus. The test sets up no receive buffers, and the
 # deaggregator counts each received block ack in CNT_NO_BUFFER then.
-NOT_DRIVEN = {cm.station_key(1, "TX_OCTETS"), "CNT_DROP", "CNT_NO_BUFFER"}
+NOT_DRIVEN = {"CNT_DROP", "CNT_NO_BUFFER"}
 UNCHECKED = NOT_DRIVEN | {cm.ac_key("TXOP_WON", ac) for ac in range(4)}
 
 

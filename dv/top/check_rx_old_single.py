@@ -16,9 +16,10 @@ from model import tbfiles as tf  # noqa: E402
 ACKED = (bq.STORE, bq.DUPLICATE)
 
 
-def main(out_dir):
+def main(out_dir, name="rx_old_single"):
     errors = []
     info = open(f"{out_dir}/tb_info.txt").read().split()
+    max_mpdu = int(info[info.index("max_mpdu") + 1]) if "max_mpdu" in info else 11454
     mac = tf.addr_hex(info[info.index("mac") + 1])
     peer = tf.addr_hex(info[info.index("peer") + 1])
     hole_cycles = int(info[info.index("hole_us") + 1]) * at.CYC_PER_US
@@ -49,7 +50,7 @@ def main(out_dir):
             if data != rxcheck.rebuild(rate, mpdus, mac, peer):
                 errors.append(f"peer PSDU at {rxend} differs from the model")
             single = len(mpdus) == 1
-            for mpdu in fr.parse_psdu(data[:delivered], own_addrs=[mac]).mpdus:
+            for mpdu in fr.parse_psdu(data[:delivered], max_mpdu=max_mpdu, own_addrs=[mac]).mpdus:
                 if not mpdu.fcs_ok:
                     continue
                 hdr = fr.parse_header(mpdu.data)
@@ -121,7 +122,7 @@ def main(out_dir):
 
     for e in errors:
         print(f"check: ERROR {e}")
-    print(f"{'PASS' if not errors else 'FAIL'} check_rx_old_single")
+    print(f"{'PASS' if not errors else 'FAIL'} check_{name}")
     return 0 if not errors else 1
 
 

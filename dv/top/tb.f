@@ -12,6 +12,8 @@ dv/chk/clm_crypto_out_chk.sv
 dv/chk/clm_crypto_keys_chk.sv
 dv/chk/clm_crc32_64_chk.sv
 dv/chk/clm_dma_chk.sv
+dv/chk/clm_dma_rx_drain_chk.sv
+dv/chk/clm_rx_replay_lane_chk.sv
 dv/chk/clm_fifo_chk.sv
 dv/chk/clm_ram_1r1w_chk.sv
 dv/chk/clm_ram_sp_chk.sv
@@ -24,6 +26,7 @@ dv/chk/clm_rx_reorder_chk.sv
 dv/chk/clm_skid_chk.sv
 dv/chk/clm_stage_chk.sv
 dv/chk/clm_tx_agg_chk.sv
+dv/chk/clm_tx_build_chk.sv
 dv/chk/clm_tx_ba_chk.sv
 dv/chk/clm_tx_framer_chk.sv
 dv/top/tb_air_pkg.sv

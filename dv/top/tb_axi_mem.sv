@@ -46,6 +46,15 @@ module tb_axi_mem
   logic [AXI_ADDR_W-1:0] error_lo = '1;
   logic [AXI_ADDR_W-1:0] error_hi = '0;
 
+  // Read error ranges answered beat by beat, so one descriptor or ring entry
+  // of a longer burst can fail alone
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] lo;
+    logic [AXI_ADDR_W-1:0] hi;
+    axi_resp_e             resp;
+  } error_range_t;
+  error_range_t beat_errors[$];
+
   // Statistics and protocol errors
   int unsigned reads_taken = 0;
   int unsigned writes_taken = 0;
@@ -125,6 +134,26 @@ module tb_axi_mem
   function automatic void protocol_error(input string what);
     protocol_errors++;
     $display("[%0d] host memory: protocol error: %s", cycle, what);
+  endfunction
+
+  function automatic void add_read_error(input logic [AXI_ADDR_W-1:0] lo,
+                                         input logic [AXI_ADDR_W-1:0] hi, input axi_resp_e resp);
+    error_range_t range;
+    range.lo = lo;
+    range.hi = hi;
+    range.resp = resp;
+    beat_errors.push_back(range);
+  endfunction
+
+  function automatic void clear_read_errors();
+    beat_errors.delete();
+  endfunction
+
+  function automatic axi_resp_e beat_resp(input logic [AXI_ADDR_W-1:0] addr);
+    foreach (beat_errors[i]) begin
+      if (addr >= beat_errors[i].lo && addr <= beat_errors[i].hi) return beat_errors[i].resp;
+    end
+    return AXI_RESP_OKAY;
   endfunction
 
   function automatic axi_resp_e pick_resp(input logic [AXI_ADDR_W-1:0] addr);
@@ -289,7 +318,7 @@ module tb_axi_mem
           addr  = burst.ax.addr + active_read_beat * BEAT_BYTES;
           mem_mac_r_valid <= 1'b1;
           mem_mac_r.id <= burst.ax.id;
-          mem_mac_r.resp <= burst.resp;
+          mem_mac_r.resp <= (burst.resp != AXI_RESP_OKAY) ? burst.resp : beat_resp(addr);
           mem_mac_r.data <= words.exists(word_of(addr)) ? words[word_of(addr)] : '0;
           mem_mac_r.last <= (active_read_beat == burst.ax.len);
           if (burst.resp != AXI_RESP_OKAY && active_read_beat == 0) read_errors_sent++;

@@ -51,6 +51,12 @@ module tb_phy_model
   logic        [63:0] peer_bitmap                       [16];
   bit                 peer_session                      [16];
 
+  // Second peer, answered only while its address is set
+  logic        [47:0] peer2_addr = '0;
+  logic        [11:0] peer2_win_start                   [16];
+  logic        [63:0] peer2_bitmap                      [16];
+  bit                 rx_second = 1'b0;
+
   // Counters and checks
   int unsigned        psdus_sent = 0;
   int unsigned        responses_sent = 0;
@@ -113,28 +119,52 @@ module tb_phy_model
     peer_bitmap[tid] = '0;
   endfunction
 
+  function automatic void peer2_open_session(input logic [3:0] tid, input logic [11:0] ssn);
+    peer2_win_start[tid] = ssn;
+    peer2_bitmap[tid] = '0;
+  endfunction
+
+  // Peer that an address names: 0 the first, 1 the second, -1 neither
+  function automatic int peer_index(input logic [47:0] addr);
+    if (addr == peer_addr) return 0;
+    if (peer2_addr != '0 && addr == peer2_addr) return 1;
+    return -1;
+  endfunction
+
   // Update the peer scoreboard with one good MPDU
   function automatic void peer_score(input logic [3:0] tid, input logic [11:0] sn);
     logic [11:0] offset;
     logic [11:0] shift;
-    offset = sn - peer_win_start[tid];
+    logic [11:0] win_start;
+    logic [63:0] bitmap;
+    win_start = rx_second ? peer2_win_start[tid] : peer_win_start[tid];
+    bitmap = rx_second ? peer2_bitmap[tid] : peer_bitmap[tid];
+    offset = sn - win_start;
     if (offset < 12'd64) begin
-      peer_bitmap[tid][offset[5:0]] = 1'b1;
+      bitmap[offset[5:0]] = 1'b1;
     end else if (offset < 12'd2048) begin
       shift = offset - 12'd63;
-      peer_bitmap[tid] = (shift >= 12'd64) ? '0 : peer_bitmap[tid] >> shift;
-      peer_win_start[tid] = sn - 12'd63;
-      peer_bitmap[tid][63] = 1'b1;
+      bitmap = (shift >= 12'd64) ? '0 : bitmap >> shift;
+      win_start = sn - 12'd63;
+      bitmap[63] = 1'b1;
     end
+    if (rx_second) {peer2_win_start[tid], peer2_bitmap[tid]} = {win_start, bitmap};
+    else {peer_win_start[tid], peer_bitmap[tid]} = {win_start, bitmap};
   endfunction
 
   function automatic void peer_bar(input logic [3:0] tid, input logic [11:0] ssn);
     logic [11:0] shift;
-    shift = ssn - peer_win_start[tid];
+    logic [11:0] win_start;
+    logic [63:0] bitmap;
+    win_start = rx_second ? peer2_win_start[tid] : peer_win_start[tid];
+    bitmap = rx_second ? peer2_bitmap[tid] : peer_bitmap[tid];
+    shift = ssn - win_start;
     if (shift != 0 && shift < 12'd2048) begin
-      peer_bitmap[tid] = (shift >= 12'd64) ? '0 : peer_bitmap[tid] >> shift;
-      peer_win_start[tid] = ssn;
+      bitmap = (shift >= 12'd64) ? '0 : bitmap >> shift;
+      win_start = ssn;
     end
+    if (rx_second) {peer2_win_start[tid], peer2_bitmap[tid]} = {win_start, bitmap};
+    else {peer_win_start[tid], peer_bitmap[tid]} = {win_start, bitmap};
   endfunction
 
   always_ff @(posedge clk) cycle <= cycle + 1;
@@ -499,10 +529,12 @@ module tb_phy_model
     solicit_ack = 1'b0;
     ba_tid = '0;
     rx_duration = '0;
+    rx_second = 1'b0;
     if (tx_vector.rate.format == FMT_NON_HT) begin
-      if (tx_psdu.size() >= 10 && get_addr(
+      if (tx_psdu.size() >= 10) rx_second = (peer_index(get_addr(tx_psdu, 4)) == 1);
+      if (tx_psdu.size() >= 10 && peer_index(get_addr(
               tx_psdu, 4
-          ) == peer_addr && fcs_good(
+          )) >= 0 && fcs_good(
               tx_psdu, 0, tx_psdu.size()
           )) begin
         rx_duration = get16(tx_psdu, 2);
@@ -560,7 +592,8 @@ module tb_phy_model
               end
             end
           end
-          if (good && get_addr(tx_psdu, pos + 4 + 4) == peer_addr) begin
+          if (good && peer_index(get_addr(tx_psdu, pos + 4 + 4)) >= 0) begin
+            rx_second = (peer_index(get_addr(tx_psdu, pos + 4 + 4)) == 1);
             peer_mpdus_good++;
             rx_duration = get16(tx_psdu, pos + 4 + 2);
             if (tx_psdu[pos+4] == 8'h88) begin
@@ -589,8 +622,13 @@ module tb_phy_model
 
     if (!peer_answers) return;
     if (solicit_ba) begin
-      response = block_ack_frame(mac_addr, peer_addr, ba_tid, peer_win_start[ba_tid],
-                                 peer_bitmap[ba_tid], 16'd0);
+      if (rx_second) begin
+        response = block_ack_frame(mac_addr, peer2_addr, ba_tid, peer2_win_start[ba_tid],
+                                   peer2_bitmap[ba_tid], 16'd0);
+      end else begin
+        response = block_ack_frame(mac_addr, peer_addr, ba_tid, peer_win_start[ba_tid],
+                                   peer_bitmap[ba_tid], 16'd0);
+      end
     end else if (solicit_ack) begin
       response = ack_frame(mac_addr, 16'd0);
     end
@@ -634,6 +672,8 @@ module tb_phy_model
       peer_session[t] = 1'b0;
       peer_win_start[t] = '0;
       peer_bitmap[t] = '0;
+      peer2_win_start[t] = '0;
+      peer2_bitmap[t] = '0;
     end
     forever begin
       @(posedge clk);

@@ -368,6 +368,9 @@ endtask
 task automatic rx_exchange(input phy_rate_t rate, input octets_t psdu, input bit response_due,
                            input int error_octet = -1, input rxend_error_e error_code = RXEND_OK);
   int unsigned sent_before;
+  // Let a response to the previous PPDU leave the air first, because it
+  // would be counted as this one and the peer would talk over this response
+  while (u_phy.tx_active || u_dut.rsp_ca_resp_busy) @(posedge clk);
   sent_before = u_phy.psdus_sent;
   u_phy.send_ppdu(rate, psdu, 1'b0, error_octet, error_code);
   if (response_due) begin
@@ -830,8 +833,14 @@ endtask
 `include "tb_tests_corner.svh"
 `include "tb_tests_rx.svh"
 `include "tb_tests_keys.svh"
+`include "tb_tests_crypto.svh"
+`include "tb_tests_crypto_retry.svh"
+`include "tb_tests_crypto_rx_peak.svh"
 `include "tb_tests_rx_ack.svh"
 `include "tb_tests_tx_window.svh"
+`include "tb_tests_tx_drr.svh"
+`include "tb_tests_tx_group_ecc.svh"
+`include "tb_tests_tx_ring.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -839,6 +848,9 @@ task automatic run_test(input string name);
     "host_scrub": test_host_scrub();
     "host_write_err": test_host_write_err();
     "host_tx_ecc": test_host_tx_ecc();
+    "host_ring_err": test_host_ring_err();
+    "host_read_err": test_host_read_err();
+    "cnt_station": test_cnt_station();
     "host_rx_single_session": test_host_rx_single_session();
     "reg_smoke": test_reg_smoke();
     "rx_ampdu": test_rx_ampdu();
@@ -849,6 +861,7 @@ task automatic run_test(input string name);
     "tx_lost_ba": test_tx_lost_ba();
     "tx_slverr": test_tx_slverr();
     "tx_mgmt": test_tx_mgmt();
+    "tx_ring_burst": test_tx_ring_burst();
     "reset_mid": test_reset_mid();
     "rready_heavy": test_rready_heavy();
     "ba_latency": test_ba_latency();
@@ -877,8 +890,26 @@ task automatic run_test(input string name);
     "rx_resp_rates": test_rx_resp_rates();
     "rx_few_buffers": test_rx_few_buffers();
     "key_write": test_key_write();
+    "crypto_tx_ccmp": test_crypto_tx(CRYPTO_CCMP);
+    "crypto_tx_gcmp": test_crypto_tx(CRYPTO_GCMP);
+    "crypto_rx_ccmp": test_crypto_rx(CRYPTO_CCMP);
+    "crypto_rx_gcmp": test_crypto_rx(CRYPTO_GCMP);
+    "crypto_key_replace": test_crypto_key_replace();
+    "crypto_key_switch": test_crypto_key_switch();
+    "crypto_rx_group": test_crypto_rx_group();
+    "crypto_group": test_crypto_group();
+    "crypto_replay_mic": test_crypto_replay_mic();
+    "crypto_ba_latency": test_crypto_ba_latency();
+    "crypto_rx_peak_gcmp": test_crypto_rx_peak_gcmp();
+    "crypto_tx_peak": test_crypto_tx_peak();
+    "crypto_tx_retry": test_crypto_tx_retry();
     "rx_old_single": test_rx_old_single();
+    "rx_released_dup": test_rx_released_dup();
+    "rx_first_limit": test_rx_first_limit();
+    "rx_session_churn": test_rx_session_churn();
     "tx_window_full": test_tx_window_full();
+    "tx_drr_two": test_tx_drr_two();
+    "tx_group_ecc": test_tx_group_ecc();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

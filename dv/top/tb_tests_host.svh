@@ -10,6 +10,10 @@ localparam logic [15:0] HOST_REG_ECC_COUNTS = 16'h0540;
 localparam logic [15:0] HOST_REG_ECC_LOST = 16'h0544;
 localparam logic [3:0] HOST_PLAIN_TID = 4'd2;
 localparam int unsigned HOST_RING_EXP = 5;
+localparam logic [15:0] HOST_REG_IRQ_RAW = 16'h0408;
+localparam logic [15:0] HOST_REG_IRQ_ERR_RING = 16'h040C;
+localparam logic [15:0] HOST_REG_CNT_DMA_ERR = 16'h0554;
+localparam logic [31:0] HOST_IRQ_DESC_ERR = 32'h4;
 
 // One MPDU sent by the peer and what its completion must carry
 typedef struct {
@@ -24,6 +28,7 @@ typedef struct {
 } host_rx_expect_t;
 
 host_rx_expect_t host_expect[$];
+int unsigned     host_ring_slots[$];
 longint          host_tsf_base_cycle;
 logic     [31:0] host_tsf_base;
 bit              host_header_hit;
@@ -154,16 +159,47 @@ task automatic host_send_session(input logic [11:0] sn0, input int unsigned coun
   end
 endtask
 
-// Match every completion to one expected MPDU and check its fields and data
+// Match every completion to one expected MPDU, or to a buffer ring slot whose
+// read failed, and check its fields and data
 task automatic host_check_completions(input longint timeout);
   bit used[int];
+  bit slot_used[int];
+  int unsigned total;
   logic [31:0] hw_index;
-  wait_completions(RX_CPL_BASE, host_expect.size(), timeout, "receive completions");
-  for (int n = 0; n < host_expect.size(); n++) begin
+  total = host_expect.size() + host_ring_slots.size();
+  wait_completions(RX_CPL_BASE, total, timeout, "receive completions");
+  for (int n = 0; n < total; n++) begin
     rx_cpl_t cpl;
+    rx_cpl_t bare;
     int found;
     cpl = peek128(RX_CPL_BASE + 16 * n);
     found = -1;
+
+    // Check a failed ring slot, which carries its slot number and nothing else
+    if (cpl.status == RXS_RING_ERR) begin
+      foreach (host_ring_slots[i]) begin
+        if (host_ring_slots[i] == int'(cpl.buf_index) && !slot_used.exists(i)) found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("completion %0d names ring slot %0d, which did not fail", n, cpl.buf_index));
+        continue;
+      end
+      slot_used[found] = 1'b1;
+      bare = '0;
+      bare.status = RXS_RING_ERR;
+      bare.buf_index = cpl.buf_index;
+      bare.phase = cpl.phase;
+      expect_equal($sformatf("fields of the completion of ring slot %0d", cpl.buf_index),
+                   64'(cpl ^ bare), 64'd0);
+      expect_equal($sformatf("upper fields of the completion of ring slot %0d", cpl.buf_index),
+                   64'((cpl ^ bare) >> 64), 64'd0);
+      progress($sformatf("completion %0d reports ring slot %0d", n, cpl.buf_index));
+      continue;
+    end
+    foreach (host_ring_slots[i]) begin
+      if (host_ring_slots[i] == int'(cpl.buf_index))
+        fail($sformatf("completion %0d uses buffer %0d of a failed slot", n, cpl.buf_index));
+    end
     foreach (host_expect[i]) begin
       if (host_expect[i].in_session == cpl.in_session && host_expect[i].sn == cpl.sn &&
           host_expect[i].tid == cpl.tid && !used.exists(i)) begin
@@ -206,16 +242,16 @@ task automatic host_check_completions(input longint timeout);
     end
   end
 
-  // No completion beyond the MPDUs sent, and one buffer taken for each
+  // No completion beyond the MPDUs sent, and one slot taken for each
   repeat (20000) @(posedge clk);
   begin
     rx_cpl_t extra;
-    extra = peek128(RX_CPL_BASE + 16 * host_expect.size());
+    extra = peek128(RX_CPL_BASE + 16 * total);
     if (extra.phase) fail("a completion beyond the MPDUs sent");
   end
   reg_read(ring_host_reg(REG_RING_RX_BUF) + 16'd4, hw_index);
-  expect_equal("receive buffers taken", hw_index[15:0], 16'(host_expect.size()));
-  dump_region("rx_cpl.txt", RX_CPL_BASE, 16 * host_expect.size());
+  expect_equal("receive buffer ring slots taken", hw_index[15:0], 16'(total));
+  dump_region("rx_cpl.txt", RX_CPL_BASE, 16 * total);
 endtask
 
 // Uncorrectable receive header words, and the rate, RSSI and TSF of each completion
@@ -345,6 +381,47 @@ task automatic test_host_scrub();
   expect_equal("corrected count after the scrub", counts[15:0], 16'd12);
   expect_equal("records lost after the scrub", lost[15:0], 16'd1);
   progress($sformatf("scrub corrected %0d words in place", scrub_words.size()));
+
+  // Fill the log again from port reads, then let the scrub find the words with no room left
+  progress("six more single-bit errors read by the drain, the log left full");
+  for (int i = 0; i < 6; i++) begin
+    reg_write(HOST_REG_ECC_INJECT, 32'h1);
+    host_send_plain(nonht_rate(4'd4), -8'sd40, 12'(110 + i), 220 + 40 * i, 1'b0);
+  end
+  host_check_completions(200000);
+  reg_read(HOST_REG_ECC_LOST, lost);
+  expect_equal("records lost to the full log, second time", lost[15:0], 16'd2);
+  progress("scrub at full rate with the log full");
+  reg_write(HOST_REG_ECC_SCRUB, 32'd1);
+  repeat (pass_cycles) @(posedge clk);
+  reg_read(HOST_REG_ECC_COUNTS, counts);
+  reg_read(HOST_REG_ECC_LOST, lost);
+  expect_equal("corrected count after a scrub with the log full", counts[15:0], 16'd24);
+  expect_equal("records lost after a scrub with the log full", lost[15:0], 16'd8);
+
+  // A second pass finds nothing, because the scrub wrote back words whose records were lost
+  repeat (pass_cycles) @(posedge clk);
+  reg_write(HOST_REG_ECC_SCRUB, 32'd0);
+  reg_read(HOST_REG_ECC_COUNTS, counts);
+  reg_read(HOST_REG_ECC_LOST, lost);
+  expect_equal("corrected count after a second pass", counts[15:0], 16'd24);
+  expect_equal("records lost after a second pass", lost[15:0], 16'd8);
+
+  // The log still holds the five port-read records, oldest first
+  port_words.delete();
+  for (int i = 0; i < 6; i++) begin
+    host_read_log(record, syndrome);
+    if (i < 5) begin
+      expect_equal($sformatf("kept record %0d valid", i), record[31], 1'b1);
+      expect_equal($sformatf("kept record %0d found by a port read", i), record[17], 1'b0);
+      if (i > 0 && int'(record[13:0]) <= port_words[$])
+        fail($sformatf("kept record %0d at word %0d out of order", i, record[13:0]));
+      port_words.push_back(int'(record[13:0]));
+    end else begin
+      expect_equal("log after the kept records", record, 32'd0);
+    end
+  end
+  progress("the full log kept its oldest records and counted the scrub's as lost");
 endtask
 
 // Queue MSDUs on transmit session ring 4 and ring its doorbell
@@ -460,4 +537,215 @@ task automatic test_host_tx_ecc();
   progress($sformatf("%0d PSDUs sent, %0d good and %0d bad MPDUs at the peer", u_phy.psdus_sent,
                      u_phy.peer_mpdus_good, u_phy.peer_mpdus_bad));
   dump_region("tx_cpl.txt", TX_CPL_BASE, 6 * 16);
+endtask
+
+// Receive buffer ring entries whose reads fail are completed in their place
+task automatic test_host_ring_err();
+  logic [31:0] value;
+  host_expect.delete();
+  host_ring_slots = '{1, 6};
+  u_mem.add_read_error(RX_BUF_RING_BASE + 16 * 1, RX_BUF_RING_BASE + 16 * 1 + 15, AXI_RESP_SLVERR);
+  u_mem.add_read_error(RX_BUF_RING_BASE + 16 * 6, RX_BUF_RING_BASE + 16 * 6 + 15, AXI_RESP_DECERR);
+  host_rx_setup();
+  u_phy.peer_answers = 1'b0;
+  host_load_tsf(32'd0);
+
+  // Traffic over both failed slots, single MPDUs first and then the session
+  progress("ring slots 1 and 6 read with SLVERR and DECERR, five single MPDUs");
+  for (int i = 0; i < 3; i++) begin
+    host_send_plain(nonht_rate(4'd4), -8'sd42, 12'(40 + i), 120 + 60 * i, 1'b0);
+  end
+  for (int i = 0; i < 2; i++) begin
+    host_send_plain(vht_rate(7, 2, BW_40, 1'b1, 1'b1), -8'sd44, 12'(50 + i), 300, 1'b0);
+  end
+  progress("A-MPDU of six session MPDUs");
+  host_send_session(12'd0, 6, 1'b0);
+  host_check_completions(400000);
+  u_mem.clear_read_errors();
+
+  // Interrupt, error ring and error count
+  reg_read(HOST_REG_IRQ_RAW, value);
+  expect_equal("DESC_ERR in IRQ_RAW", value & HOST_IRQ_DESC_ERR, HOST_IRQ_DESC_ERR);
+  reg_read(HOST_REG_IRQ_ERR_RING, value);
+  expect_equal("IRQ_ERR_RING", value, {1'b1, 22'd0, 9'(REG_RING_RX_BUF)});
+  reg_read(HOST_REG_CNT_DMA_ERR, value);
+  expect_equal("CNT_DMA_ERR", value, 32'd2);
+  host_ring_slots.delete();
+endtask
+
+// Four transmit queues: two session rings and two category rings of one peer
+localparam int unsigned HOST_QUEUES = 4;
+localparam int unsigned HOST_QUEUE_EXP = 5;
+localparam int unsigned HOST_BATCH = 8;
+localparam int unsigned HOST_DESC_ERR_SLOT = 10;
+localparam int unsigned HOST_DATA_ERR_SLOT = 13;
+localparam longint HOST_RATE_SLACK_CYC = 40000;
+
+function automatic int unsigned host_queue_ring(input int unsigned queue);
+  case (queue)
+    0: return 4;
+    1: return 5;
+    2: return AC_BE;
+    default: return AC_VI;
+  endcase
+endfunction
+
+function automatic logic [3:0] host_queue_tid(input int unsigned queue);
+  case (queue)
+    0: return 4'd0;
+    1: return 4'd5;
+    2: return 4'd3;
+    default: return 4'd4;
+  endcase
+endfunction
+
+function automatic logic [AXI_ADDR_W-1:0] host_queue_base(input int unsigned queue);
+  return TX_RING_BASE + AXI_ADDR_W'(queue) * 'h1000;
+endfunction
+
+function automatic logic [31:0] host_queue_cookie(input int unsigned queue, input int unsigned slot);
+  return 32'hB000_0000 + (32'(queue) << 16) + 32'(slot);
+endfunction
+
+function automatic logic [AXI_ADDR_W-1:0] host_queue_buffer(input int unsigned queue,
+                                                            input int unsigned slot);
+  return TX_BUF_BASE + AXI_ADDR_W'(queue * 64 + slot) * 'h800;
+endfunction
+
+// Write one batch on every queue and ring the doorbells together
+task automatic host_queue_batch(input int unsigned first);
+  for (int q = 0; q < HOST_QUEUES; q++) begin
+    for (int i = first; i < first + HOST_BATCH; i++) begin
+      write_desc(host_queue_base(q), HOST_QUEUE_EXP, i, make_desc(
+                 1, host_queue_tid(q), host_queue_buffer(q, i), 200 + 40 * (i % HOST_BATCH),
+                 host_queue_cookie(q, i), 1'b0));
+    end
+  end
+  for (int q = 0; q < HOST_QUEUES; q++) begin
+    reg_write(ring_host_reg(host_queue_ring(q)), 32'(first + HOST_BATCH));
+  end
+endtask
+
+// Wait for the completions of a batch and measure each queue's time to its last one
+task automatic host_queue_wait(input int unsigned done_before, input longint start,
+                               output longint span[HOST_QUEUES], output int unsigned done);
+  longint deadline;
+  deadline = cycle + 1500000;
+  done = done_before;
+  while (done < done_before + HOST_QUEUES * HOST_BATCH && cycle < deadline) begin
+    tx_cpl_t cpl;
+    cpl = peek128(TX_CPL_BASE + 16 * done);
+    if (cpl.phase) done++;
+    else repeat (64) @(posedge clk);
+  end
+  repeat (2000) @(posedge clk);
+  for (int q = 0; q < HOST_QUEUES; q++) span[q] = 0;
+  for (int n = done_before; n < done; n++) begin
+    tx_cpl_t cpl;
+    cpl = peek128(TX_CPL_BASE + 16 * n);
+    for (int q = 0; q < HOST_QUEUES; q++) begin
+      if (int'(cpl.ring) == host_queue_ring(q) && n < regs_tx_cpl_cycles.size())
+        span[q] = regs_tx_cpl_cycles[n] - start;
+    end
+  end
+endtask
+
+// Read errors on one session ring while three other queues send at their own rate
+task automatic test_host_read_err();
+  phy_rate_t rate;
+  longint start;
+  longint span_clean[HOST_QUEUES];
+  longint span_error[HOST_QUEUES];
+  int unsigned done_clean;
+  int unsigned done;
+  bit seen[int];
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  watchdog_cycles = 6000000;
+  apply_reset($urandom_range(40, 8));
+  basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
+  reg_write(REG_RETRY_LIMIT, 32'h0000_0303);
+  station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
+  tx_session_setup(0, 1, host_queue_tid(0), 12'd0);
+  tx_session_setup(1, 1, host_queue_tid(1), 12'd0);
+  for (int q = 0; q < HOST_QUEUES; q++) begin
+    ring_setup(host_queue_ring(q), host_queue_base(q), HOST_QUEUE_EXP);
+  end
+  ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 7);
+  u_phy.peer_answers = 1'b1;
+  u_phy.peer_open_session(host_queue_tid(0), 12'd0);
+  u_phy.peer_open_session(host_queue_tid(1), 12'd0);
+  fork
+    regs_monitor();
+  join_none
+  wait (regs_monitor_on);
+
+  // Reference batch without errors
+  progress("batch 1: eight MSDUs on each of four queues, no errors");
+  start = cycle;
+  host_queue_batch(0);
+  host_queue_wait(0, start, span_clean, done_clean);
+  expect_equal("completions of the clean batch", done_clean, HOST_QUEUES * HOST_BATCH);
+  for (int q = 0; q < HOST_QUEUES; q++) begin
+    progress($sformatf("ring %0d done %0d cycles after its doorbell", host_queue_ring(q),
+                       span_clean[q]));
+  end
+
+  // Second batch with a descriptor and a buffer of ring 4 read with SLVERR
+  progress($sformatf("batch 2: ring 4 descriptor %0d and buffer %0d read with SLVERR",
+                     HOST_DESC_ERR_SLOT, HOST_DATA_ERR_SLOT));
+  u_mem.add_read_error(host_queue_base(0) + 32 * HOST_DESC_ERR_SLOT,
+                       host_queue_base(0) + 32 * HOST_DESC_ERR_SLOT + 31, AXI_RESP_SLVERR);
+  u_mem.add_read_error(host_queue_buffer(0, HOST_DATA_ERR_SLOT),
+                       host_queue_buffer(0, HOST_DATA_ERR_SLOT) + 'h7FF, AXI_RESP_SLVERR);
+  start = cycle;
+  host_queue_batch(HOST_BATCH);
+  host_queue_wait(done_clean, start, span_error, done);
+  u_mem.clear_read_errors();
+  dump_region("tx_cpl.txt", TX_CPL_BASE, 16 * done);
+  expect_equal("completions of the batch with errors", done, 2 * HOST_QUEUES * HOST_BATCH);
+
+  // Every completion of the second batch, by ring and slot
+  for (int n = done_clean; n < done; n++) begin
+    tx_cpl_t cpl;
+    int queue;
+    int slot;
+    cpl = peek128(TX_CPL_BASE + 16 * n);
+    queue = -1;
+    for (int q = 0; q < HOST_QUEUES; q++) if (int'(cpl.ring) == host_queue_ring(q)) queue = q;
+    slot = (cpl.cookie == 32'd0) ? int'(HOST_DESC_ERR_SLOT) : int'(cpl.cookie[15:0]);
+    if (queue < 0) begin
+      fail($sformatf("completion %0d names ring %0d", n, cpl.ring));
+      continue;
+    end
+    if (seen.exists(queue * 64 + slot)) fail($sformatf("ring %0d slot %0d completed twice",
+                                                       cpl.ring, slot));
+    seen[queue*64+slot] = 1'b1;
+    if (queue == 0 && slot == HOST_DESC_ERR_SLOT) begin
+      expect_equal("status of the descriptor read with SLVERR", cpl.status, TXS_FETCH_ERROR);
+      expect_equal("descriptors of the failed descriptor", cpl.msdus, 16'd1);
+    end else if (queue == 0 && slot == HOST_DATA_ERR_SLOT) begin
+      expect_equal("status of the buffer read with SLVERR", cpl.status, TXS_FETCH_ERROR);
+      if (cpl.retries == 4'd0) fail("the MPDU whose buffer read failed was not retried");
+    end else begin
+      expect_equal($sformatf("ring %0d slot %0d status", cpl.ring, slot), cpl.status, TXS_OK);
+      expect_equal($sformatf("ring %0d slot %0d cookie", cpl.ring, slot), cpl.cookie,
+                   host_queue_cookie(queue, slot));
+    end
+  end
+
+  // The other queues keep their own rate
+  for (int q = 0; q < HOST_QUEUES; q++) begin
+    progress($sformatf("ring %0d done %0d cycles after its doorbell, %0d without errors",
+                       host_queue_ring(q), span_error[q], span_clean[q]));
+    if (q != 0 && span_error[q] > 2 * span_clean[q] + HOST_RATE_SLACK_CYC) begin
+      fail($sformatf("ring %0d slowed from %0d to %0d cycles", host_queue_ring(q), span_clean[q],
+                     span_error[q]));
+    end
+  end
+  for (int q = 0; q < HOST_QUEUES; q++) begin
+    logic [31:0] hw_index;
+    reg_read(ring_host_reg(host_queue_ring(q)) + 16'd4, hw_index);
+    expect_equal($sformatf("ring %0d consumer index", host_queue_ring(q)), hw_index[15:0],
+                 16'(2 * HOST_BATCH));
+  end
 endtask

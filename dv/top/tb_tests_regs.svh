@@ -188,6 +188,46 @@ task automatic test_irq_coalesce();
   regs_service_irq();
   repeat (50 * CYC_PER_US) @(posedge clk);
   regs_expect_rises(7, "no interrupt without completions");
+
+  // Both thresholds at once: two completions fire by the timer, six by the count first
+  progress("transmit coalescing, count 4 and timer 30 us, two MSDUs");
+  reg_write(REGS_IRQ_COAL_TX, {16'd30, 16'h0004});
+  regs_tx_more(8, 2);
+  regs_wait_tx_cpl(10);
+  repeat (35 * CYC_PER_US) @(posedge clk);
+  regs_expect_rises(8, "timer 30 us before the count of 4");
+  if (regs_tx_cpl_cycles.size() >= 10) begin
+    regs_expect_fire(7, regs_tx_cpl_cycles[8] + 29 * CYC_PER_US, 2 * CYC_PER_US + 16,
+                     "timer 30 us after completion 9");
+  end
+  regs_service_irq();
+  progress("transmit coalescing, count 4 and timer 30 us, six MSDUs");
+  regs_tx_more(10, 6);
+  regs_wait_tx_cpl(16);
+  repeat (200) @(posedge clk);
+  regs_expect_rises(9, "count of 4 before the timer");
+  if (regs_tx_cpl_cycles.size() >= 16) begin
+    regs_expect_fire(8, regs_tx_cpl_cycles[13], REGS_FIRE_LATENCY_MAX, "count at completion 14");
+  end
+
+  // Clear the count's interrupt before the timer of the last two runs out
+  regs_service_irq();
+  repeat (35 * CYC_PER_US) @(posedge clk);
+  regs_expect_rises(10, "timer for the two completions after the count");
+  if (regs_tx_cpl_cycles.size() >= 16) begin
+    regs_expect_fire(9, regs_tx_cpl_cycles[14] + 29 * CYC_PER_US, 2 * CYC_PER_US + 16,
+                     "timer 30 us after completion 15");
+  end
+  regs_service_irq();
+endtask
+
+// Queue more MSDUs on session ring 4 and ring its doorbell
+task automatic regs_tx_more(input int unsigned first, input int unsigned count);
+  for (int i = first; i < first + count; i++) begin
+    write_desc(TX_RING_BASE, 8, i, make_desc(1, TX_TID, TX_BUF_BASE + AXI_ADDR_W'(i) * 'h1000,
+                                             300 + 50 * i, 32'hC0DE_0000 + i, 1'b0));
+  end
+  reg_write(ring_host_reg(4), 32'(first + count));
 endtask
 
 // Read every counter and write name and value for the checker
@@ -392,5 +432,57 @@ task automatic test_cnt_pending();
   reg_write(REG_RTS_THRESHOLD, 32'hFFFF);
   regs_tx_batch(4, 4, 99, "b");
   regs_tx_run(8, 1, "batch b");
+  regs_dump_counters("counters.txt");
+endtask
+
+// Answer the next data PPDU with another station's block ack in place of the peer's
+task automatic regs_answer_foreign(input logic [47:0] other);
+  int unsigned sent;
+  phy_rate_t rate;
+  octets_t frame;
+  sent = u_phy.psdus_sent;
+  wait (u_phy.psdus_sent != sent);
+  rate = nonht_rate(response_rate(u_phy.tx_vector.rate, u_phy.peer_basic_rates));
+  frame = block_ack_frame(u_phy.mac_addr, other, TX_TID, u_phy.peer_win_start[TX_TID], '1, 16'd0);
+  while (cycle < u_phy.last_txend_cycle + SIFS_CYC - 1) @(posedge clk);
+  progress("block ack from another station");
+  u_phy.send_ppdu(rate, frame);
+endtask
+
+// Counters the other counter tests leave at zero: ignored foreign block acks, block acks
+// received with no receive buffer, and MPDUs of a known station outside any session
+task automatic test_cnt_station();
+  octets_t psdu;
+  octets_t mpdus[$];
+  phy_rate_t rate;
+  int unsigned sns[$];
+  int unsigned flags[$];
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  regs_tx_setup();
+  write_info($sformatf("cnt_station mac %h peer %h station 1 tid %0d", u_phy.mac_addr,
+                       u_phy.peer_addr, TX_TID));
+
+  // No receive ring yet, so every block ack arrives while no buffer is free. The
+  // exchange times out, and the peer answers the BlockAckReq that follows.
+  progress("batch a: four MSDUs answered by another station's block ack");
+  u_phy.peer_answers = 1'b0;
+  regs_tx_batch(0, 4, 99, "a");
+  reg_write(ring_host_reg(4), 32'd4);
+  regs_answer_foreign(48'h02_00_00_00_11_09);
+  u_phy.peer_answers = 1'b1;
+  wait_completions(TX_CPL_BASE, 4, 2000000, "batch a completions");
+  repeat (5000) @(posedge clk);
+
+  // Single MPDUs of station 1 on a TID without a receive session
+  progress("three single MPDUs from station 1 outside any session");
+  rx_rings_setup(5, 32);
+  u_phy.peer_answers = 1'b0;
+  for (int i = 0; i < 3; i++) begin
+    sns = '{300 + i};
+    flags = '{0};
+    build_rx_psdu(rate, sns, flags, 100 + 200 * i, 100 + 200 * i, psdu, mpdus);
+    rx_exchange(rate, psdu, 1'b1);
+  end
+  finish_rx(3, 200000);
   regs_dump_counters("counters.txt");
 endtask

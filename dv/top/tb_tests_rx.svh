@@ -378,3 +378,148 @@ task automatic test_rx_few_buffers();
   end
   dump_region("rx_cpl.txt", RX_CPL_BASE, 16 * 16);
 endtask
+
+// One A-MPDU of a TID from the peer, logged for the churn check
+typedef struct {
+  octets_t     mpdu;
+  logic [3:0]  tid;
+  logic [11:0] sn;
+} churn_mpdu_t;
+
+churn_mpdu_t churn_sent[$];
+
+task automatic churn_log(input string line);
+  int fd;
+  fd = $fopen({out_dir, "/churn.txt"}, "a");
+  $fwrite(fd, "%s\n", line);
+  $fclose(fd);
+endtask
+
+task automatic churn_ppdu(input logic [3:0] tid, input logic [11:0] sn0, input int unsigned count,
+                          input int unsigned lost_index, input bit response_due);
+  octets_t psdu;
+  phy_rate_t rate;
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  psdu.delete();
+  for (int i = 0; i < count; i++) begin
+    octets_t mpdu;
+    mpdu = qos_data_frame(u_phy.mac_addr, u_phy.peer_addr, 12'(sn0 + i), tid,
+                          $urandom_range(300, 60), 8'(sn0 + 7 * i));
+    if (i == lost_index) begin
+      mpdu[mpdu.size()-1] ^= 8'hFF;
+    end else begin
+      churn_mpdu_t sent;
+      sent.mpdu = mpdu;
+      sent.tid = tid;
+      sent.sn = 12'(sn0 + i);
+      churn_sent.push_back(sent);
+    end
+    push_subframe(psdu, mpdu, 1'b0);
+  end
+  push_eof_padding(psdu, psdu_padded(rate, psdu.size()));
+  churn_log($sformatf("PPDU %0d %0d %0d %0d", tid, sn0, count, lost_index));
+  rx_exchange(rate, psdu, response_due);
+endtask
+
+task automatic churn_setup(input int unsigned index, input logic [3:0] tid,
+                           input logic [11:0] ssn, input bit valid);
+  if (valid) begin
+    rx_session_setup(index, 1, tid, ssn, 16'd2000);
+  end else begin
+    rx_sess_entry_t entry;
+    entry = '0;
+    entry.station = 7'd1;
+    entry.tid = tid;
+    entry.win_size = 7'd64;
+    host_api::table_write(TBL_RX_SESS, index, 128'(entry));
+  end
+  churn_log($sformatf("SETUP %0d %0d %0d", tid, ssn, valid));
+endtask
+
+// Receive sessions torn down and set up again under traffic (DR-5)
+task automatic test_rx_session_churn();
+  logic [11:0] next_sn[3];
+  logic [3:0] tids[3];
+  logic [31:0] hw_index;
+  rx_cpl_t cpl;
+  bit seen[int];
+  tids = '{RX_TID, 4'd5, 4'd3};
+  next_sn = '{12'd0, 12'd1000, 12'd2000};
+  churn_sent.delete();
+  clear_file("churn.txt");
+  apply_reset($urandom_range(40, 8));
+  basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
+  station_setup(1, u_phy.peer_addr, vht_rate(7, 2, BW_40, 1'b1, 1'b1), MAX_MPDU_11454, 1'b0);
+  rx_rings_setup(8, 256);
+  u_phy.peer_answers = 1'b0;
+  write_info($sformatf("rx_session_churn mac %h peer %h", u_phy.mac_addr, u_phy.peer_addr));
+  for (int s = 0; s < 3; s++) churn_setup(s, tids[s], next_sn[s], 1'b1);
+
+  for (int round = 0; round < 6; round++) begin
+    progress($sformatf("round %0d: traffic on three sessions", round));
+    churn_ppdu(tids[0], next_sn[0], 8, (round % 2 == 1) ? 2 : 99, 1'b1);
+    next_sn[0] += 8;
+    churn_ppdu(tids[1], next_sn[1], 6, 99, round != 2 && round != 3);
+    next_sn[1] += 6;
+
+    // Set the first session up again while its drain results are in flight,
+    // with MPDUs held behind a hole in the odd rounds
+    progress($sformatf("round %0d: session 0 set up again under traffic", round));
+    u_mem.ready_percent = 3;
+    churn_ppdu(tids[0], next_sn[0], 8, 99, 1'b1);
+    next_sn[0] = 12'(300 * (round + 1));
+    churn_setup(0, tids[0], next_sn[0], 1'b1);
+    churn_ppdu(tids[2], next_sn[2], 4, 99, 1'b1);
+    next_sn[2] += 4;
+    u_mem.ready_percent = 80;
+
+    // Tear the second session down, and set it up again two rounds later
+    if (round == 1) begin
+      progress("session 1 torn down");
+      churn_setup(1, tids[1], 12'd0, 1'b0);
+    end else if (round == 3) begin
+      progress("session 1 set up again");
+      next_sn[1] = 12'd1500;
+      churn_setup(1, tids[1], next_sn[1], 1'b1);
+    end
+  end
+
+  // Every good MPDU comes back once, and no buffer is left taken
+  progress($sformatf("%0d MPDUs sent, waiting for their completions", churn_sent.size()));
+  wait_completions(RX_CPL_BASE, churn_sent.size(), 2000000, "receive completions", 300000);
+  repeat (20000) @(posedge clk);
+  for (int n = 0; n <= churn_sent.size(); n++) begin
+    cpl = peek128(RX_CPL_BASE + 16 * n);
+    if (n == churn_sent.size()) begin
+      if (cpl.phase) fail("a completion beyond the MPDUs sent");
+      break;
+    end
+    if (!cpl.phase) break;
+    if (seen.exists(int'(cpl.buf_index))) fail($sformatf("buffer %0d completed twice", cpl.buf_index));
+    seen[int'(cpl.buf_index)] = 1'b1;
+    if (cpl.status == RXS_OK) begin
+      int found;
+      found = -1;
+      foreach (churn_sent[i]) begin
+        if (churn_sent[i].tid == cpl.tid && churn_sent[i].sn == cpl.sn) found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("completion %0d: TID %0d SN %0d was not sent", n, cpl.tid, cpl.sn));
+      end else begin
+        logic [AXI_ADDR_W-1:0] buf_addr;
+        expect_equal($sformatf("TID %0d SN %0d length", cpl.tid, cpl.sn), cpl.length,
+                     churn_sent[found].mpdu.size() - 4);
+        buf_addr = RX_BUF_BASE + AXI_ADDR_W'(cpl.buf_index) * RX_BUF_STRIDE;
+        for (int k = 0; k < churn_sent[found].mpdu.size() - 4; k++) begin
+          if (u_mem.peek_byte(buf_addr + k) != churn_sent[found].mpdu[k]) begin
+            fail($sformatf("TID %0d SN %0d octet %0d", cpl.tid, cpl.sn, k));
+            break;
+          end
+        end
+      end
+    end
+  end
+  reg_read(ring_host_reg(REG_RING_RX_BUF) + 16'd4, hw_index);
+  expect_equal("receive buffers taken", hw_index[15:0], 16'(churn_sent.size()));
+  dump_region("rx_cpl.txt", RX_CPL_BASE, 16 * 256);
+endtask

@@ -286,9 +286,13 @@ task automatic test_tx_collision();
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
   reg_write(REG_MAX_MPDUS, 32'd4);
 
-  // The same AIFSN and a window of zero, so both categories end their backoff together
+  // The same AIFSN and a window of zero, so both categories end their backoff together. The
+  // backoffs were drawn from the reset windows when the own address was written, so change the
+  // address and restore it to draw them again from the new windows.
   reg_write(ACCESS_REG_EDCA_BE, 32'h0000_0102);
   reg_write(ACCESS_REG_EDCA_BE + 16'h4, 32'h0000_0102);
+  reg_write(REG_OWN_ADDR_LO, u_phy.mac_addr[31:0] ^ 32'h0000_0100);
+  reg_write(REG_OWN_ADDR_LO, u_phy.mac_addr[31:0]);
   station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
   tx_session_setup(0, 1, ACCESS_TID, 12'd0);
   tx_session_setup(1, 1, TX_TID, 12'd0);
