@@ -62,6 +62,12 @@ port                                 dir    type                 meaning
 ``cry_agg_pn_req_ready``             out    1                    the take is accepted
 ``cry_agg_pn_valid``                 out    1                    answer strobe, 2 cycles after the take
 ``cry_agg_pn``                       out    ``pn_rsp_t``         slot valid, generation, PN
+``agg_cry_key_slot``                 in     9                    slot looked up by the planner
+``cry_agg_key_state``                out    ``key_state_t``      its valid bit, cipher and generation
+``agg_cry_bld_slot``                 in     9                    slot looked up by the MPDU builder
+``cry_agg_bld_state``                out    ``key_state_t``      the same for the builder
+``dma_cry_key_station``              in     7                    station looked up by the receive drain
+``cry_dma_key_valid``                out    2                    valid bits of its slots for key IDs 0 and 1
 ``ror_cry_replay_valid``             in     1                    replay check
 ``ror_cry_replay``                   in     ``replay_req_t``     slot, TID, generation, PN
 ``cry_ror_replay_ready``             out    1                    the check is accepted
@@ -73,7 +79,9 @@ port                                 dir    type                 meaning
 The types are defined in ``clm_crypto_pkg``. Every stream holds a beat until
 it is taken. No port is ready while ``rst_n`` is low or in the first cycle
 after it rises, and a reset drops every frame, take and check in flight.
-Answers have no ready and must be taken when they arrive. Takes and checks
+Answers have no ready and must be taken when they arrive. The slot
+lookups are combinational reads of flops, with no handshake, and show a slot
+write two cycles after the write is taken. Takes and checks
 are accepted one per cycle, except that a ``TBL_KEY_CTRL`` write goes first
 and holds replay checks off for 18 cycles while it clears the slot's
 counters.
@@ -92,7 +100,8 @@ field             meaning
 ``key_gen``       transmit: the generation returned with the frame's PN
 ``key_id``        transmit: key ID written in the security header
 ``pn``            transmit: the PN taken for the MPDU, receive: the received PN
-``length``        data octets, 1 or more, without security header and MIC
+``length``        transmit: data octets, 1 or more, without security header and MIC,
+                  receive: body octets after the security header, MIC included
 ================  ================================================================
 
 ========  =============================================  ==============================================
@@ -108,6 +117,11 @@ hold fewer than 8. The MIC follows the ciphertext directly. A transmitted
 header has Protected set, and a received header leaves the engine as it came.
 The last output beat of a frame carries ``status`` and ``key_gen``, the
 generation of the key that was used.
+
+The receive engine takes the MIC length from the cipher of the slot, which it
+learns only when it reads the key, so a received frame gives the length of
+its whole body. A body no longer than its MIC is run as one data octet and
+ends with ``CRY_MIC_FAIL``.
 
 ===================  ============================================================
 status               meaning
@@ -127,7 +141,7 @@ Key cache
 ---------
 
 The key cache holds the slots of the key table in three RAMs behind the RAM
-wrappers, with the valid bits and generations in flops:
+wrappers, with the valid bits, ciphers and generations in flops:
 
 =========  =============================================  ======================
 RAM        contents                                       entries (large/small)

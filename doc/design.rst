@@ -92,6 +92,7 @@ signal                                     type                meaning
 ``agg_ca_plan_valid[4]``                   level               head plan ready and its first MPDU staged
 ``agg_ca_plan_info[4]``                    ``plan_info_t``     summary of each head plan
 ``agg_ca_plan_empty_valid``                ``ac_e``            the request found nothing to send
+``agg_ca_plan_hold[4]``                    level               a plan of the category is on its way, wait for it
 ``ca_agg_start_valid``                     ``plan_start_t``    start the head plan of a category
 ``ca_agg_ctrl_valid/ready``                ``ctrl_frame_t``    RTS or BlockAckReq to send
 ``rsp_agg_ctrl_valid/ready``               ``ctrl_frame_t``    response to send, before anything else
@@ -100,10 +101,12 @@ signal                                     type                meaning
 ``tba_agg_retry_valid/ready``              SN, ``mpdu_rec_t``  failed MPDUs in SN order, then a last beat
 ``tba_agg_room``                           next SN, count      window room after the retries
 ``agg_tba_new_valid``                      SN, ``mpdu_rec_t``  record of a newly planned MPDU
-``agg_tba_event_valid``                    ``tba_event_t``     MPDU sent, late or failed to fetch
+``agg_tba_event_valid``                    ``tba_event_t``     MPDU sent, late, unsent or failed to fetch
 ``ca_tba_event_valid``                     ``tba_event_t``     ACK or block ack merged, response timeout or RTS failure
 ``agg_tba_event_valid`` (also to ``ca``)   ``tba_event_t``     channel access takes the SN of a sent MPDU for its ACK
-``tba_agg_merge_valid``                    session             a merge for the session, rebuild its plan
+``tba_agg_event_ready``                    level               room for planner and plan-store events
+``tba_agg_merge_valid``                    session             a merge for the session
+``tba_agg_merge_failed``                   level               the merge failed an MPDU, rebuild the waiting plan
 ``tba_dma_cpl_valid/ready``                ``tx_cpl_req_t``    acked or dropped MPDU to complete
 ``tba_ca_bar_valid/ready``                 ``bar_req_t``       a BlockAckReq is due for a session
 ``agg_dma_desc_req_valid/ready``           ``desc_req_t``      descriptor burst read
@@ -147,20 +150,25 @@ signal                                     type                meaning
 ``dag_ca_rxend_valid``                     error bit           receive end, error starts EIFS
 ``dag_ca_ctrl_valid``                      ``rx_ctrl_t``       CTS, ACK or block ack for this block
 ``stg_dma_rx_valid/ready``                 header and data     drain of committed entries
-``stg_dma_rx_info``                        rate, TSF           ``rx_stage_info_t``, valid with a header beat
+``stg_dma_rx_info``                        rate, TSF, keys     ``rx_stage_info_t``, valid with a header beat
 ``dma_ror_result_valid``                   ``ror_result_t``    drain result of a session MPDU, with its setup count
 ``ror_dma_release_valid/ready``            ``rx_cpl_t``        in-order release to the completion ring
-``dma_ror_result_key``                     ``ror_key_t``       PN and key generation of a drained MPDU
-``ror_dma_release_key``                    ``ror_key_t``       PN and key generation of a released MPDU
+``dma_ror_result_key``                     ``ror_key_t``       replay check due, key ID, PN and generation of a drained MPDU
 =========================================  ==================  ==============================================
 
 Crypto
 ^^^^^^
 
 The types of these signals are in ``clm_crypto_pkg``, and ``crypto.rst``
-describes the unit. The register block writes the key tables, and every other
-input is held idle for now, so MPDUs pass the builder and the drain
-unprotected.
+describes the unit. The register block writes the key tables. The MPDU builder
+takes PNs and passes protected MPDUs through the transmit engine on their way
+to staging, and the planner and builder read the state of a slot from its
+flops. The drain passes protected MPDUs through the receive engine between
+its staging reads and its host writes. The reorder engine checks the PN of
+each decrypted session MPDU as it releases it, and the drain checks the other
+MPDUs as they drain. Both share the replay port through ``clm_rx_replay_mux``
+in the top level, which routes each answer back by the lane that asked two
+cycles before.
 
 =========================================  ====================  ==============================================
 signal                                     type                  meaning
@@ -169,9 +177,64 @@ signal                                     type                  meaning
 ``agg_cry_pn_req_valid/ready``             key slot              take the next PN of a slot
 ``cry_agg_pn_valid``                       ``pn_rsp_t``          PN and generation, 2 cycles after the take
 ``agg_cry_tx_valid/ready``                 ``cry_in_t``          MPDU beats from the builder
-``cry_stg_tx_valid/ready``                 ``cry_out_t``         protected MPDU beats toward staging
-``dma_cry_rx_valid/ready``                 ``cry_in_t``          drained MPDU beats
+``cry_stg_tx_valid/ready``                 ``cry_out_t``         protected MPDU beats back to the builder
+``agg_cry_key_slot``                       key slot              slot of the plan being planned
+``cry_agg_key_state``                      ``key_state_t``       valid, cipher and generation of that slot
+``agg_cry_bld_slot``                       key slot              slot of the MPDU being built
+``cry_agg_bld_state``                      ``key_state_t``       valid, cipher and generation of that slot
+``cry_agg_key_write_valid``                key slot              a slot written, its generation stepped
+``agg_tba_key_valid/ready``                ``tba_key_t``         PN taken by the builder, into the record
+``dma_cry_rx_valid/ready``                 ``cry_in_t``          drained MPDU beats, security header removed
 ``cry_dma_rx_valid/ready``                 ``cry_out_t``         decrypted MPDU beats with the MIC status
+``dma_cry_key_station``                    station               station of the header the drain holds
+``cry_dma_key_valid``                      2 bits                its pairwise slots valid, key IDs 0 and 1
 ``ror_cry_replay_valid/ready``             ``replay_req_t``      replay check of a released MPDU
+``dma_cry_replay_valid/ready``             ``replay_req_t``      replay check of a drained MPDU outside sessions
 ``cry_ror_replay_answer_valid``            ``replay_answer_e``   pass, replay or old key, 2 cycles later
 =========================================  ====================  ==============================================
+
+Transmit scoreboard pipeline
+----------------------------
+
+The scoreboard takes one event a cycle through four stages: issue, read,
+merge and write. The issue stage picks, in this order, a session set-up, a
+session read, a new MPDU record, an aggregator event, a channel access event,
+a lifetime drop from the retry stream, a plan request, the sweep and a
+lifetime drop from the record sweep. The read stage reads the session word.
+The merge stage applies the event to the window entries and flags. The write
+stage moves the window past the leading acked and dropped MPDUs, queues a due
+BlockAckReq, offers retries and room, and writes the word back.
+
+An event of a session that is still in the pipeline takes the newer state by
+forwarding, without a stall. The read stage takes the word leaving the write
+stage, or else the word written in the cycle before. The merge stage takes the
+word of the write stage as the merge left it, before the window move, with the
+SSN that event started from and the BlockAckReq flags after the move. This SSN
+can trail the true one, but only over acked and dropped MPDUs, which no event
+changes. The write stage moves the window from the SSN that the event before
+wrote one cycle earlier, when that event was of the same session, so the move
+stays out of the loop from one merge to the next, which is the longest path of
+the unit.
+
+Because the merge can start from a trailing SSN, a block ack flushes the MPDUs
+below its SSN (drops them as missing) only when that SSN lies after the
+session's SSN and no further than its next SN. A block ack whose SSN is beyond
+the next SN flushes nothing, and its MPDUs in flight count a retry.
+
+``TBA_EV_UNSENT`` returns a queued MPDU of a discarded plan to the retry stream
+in SN order with no retry charge and no merge. Its retry beat has ``on_air``
+clear, and the aggregator sends it without the Retry bit. A failed MPDU stays
+failed. ``tba_agg_merge_failed`` is set with a merge that failed or dropped at
+least one MPDU.
+
+The aggregator's event queue holds eight events. ``tba_agg_event_ready`` falls
+when fewer than three places are free, and the aggregator then holds its
+planner and plan-store events. The framer's events never wait and use the
+places kept free. Sent and unsent events are taken even while the completion
+queue is full, because they complete nothing.
+
+When the framer reads an uncorrectable staging word in a category-ring frame,
+it reports the frame as sent a second time, with status ``TXS_ECC``, at the end
+of the MPDU. A frame that solicits no response then completes with
+``TXS_ECC`` at its transmit end instead of ``TXS_GROUP_SENT``. A frame that
+solicits an ACK is retried as before.

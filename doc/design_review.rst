@@ -29,8 +29,10 @@ or run that covers the case, and says so where that test does not exist yet.
        slots keep the generation and an older one is released as dropped.
      - ``clm_crypto`` unit test (a key write steps the generation, a PN of an
        older generation is reported, a replay check of an older generation
-       leaves the counter alone). The top-level rekey tests wait for the
-       crypto data path.
+       leaves the counter alone), ``tx_agg`` unit case ``protected_retries``,
+       and the top-level tests ``crypto_key_replace`` and
+       ``crypto_key_switch``. A receive rekey with MPDUs held in reorder has
+       no top-level test.
    * - DR-2
      - A BlockAckReq moves SSN to 120 while the head waits at pending SN 111.
        SN 175 is committed to staging, then refused for slot 47, and the drain
@@ -64,8 +66,8 @@ or run that covers the case, and says so where that test does not exist yet.
      - serious
      - Session setup ranks above drain results and release steps, and the
        sweep takes idle cycles only.
-     - ``clm_rx_reorder`` unit test, setup under traffic, and the reorder
-       pipeline model
+     - ``clm_rx_reorder`` unit test, setup under traffic, the reorder
+       pipeline model, and the top-level test ``rx_session_churn``
    * - DR-6
      - A management frame on a category ring has no owner for its ACK, retry,
        SN or completion, so its ring stops once full.
@@ -88,12 +90,13 @@ or run that covers the case, and says so where that test does not exist yet.
      - A continuation plan built before a block ack goes out without the
        MPDU that the block ack reports missing.
      - serious
-     - A plan that has not started is rebuilt with the failed MPDUs first
-       when a merge lands for its session.
-     - ``tx_agg`` unit test, rebuild case for a plan not yet offered. The
-       top-level tests ``tx_retry_next`` and ``tx_retry_cont`` fail: a plan
-       already offered to channel access is not rebuilt, and a continuation
-       starts before the merge arrives.
+     - A plan that has not started, offered or not, is rebuilt with the
+       failed MPDUs first when a merge fails an MPDU of its session. A TXOP
+       continuation waits for that merge and for the rebuilt plan, up to the
+       SIFS start bound, and otherwise ends the TXOP.
+     - ``tx_agg`` unit test, rebuild cases for a plan not yet offered and
+       for an offered one, and the top-level tests ``tx_retry_next`` and
+       ``tx_retry_cont``.
    * - DR-9
      - A TXOP-limited exchange with RTS runs past the limit, because the trim
        ignores RTS, CTS and the response.
@@ -156,7 +159,7 @@ or run that covers the case, and says so where that test does not exist yet.
        retries or reports.
      - minor
      - The group frame is completed as dropped with an ECC status.
-     - not built yet (group completion in the scoreboard)
+     - ``tx_group_ecc`` top-level test, ``clm_tx_ba`` unit test (group ECC)
    * - R-1
      - A corrupted SN offered before its FCS moves the receive window, and a
        store answer can go stale behind a hole timeout before the FCS commits.
@@ -179,15 +182,16 @@ or run that covers the case, and says so where that test does not exist yet.
      - serious
      - After a key write no MPDU of a session takes a new PN until every
        never-sent MPDU with a lower SN has taken its PN under the new key.
-     - not built yet (crypto)
+     - ``tx_agg`` unit case ``protected_gcmp`` and the top-level test
+       ``crypto_key_replace`` (SNs 8 to 15 take new PNs in SN order)
    * - R-4
      - Group frames under one key built in one category order but sent in
        another arrive with PNs out of order, and the receiver drops the older.
      - serious
      - Group replay counters are kept per slot and TID, and protected group
        frames without a TID go through one category ring only.
-     - ``clm_crypto`` unit test, replay counters of group slots per TID. The
-       top-level test waits for the crypto data path.
+     - ``clm_crypto`` unit test, replay counters of group slots per TID, and
+       the top-level tests ``crypto_group`` and ``crypto_rx_group``.
    * - R-5
      - A first MPDU longer than the TXOP limit is trimmed to an empty plan for
        ever, and a category with a long TXOP limit can exceed the PPDU limit.

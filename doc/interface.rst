@@ -124,8 +124,11 @@ counts as transmitting from the cycle it raises ``mac_phy_txstart_valid`` to
 after every PPDU the block sends and the backoff holds meanwhile.
 
 A TXOP continues only after the ACK or block ack that answers the block's own
-frame, and only once that reception has ended. A frame that solicits no
-response ends its TXOP. When the block owes a response at that point, the
+frame, and only once that reception has ended. When that block ack fails an MPDU
+of the session of the next plan, the continuation carries the rebuilt plan,
+failed MPDUs first, if the rebuilt plan is ready for a start SIFS after the
+block ack. Otherwise the TXOP ends and the rebuilt plan contends again. A
+frame that solicits no response ends its TXOP. When the block owes a response at that point, the
 response is sent and the TXOP ends without a continuation.
 
 The backoff of each category is drawn from a random source that is stepped
@@ -134,6 +137,18 @@ into that source and every category draws a new backoff from its present
 contention window. Two blocks with different addresses that leave reset
 together therefore draw from different sequences, and their first backoffs
 are independent.
+
+The rings of one category share it by deficit round robin. A ring that gains
+work joins the tail of its category's list. The ring at the head adds
+``DRR_QUANTUM`` microseconds to its deficit and sends PPDUs while the deficit
+is above zero, and each data PPDU takes its PPDU time (preamble included) off
+the deficit. RTS and BlockAckReq frames are not charged. A ring whose deficit
+is spent moves to the tail and keeps the remainder, which can be negative. A
+ring leaves the list only when the planner finds nothing to send on it, and
+it then starts again from a deficit of zero. Work that reaches a ring after
+its plan was asked for keeps the ring in the list even when that plan comes
+back empty. With equal quanta, rings that always have work therefore get the
+same air time, within one quantum and one PPDU.
 
 Data
 ^^^^
@@ -185,7 +200,9 @@ field               value
 Frame Control       QoS data 0x88, data 0x08, management type 0 with the subtype of
                     the descriptor. Data frames set FromDS as an access point and
                     ToDS as a client. Retry is set on every transmission of an MPDU
-                    that the transmit scoreboard returned as failed. Order is set on
+                    that the transmit scoreboard returned as failed. An MPDU whose
+                    plan was discarded before any of it went on air comes back
+                    uncharged and is sent again without Retry. Order is set on
                     QoS data with HT Control
 Duration            below
 Address 1           the station's address, or the descriptor's DA for a
@@ -215,6 +232,38 @@ a Duration of 0.
 Every frame from a category ring, management frames included, is sent alone at
 the rate of the station entry named in its first descriptor, with the
 station's streams, width and guard interval.
+
+Protected MPDUs
+^^^^^^^^^^^^^^^
+
+A data or QoS data MPDU is protected when its key slot is valid at the time
+its plan is made. A frame to a station uses the station's pairwise slot,
+2 x station + ``tx_key_id`` of the station entry. A group-addressed frame from
+a category ring uses the group slot 2 x stations + ``key_id`` of its first
+descriptor. The key ID of the security header is ``tx_key_id`` or ``key_id``
+accordingly. Management frames are sent unprotected. The protection rules
+(security header, AAD and nonce) are those of `Protection rules`_. A
+protected MPDU is 16 octets longer with CCMP-128 and 24 octets longer with
+GCMP-256, and the TXVECTOR lengths and the delimiters include these octets.
+
+The PN of an MPDU is taken from its slot when the MPDU is first built and is
+kept with the slot and its generation. Every later transmission of the MPDU
+carries the same PN, so its ciphertext and MIC are the same each time. PNs are
+taken in plan order, also for an MPDU that goes out as zero-length delimiters
+before it is built. Failed MPDUs lead every plan of a session in SN order, so
+PNs rise with SN within a session, also after a key write.
+
+A write of the slot (``TBL_KEY_CTRL``) steps its generation. Every session plan
+of that slot that has not started is then planned again, so no MPDU staged
+under the old key is sent. An MPDU built again after the write takes a fresh
+PN if it has never been on air, and is completed with ``TXS_KEY_REPLACED`` if
+it has. An MPDU whose slot has become invalid or changed its cipher since its
+plan was made is also completed with ``TXS_KEY_REPLACED``, because its length
+no longer holds. An MPDU completed this way is sent as zero-length delimiters
+in the PPDU of its plan. A PPDU that has started when its slot is written, and
+a category ring frame staged before the write, still carry the MPDUs staged
+under the old key. The peer fails their MIC, and their retries are completed
+with ``TXS_KEY_REPLACED``.
 
 PHY receive
 -----------
@@ -258,6 +307,14 @@ the block examines every later 4-octet boundary and accepts a candidate only
 when the header behind it has protocol version 0, an aggregatable type and an
 RA that this block accepts. A signature octet inside a payload therefore never
 hides the next intact delimiter.
+
+The peer's maximum MPDU is known once a good MPDU of the PPDU has named its
+station. Until then a delimiter is checked against 11,454 octets and the
+station is looked up at the MPDU's FCS. An MPDU of a VHT PPDU that is longer
+than its station's maximum is dropped at its FCS, is not acknowledged and is
+counted as a bad delimiter. Its staging space and host buffer are returned,
+and the scan goes on at the next delimiter, whose position its good FCS has
+confirmed.
 
 An MPDU is accepted when its FCS is good and its RA is the own address, or a
 group address while group reception is enabled. A group-addressed data frame
@@ -347,7 +404,10 @@ Each receive session keeps WinStartR, a 64-bit scoreboard and a release head.
 An MPDU changes this state only when its FCS is good. An SN is classified
 modulo 4,096 against WinStartR. Below it, by up to 2,048, the SN is old and is
 neither stored nor acknowledged. Inside the window it is stored, or
-acknowledged as a duplicate if it is already held. Beyond the window end by
+acknowledged as a duplicate if its scoreboard bit is set, which is also the
+case once the MPDU has been released. This is the recipient scoreboard of the
+standard, which keeps the bit of every SN from WinStartR to the window end
+whether or not the reorder buffer still holds the MPDU. Beyond the window end by
 less than 2,048 it first moves WinStartR to SN less ``win_size`` plus one. An
 SN is stored only when it lies less than 64 ahead of the release head, so a
 slot is never reused before its earlier SN is released. Any other SN is
@@ -369,6 +429,56 @@ its host buffer comes back, and its station and TID fields are those of the
 present entry. At most four such completions wait for the completion ring at
 a time, and a further drain result of an earlier setup that finds four
 waiting gets no completion.
+
+The MPDUs of the earlier setup whose drain result has already come are kept
+at the setup. They are completed in SN order, with the status of their drain
+result, before any MPDU of the present setup is released. Their station and
+TID fields are also those of the present entry. Until such an MPDU is
+completed, an MPDU of the present setup that falls on its slot (the same SN
+modulo 64) is refused and is not acknowledged, so its originator sends it
+again.
+
+Protected receive
+^^^^^^^^^^^^^^^^^
+
+A received data or QoS data MPDU with Protected set is decrypted while it
+drains, before its data is written to the host. An individually addressed
+frame uses the pairwise slot 2 x station + key ID, so its transmitter must be
+in the station table and the key ID of its security header must be 0 or 1. A
+group-addressed frame uses the group slot 2 x stations + key ID. The cipher is
+that of the slot, and the AAD and nonce follow `Protection rules`_.
+
+The host buffer of a decrypted MPDU holds the MAC header as received, with
+Protected still set, followed directly by the plaintext. The security header,
+the MIC and the FCS are not written. The write still covers the received MPDU
+length, with the strobes of the octets after the plaintext low, so those
+buffer octets keep their contents. The completion ``length`` counts the MAC
+header and the plaintext. Unprotected MPDUs, and protected frames that are not
+data, are written whole as before.
+
+The block-ack bitmap is set at the FCS, so a protected MPDU is acknowledged
+whatever its decryption and replay check find. A decrypted MPDU with a good
+MIC is then checked against the replay counter of its slot and TID. MPDUs of
+a receive session are checked as they are released, in SN order, and other
+MPDUs as they drain. Data without QoS uses the counter of TID 15, while its
+nonce priority stays 0. Only these MPDUs are checked, so an MPDU dropped for
+any other reason leaves the counter as it was.
+
+==========================================================  ===================  =======================
+case                                                        status               counted
+==========================================================  ===================  =======================
+MIC does not match                                          ``RXS_MIC``          ``CNT_MIC_FAIL``, IRQ
+too short for the security header, one octet and the MIC    ``RXS_MIC``          not counted
+no slot for the key ID, or the slot is not valid            ``RXS_NO_KEY``       not counted
+PN not above the counter of its slot and TID                ``RXS_REPLAY``       ``CNT_REPLAY``
+slot written again between decryption and the check         ``RXS_KEY_OLD``      not counted
+unprotected data from a station with a valid pairwise slot  ``RXS_UNPROTECTED``  not counted
+==========================================================  ===================  =======================
+
+A frame shorter than its MAC header, security header, one data octet and the
+8-octet MIC is dropped at the drain without entering the engine. One with a
+16-octet GCMP-256 MIC that is too short for it enters the engine and fails
+its MIC.
 
 Host memory
 -----------
@@ -416,6 +526,14 @@ MPDU is written. The consumer index of a transmit ring, read from its
 register, advances past a slot once the completions of its MPDU and of every
 earlier slot of that ring are written.
 
+A category ring has one MPDU in flight at a time. Its next MPDU is planned
+from the consumer index, after the completion of the MPDU before it is
+written, so you can post several frames behind one producer index write and
+they are sent and completed in ring order. A category ring contends for the
+medium while any slot from its consumer index up to its producer index is not
+completed. A session ring contends while it holds descriptors that the block
+has not yet read.
+
 The transmit completion ring and the receive completion ring are written by
 the block. Each entry carries a phase bit, which the block writes as 1 in the
 first pass through the ring after reset and inverts on every pass. The host
@@ -432,9 +550,27 @@ written again. To restart the ring, clear its memory and then write its ring
 table entry, which clears ``halted`` and restarts its indices at zero. The
 waiting completions are then written from slot 0 with phase 1.
 
+A read error on a transmit ring holds up only the MPDU it belongs to. A
+descriptor whose read is answered SLVERR or DECERR is completed alone with
+``TXS_FETCH_ERROR``, ``msdus`` 1 and ``cookie`` and ``sn`` 0, and the ring goes
+on with the next slot. Descriptors without ``first`` that follow it are
+completed in the same way, because the MSDU they continue has lost its first
+descriptor. A buffer read answered SLVERR or DECERR sends its MPDU as
+zero-length delimiters, keeping the declared length, and the MPDU counts a
+retry and is fetched again for its next transmission. An MPDU that reaches its
+retry limit in this way completes with ``TXS_FETCH_ERROR``.
+
 The receive buffer ring holds free host buffers. The host writes entries and
 the ring's producer index. Each buffer receives one MPDU, so the host sets
 the receive buffer size no smaller than the largest MPDU it allows.
+
+A buffer ring entry whose read is answered SLVERR or DECERR is passed over,
+and the ring goes on with the next entry. In its place the block writes a
+receive completion with ``RXS_RING_ERR``, the ring slot number in
+``buf_index`` and every other field zero, in ring order with the buffers
+around it. The hardware index moves past the slot once that completion is
+taken, so you can write the entry again and return the slot with the next
+producer index.
 
 Transmit descriptor
 ^^^^^^^^^^^^^^^^^^^
@@ -460,6 +596,7 @@ field              bits      meaning
 ``tid``            75:72     TID of QoS data
 ``mgmt_subtype``   79:76     subtype of a management frame
 ``da``             127:80    destination address
+``key_id``         129:128   group key ID (0 to 3) of a group-addressed frame
 ``sa``             191:144   source address, for A-MSDU subframes
 ``cookie``         255:224   returned in the completion
 =================  ========  ==========================================================
@@ -492,7 +629,7 @@ status                 code   meaning
 ``TXS_OK``             0      acknowledged
 ``TXS_RETRY_LIMIT``    1      dropped at the retry limit
 ``TXS_LIFETIME``       2      dropped past its lifetime
-``TXS_FETCH_ERROR``    3      buffer read answered SLVERR or DECERR
+``TXS_FETCH_ERROR``    3      descriptor or buffer read answered SLVERR or DECERR
 ``TXS_KEY_REPLACED``   4      key replaced after the MPDU was on air
 ``TXS_ECC``            5      group frame sent with an uncorrectable word
 ``TXS_TOO_LONG``       6      exceeds the PPDU limit alone
@@ -516,40 +653,45 @@ Receive completion
 One completion of 16 octets is written per MPDU. MPDUs of a receive session
 are completed in sequence order after reordering, others as they drain.
 
-==============  ========  ======================================================
-field           bits      meaning
-==============  ========  ======================================================
-``buf_index``   15:0      buffer holding the MPDU, from its ring entry
-``length``      29:16     MPDU octets from the MAC header to the last body octet
-``status``      35:32     ``rx_status_e``, below
-``in_session``  36        the MPDU belongs to a receive session
-``phase``       39        ring pass
-``station``     46:40     transmitting station, when known
-``tid``         51:48     TID
-``sn``          63:52     sequence number
-``rate``        77:64     ``phy_rate_t`` of the PPDU
-``rssi``        87:80     signed dBm
-``tsf_low``     127:96    TSF bits 31:0 at the receive start
-==============  ========  ======================================================
+=================  ========  ======================================================
+field              bits      meaning
+=================  ========  ======================================================
+``buf_index``      15:0      buffer holding the MPDU, from its ring entry
+``length``         29:16     MPDU octets from the MAC header to the last body octet
+``status``         35:32     ``rx_status_e``, below
+``in_session``     36        the MPDU belongs to a receive session
+``phase``          39        ring pass
+``station``        46:40     transmitting station, when known
+``station_known``  47        ``station`` names a station table entry
+``tid``            51:48     TID
+``sn``             63:52     sequence number
+``rate``           77:64     ``phy_rate_t`` of the PPDU
+``rssi``           87:80     signed dBm
+``tsf_low``        127:96    TSF bits 31:0 at the receive start
+=================  ========  ======================================================
 
-The buffer receives the whole MPDU, FCS included, so ``length`` plus 4 octets
-are written. A completion with a status other than ``RXS_OK`` returns its
-buffer. For
-``RXS_FLUSHED`` and ``RXS_REPLAY`` no data is valid, and for ``RXS_ECC`` the
-buffer may hold part of the MPDU or nothing.
+The buffer of an unprotected MPDU receives the whole MPDU, FCS included, so
+``length`` plus 4 octets are written. A decrypted MPDU is written as
+`Protected receive`_ describes. A completion with a status other than
+``RXS_OK`` returns its buffer. For ``RXS_FLUSHED``, ``RXS_MIC``,
+``RXS_REPLAY``, ``RXS_KEY_OLD`` and ``RXS_NO_KEY`` no data is valid, and for
+``RXS_ECC`` the buffer may hold part of the MPDU or nothing.
 
-=================  =====  =============================================
-status             code   meaning
-=================  =====  =============================================
-``RXS_OK``         0      delivered
-``RXS_WRITE_ERR``  1      the data write was answered SLVERR or DECERR
-``RXS_MIC``        2      MIC failure
-``RXS_REPLAY``     3      replayed PN
-``RXS_ECC``        4      uncorrectable staging word
-``RXS_FLUSHED``    5      reported missing, the window moved past it
-``RXS_KEY_OLD``    6      decrypted under a replaced key
-``RXS_TOO_LONG``   7      longer than the receive buffer
-=================  =====  =============================================
+===================  =====  =============================================
+status               code   meaning
+===================  =====  =============================================
+``RXS_OK``           0      delivered
+``RXS_WRITE_ERR``    1      the data write was answered SLVERR or DECERR
+``RXS_MIC``          2      MIC failure
+``RXS_REPLAY``       3      replayed PN
+``RXS_ECC``          4      uncorrectable staging word
+``RXS_FLUSHED``      5      reported missing, the window moved past it
+``RXS_KEY_OLD``      6      decrypted under a replaced key
+``RXS_TOO_LONG``     7      longer than the receive buffer
+``RXS_NO_KEY``       8      protected, with no valid key slot
+``RXS_UNPROTECTED``  9      unprotected data from a station with a pairwise key
+``RXS_RING_ERR``     10     buffer ring entry read failed, no MPDU
+===================  =====  =============================================
 
 Tables
 ------
@@ -572,6 +714,7 @@ field              bits      meaning
 ``aid``            32:21     association ID
 ``addr``           80:33     the peer's MAC address
 ``valid``          81        entry in use
+``tx_key_id``      82        key ID (0 or 1) of the frames sent to the peer
 =================  ========  ===============================================
 
 Transmit and receive session tables (``TBL_TX_SESS``, ``TBL_RX_SESS``, index 0
@@ -591,8 +734,10 @@ field                bits      meaning
 
 Writing an entry with ``valid`` set starts the session at ``ssn``. Writing it
 with ``valid`` clear ends it. Transmit MPDUs still held are then completed as
-dropped with ``TXS_RETRY_LIMIT``, and receive MPDUs held for reordering are
-released in order, with holes reported as ``RXS_FLUSHED``.
+dropped with ``TXS_RETRY_LIMIT``. Receive MPDUs held for reordering are
+completed as described under Receive reordering: in SN order when their drain
+result has come, and as ``RXS_FLUSHED`` when it comes later. Holes get no
+completion.
 
 Ring table (``TBL_RING``): the index is the ring number, 0 to 3 for category
 rings, 4 to 4 + sessions less one for session rings, 260 for the transmit
@@ -639,13 +784,12 @@ the window refuses a read of either key table.
 
 .. include:: registers.rst
 
-Rules of later units
---------------------
+Protection rules
+----------------
 
-The crypto unit is built and tested on its own, but the MPDU builder and the
-receive drain do not pass data through it yet, so MPDUs are sent and received
-unprotected. These rules are part of the specification already, because they
-change what the peer sees.
+Transmitted MPDUs pass through the crypto unit as `Protected MPDUs`_
+describes, and received ones as `Protected receive`_ describes. The rules
+below are common to both directions.
 
 * Data and QoS data MPDUs are protected with CCMP-128 (8-octet MIC) or
   GCMP-256 (16-octet MIC) as the standard defines them, with the 8-octet
@@ -664,13 +808,6 @@ change what the peer sees.
   the slot's current one, or whose slot is not valid, reports an old key and
   touches no counter.
 
-* The PN of an MPDU is taken when it is first built, with its key slot and
-  generation. After a key write, no MPDU of a session takes a new PN until
-  every never-sent MPDU with a lower SN has taken its PN under the new key, so
-  PNs rise with SN within a session.
-* A staged MPDU whose key generation has changed is sent as zero-length
-  delimiters. If it was never on air it is built again with a fresh PN. If it
-  was, it is completed with ``TXS_KEY_REPLACED``.
 * Receive replay counters are kept per pairwise slot and TID and per group
   slot and TID. Protected group frames without a TID are sent through one
   category ring only, so that their PNs stay in order.
@@ -701,6 +838,7 @@ completion ring full                                         the block waits for
 key slot write and PN take in one cycle                      the write first, the take gets the new PN and generation
 key slot write and replay check waiting                      the write first, checks wait 18 cycles while the counters clear
 key slot write while a frame of that slot is in an engine    the frame keeps the key it read at its start and reports its generation
+key slot write while a session plan of the slot waits        the plan is planned again, its staged MPDUs are never sent
 ===========================================================  =========================================================================
 
 Reset
@@ -729,8 +867,9 @@ PHY error or receive end in mid-MPDU        the MPDU is dropped and counted
 no staging space or host buffer             the MPDU is dropped, not acknowledged, counted
 duplicate, old SN, slot still held          duplicate acknowledged, none stored, refusal not acknowledged
 receive data write SLVERR or DECERR         completion with ``RXS_WRITE_ERR``, other queues go on
-transmit data read SLVERR or DECERR         zero-length delimiters, completion with ``TXS_FETCH_ERROR``
-descriptor read SLVERR or DECERR            that ring halts with status and interrupt, others go on
+transmit data read SLVERR or DECERR         zero-length delimiters and a retry, ``TXS_FETCH_ERROR`` at the retry limit
+descriptor read SLVERR or DECERR            completion with ``TXS_FETCH_ERROR`` for that slot, DESC_ERR, the ring goes on
+receive buffer ring read SLVERR or DECERR   completion with ``RXS_RING_ERR`` for that slot, DESC_ERR, the ring goes on
 completion write error                      that completion ring halts with CPL_WR_ERR, other rings go on
 host data late                              zero-length delimiters, the MPDU is retried
 CTS timeout                                 each waiting MPDU counts a retry against the short limit, CW doubled

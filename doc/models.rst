@@ -180,7 +180,8 @@ the transmit scoreboard.
   and then moves WinStartR to the head when the head is ahead of it.
 * The originator drops at once every MPDU below the SSN of a block ack that
   is ahead of its own SSN, because the recipient answers those SNs old from
-  then on. Such an MPDU may have reached the host, which "delivered or
+  then on. In the RTL that SSN must also be no further than the next SN, which
+  a recipient's SSN always is. Such an MPDU may have reached the host, which "delivered or
   reported dropped" allows.
 * A response timeout is modelled only once the medium is empty, so a late
   block ack never meets an originator that has given up on it. The transmit

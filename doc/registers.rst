@@ -279,11 +279,11 @@ bits     field        meaning
 44       valid        the ring is in use
 79:64    host index   read-only, the last RING_HOST_INDEX value the DMA holds
 95:80    hw index     read-only, the DMA's own index
-96       halted       read-only, a descriptor read error has halted the ring
+96       halted       read-only, a completion write error has halted the ring
 =======  ===========  ===========================================================
 
 A ring entry write sets both indices to zero and clears halted, so it is also
-how you restart a halted ring.
+how you restart a halted completion ring.
 
 Ring index registers
 ^^^^^^^^^^^^^^^^^^^^
@@ -322,14 +322,15 @@ bit    event         cause
 =====  ============  ==========================================================
 0      TX_CPL        transmit completions written, after coalescing
 1      RX_CPL        receive completions written, after coalescing
-2      DESC_ERR      a descriptor read answered SLVERR or DECERR and its ring halted
+2      DESC_ERR      a descriptor or receive buffer ring read answered SLVERR or DECERR
 3      CPL_WR_ERR    a completion write answered SLVERR or DECERR
 4      MIC_FAIL      a received MPDU failed its MIC check
 5      ECC_UNCORR    an uncorrectable staging word was read
 =====  ============  ==========================================================
 
-IRQ_ERR_RING holds the ring number of the last descriptor read error in bits
-8:0, and bit 31 is set once any such error has happened since reset.
+IRQ_ERR_RING holds the ring number of the last descriptor or receive buffer
+ring read error in bits 8:0, and bit 31 is set once any such error has
+happened since reset.
 
 IRQ_COAL_TX and IRQ_COAL_RX hold a completion count in bits 7:0 and a timer in
 microseconds in bits 31:16. The completion bit is set when COUNT completions
@@ -406,8 +407,10 @@ offset      counter             counts
 The transmit counters and BA_MISSED count MPDUs and exchanges of transmit
 sessions. The station of a session is the one last written to its transmit
 session entry. Frames from the category rings have no session and are not
-counted per station. The receive counters count the completions of MPDUs
-that belong to a receive session, with the station the completion carries.
+counted per station. The receive counters count every receive completion
+whose station is known, that is every completion of a receive session and
+every other completion with ``station_known`` set, under the station the
+completion carries.
 
 The counters of all stations are kept in a RAM and updated by a
 read-modify-write pipeline that takes one update a cycle. Each source has a
@@ -484,7 +487,9 @@ Records of one buffer come out in the order they were logged. When both
 buffers have records waiting, transmit records come out first. Up to nine
 records can wait, four from each buffer and one more that is held ready for
 the next ECC_LOG read. A record made while the four places of its buffer are
-full is lost and counted in ECC_LOST. A record that reaches the log in the
+full is lost and counted in ECC_LOST, and the records already waiting are
+kept. The error behind a lost record is still counted in ECC_COUNTS, and a
+scrub still writes the corrected word back. A record that reaches the log in the
 same cycle as an ECC_LOG read is returned by the next read. The register port
 takes no read in the cycle after an ECC_LOG read that returned a record, while
 the next record moves up.

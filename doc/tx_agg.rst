@@ -4,7 +4,9 @@ Transmit aggregator
 ``clm_tx_agg`` turns host descriptors into A-MPDUs of A-MSDUs and sends them,
 together with control frames, on the PHY transmit port. It is built from five
 modules: the planner (``clm_tx_plan`` with its tables in ``clm_tx_plan_tables``,
-its limit checks in ``clm_tx_plan_fit``, its scoreboard records and ring SN
+its descriptor intake in ``clm_tx_plan_desc``, the station limits and key slot
+in ``clm_tx_plan_station``, the MPDU formation in ``clm_tx_plan_mpdu`` with its
+limit checks in ``clm_tx_plan_fit``, its scoreboard records and ring SN
 counters in ``clm_tx_plan_record`` and ``clm_tx_plan_sn``, and its air-time
 sequencer ``clm_tx_plan_time``), the plan buffers (``clm_tx_plan_store``), the
 MPDU builder (``clm_tx_build``) and the framer (``clm_tx_framer``, made of a
@@ -55,7 +57,10 @@ A category ring plan also asks the scoreboard for its failed frames first.
 When the scoreboard returns one, the plan holds that frame alone, with its SN
 and record. The planner then reads the frame's first descriptor again
 (``refetch`` at the record's index, one descriptor) to learn the station, and
-takes no new descriptor, so the ring's saved position is left as it was.
+takes no new descriptor, so the ring's saved position is left as it was. When
+that read fails, the station is not known and the frame is not planned. The
+plan is reported empty and the frame is reported as ``TBA_EV_ERROR`` with
+status ``TXS_FETCH_ERROR``, so the scoreboard completes it.
 
 A category ring frame takes its SN from a counter of its own flow. QoS data
 counts per station and TID, and every other frame (data and management)
@@ -63,6 +68,16 @@ counts on one shared counter. The counters of a station restart at 0 when its
 entry is written valid after being invalid or never written since reset, and
 a write that leaves a valid entry valid (a new rate, for example) keeps them.
 A ring frame dropped as too long spends its SN like a sent one.
+
+Each plan reads the state of its key slot from the crypto unit once the
+station entry is known. A session plan uses the station's pairwise slot
+(2 x station + ``tx_key_id``). A ring plan uses the same slot, or the group
+slot 2 x stations + ``key_id`` when its first descriptor sets ``group``, and
+a management frame is never protected. When the slot is valid every new MPDU
+of the plan is counted 16 octets longer with CCMP-128 and 24 with GCMP-256
+(security header and MIC), and the plan carries the slot, key ID and cipher
+to the builder. A retried MPDU keeps the length, PN, slot and generation of
+its record.
 
 The finished plan holds the TXVECTOR, whose PSDU length includes the VHT EOF
 padding reported by the air-time unit, the Duration, the station and TID, and
@@ -87,38 +102,51 @@ the same cycle as a write to the same entry returns the new entry.
 Plan rebuild
 ------------
 
-A plan is rebuilt when ``tba_agg_merge_valid`` names its session while the
-plan waits to start and before it has been offered on ``agg_ca_plan_valid``,
-so that the MPDUs an ACK or block ack has just failed go out in the next
-aggregate. A plan already offered to channel access is sent as it is. A merge
-also marks the plan being planned when its retries have already been read.
-Such a plan is no longer offered on ``agg_ca_plan_valid`` and is never
-started. It is discarded in three steps:
+A plan is rebuilt when a merge fails or drops an MPDU of its session
+(``tba_agg_merge_valid`` with ``tba_agg_merge_failed``) while the plan waits
+to start, whether or not it has been offered on ``agg_ca_plan_valid``. The
+MPDUs that the ACK or block ack has just failed then go out in the next
+aggregate. A failing merge also marks the plan being planned when its retries
+have already been read. A plan started in the cycle of the merge, and any plan
+already started, is sent as it is. A marked plan is withdrawn from
+``agg_ca_plan_valid``, is never started and is discarded in three steps:
 
 #. Each new MPDU of the plan is reported to the scoreboard as
-   ``TBA_EV_LATE``, which turns it into a failed MPDU with its SN, its
-   record and one more retry.
+   ``TBA_EV_UNSENT``, which returns it to the retry pick with its SN and
+   record and charges no retry. The plan's retries are still failed in the
+   scoreboard and are not reported.
 #. The staging blocks of every staged MPDU are returned, and an MPDU the
    builder is still fetching is returned when it is done.
 #. The plan buffer is freed.
 
 The plan is then built again. The scoreboard returns the failed MPDUs in SN
 order, so the newly failed ones lead, the discarded MPDUs follow with their
-SNs, and new MSDUs are taken after them while the limits allow. The aggregator
-asks for the plan again itself, with the request that built it and ahead of
-any request from channel access. A request from channel access for the same
-category waits until that plan has been sent.
+SNs, and new MSDUs are taken after them while the limits allow. A returned MPDU
+that has never been on air has ``on_air`` clear in its retry beat and is sent
+without the Retry bit. The aggregator asks for the plan again itself, with the
+request that built it and ahead of any request from channel access. A request
+from channel access for the same category waits until that plan has been
+sent.
 
-A merge that meets a plan being planned which then comes out empty (a full
-window, for example) does not report the plan empty to channel access. The
-aggregator plans the session again with the same request, so the room the
+Any merge, failed or not, that meets a plan being planned which then comes out
+empty (a full window, for example) keeps the plan from being reported empty.
+The aggregator plans the session again with the same request, so the room the
 merge opened is used at once. Only an empty plan that no merge met is reported
 on ``agg_ca_plan_empty_valid``.
 
-A plan that has started is not rebuilt. Inside a TXOP, channel access starts
-the next plan of the category as soon as the block ack is received, before the
-merge reaches the aggregator, so the MPDUs that block ack failed are sent in
-the PPDU after it.
+``agg_ca_plan_hold`` is high for a category while a plan of it is on its way:
+from the end of a session PPDU until the merge of its response reaches the
+aggregator (a later start also ends the wait), while the category's plan is
+discarded or asked for again, while the planner works for the category,
+while the first MPDU of a new plan is not yet staged, and in the first cycle
+of each offer, which channel access needs to register the plan's summary.
+Channel access waits on it before it continues a TXOP, so a continuation
+carries the MPDUs that the block ack ending the previous PPDU failed. A continuation must be requested
+within 640 cycles of that block ack's receive end. A rebuild that takes longer
+ends the TXOP, and the rebuilt plan contends again.
+
+The planner's and the discard's reports to the scoreboard wait while
+``tba_agg_event_ready`` is low. The framer's reports never wait.
 
 Building
 --------
@@ -130,6 +158,39 @@ the descriptors again, asks for every buffer at once and writes the MPDU into
 table. The MAC header is built from the first descriptor and the plan, as the
 interface specification gives it in its section on transmitted MPDUs, with a
 zero Duration that the framer fills in.
+
+A protected MPDU passes through the transmit engine of the crypto unit on its
+way to staging. Once its descriptors are in, the builder reads its key slot
+again and compares the protection octets that the plan allowed for (the MPDU
+length less header, body and FCS) with the slot's present cipher.
+
+=============================================  ==========================================
+slot and record                                action
+=============================================  ==========================================
+slot not valid, no protection planned          built plain
+protection planned differs from the slot       failed, completed with ``TXS_KEY_REPLACED``
+record holds a PN of the slot's generation     built with that PN
+record holds an older PN, MPDU sent before     failed, completed with ``TXS_KEY_REPLACED``
+no PN, or an older PN never sent               a fresh PN is taken and recorded
+=============================================  ==========================================
+
+A fresh PN is taken from ``agg_cry_pn_req`` and written into the MPDU's
+scoreboard record (``agg_tba_key``) before the builder takes the next PN, so
+the PN of every later retry is the first one. The builder ends the MAC header
+in its own beats, sends header and body to the engine and packs the returned
+beats (header with Protected set, security header, ciphertext and MIC) into
+staging words. The engine's status on the last beat is checked, and a key
+written between the PN take and the engine's key read also fails the MPDU with
+``TXS_KEY_REPLACED``. Plain MPDUs take the same packer without the engine.
+An MPDU of a protected plan that the framer passes before it is built still
+reaches the builder in its turn, which only takes and records its PN, so PNs
+follow plan order.
+
+A key write (``cry_agg_key_write_valid`` with its slot) marks a waiting
+session plan of that slot stale, as a failing merge does, and a session plan
+being planned when the write comes is marked once it is written. The plan is
+discarded and built again, so the MPDUs staged under the old key are never
+sent.
 
 A read error on any descriptor or buffer marks the MPDU failed. The blocks of a
 failed MPDU, and of an MPDU that the framer passed while it was still being
@@ -199,6 +260,9 @@ port                             dir    type               meaning
 ``tba_agg_room``                 in     ``tba_room_t``     first new SN and room, valid with the last beat
 ``agg_tba_new``                  out    ``tba_new_t``      queue, SN and record of a new MPDU
 ``tba_agg_merge``                in     ``queue_t``        the queue of ``tba_agg_merge_valid``
+``tba_agg_merge_failed``         in     1                  the merge failed or dropped an MPDU
+``tba_agg_event_ready``          in     1                  room for planner and discard reports
+``agg_ca_plan_hold``             out    ``AC_NUM``         a plan of the category is on its way
 ``agg_stg_alloc_ac``             out    ``ac_e``           category of the block asked for
 ``agg_stg_wr_addr``              out    ``stg_tx_addr_t``  builder write address
 ``agg_stg_wr_data``              out    64 bits            builder write data
@@ -242,21 +306,30 @@ with the new room. Further cases send descriptor chains with odd lengths, MPDUs
 without A-MSDU, a first MPDU alone past the TXOP, a first MSDU dropped as
 too long, retries ahead of new MPDUs,
 a late fetch, a buffer read error, a descriptor read error on the first
-descriptor of a chained MSDU, a plan rebuilt after a merge while it was written, a reset in mid-PPDU followed by
+descriptor of a chained MSDU, a plan rebuilt after a merge while it was written and one
+rebuilt after it was offered (held from the merge until it is offered again),
+with the scoreboard's queue short of room one cycle in four, a reset in mid-PPDU followed by
 a full case, two categories planned together, and category ring frames in VHT and
 non-HT. Further ring frames check the SN counters of two stations, two TIDs
-and the shared counter, an SN spent by a ring frame dropped as too long (alone, and followed in
+and the shared counter, a ring retry whose descriptor refetch fails, an SN spent by a ring frame dropped as too long (alone, and followed in
 the same plan by a frame of the same flow), and
 a station whose counters restart when its entry turns valid again. Station
 reads are compared with a Python model of the table in both builds (a second,
 idle instance is built small): reads back to back, a read meeting a write to
 the same entry, indices outside the build, and reads after the mid-PPDU
-reset, which forgets every earlier write. The builder must stage at least 1.35 octets per busy cycle with
+reset, which forgets every earlier write. The last three cases key the crypto unit that the bench
+instantiates: A-MSDUs under CCMP-128, single MPDUs under GCMP-256 of which two
+go out late, and retries that keep their PN, are dropped because they were sent
+under a replaced key, or take a fresh PN. The checker opens every protected
+MPDU with the reference model and Python ``cryptography`` and compares its PN,
+and the PNs recorded with the scoreboard, with the PNs it expects in plan order.
+The builder must stage at least 1.35 octets per busy cycle with
 1,500-octet MSDUs, and it reaches about 5.2 against a host that answers in 24
 cycles.
 
 The bound checkers ``clm_tx_framer_chk`` and
 ``clm_tx_agg_chk`` check the handshakes, that data never run dry inside a
 PPDU, that each PSDU ends exactly at its declared length, that a control frame
-is offered only with its address and that a plan marked for rebuild is never
-offered or started.
+is offered only with its address, that a plan marked for rebuild is held and
+never offered or started, and that only the framer reports while the
+scoreboard's queue is short of room.

@@ -52,9 +52,13 @@ and the rule that RREADY is high whenever RVALID is.
 The event counters are checked at the top level against ``dv/model/counters.py``,
 which counts from what the testbench sent: the peer's PSDUs, the responses the
 PHY model dropped, the MSDUs queued and the faults planted. The tests
-``cnt_rx``, ``cnt_tx`` and ``cnt_pending`` read back every counter of the
-build and compare it with the model, and ``irq_coalesce`` checks each
-completion interrupt against the completion writes seen on the AXI B channel.
+``cnt_rx``, ``cnt_tx``, ``cnt_pending`` and ``cnt_station`` read back every
+counter of the build and compare it with the model. ``cnt_station`` covers
+the counters the others leave at zero: a block ack from another station
+ignored during an exchange, block acks received with no receive buffer free,
+and MPDUs of a known station outside any session. ``irq_coalesce`` checks each
+completion interrupt against the completion writes seen on the AXI B channel,
+with the count alone, the timer alone and both at once.
 
 The host tests plant their faults from the testbench and check every
 completion against what the PHY model sent. ``host_rx_ecc`` plants two-bit
@@ -63,7 +67,13 @@ cycle at the entry close, because a register write cannot be timed to that
 word, and checks the rate, RSSI and receive-start TSF of each completion.
 ``host_write_err`` uses the host-memory model's error range on a receive
 buffer and on a completion slot, ``host_scrub`` and ``host_tx_ecc`` use
-ECC_INJECT and read the error log and counts.
+ECC_INJECT and read the error log and counts. ``host_scrub`` also lets the
+scrub find errors while the log is full. The host-memory model can also fail
+single beats of a read, which ``host_ring_err`` uses on two receive buffer
+ring entries and ``host_read_err`` on one descriptor and one buffer of a
+transmit session ring, while two categories and two sessions send. The other
+three queues must finish their batch within twice their time without errors
+plus 40,000 cycles.
 
 ``key_write`` writes pairwise and group key slots through the table window in
 both builds and compares the crypto unit's key cache (valid bit, generation,
@@ -91,6 +101,24 @@ one session with ``max_mpdus`` at 64. The first A-MPDU fills the window, and
 the test expects all 80 completions, each with status OK, its own cookie once
 and the SN of its ring position.
 
+``tx_drr_two`` shares AC_BE between two stations of one TID, with
+``DRR_QUANTUM`` at 300 µs and ``max_mpdus`` at 4. Station 1 gets 32 MSDUs of
+1,500 octets and station 2 gets 80 of 300, so their PPDUs differ in length.
+The PHY model answers both peer addresses, each with its own recipient
+scoreboard. ``check_tx_drr_two.py`` names the station of every data PPDU,
+gives each station's own PPDU times to the reference model
+(``dv/model/drr.py``) and expects the model's service order exactly. It also
+expects the two air times over the rounds in which both stations had work to
+lie within one quantum and one PPDU of each other.
+
+The channel-access bench covers the same rules with its own planner and
+air-time models. Its cases include an RTS that must leave within 8 cycles of
+the slot boundary, with the plan rebuilt before the win and at the win, a
+queue whose ring is read out while the planner still holds its plans, a
+merge that reaches a session between its plan request and its drop, and a
+TXOP continuation that waits for a plan the aggregator holds, up to the SIFS
+deadline.
+
 The PHY model also checks channel access in every top-level test. It shadows
 the EDCA and EIFS registers that the test writes and tracks when the medium
 last became idle: CCA, its own model of the NAV from the frames it sent, and
@@ -103,6 +131,62 @@ erroneous reception EIFS takes the place of AIFS. Only the lower bound is
 checked when the idle time began at reset or at the end of the modelled NAV,
 because the NAV counts whole microseconds. Each such start is logged as a
 ``TXOP`` line in ``phy_events.txt``.
+
+Protected traffic
+-----------------
+
+The crypto tests run in both builds. Their expected values come from
+``dv/model/crypto.py``, which builds the AAD, nonce and security header and
+calls Python cryptography's AESCCM and AESGCM. On transmit the checker opens
+every data MPDU that the PHY model recorded with the key its slot held when
+the PSDU was requested, so a frame sent under a replaced key is told apart from
+a wrong MIC, and tshark reads the Protected bit, key ID and PN of each MPDU
+again. On receive the testbench writes the peer's MPDUs in plain form and runs
+``dv/top/crypto_peer.py``, which seals them with the reference model, before
+the PHY model sends them. The checker then compares each host buffer with the
+MAC header and plaintext, and each completion with the status the interface
+specification gives.
+
+========================  ==================================================================
+test                      case
+========================  ==================================================================
+``crypto_tx_ccmp``        40 MSDUs of 40 to 1,500 octets in A-MSDUs from SN 4,090, PNs from
+                          just below a carry into PN2, the first block ack lost and SNs
+                          4,091 and 1 lost once; every MPDU opened, MSDUs in order, PNs
+                          consecutive in SN order, a retry on its first PN with Retry set
+``crypto_tx_gcmp``        the same with GCMP-256 and no HT Control field
+``crypto_rx_ccmp``        16 MPDUs from SN 4,088 with rising PNs, one lost to a bad FCS and
+                          sent again with its first PN behind 8 new ones; delivered
+                          decrypted in SN order, block-ack bitmaps checked
+``crypto_rx_gcmp``        the same with GCMP-256 under key ID 1
+``crypto_key_replace``    key ID 0 rewritten while SNs 2 and 5 wait for retry and SNs 8 to
+                          15 are staged behind a busy medium; 2 and 5 complete with
+                          ``TXS_KEY_REPLACED`` and are not sent again, 8 to 15 take new PNs
+                          in SN order and nothing goes out under the old key
+``crypto_key_switch``     the same case, rekeyed through key ID 1 and the station's
+                          ``tx_key_id``; nothing is lost and every SN keeps its first PN and
+                          key ID
+``crypto_group``          6 group frames each on AC_BE (TID 0) and AC_VO (TID 6) under one
+                          group key; PNs used once each and rising within each TID, every
+                          frame completed with ``TXS_GROUP_SENT``
+``crypto_rx_group``       group frames from the peer on TIDs 0 and 6 under one group key,
+                          with the PNs of the two TIDs interleaved and one PN repeated; only
+                          the repeat is dropped as a replay, because each group slot keeps a
+                          counter per TID
+``crypto_replay_mic``     a replayed PN, a corrupt MIC with a good FCS, an unprotected frame
+                          and a frame naming an empty key slot, each released in SN order
+                          with its status; CNT_REPLAY, CNT_MIC_FAIL and MIC_FAIL checked
+``crypto_ba_latency``     block-ack TXSTART after 64 CCMP MPDUs of 11,454 octets (7,991 in
+                          the small build), bound 640 cycles, and the 64 MPDUs delivered
+``crypto_rx_peak_gcmp``   the same with GCMP-256 at the build's peak rate; staging holds far
+                          less than the PSDU, so a full bitmap shows the drain kept up, and
+                          the time from receive end to the last completion is printed
+``crypto_tx_peak``        ``tx_peak`` with a CCMP key: no zero-length delimiter, no underrun,
+                          every MPDU opened, MSDU rate on air printed
+``crypto_tx_retry``        16 MSDUs under GCMP-256 and pairwise key ID 1, SNs 101 and 106 lost
+                          once; each SN keeps its first PN and its sealed octets when sent
+                          again, and every MSDU is acknowledged
+========================  ==================================================================
 
 Corner cases
 ------------
@@ -131,6 +215,34 @@ test                     case
                          for another receiver, behind corrupted delimiters and behind good
                          ones, then retries of the lost MPDUs
 =======================  ==================================================================
+
+Receive sessions and limits
+---------------------------
+
+These receive tests run in both builds and are checked against the reorder
+model. ``rx_released_dup`` and ``rx_first_limit`` replay the peer's PPDUs
+through ``dv/top/check_rx_old_single.py``. ``rx_session_churn`` logs each
+A-MPDU and each session table write in ``churn.txt``, and
+``dv/top/check_rx_session_churn.py`` replays them with one recipient model
+per setup.
+
+======================  ==================================================================
+test                    case
+======================  ==================================================================
+``rx_released_dup``     SNs 100 to 107 released, then 103 and 100 resent alone (ACK), SNs
+                        166 to 169 moving WinStartR to 106, then 103 (old, no ACK), 106 and
+                        107 (ACK) resent
+``rx_first_limit``      a 3,895-octet peer whose first MPDU is 3,926 octets (dropped, one
+                        bad delimiter counted, no bitmap bit), then an A-MPDU led by an
+                        MPDU of exactly 3,895 octets
+``rx_session_churn``    three sessions of one station, six rounds: one session set up
+                        again while its drain results are in flight and while MPDUs are
+                        held behind a hole, another torn down and set up again two rounds
+                        later, with its A-MPDUs in between received outside a session.
+                        Every good MPDU must complete once (in SN order within its setup,
+                        or ``RXS_FLUSHED`` for a setup that ended), every block ack must
+                        match the model, and every buffer taken must be completed
+======================  ==================================================================
 
 Goodput
 -------
@@ -243,21 +355,17 @@ error soak over 5,000 MSDUs on 16 sessions        delivered once and in order or
 Review cases without a test yet
 -------------------------------
 
-These cases of the design review wait for the units that own them. Each will
-get a top-level test when its unit lands.
+These cases of the design review have no top-level test. R-2 waits for the
+staging eviction, which is not built.
 
 =====  ==================================================================
 case   test to add
 =====  ==================================================================
-DR-1   rekey of key ID 0 with a ready plan, staged MPDUs and pending
-       retries, rekey through key ID 1 without loss, receive rekey with
-       MPDUs held in reorder
+DR-1   receive rekey with MPDUs held in reorder
 R-2    one saturated BE session of 11,454-octet MPDUs, a block ack
        reporting an early SN missing, the category keeps contending
 R-3    key write with SNs 0 to 9 staged and 10 to 63 planned, every MPDU
        delivered at the receiver
-R-4    group frames under one key from two categories in reverse order,
-       both delivered
 =====  ==================================================================
 
 Mutants

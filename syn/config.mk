@@ -25,6 +25,7 @@ export MACRO_PLACE_HALO  = 2 2
 
 # The receive station-address match compares every entry in parallel, so its
 # 128 x 48 table is built from flops and not from a macro. The receive staging
-# entry queue (64 x 110) is also kept in flops, outside the staging SRAM, so an
-# uncorrectable staging word cannot lose the entries behind it.
-export SYNTH_MEMORY_MAX_BITS = 8192
+# entry queue (64 x 176, the largest flop array) is also kept in flops, outside
+# the staging SRAM, so an uncorrectable staging word cannot lose the entries
+# behind it.
+export SYNTH_MEMORY_MAX_BITS = 12288
