@@ -29,6 +29,11 @@ parameter `SMALL_BUILD`.
                  +------------+   +-----------------------------+
 ```
 
+The crypto unit, `clm_crypto`, holds the key cache and one CCMP-128 and
+GCMP-256 engine per direction. Its transmit engine sits between the MPDU
+builder of `clm_tx_agg` and transmit staging, and its receive engine between
+the drain of `clm_dma` and the host data writes.
+
 ## Documents
 
 | document | contents |
@@ -64,10 +69,10 @@ a table per unit. `make soak` runs the two-block soak at 2,500 MSDUs each way,
 outside CI. `make test-one T=<name>` runs one test.
 
 In the last run here, on 8 cores shared with a synthesis run, `make test` ran
-29 unit benches, 6 model tests, 87 top-level runs on the two top builds and
-the two loopback runs in about 21 minutes, and the whole `.ci/run` took
-about 31 minutes. The longest runs are the two-block soak (about 17 minutes)
-and the example-1 goodput run (about 11 minutes).
+29 unit benches, 7 model tests, 131 top-level runs on the two top builds and
+the two loopback runs (165 passed, 6 known failures), and the whole `.ci/run`
+on a clean clone with an empty HOME took about 32 minutes. The longest runs are
+the two-block soak, the example-1 goodput run and the channel-access bench.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
 scapy and cryptography, and tshark. `.ci/run` installs the packages.
@@ -79,8 +84,11 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
   and control-frame times, Duration fields and the largest PSDU for a time
   budget, pipelined at one request a cycle with a fixed 17-cycle latency.
 - Transmit aggregator: planner trimmed by the TXOP, PPDU, A-MPDU, peer and
-  window limits, plan rebuild after a merge for a plan not yet offered, A-MSDU
-  builder, and a framer with VHT delimiters, CRC-8, CRC-32 at 64 bits a cycle,
+  window limits, plan rebuild after a merge that failed an MPDU (offered plans
+  included, with a TXOP continuation waiting for the merge), A-MSDU builder
+  with CCMP-128 and GCMP-256 protection in line (PN taken at first build and
+  kept by retries, plans of a rewritten key slot discarded and rebuilt), and a
+  framer with VHT delimiters, CRC-8, CRC-32 at 64 bits a cycle,
   padding, EOF padding, zero-length delimiters for late MPDUs and the
   control-frame port with responses first.
 - Receive deaggregator: delimiter scan with resynchronization on every
@@ -99,15 +107,20 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
 - Channel access: EDCA for four categories with internal collisions, EIFS,
   starts on slot boundaries, TXOP continuation, RTS/CTS, response timeouts with
   CW doubling, block acks matched by station and TID, 64-bit TSF and deficit
-  round robin over each category's queues.
+  round robin over each category's queues, with the RTS Duration asked while
+  counting down so that an RTS starts on the slot grid.
 - Crypto unit: CCMP-128 and GCMP-256 engines for each direction (two AES rounds
   a cycle, CBC-MAC and GHASH in 32-bit digits), key cache with two pairwise
   slots per station and four group slots written through the table window, PN
-  allocation and replay counters per slot and TID. It is instantiated, but no
-  MPDU passes through it yet (see the known issues).
+  allocation and replay counters per slot and TID. The transmit engine sits
+  between the MPDU builder and staging, the receive engine between the drain
+  and the host data writes. Received MPDUs are decrypted and their MIC checked
+  at drain, and replay-checked at release in SN order (outside sessions as they
+  drain).
 - Host DMA: AXI4 manager with one ID per client, at most 32 reads, reads issued
   only with landing space reserved, descriptor bursts of eight, completion
-  rings with phase bits, a completion ring halted by a write error, an exact
+  rings with phase bits, a completion ring halted by a write error, receive
+  buffer ring read errors completed per slot, an exact
   transmit consumer index for completions out of ring order, receive buffer
   ring and drain.
 - Staging: transmit block pool and receive circular buffer on ASAP7 SRAM
@@ -128,21 +141,22 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
 | RTS/CTS/ACK/block-ack time table, 40 entries | exact | all 40 exact | `make test` (`clm_airtime`, `py_airtime`) |
 | worked examples 1 to 4 (523.6, 576, 458, 1,073.6 µs) | exact | exact, also for the design's 76,160-octet PSDU | `make test` (`clm_airtime`) |
 | air-time result latency | 40 cycles | 17 cycles, fixed | `make test` (`clm_airtime`) |
-| block-ack TXSTART after receive end, 64 MPDUs of 11,454 octets (7,991 in the small build) | 640 cycles with CCMP on | 39 cycles in both builds, with CCMP off because no MPDU passes through the crypto unit yet | `make test` (`top_large_ba_latency`, `top_small_ba_latency`) |
-| transmit at the peak PHY rate, 1,500-octet MSDUs in A-MSDUs | 3,466.7 and 866.7 Mb/s PHY rate sustained | no zero-length delimiter and no underrun in 3 PPDUs; MSDU rate on air 2,688.0 Mb/s (large) and 787.9 Mb/s (small) | `make test` (`top_large_tx_peak`, `top_small_tx_peak`) |
+| block-ack TXSTART after receive end, 64 MPDUs of 11,454 octets (7,991 in the small build) | 640 cycles with CCMP on | 39 cycles in both builds with CCMP on, every MPDU delivered decrypted; 39 with GCMP-256 and without protection | `make test` (`top_*_crypto_ba_latency`, `top_*_crypto_rx_peak_gcmp`, `top_*_ba_latency`) |
+| transmit at the peak PHY rate, 1,500-octet MSDUs in A-MSDUs | 3,466.7 and 866.7 Mb/s PHY rate sustained | no zero-length delimiter and no underrun in 3 PPDUs, unprotected and with CCMP-128; MSDU rate on air 2,688.0 Mb/s (large) and 787.9 Mb/s (small) in both | `make test` (`top_*_tx_peak`, `top_*_crypto_tx_peak`) |
+| receive at the peak PHY rate with GCMP-256 | every MPDU stored and delivered | 64 MPDUs of the largest size delivered decrypted, the last completion 15,359 cycles after receive end | `make test` (`top_*_crypto_rx_peak_gcmp`) |
 | crypto engine throughput per direction, 1,500- and 64-octet MSDUs | 433 MB/s (large), 108 MB/s (small) | CCMP-128 985.6 and 553.5 MB/s, GCMP-256 721.8 and 538.9 MB/s, unit bench only | `make test` (`clm_crypto`) |
 | host read latency at peak rate, 64-octet MSDUs | stated | 1,280 cycles (4 µs), 55 to 58 cycles per MSDU against 59 needed | `make test` (`clm_dma`) |
-| saturated AC_BE goodput, worked example 3, 32 PPDUs | within 1% of S_max at the measured mean backoff (198.84 Mb/s at 7.5) | large 201.97 Mb/s at a mean backoff of 6.46 slots over 31 gaps, small 195.48 Mb/s at 8.65 slots, 0.00% from S_max in both | `make test` (`top_large_goodput_ex3`, `top_small_goodput_ex3`) |
-| saturated AC_BE goodput, worked example 1, 32 PPDUs | within 1% of S_max at the measured mean backoff (896.73 Mb/s at 7.5) | 759.93 Mb/s at a mean backoff of 20.88 slots over 31 gaps, 0.00% from S_max; the test fails on the TXOP-start check, see the known issues | `make test` (`top_large_goodput_ex1`) |
+| saturated AC_BE goodput, worked example 3, 32 PPDUs | within 1% of S_max at the measured mean backoff (198.84 Mb/s at 7.5) | large 199.44 Mb/s at a mean backoff of 7.30 slots over 31 gaps, small 201.48 Mb/s at 6.62 slots, 0.00% from S_max in both | `make test` (`top_large_goodput_ex3`, `top_small_goodput_ex3`) |
+| saturated AC_BE goodput, worked example 1, 32 PPDUs | within 1% of S_max at the measured mean backoff (896.73 Mb/s at 7.5) | 744.93 Mb/s at a mean backoff of 22.65 slots over 31 gaps, 0.00% from S_max, every TXOP start on the slot grid | `make test` (`top_large_goodput_ex1`) |
 | two-block error soak, 16 sessions, both directions at once, 5% bad FCS, 1% bad delimiters, 2% lost block acks, 1 SLVERR per 1,000 reads | 5,000 MSDUs, each delivered once and in order or reported dropped | 500 MSDUs (250 each way): 481 delivered once and in order, 19 reported dropped (18 retry limit, 1 fetch error), no duplicate, no corrupted octet, none unaccounted | `make test` (`loop_soak`) |
 | resynchronization after a corrupted delimiter | 99% | 7 of 7 (100%) in `loop_soak`, with one further case not counted because the next MPDU was not heard, and 61 of 61 in two one-way soaks of 2,500 MSDUs on an earlier tree | `make test` (`loop_soak`) |
 | Murphi block-ack exchange | no error | 3,609,063 states, 23 s, no error | `make model` |
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 70 s, no error | `make model` |
-| planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived | `make mutants` |
-| synthesis, large build | 320 MHz on ASAP7 | 780,513 cells, 95,847 flops, 785 macros, 405,990 µm²; at the slow corner after a coarse placement and buffering the worst slack is -294 ps (a 3.42 ns path) in the transmit scoreboard, and every other unit meets 3.125 ns (table below) | `make synth` |
+| planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, in the last `.ci/run` | `make mutants` |
+| synthesis, large build, on the previous landing's RTL (before the crypto data path and the scoreboard pipeline change) | 320 MHz on ASAP7 | 780,513 cells, 95,847 flops, 785 macros, 405,990 µm²; at the slow corner after a coarse placement and buffering the worst slack is -294 ps (a 3.42 ns path) in the transmit scoreboard, and every other unit meets 3.125 ns (table below) | `make synth` |
 
-Figures per unit from `make synth` (large build, slow corner, timed after a coarse
-initial placement and buffering, not after the placed flow):
+Figures per unit from `make synth` on the previous landing's RTL (large build, slow
+corner, timed after a coarse initial placement and buffering, not after the placed flow):
 
 | unit | cells | flops | macros | area (um2) | worst slack (ps) |
 |---|---|---|---|---|---|
@@ -167,49 +181,52 @@ weakness, with its reason.
 
 | item | reason |
 |---|---|
-| No MPDU passes through the crypto unit, so frames are sent and received unprotected | the builder, planner, scoreboard, drain and reorder release are not yet connected to the engines, the PN port or the replay check; the review cases DR-1, R-3 and R-4 have no top-level test |
-| Planner MPDU lengths leave out the security header and MIC, and the plan and record `key_slot` fields are 3 bits against a 9-bit slot number | both are needed before the builder can protect frames |
-| The station entry names no transmit key ID | the pairwise slot (2 x station + key ID) cannot be chosen yet |
+| Top-level tests `host_read_err` fail in both builds (known failures) | a descriptor read error still halts its transmit ring, and a buffer read error completes the MPDU at once with `TXS_FETCH_ERROR` instead of sending zero-length delimiters and retrying it to the limit, as the specification requires; the planner cannot yet skip a failed descriptor slot |
+| A category-ring retry whose descriptor refetch fails is completed with `TXS_FETCH_ERROR` at once | no retry to the limit, as for the other refetch errors above |
+| Top-level tests `cnt_station` fail in both builds (known failures) | CNT_NO_BUFFER counts received ACKs and block acks while no receive buffer is free, because the deaggregator raises the event at the delimiter, before the frame type is known; control frames use no buffer by the specification |
+| A category ring sends one frame at a time | the transmit scoreboard keeps one MPDU per category ring, so the ring's next descriptor is fetched only after the previous completion is written, and frames behind one doorbell do not share a TXOP |
+| Top-level tests `crypto_tx_ccmp` and `crypto_tx_gcmp` fail in the small build (known failures) | after a lost block ack and a lost SN 4091 the BlockAckReq is answered, but SN 4091 is never retried and transmit stops at 12 of 40 MSDUs; suspected, not shown: four MPDUs of 3,895 octets fill the 16 KB pool and the builder waits for a block held by a plan the merge made stale, whose discard frees blocks only through the idle builder |
+| Staging eviction for a retry that finds no room (review case R-2) is not built | a category holds staging only for its current plan |
+| A PPDU already started when its key is written, and a category-ring frame staged before the write, go out under the old key | the key write discards waiting session plans only; the peer fails their MIC and the retry completes with `TXS_KEY_REPLACED` |
+| An MPDU whose key slot became invalid or changed cipher since planning is completed with `TXS_KEY_REPLACED` even if it never went on air, and a key write in the same cycle as the builder's slot check can do the same to a never-sent MPDU | its planned length no longer holds; the same-cycle case was found by reasoning |
+| The builder's PN write into the scoreboard record is not checked against reuse of the record by SN + 64 | found by reasoning, no test |
 | Key tables are write-only and no register shows a slot's generation | `top_*_key_write` reads the key cache by hierarchical reference |
 | The crypto unit's 4-bit key generation wraps after 16 writes of one slot | an MPDU held across exactly 16 rewrites of its slot would pass the old-key check |
-| The block-ack TXSTART target with CCMP on is not measured | crypto is not in the data path, so the 39-cycle figure is without CCMP |
 | The GCM-256 standard vector is checked on the AES and GHASH units only | its AAD is not an MPDU header; GCMP-256 MPDUs are checked against Python `cryptography` |
-| Top-level tests `tx_retry_cont` and `tx_retry_next` fail in both builds (known failures) | a plan is rebuilt after a merge only if channel access has not yet been offered it; withdrawing an offered plan stopped saturated AC_BE traffic, cause not found; a TXOP continuation starts at the block ack's receive end, before the merge arrives |
-| A plan rebuilt after a merge charges each of its new MPDUs one retry and sets their Retry bit | the discard reports unsent MPDUs to the scoreboard as late so that they return in SN order; repeated rebuilds can drop MPDUs never sent |
-| Top-level tests `tx_rts_noanswer` fail in both builds (known failures) | the silent station's MPDUs are dropped after two RTS failures, not three, because of the rebuild charge above |
-| Top-level tests `tx_txop_rts` fail in both builds (known failures) | the RTS of a TXOP starts 44 cycles after the slot boundary, because its Duration is asked of the air-time unit after the win; the small build also stops after 10 of 12 MSDUs |
-| Top-level tests `tx_collision` fail in both builds (known failures) | after each category's first PPDU the transmit path stops at 8 of 16 completions; cause not found |
-| Staging eviction for a retry that finds no room (review case R-2) is not built | a category holds staging only for its current plan; untested |
-| A window-full session can still be parked by channel access | a merge's queue event that arrives after the planner reported the session empty, but before channel access dropped it, is not relisted (race in `clm_ca_drr`, found by reading the code) |
+| The plaintext of a received MPDU that fails its MIC is written to its host buffer | the writes go out before the MIC is known; the completion says `RXS_MIC` and returns the buffer |
+| CNT_MIC_FAIL does not count a protected MPDU too short for its security header, one octet and the MIC | the drain completes it with `RXS_MIC` without passing it to the engine, whose failures the counter counts |
+| An unprotected MPDU waits in the drain until the engine has returned every earlier protected MPDU | host writes stay in order; the peak-rate tests pass with this |
+| `RXS_UNPROTECTED` checks unicast data only | an unprotected group data frame is not checked against the group keys |
+| The deaggregator bench does not check the parsed security fields | only the top-level crypto tests cover them |
+| The testbench's own address goes on air as 01:11:00:00:00:02, which has the group bit set | the design takes the pairwise key for any frame to its own address, so the receive crypto tests pass; a real own address never has that bit |
+| Not tested at the top level: a PPDU already started at a key write, SPP A-MSDU, four-address frames, protected data without QoS (the TID 15 replay counter), and `RXS_KEY_OLD` | no test written |
+| Receive completions of session MPDUs carry rate, RSSI and TSF as 0 | carrying them needs 54 more bits in each reorder slot record, a RAM of sessions x 64 entries (about 885 kbit in the large build); MPDUs outside sessions carry them |
+| A TXOP continuation carries a rebuilt plan only if it is staged within 576 cycles of the block ack's receive end | discard, replanning and refetch took 541 cycles in `top_large_tx_retry_cont`; with a slower host the TXOP ends and the retry leads the next one |
+| The merge wait that holds a plan after its PPDU ends at the session's first merge | a lifetime-sweep merge landing before the block ack ends it early (found by reasoning) |
+| An MPDU charged as late or by an RTS failure before it ever went on air is sent with Retry set | the session word marks only MPDUs of discarded plans as never on air |
 | `tx_window_full` passes with the replan fix taken out | only the aggregator unit case `window_wake` catches that fault |
-| A category-ring retry whose descriptor refetch returns a read error is planned with no station read | its rate and address are those of an earlier plan (found by reading the code) |
-| The aggregator's late reports enter the scoreboard's event queue without backpressure, and the scoreboard signals a merge even when nothing failed | the queue gives the aggregator no ready signal; a rebuild can fire with no failed MPDU |
-| A TXOP start handed to the transmitter just before a reception begins cannot be withdrawn | a PHY that holds the request through the reception would send it ahead of the response that reception needs (found by reasoning) |
+| A TXOP start or response handed to the transmitter just before a reception begins cannot be withdrawn | a response whose SIFS start is missed because the peer starts another PPDU is sent after that reception and holds the next response past 640 cycles (seen in `host_rx_ecc` before its testbench was fixed) |
 | A peer that never answers keeps a BlockAckReq due, and a BlockAckReq already handed to channel access is sent even if a block ack has since cleared it | it is sent again every BAR_TIMEOUT until the session is torn down; channel access holds one BlockAckReq per category until sent |
-| A test of two stations sharing one category under deficit round robin is not written | the PHY model answers one peer address only |
-| Descriptor and buffer-ring read errors halt their ring, a failed refetch completes with `TXS_FETCH_ERROR` without retry to the limit, and the test `host_read_err` is not written | the per-descriptor error report and refetch retry are not built |
-| Group frame with an uncorrectable staging word is reported as sent (DR-17) | the framer does not pass the ECC status of a group frame to the scoreboard |
-| Top-level tests `host_rx_ecc` fail in both builds (known failures) | after a session MPDU is dropped with `RXS_ECC`, the block ack for the next A-MPDU of that session is not started and `a_response_bound` fires; cause not found |
-| Receive completions of session MPDUs carry rate, RSSI and TSF as 0 | the reorder engine builds them and its slot record does not keep the staging entry's fields; MPDUs outside sessions carry them |
-| Receive staging holds at most 64 MPDUs from delimiter to drain | entry headers are kept in a 64-entry flop queue so a bad header word loses no entry |
-| Per-station transmit octets read 0, so `cnt_pending` fails in both builds (known failures) | the transmit completion request carries no MPDU length to the counters |
-| CNT_REPLAY and CNT_MIC_FAIL read 0, and ignored foreign ACKs and block acks are not counted | crypto is not in the data path; `foreign_ignored` reaches the register block, which does not count it |
-| Per-station counters count only MPDUs of sessions | receive completions of other MPDUs are written inside the DMA, and a category-ring frame names its station only in its descriptor |
-| CNT_NO_BUFFER counts received ACKs and block acks while no receive buffer is free | control frames use no buffer by the specification |
+| An RTS that opens a TXOP starts 25 cycles after the slot boundary | the control-frame path from the win to the PHY; the PHY model allows 32, and a plan rebuilt at the win waits for its own Duration |
+| A queue whose ring and planner are empty costs one planner request before it leaves its deficit round-robin list | only the planner's empty report drops a queue, because descriptors the planner holds are not visible as ring work |
+| Example-1 goodput runs at a mean backoff of 22.65 slots against 7.5 | the goodput is within 0.00% of S_max at the measured backoff; the extra slots are likely contention waiting for the next 76 KB plan to be staged, not investigated |
+| Transmit frames from the category rings are not counted per station | the completion request carries no station and the scoreboard record holds none |
+| Counters not checked against the model with a non-zero count: CNT_DROP, CNT_COLLISION, CNT_CTS_SENT, CNT_CTS_NAV, CNT_BA_SENT and CNT_TXOP_WON when a BlockAckReq follows | no test produces and checks those counts yet; CNT_REPLAY and CNT_MIC_FAIL are checked at one each by `crypto_replay_mic` |
 | Rewriting a transmit session entry while completions of its earlier use are in flight counts them for the new station | the session-to-station map changes when the window command starts |
 | The receive counter queue can overflow (assertion `a_rx_kept`) if receive completions change station every cycle beside transmit completions | the pipeline takes one update a cycle and merges only same-station events; no unit produces this pattern |
-| Setup or teardown discards MPDUs whose drain result has already arrived, without completions or buffer return, and a fifth stale drain result of an earlier setup is lost | the session word is reset at setup; the stale-result queue holds four |
-| Flushed completions of an earlier setup carry the station and TID of the current session entry | the drain result carries no station or TID |
-| The reorder answer for a released SN still inside the window is "duplicate", so it is acknowledged | the reference model answers "old" for any SN behind the release head; the specification does not settle which and no test covers it |
-| The deaggregator checks the peer MPDU limit only from the second delimiter after the station is known | the first delimiter is checked against 11,454 octets |
-| Session setup and teardown under full traffic (DR-5) has no top-level test | the reorder unit test covers teardown and setup with drain results in flight |
-| The Murphi reorder pipeline model leaves out the register stage added for timing | with it the model did not finish in five minutes here; the reorder unit test covers forwarding through the stage |
+| A receive buffer ring entry write does not flush buffers already fetched | those buffers are still used after the ring restarts (found by reasoning) |
+| A fifth drain result of an earlier session setup that finds four waiting gets no completion, so its host buffer is lost | drain results cannot be held back and that queue holds four; `rx_session_churn` sets sessions up again only after the drains finish, so no test reaches it |
+| Completions of MPDUs of an earlier setup carry the station and TID of the current session entry | the drain result carries no station or TID |
+| The first MPDU of a VHT PPDU longer than its peer's maximum holds staging space and a host buffer until its FCS | its station is known only after the TA match, so it is dropped at the FCS |
+| Receive staging holds at most 64 MPDUs from delimiter to drain | entry headers are kept in a 64-entry flop queue so a bad header word loses no entry |
 | Table writes to the deaggregator wait for the end of a PPDU (up to 5,484 µs), and station-table reads wait while the planner builds a plan | tables are written and read between uses |
-| Two coverage gaps in the scoreboard bench: a new MPDU written to a record the lifetime sweep is reading, and a full BlockAckReq queue | planted faults in both places pass the bench |
+| A planted fault that drops `!hold_replaced` from `life_expire_valid` (`clm_tba_life`) passes the scoreboard bench | the term looks redundant because a new record always issues after an expire offered in its own cycle (found by reasoning, not proved) |
+| That the framer's events never overflow the two places kept free in the scoreboard's event queue is asserted (`p_agg_room`), not proved | the bound relies on the framer sending at most one event per subframe |
+| The Murphi models were not run again after this landing's changes to the scoreboard pipeline (window move in the write stage, flush rule) and the reorder engine (MPDUs of an earlier setup released first) | `make model` was not run; the scoreboard bench and the reorder benches cover the changes |
+| The Murphi reorder pipeline model leaves out the register stage added for timing | with it the model did not finish in five minutes here; the reorder unit test covers forwarding through the stage |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are 35% of the crypto unit's area | a tower-field S-box would be smaller but deeper |
-| `clm_regs.sv` (977 lines) and `clm_tx_plan.sv` (about 770) are over the 600-line guideline | not split yet |
-| SymbiYosys proofs, coverage and layout are not run | they join CI once the crypto unit runs at the top level; the reorder unit has no window-size parameter for the proofs at window 8, and the properties exist as Verilator SVA only |
-| Top-level test `goodput_ex1` fails (known failure) | every A-MSDU PPDU of the example is above the RTS threshold, and each RTS starts 46 cycles off the slot grid for the same reason as `tx_txop_rts`; the goodput itself is within 0.00% of S_max at the measured backoff |
-| The two-block soak in CI carries 500 MSDUs (250 each way), not the requirements' 5,000 | two full blocks simulate at about 5,000 cycles a second here, so 5,000 MSDUs take over an hour; `make soak` runs 2,500 each way outside CI and was not run to its end here (an earlier tree ran 10,000,000 cycles of it with no assertion) |
-| `.ci/run` takes about 31 minutes on 8 cores, over the ten-minute aim | the two-block soak (about 17 minutes), the example-1 goodput run (about 11 minutes) and the channel-access bench with its mutants (about 8 minutes each) dominate; the top testbench itself now simulates about 8 times faster than before |
-| 320 MHz is not met after two attempts; best figure a worst path of 3.42 ns (slack -294 ps, 458 endpoints), all in the transmit scoreboard | the merge stage of its session-word pipeline (bitmap alignment into the session word, and the BlockAckReq push data) needs one more register; the placed flow has not been run, so these figures come from a coarse placement |
+| Files over the 600-line guideline: `clm_tx_ba.sv` (906 lines), `clm_chan_access.sv` (881), `clm_tx_build.sv` (781), `clm_tx_plan.sv` (695), `clm_rx_reorder.sv` (692), `clm_regs.sv` (687), `clm_tx_agg.sv` (657), `clm_dma_rx_drain.sv` (650), `clm_regs_count.sv` (638) | not split yet |
+| Coverage, SymbiYosys proofs and layout (`make pnr`) are not run, although every unit now runs at the top level | not built this landing; the reorder unit has no window-size parameter for proofs at window 8, and the six properties exist as Verilator SVA only |
+| The two-block soak in CI carries 500 MSDUs (250 each way), not the requirements' 5,000 | two full blocks simulate at about 5,000 cycles a second here, so 5,000 MSDUs take over an hour; `make soak` runs 2,500 each way outside CI and was not run to its end here |
+| `.ci/run` takes about 32 minutes on 8 cores, over the ten-minute aim | the two-block soak, the example-1 goodput run and the channel-access bench with its mutants dominate |
+| 320 MHz was missed after two attempts, best full-design figure a worst path of 3.42 ns (slack -294 ps, 458 endpoints), all in the transmit scoreboard's merge stage | that stage has since been pipelined (the window move is now in the write stage), but `make synth` has not been run on this tree, so the full-design figure is still the earlier one; the placed flow has not been run |
