@@ -153,26 +153,26 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
 | Murphi block-ack exchange | no error | 3,609,063 states, 23 s, no error | `make model` |
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 70 s, no error | `make model` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, in the last `.ci/run` | `make mutants` |
-| synthesis, large build, on the previous landing's RTL (before the crypto data path and the scoreboard pipeline change) | 320 MHz on ASAP7 | 780,513 cells, 95,847 flops, 785 macros, 405,990 µm²; at the slow corner after a coarse placement and buffering the worst slack is -294 ps (a 3.42 ns path) in the transmit scoreboard, and every other unit meets 3.125 ns (table below) | `make synth` |
+| synthesis, large build | 320 MHz on ASAP7 | 856,888 cells, 106,680 flops, 789 macros, 417,023 µm²; at the slow corner after a coarse placement and buffering every path meets 3.125 ns, worst slack +40 ps in the transmit scoreboard's merge stage (table below); the placed flow has not been run | `make synth` |
 
-Figures per unit from `make synth` on the previous landing's RTL (large build, slow
-corner, timed after a coarse initial placement and buffering, not after the placed flow):
+Figures per unit from `make synth` (large build, slow corner, timed after a coarse
+initial placement and buffering, not after the placed flow):
 
 | unit | cells | flops | macros | area (um2) | worst slack (ps) |
 |---|---|---|---|---|---|
-| u_tx_ba | 119,580 | 11,033 | 414 | 127,555 | -294 |
-| u_stage | 78,327 | 11,956 | 24 | 90,731 | 919 |
-| u_rx_reorder | 49,112 | 4,484 | 202 | 78,583 | 515 |
-| u_crypto | 211,452 | 14,491 | 51 | 39,172 | 798 |
-| u_rx_deagg | 83,436 | 18,025 | 32 | 22,064 | above 1312 |
-| u_dma | 64,905 | 10,148 | 36 | 17,433 | above 1312 |
-| u_tx_agg | 87,638 | 12,299 | 19 | 16,809 | 849 |
-| u_regs | 32,323 | 5,255 | 4 | 5,512 | 1117 |
-| u_chan_access | 35,326 | 5,159 | 3 | 5,508 | 1252 |
-| u_airtime | 14,279 | 2,137 | 0 | 2,004 | above 1312 |
-| top | 2,557 | 583 | 0 | 395 | 1163 |
-| u_resp | 1,578 | 277 | 0 | 224 | above 1312 |
-| total | 780,513 | 95,847 | 785 | 405,990 | -294 |
+| u_tx_ba | 122,605 | 10,709 | 414 | 128,120 | 40 |
+| u_stage | 104,452 | 16,708 | 24 | 94,264 | 982 |
+| u_rx_reorder | 54,196 | 5,336 | 204 | 79,834 | 642 |
+| u_crypto | 218,817 | 14,751 | 51 | 39,915 | 690 |
+| u_rx_deagg | 95,109 | 19,906 | 32 | 23,440 | above 1148 |
+| u_dma | 75,249 | 11,864 | 36 | 18,849 | 1041 |
+| u_tx_agg | 97,346 | 13,525 | 21 | 18,503 | 905 |
+| u_chan_access | 37,646 | 5,624 | 3 | 5,908 | above 1148 |
+| u_regs | 32,892 | 5,255 | 4 | 5,543 | 1100 |
+| u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 1148 |
+| top | 2,736 | 588 | 0 | 409 | above 1148 |
+| u_resp | 1,532 | 277 | 0 | 219 | above 1148 |
+| total | 856,888 | 106,680 | 789 | 417,023 | 40 |
 
 ## Known issues
 
@@ -226,7 +226,7 @@ weakness, with its reason.
 | The Murphi reorder pipeline model leaves out the register stage added for timing | with it the model did not finish in five minutes here; the reorder unit test covers forwarding through the stage |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are 35% of the crypto unit's area | a tower-field S-box would be smaller but deeper |
 | Files over the 600-line guideline: `clm_tx_ba.sv` (906 lines), `clm_chan_access.sv` (881), `clm_tx_build.sv` (781), `clm_tx_plan.sv` (695), `clm_rx_reorder.sv` (692), `clm_regs.sv` (687), `clm_tx_agg.sv` (657), `clm_dma_rx_drain.sv` (650), `clm_regs_count.sv` (638) | not split yet |
-| Coverage, SymbiYosys proofs and layout (`make pnr`) are not run, although every unit now runs at the top level | not built this landing; the reorder unit has no window-size parameter for proofs at window 8, and the six properties exist as Verilator SVA only |
+| Coverage, SymbiYosys proofs and layout are not run and have no make targets yet, although every unit now runs at the top level | not built this landing; the reorder unit has no window-size parameter for proofs at window 8, and the six properties exist as Verilator SVA only |
 | The two-block soak in CI carries 500 MSDUs (250 each way), not the requirements' 5,000 | two full blocks simulate at about 5,000 cycles a second here, so 5,000 MSDUs take over an hour; `make soak` runs 2,500 each way outside CI and was not run to its end here |
 | `.ci/run` takes about 32 minutes on 8 cores, over the ten-minute aim | the two-block soak, the example-1 goodput run and the channel-access bench with its mutants dominate |
-| 320 MHz was missed after two attempts, best full-design figure a worst path of 3.42 ns (slack -294 ps, 458 endpoints), all in the transmit scoreboard's merge stage | that stage has since been pipelined (the window move is now in the write stage), but `make synth` has not been run on this tree, so the full-design figure is still the earlier one; the placed flow has not been run |
+| 320 MHz is met only at synthesis with a coarse placement (worst slack +40 ps, `make synth`); the placed and routed flow has not been run, and no `make pnr` target exists yet | the two earlier attempts missed it (best -294 ps in the transmit scoreboard's merge stage), and the merge stage was then pipelined; slack after routing and clock-tree insertion is not known |
