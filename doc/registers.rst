@@ -90,7 +90,7 @@ offset      name                   access  reset         description
 0x0500      CNT_BAD_FCS            RC      0x00000000    MPDUs received with a bad FCS
 0x0504      CNT_BAD_DELIM          RC      0x00000000    bad delimiters (CRC-8, signature or length)
 0x0508      CNT_PHY_ERR            RC      0x00000000    MPDUs dropped by a PHY error or early receive end
-0x050C      CNT_NO_BUFFER          RC      0x00000000    MPDUs dropped for lack of staging space or a host buffer
+0x050C      CNT_NO_BUFFER          RC      0x00000000    data and management MPDUs dropped for lack of staging space or a host buffer
 0x0510      CNT_DUPLICATE          RC      0x00000000    duplicate MPDUs received
 0x0514      CNT_RETRY              RC      0x00000000    transmitted MPDUs that failed and counted a retry
 0x0518      CNT_DROP               RC      0x00000000    transmit MPDUs dropped at the retry limit or lifetime
@@ -363,8 +363,12 @@ Error counters
 CNT_BAD_FCS, CNT_BAD_DELIM and CNT_PHY_ERR count as the error table of this
 specification describes: one per MPDU with a bad FCS, one per bad delimiter
 that starts a resynchronization, and one per MPDU cut by a PHY error or an
-early receive end. CNT_ECC_UNCORR counts the uncorrectable staging words that
-port reads and the scrub find, in both buffers, so one planted double-bit
+early receive end. CNT_NO_BUFFER counts a data or management MPDU that
+found no staging space or no free host buffer at its delimiter, once its
+frame type is known at its end. Control frames use no host buffer, so an ACK,
+block ack or BlockAckReq that arrives while no buffer is free is processed as
+usual and not counted. CNT_ECC_UNCORR counts the uncorrectable staging words
+that port reads and the scrub find, in both buffers, so one planted double-bit
 error counts once per read of that word. CNT_REPLAY and CNT_MIC_FAIL count
 received MPDUs that fail the replay and MIC checks of the crypto unit.
 CNT_DMA_ERR counts host memory requests answered SLVERR or DECERR, one per
@@ -404,13 +408,18 @@ offset      counter             counts
 0x18        RX_OCTETS           the ``length`` field of those completions, summed
 ==========  ==================  ===========================================================
 
-The transmit counters and BA_MISSED count MPDUs and exchanges of transmit
-sessions. The station of a session is the one last written to its transmit
-session entry. Frames from the category rings have no session and are not
-counted per station. The receive counters count every receive completion
-whose station is known, that is every completion of a receive session and
-every other completion with ``station_known`` set, under the station the
-completion carries.
+The transmit counters count the completions of transmit sessions and of the
+category rings. A session completion counts for the station last written to
+its transmit session entry. A category ring completion counts for the station
+named in the first descriptor of its MPDU, for data and management frames
+alike, and TX_OCTETS takes the MPDU as sent, MAC header to FCS. A frame that
+solicits no response (``group`` or ``no_ack`` set in its first descriptor)
+counts for no station, and neither does a ``TXS_FETCH_ERROR`` completion
+whose first descriptor was never read, since its station is not known.
+BA_MISSED counts exchanges of transmit sessions only. The receive counters
+count every receive completion whose station is known, that is every
+completion of a receive session and every other completion with
+``station_known`` set, under the station the completion carries.
 
 The counters of all stations are kept in a RAM and updated by a
 read-modify-write pipeline that takes one update a cycle. Each source has a

@@ -43,7 +43,8 @@ module clm_dma_chk
     input logic      [1:0] cpl_halted,
     input logic      [1:0] cpl_take,
     input logic            step_push,
-    input logic            step_in_ready
+    input logic            step_in_ready,
+    input logic            rxbuf_discard_held
 );
 
   localparam int unsigned BURST_BYTES_MAX = 256;
@@ -135,9 +136,17 @@ module clm_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     drain_data_word |-> (drain_final_word == stg_dma_rx_last));
 
-  // A buffer is reserved only while one is free
+  // A buffer is reserved only after one was counted free. A buffer ring write
+  // may take the count away in between, and the reservation then waits for
+  // the new ring.
   a_take_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) dag_dma_buf_take |-> dma_dag_buf_avail);
+  assert property (@(posedge clk) disable iff (!rst_n) dag_dma_buf_take |-> $past(
+      dma_dag_buf_avail
+  ));
+
+  // Entries left by a buffer ring write are all held in the free queue
+  a_rxbuf_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) rxbuf_discard_held);
 
   // The drain finds a buffer for every committed entry it is offered
   a_stage_ready :
@@ -213,6 +222,7 @@ bind clm_dma clm_dma_chk u_dma_chk (
     .cpl_take({u_rx_cpl.take, u_tx_cpl.take}),
     .step_push(u_ring.step_push),
     .step_in_ready(u_ring.step_in_ready),
+    .rxbuf_discard_held(u_rxbuf.discard_q <= u_rxbuf.fifo_count),
     .port_ready({
       dma_reg_tbl_wr_ready,
       dma_reg_tbl_rd_ready,

@@ -115,7 +115,9 @@ module clm_regs_count
 
   // Events of one source and one session or station, merged into one update
   typedef struct packed {
+    logic                   via_session;
     logic [SESS_W-1:0]      session;
+    logic [STA_W-1:0]       station;
     logic [MERGE_W-1:0]     delivered;
     logic [MERGE_W-1:0]     dropped;
     logic [RETRY_SUM_W-1:0] retries;
@@ -181,11 +183,15 @@ module clm_regs_count
   logic      [$clog2(FIFO_DEPTH):0] rx_level;
   logic      [$clog2(FIFO_DEPTH):0] ba_level;
 
-  // Keep session completions, and delivered MPDUs of stations in the build
-  assign tx_push = tba_reg_cnt_tx_valid && tba_reg_cnt_tx.txq.is_session
-      && (32'(tba_reg_cnt_tx.txq.session) < SESSIONS);
+  // Keep session completions, category ring completions that name a
+  // station, and delivered MPDUs of stations in the build
+  assign tx_push = tba_reg_cnt_tx_valid && (tba_reg_cnt_tx.txq.is_session ?
+      (32'(tba_reg_cnt_tx.txq.session) < SESSIONS) :
+      (tba_reg_cnt_tx.station_known && (32'(tba_reg_cnt_tx.station) < STATIONS)));
   assign tx_in = '{
+          via_session: tba_reg_cnt_tx.txq.is_session,
           session: tba_reg_cnt_tx.txq.session,
+          station: tba_reg_cnt_tx.station,
           delivered: MERGE_W'(tba_reg_cnt_tx.status == TXS_OK),
           dropped: MERGE_W'(tba_reg_cnt_tx.status != TXS_OK),
           retries: RETRY_SUM_W'(tba_reg_cnt_tx.retries),
@@ -204,7 +210,9 @@ module clm_regs_count
   // a block ack that completes a whole window, or a release of a whole
   // window, costs the pipeline one update.
   assign tx_merge = tx_push && tx_hold_valid_q && !tx_in_ready
-      && (tx_hold_q.session == tx_in.session)
+      && (tx_hold_q.via_session == tx_in.via_session)
+      && (tx_in.via_session ? (tx_hold_q.session == tx_in.session) :
+                              (tx_hold_q.station == tx_in.station))
       && ((9'(tx_hold_q.delivered) + 9'(tx_hold_q.dropped)) < 9'(MERGE_MAX));
   assign rx_merge = rx_push && rx_hold_valid_q && !rx_in_ready
       && (rx_hold_q.station == rx_in.station) && (rx_hold_q.delivered < MERGE_W'(MERGE_MAX));
@@ -372,7 +380,9 @@ module clm_regs_count
       pick_op.index = clear_index_q;
     end else if (tx_pop) begin
       pick_op.kind = OP_TX;
+      pick_op.via_session = tx_head.via_session;
       pick_op.session = tx_head.session;
+      pick_op.station = tx_head.station;
       pick_op.delivered = tx_head.delivered;
       pick_op.dropped = tx_head.dropped;
       pick_op.retries = tx_head.retries;

@@ -75,7 +75,6 @@ module clm_rx_deagg
   logic         [          31:0] start_tsf_q;
   logic                          scan_all_busy;
   logic                          scan_event_bad_delim;
-  logic                          scan_event_no_space;
   logic                          scan_event_phy_error;
 
   logic                          parse_scan_peer_valid;
@@ -92,6 +91,7 @@ module clm_rx_deagg
   logic                          bad_delim_defer_q;
   logic                          bad_delim_event;
   logic                          commit_event_cut;
+  logic                          commit_event_no_space;
   logic                          commit_event_duplicate;
   logic                          commit_event_refused;
   logic                          commit_event_stored;
@@ -133,7 +133,6 @@ module clm_rx_deagg
       .scan_all_rxvector    (scan_all_rxvector),
       .scan_all_busy        (scan_all_busy),
       .scan_event_bad_delim (scan_event_bad_delim),
-      .scan_event_no_space  (scan_event_no_space),
       .scan_event_phy_error (scan_event_phy_error)
   );
 
@@ -204,6 +203,7 @@ module clm_rx_deagg
       .commit_event_bad_fcs   (commit_event_bad_fcs),
       .commit_event_too_long  (commit_event_too_long),
       .commit_event_cut       (commit_event_cut),
+      .commit_event_no_space  (commit_event_no_space),
       .commit_event_duplicate (commit_event_duplicate),
       .commit_event_refused   (commit_event_refused),
       .commit_event_stored    (commit_event_stored),
@@ -232,7 +232,7 @@ module clm_rx_deagg
     dag_reg_event[DAG_EV_BAD_DELIM] = bad_delim_event;
     dag_reg_event[DAG_EV_BAD_FCS] = commit_event_bad_fcs;
     dag_reg_event[DAG_EV_CUT] = commit_event_cut;
-    dag_reg_event[DAG_EV_NO_SPACE] = scan_event_no_space;
+    dag_reg_event[DAG_EV_NO_SPACE] = commit_event_no_space;
     dag_reg_event[DAG_EV_DUPLICATE] = commit_event_duplicate;
     dag_reg_event[DAG_EV_REFUSED] = commit_event_refused;
     dag_reg_event[DAG_EV_STORED] = commit_event_stored;
@@ -246,7 +246,7 @@ module clm_rx_deagg
     dag_reg_rx_event.bad_fcs = commit_event_bad_fcs;
     dag_reg_rx_event.cut = commit_event_cut;
     dag_reg_rx_event.phy_error = scan_event_phy_error;
-    dag_reg_rx_event.no_space = scan_event_no_space;
+    dag_reg_rx_event.no_space = commit_event_no_space;
     dag_reg_rx_event.duplicate = commit_event_duplicate;
     dag_reg_rx_event.refused = commit_event_refused;
     dag_reg_rx_event.other_bss = commit_event_other_bss;

@@ -52,6 +52,7 @@ module clm_rx_deagg_commit
     output logic                  commit_event_bad_fcs,
     output logic                  commit_event_too_long,
     output logic                  commit_event_cut,
+    output logic                  commit_event_no_space,
     output logic                  commit_event_duplicate,
     output logic                  commit_event_refused,
     output logic                  commit_event_stored,
@@ -161,6 +162,7 @@ module clm_rx_deagg_commit
   logic                                      bad_fcs_q;
   logic                                      too_long_q;
   logic                                      cut_q;
+  logic                                      no_space_q;
   logic                                      duplicate_q;
   logic                                      refused_q;
   logic                                      stored_q;
@@ -177,6 +179,11 @@ module clm_rx_deagg_commit
       return {1'b0, tid};
     end
     return {1'b1, (TID_W - 1)'(0), frame == RXF_MGMT};
+  endfunction
+
+  // Data and management frames take a buffer, control frames never do
+  function automatic logic buffer_frame(input rx_frame_e frame);
+    return (frame == RXF_DATA) || (frame == RXF_QOS_DATA) || (frame == RXF_MGMT);
   endfunction
 
   // Line up the peer limit with the MPDU that named it
@@ -526,6 +533,7 @@ module clm_rx_deagg_commit
       bad_fcs_q <= 1'b0;
       too_long_q <= 1'b0;
       cut_q <= 1'b0;
+      no_space_q <= 1'b0;
       duplicate_q <= 1'b0;
       refused_q <= 1'b0;
       stored_q <= 1'b0;
@@ -533,6 +541,7 @@ module clm_rx_deagg_commit
       bad_fcs_q <= done.mpdu && !done.info.cut && !done.info.fcs_ok;
       too_long_q <= done.mpdu && done.too_long;
       cut_q <= done.mpdu && done.info.cut;
+      no_space_q <= done.mpdu && !done.info.staged && buffer_frame(done.info.hdr.frame);
       duplicate_q <= done.mpdu && ((done.plain && done.duplicate) ||
                                    (done.commit && ror_dag_answer_valid &&
                                     ((ror_dag_answer == ROR_DUPLICATE) ||
@@ -546,6 +555,7 @@ module clm_rx_deagg_commit
   assign commit_event_bad_fcs = bad_fcs_q;
   assign commit_event_too_long = too_long_q;
   assign commit_event_cut = cut_q;
+  assign commit_event_no_space = no_space_q;
   assign commit_event_duplicate = duplicate_q;
   assign commit_event_refused = refused_q;
   assign commit_event_stored = stored_q;

@@ -30,7 +30,6 @@ module clm_rx_deagg_scan
     output rxvector_t scan_all_rxvector,
     output logic      scan_all_busy,
     output logic      scan_event_bad_delim,
-    output logic      scan_event_no_space,
     output logic      scan_event_phy_error
 );
 
@@ -137,7 +136,6 @@ module clm_rx_deagg_scan
   logic                              rsv_valid_q;
   logic         [    MPDU_LEN_W-1:0] rsv_length_q;
   logic                              bad_delim_q;
-  logic                              no_space_q;
   logic                              phy_error_q;
   logic         [    MPDU_LEN_W-1:0] peer_limit_q;
 
@@ -326,7 +324,9 @@ module clm_rx_deagg_scan
           end
         end
         MODE_RESYNC: begin
-          if (unit_in_psdu[k] && delim_good[k] && header_sane[k]) begin
+          // Pass over zero-length delimiters, which EOF padding after a bad one looks like
+          if (unit_in_psdu[k] && delim_good[k] && header_sane[k] &&
+              (delim_length[k] != '0)) begin
             unit_start[k] = 1'b1;
           end
         end
@@ -417,12 +417,10 @@ module clm_rx_deagg_scan
     if (!rst_n) begin
       rsv_valid_q <= 1'b0;
       bad_delim_q <= 1'b0;
-      no_space_q  <= 1'b0;
       phy_error_q <= 1'b0;
     end else begin
       rsv_valid_q <= mpdu_start && space_ok;
       bad_delim_q <= scan_fire && (unit_bad != '0);
-      no_space_q  <= mpdu_start && !space_ok;
       phy_error_q <= (phase_q == PHASE_END) && (error_s0_q != RXEND_OK);
     end
   end
@@ -437,7 +435,6 @@ module clm_rx_deagg_scan
   assign dag_stg_rsv_length = rsv_length_q;
   assign dag_dma_buf_take = rsv_valid_q;
   assign scan_event_bad_delim = bad_delim_q;
-  assign scan_event_no_space = no_space_q;
   assign scan_event_phy_error = phy_error_q;
 
   // Register the MPDU units of the beat

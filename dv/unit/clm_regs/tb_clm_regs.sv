@@ -1044,9 +1044,14 @@ module tb_clm_regs
       cnt_tx.status = tx_status_e'($urandom_range(99) < 70 ? 0 : $urandom_range(1, 7));
       cnt_tx.retries = 4'($urandom_range(15));
       cnt_tx.octets = MPDU_LEN_W'($urandom_range(11454, 30));
-      if (cnt_tx.txq.is_session && sess_station.exists(session)) begin
+      // A category ring completion counts for the station it names, if any
+      if (!cnt_tx.txq.is_session) begin
+        cnt_tx.station_known = ($urandom_range(1) != 0);
+        cnt_tx.station = STA_W'($urandom_range(STATIONS - 1));
+      end
+      if (cnt_tx.txq.is_session ? sess_station.exists(session) : cnt_tx.station_known) begin
         int unsigned sta;
-        sta = sess_station[session];
+        sta = cnt_tx.txq.is_session ? sess_station[session] : int'(cnt_tx.station);
         if (cnt_tx.status == TXS_OK) begin
           sta_want[sta][0]++;
           sta_want[sta][1] += cnt_tx.octets;

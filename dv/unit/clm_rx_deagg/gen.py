@@ -79,8 +79,6 @@ class Reference:
     def mpdu(self, data, complete, staged, single, summary, vht=False):
         length = len(data)
         self.exp["rsv"].append(length) if staged else None
-        if not staged:
-            self.events["no_space"] += 1
         good = complete and fr.fcs_ok(data)
         if not complete:
             self.events["cut"] += 1
@@ -88,6 +86,9 @@ class Reference:
             self.events["bad_fcs"] += 1
         hdr = fr.parse_header(data)
         kind = frame_kind(hdr)
+        # Only data and management frames take a buffer, so only they count
+        if not staged and kind in ("data", "qos", "mgmt"):
+            self.events["no_space"] += 1
         to_us = hdr.ra == fr.mac(OWN)
         group = fr.is_group(hdr.ra)
         station = self.sta_by_addr.get(hdr.ta) if kind not in ("cts", "ack") else None
@@ -351,6 +352,14 @@ def main():
     w.ppdu("bar_to_us", FMT_NON_HT, fr.block_ack_req(OWN, STATIONS[2], 5, 4010, duration=60))
     w.ppdu("cf_end", FMT_NON_HT, fr.cf_end(fr.BROADCAST, OWN))
 
+    # Control frames and a data frame while no host buffer is free
+    w.ppdu("ack_no_buffer", FMT_NON_HT, fr.ack(OWN), space=(1, 0))
+    w.ppdu("ba_no_buffer", FMT_NON_HT, fr.block_ack(OWN, STATIONS[2], 5, 3000,
+                                                     0x0000_0000_0000_0001), space=(1, 0))
+    w.ppdu("bar_no_staging", FMT_NON_HT, fr.block_ack_req(OWN, STATIONS[2], 5, 4010,
+                                                          duration=60), space=(0, 1))
+    w.ppdu("data_no_buffer", FMT_NON_HT, data_mpdu(5, 8, duration=0), space=(1, 0))
+
     # Group frames with and without acceptance
     w.ppdu("group_refused", FMT_NON_HT, data_mpdu(5, 9, ra=fr.BROADCAST, duration=0))
     w.emit("CFG", f"{fr.mac_int(OWN):012x}", 1, f"{fr.mac_int(BSSID):012x}")
@@ -411,6 +420,14 @@ def main():
     # Last MPDU ending right at receive end, short MPDUs back to back
     mp = [qos_mpdu(2, (4090 + i) % 4096, tid=5, size=0) for i in range(8)]
     w.ppdu("short_tail", FMT_VHT, fr.vht_psdu(mp), gaps=False)
+
+    # A bad last delimiter, then zero-length delimiters whose units read as a sane header
+    mp = [qos_mpdu(2, 2, tid=5, size=60), qos_mpdu(2, 3, tid=5, size=52)]
+    body = bytearray(fr.ampdu_subframe(mp[0]) + fr.ampdu_subframe(mp[1]))
+    body[len(fr.ampdu_subframe(mp[0])) + 2] ^= 0x01
+    body += fr.ZERO_DELIMITER * 2
+    body += fr.eof_pad(len(body), len(body) + 4 * 6)
+    w.ppdu("resync_zero_length", FMT_VHT, bytes(body))
 
     # Random A-MPDUs with corruption, zero-length delimiters and cuts
     sn = 130
