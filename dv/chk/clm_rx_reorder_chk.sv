@@ -5,7 +5,8 @@ module clm_rx_reorder_chk
   import clm_rx_reorder_pkg::*;
 #(
     parameter bit          SMALL_BUILD    = 1'b0,
-    parameter int unsigned ANSWER_LATENCY = 4
+    parameter int unsigned ANSWER_LATENCY = 4,
+    parameter int unsigned WINDOW         = WIN_SIZE
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,24 +25,27 @@ module clm_rx_reorder_chk
     input logic dma_ror_release_ready,
     input rx_cpl_t ror_dma_release,
 
-    input logic  open_q,
-    input logic  ba_wait_q,
-    input logic  drain_in_ready,
-    input logic  release_push,
-    input logic  release_push_ready,
-    input logic  grant_dag,
-    input logic  grant_read,
-    input logic  grant_drain,
-    input logic  grant_release,
-    input logic  grant_sweep,
-    input logic  write_valid_q,
-    input step_t write_step_q,
-    input logic  slot_rd_en,
-    input logic  slot_wr_en
+    input logic open_q,
+    input logic ba_wait_q,
+    input logic drain_in_ready,
+    input logic release_push,
+    input logic stale_push,
+    input logic stale_in_ready,
+    input logic release_push_ready,
+    input logic grant_dag,
+    input logic grant_read,
+    input logic grant_drain,
+    input logic grant_release,
+    input logic grant_sweep,
+    input logic write_valid_q,
+    input ror_types#(WINDOW)::step_t write_step_q,
+    input logic slot_rd_en,
+    input logic slot_wr_en
 );
 
   localparam logic [SN_W-1:0] HALF = SN_W'(HALF_SPACE);
-  localparam logic [SN_W-1:0] WINDOW = SN_W'(WIN_SIZE);
+  localparam logic [SN_W-1:0] WINDOW_SN = SN_W'(WINDOW);
+  localparam int unsigned SLOT_W = ror_types#(WINDOW)::SLOT_W;
 
   logic [SN_W-1:0] written_lag;
   logic [SN_W-1:0] written_ahead;
@@ -80,6 +84,9 @@ module clm_rx_reorder_chk
   // Drain results and releases never overflow their queues
   a_drain_room :
   assert property (@(posedge clk) disable iff (!rst_n) dma_ror_result_valid && open_q |-> drain_in_ready);
+
+  a_stale_room :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_push |-> stale_in_ready);
 
   a_release_room :
   assert property (@(posedge clk) disable iff (!rst_n) release_push |-> release_push_ready);
@@ -129,19 +136,20 @@ module clm_rx_reorder_chk
   a_head_lag :
   assert property (@(posedge clk) disable iff (!rst_n)
                    write_valid_q && write_step_q.write && write_step_q.state.valid |->
-                   (written_ahead <= WINDOW) || (written_lag < HALF));
+                   (written_ahead <= WINDOW_SN) || (written_lag < HALF));
 
   // The bitmap covers acknowledged SNs between WinStartR and the head
   a_bitmap_behind_head :
   assert property (@(posedge clk) disable iff (!rst_n)
                    write_valid_q && write_step_q.write && write_step_q.state.valid &&
-                   (written_ahead <= WINDOW) && (written_ahead != '0) && (written_ahead < WINDOW) |->
-                   (write_step_q.state.word.bitmap & ((64'(1) << written_ahead[WIN_W-1:0]) - 1'b1)) ==
-                   ((64'(1) << written_ahead[WIN_W-1:0]) - 1'b1));
+                   (written_ahead <= WINDOW_SN) && (written_ahead != '0) && (written_ahead < WINDOW_SN) |->
+                   (64'(write_step_q.state.word.bitmap) & ((64'(1) << written_ahead[SLOT_W-1:0]) - 1'b1)) ==
+                   ((64'(1) << written_ahead[SLOT_W-1:0]) - 1'b1));
 
 endmodule
 
 bind clm_rx_reorder clm_rx_reorder_chk #(
     .SMALL_BUILD   (SMALL_BUILD),
-    .ANSWER_LATENCY(ANSWER_LATENCY)
+    .ANSWER_LATENCY(ANSWER_LATENCY),
+    .WINDOW        (WINDOW)
 ) u_rx_reorder_chk (.*);

@@ -58,6 +58,7 @@ module clm_dma_rx_drain
 
     // Results toward the reorder engine and the completion ring
     output logic        dma_ror_result_valid,
+    input  logic        ror_dma_result_ready,
     output ror_result_t dma_ror_result,
     output ror_key_t    dma_ror_result_key,
     output logic        drain_rxcpl_valid,
@@ -128,8 +129,8 @@ module clm_dma_rx_drain
   logic          [PEND_DEPTH-1:0] ecc_q;
   logic          [PEND_DEPTH-1:0] write_error_q;
   logic          [       PTR_W:0] wr_ptr_q;
-  logic          [       PTR_W:0] aw_ptr_q;
-  logic          [       PTR_W:0] bd_ptr_q;
+  logic          [       PTR_W:0] aw_ptr;
+  logic          [       PTR_W:0] bd_ptr;
   logic          [       PTR_W:0] rd_ptr_q;
   logic                           pend_full;
 
@@ -173,23 +174,10 @@ module clm_dma_rx_drain
   logic          [           2:0] w_count;
 
   pend_t                          aw_entry;
-  logic                           aw_loaded_q;
-  logic          [AXI_ADDR_W-1:0] aw_addr_q;
-  logic          [  MPDU_LEN_W:0] aw_remaining_q;
-  logic          [           8:0] aw_to_boundary;
-  logic          [           8:0] aw_bytes;
-  logic                           aw_take;
-  logic                           aw_skip;
-
-  logic                           b_valid;
-  logic                           b_error;
-  logic                           b_pop;
-  logic                           b_in_ready;
-  logic          [           4:0] b_count;
   pend_t                          bd_entry;
-  logic          [   BURST_W-1:0] bd_seen_q;
-  logic                           bd_error_q;
   logic                           bd_done;
+  logic                           bd_error;
+  logic                           b_in_ready;
 
   pend_t                          rd_entry;
   cry_result_t                    rd_cry;
@@ -455,76 +443,34 @@ module clm_dma_rx_drain
       .count(w_count)
   );
 
-  // Issue write bursts, each inside one 256-octet block
-  assign aw_entry = pend_q[aw_ptr_q[PTR_W-1:0]];
-  assign aw_skip = (aw_ptr_q != wr_ptr_q) && !aw_loaded_q && (aw_entry.bursts == '0);
-  assign aw_to_boundary = 9'd256 - 9'(aw_addr_q[7:0]);
-  assign aw_bytes = (aw_remaining_q < (MPDU_LEN_W + 1)'(aw_to_boundary)) ? 9'(aw_remaining_q) : aw_to_boundary;
-  assign drain_axi_aw_valid = aw_loaded_q;
-  assign drain_axi_aw_addr = aw_addr_q;
-  assign drain_axi_aw_len = 8'(((32'(aw_bytes) + 15) >> 4) - 1);
-  assign aw_take = drain_axi_aw_valid && axi_drain_aw_ready;
+  // Issue write bursts and match their responses
+  assign aw_entry = pend_q[aw_ptr[PTR_W-1:0]];
+  assign bd_entry = pend_q[bd_ptr[PTR_W-1:0]];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_ptr_q <= '0;
-      aw_loaded_q <= 1'b0;
-      aw_addr_q <= '0;
-      aw_remaining_q <= '0;
-    end else if (!aw_loaded_q) begin
-      if (aw_skip) begin
-        aw_ptr_q <= aw_ptr_q + 1'b1;
-      end else if (aw_ptr_q != wr_ptr_q) begin
-        aw_loaded_q <= 1'b1;
-        aw_addr_q <= aw_entry.addr;
-        aw_remaining_q <= (MPDU_LEN_W + 1)'(aw_entry.hdr.length);
-      end
-    end else if (aw_take) begin
-      aw_addr_q <= aw_addr_q + AXI_ADDR_W'(aw_bytes);
-      aw_remaining_q <= aw_remaining_q - (MPDU_LEN_W + 1)'(aw_bytes);
-      if (aw_remaining_q == (MPDU_LEN_W + 1)'(aw_bytes)) begin
-        aw_loaded_q <= 1'b0;
-        aw_ptr_q <= aw_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  // Queue write responses, which are always taken
-  clm_fifo #(
-      .WIDTH(1),
-      .DEPTH(B_DEPTH)
-  ) u_b (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(axi_drain_b_valid),
-      .in_ready(b_in_ready),
-      .in_data(axi_drain_b_error),
-      .out_valid(b_valid),
-      .out_ready(b_pop),
-      .out_data(b_error),
-      .count(b_count)
+  clm_dma_rx_burst #(
+      .PTR_W  (PTR_W),
+      .BURST_W(BURST_W),
+      .B_DEPTH(B_DEPTH)
+  ) u_burst (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .drain_burst_wr_ptr   (wr_ptr_q),
+      .burst_drain_aw_ptr   (aw_ptr),
+      .drain_burst_aw_addr  (aw_entry.addr),
+      .drain_burst_aw_length(aw_entry.hdr.length),
+      .drain_burst_aw_bursts(aw_entry.bursts),
+      .burst_drain_bd_ptr   (bd_ptr),
+      .drain_burst_bd_bursts(bd_entry.bursts),
+      .burst_drain_bd_done  (bd_done),
+      .burst_drain_bd_error (bd_error),
+      .burst_drain_b_room   (b_in_ready),
+      .burst_axi_aw_valid   (drain_axi_aw_valid),
+      .axi_burst_aw_ready   (axi_drain_aw_ready),
+      .burst_axi_aw_addr    (drain_axi_aw_addr),
+      .burst_axi_aw_len     (drain_axi_aw_len),
+      .axi_burst_b_valid    (axi_drain_b_valid),
+      .axi_burst_b_error    (axi_drain_b_error)
   );
-
-  // Match responses to MPDUs in order
-  assign bd_entry = pend_q[bd_ptr_q[PTR_W-1:0]];
-  assign b_pop = (bd_ptr_q != wr_ptr_q) && (bd_entry.bursts != '0) && b_valid;
-  assign bd_done = (bd_ptr_q != wr_ptr_q)
-                   && ((bd_entry.bursts == '0) || (b_pop && (bd_seen_q + 1'b1 == bd_entry.bursts)));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bd_ptr_q   <= '0;
-      bd_seen_q  <= '0;
-      bd_error_q <= 1'b0;
-    end else if (bd_done) begin
-      bd_ptr_q   <= bd_ptr_q + 1'b1;
-      bd_seen_q  <= '0;
-      bd_error_q <= 1'b0;
-    end else if (b_pop) begin
-      bd_seen_q  <= bd_seen_q + 1'b1;
-      bd_error_q <= bd_error_q || b_error;
-    end
-  end
 
   // Flags written after the header
   always_ff @(posedge clk or negedge rst_n) begin
@@ -538,7 +484,7 @@ module clm_dma_rx_drain
         ecc_q[wr_ptr_q[PTR_W-1:0]] <= stg_dma_rx_error;
       end
       if (bd_done) begin
-        write_error_q[bd_ptr_q[PTR_W-1:0]] <= bd_error_q || (b_pop && b_error);
+        write_error_q[bd_ptr[PTR_W-1:0]] <= bd_error;
       end
     end
   end
@@ -547,7 +493,7 @@ module clm_dma_rx_drain
   assign rd_slot  = rd_ptr_q[PTR_W-1:0];
   assign rd_entry = pend_q[rd_slot];
   assign rd_cry   = cry_result_q[rd_slot];
-  assign rd_ready = (rd_ptr_q != bd_ptr_q);
+  assign rd_ready = (rd_ptr_q != bd_ptr);
 
   always_comb begin
     if (rd_entry.too_long) begin
@@ -614,7 +560,9 @@ module clm_dma_rx_drain
       .out_cpl              (drain_rxcpl)
   );
 
-  assign retire = rd_ready && (rd_entry.hdr.in_session || lane_ready);
+  // Retire a session MPDU only when the reorder engine has room for its
+  // result, because the result cannot wait once it is issued.
+  assign retire = rd_ready && (rd_entry.hdr.in_session ? ror_dma_result_ready : lane_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -638,6 +586,11 @@ module clm_dma_rx_drain
       dma_ror_result.length <= rd_length;
       dma_ror_result.status <= rd_status;
       dma_ror_result.session_gen <= rd_entry.hdr.session_gen;
+      dma_ror_result.station <= rd_entry.hdr.station;
+      dma_ror_result.tid <= rd_entry.hdr.tid;
+      dma_ror_result.rate <= rd_entry.info.rate;
+      dma_ror_result.rssi <= rd_entry.hdr.rssi;
+      dma_ror_result.tsf_low <= rd_entry.info.tsf_low;
       dma_ror_result_key <= '{
           checked: rd_checked,
           key_id: rd_entry.info.security.key_slot[0],

@@ -6,7 +6,9 @@ module clm_rx_reorder
   import clm_rx_reorder_pkg::*;
 #(
     parameter bit          SMALL_BUILD    = 1'b0,
-    parameter int unsigned ANSWER_LATENCY = 4
+    parameter int unsigned ANSWER_LATENCY = 4,
+    parameter int unsigned SESSIONS       = build_sessions(SMALL_BUILD),
+    parameter int unsigned WINDOW         = WIN_SIZE
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,6 +44,7 @@ module clm_rx_reorder
 
     // Drain results and in-order release
     input  logic        dma_ror_result_valid,
+    output logic        ror_dma_result_ready,
     input  ror_result_t dma_ror_result,
     input  ror_key_t    dma_ror_result_key,
     output logic        ror_dma_release_valid,
@@ -59,9 +62,9 @@ module clm_rx_reorder
     output ror_event_t ror_reg_event
 );
 
-  localparam int unsigned SESSIONS = build_sessions(SMALL_BUILD);
   localparam int unsigned SESSION_W = $clog2(SESSIONS);
-  localparam int unsigned SLOT_ADDR_W = SESSION_W + WIN_W;
+  localparam int unsigned SLOT_W = ror_types#(WINDOW)::SLOT_W;
+  localparam int unsigned SLOT_ADDR_W = SESSION_W + SLOT_W;
   localparam int unsigned DRAIN_DEPTH = 4;
   localparam int unsigned RELEASE_DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(RELEASE_DEPTH) + 2;
@@ -71,15 +74,14 @@ module clm_rx_reorder
   localparam int unsigned HOLD_TAIL = 4;
   localparam int unsigned HOLD_W = $clog2(HOLD_TAIL + 1);
 
+  typedef ror_types#(WINDOW)::session_word_t session_word_t;
+  typedef ror_types#(WINDOW)::session_t session_t;
+  typedef ror_types#(WINDOW)::step_t step_t;
+
   typedef struct packed {
     ror_result_t result;
     ror_key_t    key;
   } drain_entry_t;
-
-  typedef struct packed {
-    rx_cpl_t  cpl;
-    ror_key_t key;
-  } release_entry_t;
 
   // Reset, microsecond time
   logic                                     open_q;
@@ -95,6 +97,9 @@ module clm_rx_reorder
   drain_entry_t                             drain_out;
   logic                                     drain_pop;
   logic           [  $clog2(DRAIN_DEPTH):0] drain_count;
+  logic           [            COUNT_W-1:0] drain_in_flight;
+  logic                                     stale_room;
+  logic                                     drain_go;
   logic           [           SESSIONS-1:0] release_due_q;
   logic           [           SESSIONS-1:0] release_grant;
   logic           [          SESSION_W-1:0] release_session;
@@ -165,25 +170,25 @@ module clm_rx_reorder
   logic           [         SESS_GEN_W-1:0] answer_gen_q         [ANSWER_DELAY];
   logic                                     stale_push;
   logic                                     stale_in_ready;
-  logic                                     stale_out_valid;
-  logic                                     stale_pop;
   release_entry_t                           stale_in;
-  release_entry_t                           stale_out;
   logic           [  $clog2(STALE_DEPTH):0] stale_count;
-  logic                                     stale_drop_q;
-  logic                                     release_in_valid;
-  release_entry_t                           release_fifo_in;
   ror_event_t                               event_q;
   logic                                     release_push;
   release_entry_t                           release_in;
-  release_entry_t                           release_out;
   logic                                     release_push_ready;
-  logic                                     release_out_valid;
-  logic                                     release_out_ready;
-  logic                                     release_check;
-  replay_req_t                              release_replay;
   logic           [$clog2(RELEASE_DEPTH):0] release_count;
   rx_sess_entry_t                           read_entry;
+
+  // An orphan left, head slot done, or empty below WinStartR
+  function automatic logic releasable(input session_t state);
+    logic [SLOT_W-1:0] slot;
+    logic [  SN_W-1:0] ahead;
+    slot  = state.word.head[SLOT_W-1:0];
+    ahead = state.word.head - state.word.start;
+    return (state.orphans && (state.word.orphan != '0)) ||
+           (state.valid && ((state.word.held[slot] && state.word.done[slot]) ||
+                            (!state.word.held[slot] && (ahead > SN_W'(WINDOW)))));
+  endfunction
 
   // Open the ports one cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,7 +227,11 @@ module clm_rx_reorder
     end
   end
 
-  // Queue drain results, which cannot wait
+  // Queue drain results, which cannot wait. The drain issues one only
+  // when this queue has room for it counting the one on its way in.
+  assign ror_dma_result_ready = open_q &&
+                                ((32'(drain_count) + 32'(dma_ror_result_valid)) < DRAIN_DEPTH);
+
   assign drain_in.result = dma_ror_result;
   assign drain_in.key = dma_ror_result_key;
 
@@ -268,6 +277,15 @@ module clm_rx_reorder
                              COUNT_W'(release_valid_q);
   assign release_credit = (COUNT_W'(release_count) + release_in_flight) < COUNT_W'(RELEASE_DEPTH);
 
+  // Take a drain result only with room for it in the stale queue, counting
+  // drain results still in the pipeline, so that none of an earlier setup
+  // is lost while completions wait for the host.
+  assign drain_in_flight = COUNT_W'(read_valid_q && (read_event_q.kind == EV_DRAIN)) +
+                           COUNT_W'(compute_valid_q && (compute_event_q.kind == EV_DRAIN)) +
+                           COUNT_W'(write_valid_q && (write_event_q.kind == EV_DRAIN));
+  assign stale_room = (32'(stale_count) + 32'(drain_in_flight)) < STALE_DEPTH;
+  assign drain_go = drain_out_valid && stale_room;
+
   // Arbitrate: deaggregator, block-ack read, setup, table read, drain, release, sweep
   assign setup_in_range = (32'(reg_ror_tbl_wr.index) < SESSIONS) &&
                           (reg_ror_tbl_wr.table_id == TBL_RX_SESS);
@@ -278,9 +296,9 @@ module clm_rx_reorder
   assign grant_read = open_q && !grant_dag && !ba_wait_q && !reg_ror_tbl_wr_valid &&
                       reg_ror_tbl_rd_valid;
   assign grant_drain = open_q && !grant_dag && !ba_wait_q && !reg_ror_tbl_wr_valid &&
-                       !reg_ror_tbl_rd_valid && drain_out_valid;
+                       !reg_ror_tbl_rd_valid && drain_go;
   assign grant_release = open_q && !grant_dag && !ba_wait_q && !reg_ror_tbl_wr_valid &&
-                         !reg_ror_tbl_rd_valid && !drain_out_valid && (release_due_q != '0) &&
+                         !reg_ror_tbl_rd_valid && !drain_go && (release_due_q != '0) &&
                          release_credit;
   assign grant_sweep = open_q && !grant_dag && !ba_wait_q && !reg_ror_tbl_wr_valid &&
                        !reg_ror_tbl_rd_valid &&
@@ -323,6 +341,11 @@ module clm_rx_reorder
       grant_event.record.length = drain_out.result.length;
       grant_event.record.status = drain_out.result.status;
       grant_event.record.key = drain_out.key;
+      grant_event.record.rate = drain_out.result.rate;
+      grant_event.record.rssi = drain_out.result.rssi;
+      grant_event.record.tsf_low = drain_out.result.tsf_low;
+      grant_event.station = drain_out.result.station;
+      grant_event.tid = drain_out.result.tid;
       grant_event.gen = drain_out.result.session_gen;
       grant_session = SESSION_W'(drain_out.result.session);
     end else if (grant_release) begin
@@ -468,7 +491,9 @@ module clm_rx_reorder
   // Compute on the state of the event ahead, else on the registered read
   assign compute_state = compute_forward_q ? write_step_q.state : compute_read_state_q;
 
-  clm_rx_reorder_step u_step (
+  clm_rx_reorder_step #(
+      .WINDOW(WINDOW)
+  ) u_step (
       .step_event (compute_event_q),
       .step_state (compute_state),
       .step_now_us(now_us_q),
@@ -509,7 +534,7 @@ module clm_rx_reorder
 
   clm_ram_sp #(
       .WIDTH($bits(slot_record_t)),
-      .DEPTH(SESSIONS * WIN_SIZE)
+      .DEPTH(SESSIONS * WINDOW)
   ) u_slot_ram (
       .clk  (clk),
       .req  (slot_rd_en || slot_wr_en),
@@ -561,7 +586,7 @@ module clm_rx_reorder
   // Return the bitmap from WinStartR
   assign ror_rsp_ba_valid = write_valid_q && (write_event_q.kind == EV_BA_READ);
   assign ror_rsp_ba_ssn = write_step_q.state.valid ? write_step_q.state.word.start : '0;
-  assign ror_rsp_ba_bitmap = write_step_q.state.valid ? write_step_q.state.word.bitmap : '0;
+  assign ror_rsp_ba_bitmap = write_step_q.state.valid ? 64'(write_step_q.state.word.bitmap) : '0;
 
   // Return the session entry from WinStartR, zero when the session is not valid
   always_comb begin
@@ -570,7 +595,7 @@ module clm_rx_reorder
       read_entry.valid = 1'b1;
       read_entry.station = write_step_q.state.word.station;
       read_entry.tid = write_step_q.state.word.tid;
-      read_entry.win_size = write_step_q.state.word.win_size;
+      read_entry.win_size = (WIN_W + 1)'(write_step_q.state.word.win_size);
       read_entry.ssn = write_step_q.state.word.start;
       read_entry.hole_timeout_us = write_step_q.state.word.timeout_us;
     end
@@ -580,39 +605,24 @@ module clm_rx_reorder
   assign ror_reg_tbl_rd_data = TBL_DATA_W'(read_entry);
 
   // Keep drain results of an earlier setup, completed as flushed so that
-  // their host buffers come back. Station and TID are those of the present
-  // session entry. A result that finds this queue full is dropped.
+  // their host buffers come back
   assign stale_push = write_valid_q && write_step_q.stale;
 
   always_comb begin
     stale_in = '0;
     stale_in.cpl.sn = write_event_q.record.sn;
-    stale_in.cpl.tid = write_step_q.state.word.tid;
-    stale_in.cpl.station = write_step_q.state.word.station;
+    stale_in.cpl.tid = write_event_q.tid;
+    stale_in.cpl.station = write_event_q.station;
+    stale_in.cpl.station_known = 1'b1;
     stale_in.cpl.in_session = 1'b1;
+    stale_in.cpl.rate = write_event_q.record.rate;
+    stale_in.cpl.rssi = write_event_q.record.rssi;
+    stale_in.cpl.tsf_low = write_event_q.record.tsf_low;
     stale_in.cpl.status = RXS_FLUSHED;
     stale_in.cpl.length = write_event_q.record.length;
     stale_in.cpl.buf_index = write_event_q.record.buf_index;
     stale_in.key = write_event_q.record.key;
   end
-
-  clm_fifo #(
-      .WIDTH($bits(release_entry_t)),
-      .DEPTH(STALE_DEPTH)
-  ) u_stale_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (stale_push),
-      .in_ready (stale_in_ready),
-      .in_data  (stale_in),
-      .out_valid(stale_out_valid),
-      .out_ready(stale_pop),
-      .out_data (stale_out),
-      .count    (stale_count)
-  );
-
-  // Move a stale result on in a cycle that no release step can claim
-  assign stale_pop = stale_out_valid && !release_push && !grant_release && release_credit;
 
   // Queue released completions
   assign release_push = release_valid_q;
@@ -622,68 +632,51 @@ module clm_rx_reorder
     release_in.cpl.sn = slot_record.sn;
     release_in.cpl.tid = release_tid_q;
     release_in.cpl.station = release_station_q;
+    release_in.cpl.station_known = 1'b1;
     release_in.cpl.in_session = 1'b1;
+    release_in.cpl.rate = slot_record.rate;
+    release_in.cpl.rssi = slot_record.rssi;
+    release_in.cpl.tsf_low = slot_record.tsf_low;
     release_in.cpl.status = slot_record.status;
     release_in.cpl.length = slot_record.length;
     release_in.cpl.buf_index = slot_record.buf_index;
     release_in.key = slot_record.key;
   end
 
-  assign release_in_valid = release_push || stale_pop;
-  assign release_fifo_in  = release_push ? release_in : stale_out;
-
-  clm_fifo #(
-      .WIDTH($bits(release_entry_t)),
-      .DEPTH(RELEASE_DEPTH)
-  ) u_release_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (release_in_valid),
-      .in_ready (release_push_ready),
-      .in_data  (release_fifo_in),
-      .out_valid(release_out_valid),
-      .out_ready(release_out_ready),
-      .out_data (release_out),
-      .count    (release_count)
-  );
-
-  // Check the PN of each decrypted MPDU against its pairwise slot and TID
-  assign release_check = release_out.key.checked && (release_out.cpl.status == RXS_OK);
-  assign release_replay = '{
-          key_slot: KEY_SLOT_W'({release_out.cpl.station, release_out.key.key_id}),
-          tid: release_out.cpl.tid,
-          key_gen: release_out.key.key_gen,
-          pn: release_out.key.pn
-      };
-
-  clm_rx_replay_lane u_replay (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .in_valid             (release_out_valid),
-      .in_ready             (release_out_ready),
-      .in_cpl               (release_out.cpl),
-      .in_check             (release_check),
-      .in_req               (release_replay),
-      .lane_cry_replay_valid(ror_cry_replay_valid),
-      .cry_lane_replay_ready(cry_ror_replay_ready),
-      .lane_cry_replay      (ror_cry_replay),
-      .cry_lane_answer_valid(cry_ror_replay_answer_valid),
-      .cry_lane_answer      (cry_ror_replay_answer),
-      .out_valid            (ror_dma_release_valid),
-      .out_ready            (dma_ror_release_ready),
-      .out_cpl              (ror_dma_release)
+  clm_rx_reorder_out #(
+      .STALE_DEPTH  (STALE_DEPTH),
+      .RELEASE_DEPTH(RELEASE_DEPTH)
+  ) u_out (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ror_out_stale_valid        (stale_push),
+      .ror_out_stale              (stale_in),
+      .out_ror_stale_ready        (stale_in_ready),
+      .out_ror_stale_count        (stale_count),
+      .ror_out_release_valid      (release_push),
+      .ror_out_release            (release_in),
+      .out_ror_release_ready      (release_push_ready),
+      .out_ror_release_count      (release_count),
+      .ror_out_release_claim      (grant_release),
+      .ror_out_release_credit     (release_credit),
+      .ror_cry_replay_valid       (ror_cry_replay_valid),
+      .cry_ror_replay_ready       (cry_ror_replay_ready),
+      .ror_cry_replay             (ror_cry_replay),
+      .cry_ror_replay_answer_valid(cry_ror_replay_answer_valid),
+      .cry_ror_replay_answer      (cry_ror_replay_answer),
+      .ror_dma_release_valid      (ror_dma_release_valid),
+      .dma_ror_release_ready      (dma_ror_release_ready),
+      .ror_dma_release            (ror_dma_release)
   );
 
   // Count releases, hole timeouts and stale drain results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_q <= '0;
-      stale_drop_q <= 1'b0;
     end else begin
       event_q.released <= release_push;
       event_q.hole_flushed <= write_valid_q && write_step_q.flushed;
       event_q.stale_result <= stale_push;
-      stale_drop_q <= stale_push && !stale_in_ready;
     end
   end
 

@@ -20,32 +20,52 @@ package clm_rx_reorder_pkg;
     EV_SWEEP    = 4'd8
   } event_e;
 
-  // Session word. A slot is indexed by SN modulo 64. It is held from its
-  // store until its release, and done once its drain result has come.
-  typedef struct packed {
-    logic [SN_W-1:0]     start;
-    logic [SN_W-1:0]     head;
-    logic [WIN_SIZE-1:0] bitmap;
-    logic [WIN_SIZE-1:0] held;
-    logic [WIN_SIZE-1:0] done;
-    logic [15:0]         mark_us;
-    logic [15:0]         timeout_us;
-    logic [STA_W-1:0]    station;
-    logic [TID_W-1:0]    tid;
-    logic [WIN_W:0]      win_size;
-    logic [WIN_SIZE-1:0] orphan;
-    logic [WIN_W-1:0]    orphan_from;
-  } session_word_t;
+  // Types sized by the window. A class carries them because a package
+  // cannot take a parameter, and the formal runs build a window of 8.
+  class ror_types #(
+      int unsigned WINDOW = WIN_SIZE
+  );
+    localparam int unsigned SLOT_W = $clog2(WINDOW);
 
-  // Session state in the pipeline, valid bit, setup count and orphan flag
-  // from flops. Orphans are slots of an earlier setup whose drain result had
-  // come, released ahead of the present setup's MPDUs.
-  typedef struct packed {
-    logic                  valid;
-    logic [SESS_GEN_W-1:0] gen;
-    logic                  orphans;
-    session_word_t         word;
-  } session_t;
+    // Session word. A slot is indexed by SN modulo the window. It is held
+    // from its store until its release, and done once its drain result has come.
+    typedef struct packed {
+      logic [SN_W-1:0]   start;
+      logic [SN_W-1:0]   head;
+      logic [WINDOW-1:0] bitmap;
+      logic [WINDOW-1:0] held;
+      logic [WINDOW-1:0] done;
+      logic [15:0]       mark_us;
+      logic [15:0]       timeout_us;
+      logic [STA_W-1:0]  station;
+      logic [TID_W-1:0]  tid;
+      logic [SLOT_W:0]   win_size;
+      logic [WINDOW-1:0] orphan;
+      logic [SLOT_W-1:0] orphan_from;
+    } session_word_t;
+
+    // Session state in the pipeline, valid bit, setup count and orphan flag
+    // from flops. Orphans are slots of an earlier setup whose drain result had
+    // come, released ahead of the present setup's MPDUs.
+    typedef struct packed {
+      logic                  valid;
+      logic [SESS_GEN_W-1:0] gen;
+      logic                  orphans;
+      session_word_t         word;
+    } session_t;
+
+    // Result of one event
+    typedef struct packed {
+      session_t          state;
+      logic              write;
+      ror_answer_e       answer;
+      logic              release_valid;
+      logic              slot_write;
+      logic [SLOT_W-1:0] slot;
+      logic              stale;
+      logic              flushed;
+    } step_t;
+  endclass
 
   // Slot record, written whole by the drain result
   typedef struct packed {
@@ -54,7 +74,16 @@ package clm_rx_reorder_pkg;
     logic [MPDU_LEN_W-1:0] length;
     rx_status_e            status;
     ror_key_t              key;
+    phy_rate_t             rate;
+    logic signed [7:0]     rssi;
+    logic [31:0]           tsf_low;
   } slot_record_t;
+
+  // Completion with the key state of its replay check
+  typedef struct packed {
+    rx_cpl_t  cpl;
+    ror_key_t key;
+  } release_entry_t;
 
   // One event and its payload
   typedef struct packed {
@@ -65,29 +94,8 @@ package clm_rx_reorder_pkg;
     logic                  hold;
     rx_sess_entry_t        setup;
     slot_record_t          record;
+    logic [STA_W-1:0]      station;
+    logic [TID_W-1:0]      tid;
   } event_t;
-
-  // Result of one event
-  typedef struct packed {
-    session_t         state;
-    logic             write;
-    ror_answer_e      answer;
-    logic             release_valid;
-    logic             slot_write;
-    logic [WIN_W-1:0] slot;
-    logic             stale;
-    logic             flushed;
-  } step_t;
-
-  // An orphan left, head slot done, or empty below WinStartR
-  function automatic logic releasable(input session_t state);
-    logic [WIN_W-1:0] slot;
-    logic [ SN_W-1:0] ahead;
-    slot  = state.word.head[WIN_W-1:0];
-    ahead = state.word.head - state.word.start;
-    return (state.orphans && (state.word.orphan != '0)) ||
-           (state.valid && ((state.word.held[slot] && state.word.done[slot]) ||
-                            (!state.word.held[slot] && (ahead > SN_W'(WIN_SIZE)))));
-  endfunction
 
 endpackage

@@ -3,62 +3,68 @@
 module clm_rx_reorder_step
   import clm_pkg::*;
   import clm_rx_reorder_pkg::*;
-(
-    input  event_t          step_event,
-    input  session_t        step_state,
-    input  logic     [15:0] step_now_us,
-    output step_t           step_result
+#(
+    parameter int unsigned WINDOW = WIN_SIZE
+) (
+    input  event_t                              step_event,
+    input  ror_types#(WINDOW)::session_t        step_state,
+    input  logic                         [15:0] step_now_us,
+    output ror_types#(WINDOW)::step_t           step_result
 );
 
+  localparam int unsigned SLOT_W = ror_types#(WINDOW)::SLOT_W;
   localparam logic [DIST_W-1:0] HALF_DIST = DIST_W'(HALF_SPACE);
 
-  session_word_t             word;
-  logic          [ SN_W-1:0] sn;
-  logic          [ SN_W-1:0] window;
-  logic                      in_window;
-  logic          [ SN_W-1:0] move_distance;
-  logic          [ SN_W-1:0] from_start;
-  logic          [ SN_W-1:0] from_head;
-  logic          [ SN_W-1:0] head_from_start;
-  logic          [ SN_W-1:0] lag;
-  logic                      head_ahead;
-  logic          [WIN_W-1:0] sn_slot;
-  logic          [WIN_W-1:0] head_slot;
-  logic          [  WIN_W:0] next_held;
-  logic          [ SN_W-1:0] move_start;
-  logic          [ SN_W-1:0] flush_head;
-  logic          [ SN_W-1:0] flush_from_start;
-  logic          [ SN_W-1:0] pass_head;
-  logic          [WIN_W-1:0] store_bit;
-  logic                      hole_expired;
-  logic          [WIN_W-1:0] orphan_slot;
-  logic          [  WIN_W:0] orphan_offset;
-  logic          [WIN_SIZE-1:0] orphan;
-  logic          [WIN_SIZE-1:0] orphan_next;
-  logic          [     15:0] hole_age;
-  step_t                     result;
+  typedef ror_types#(WINDOW)::session_word_t session_word_t;
+  typedef ror_types#(WINDOW)::step_t step_t;
+
+  session_word_t              word;
+  logic          [  SN_W-1:0] sn;
+  logic          [  SN_W-1:0] window;
+  logic                       in_window;
+  logic          [  SN_W-1:0] move_distance;
+  logic          [  SN_W-1:0] from_start;
+  logic          [  SN_W-1:0] from_head;
+  logic          [  SN_W-1:0] head_from_start;
+  logic          [  SN_W-1:0] lag;
+  logic                       head_ahead;
+  logic          [SLOT_W-1:0] sn_slot;
+  logic          [SLOT_W-1:0] head_slot;
+  logic          [  SLOT_W:0] next_held;
+  logic          [  SN_W-1:0] move_start;
+  logic          [  SN_W-1:0] flush_head;
+  logic          [  SN_W-1:0] flush_from_start;
+  logic          [  SN_W-1:0] pass_head;
+  logic          [SLOT_W-1:0] store_bit;
+  logic                       hole_expired;
+  logic          [SLOT_W-1:0] orphan_slot;
+  logic          [  SLOT_W:0] orphan_offset;
+  logic          [WINDOW-1:0] orphan;
+  logic          [WINDOW-1:0] orphan_next;
+  logic          [      15:0] hole_age;
+  step_t                      result;
 
   // Shift the bitmap toward a later WinStartR
-  function automatic logic [WIN_SIZE-1:0] shift_out(input logic [WIN_SIZE-1:0] bits,
-                                                    input logic [SN_W-1:0] distance);
-    if (distance >= SN_W'(WIN_SIZE)) begin
+  function automatic logic [WINDOW-1:0] shift_out(input logic [WINDOW-1:0] bits,
+                                                  input logic [SN_W-1:0] distance);
+    if (distance >= SN_W'(WINDOW)) begin
       return '0;
     end
-    return bits >> distance[WIN_W-1:0];
+    return bits >> distance[SLOT_W-1:0];
   endfunction
 
-  // Distance from a slot to the next held slot, WIN_SIZE when none is held
-  function automatic logic [WIN_W:0] first_held(input logic [WIN_SIZE-1:0] held,
-                                                input logic [WIN_W-1:0] from_slot);
-    logic [2*WIN_SIZE-1:0] doubled;
-    logic [  WIN_SIZE-1:0] rotated;
-    logic [       WIN_W:0] found;
+  // Distance from a slot to the next held slot, WINDOW when none is held
+  function automatic logic [SLOT_W:0] first_held(input logic [WINDOW-1:0] held,
+                                                 input logic [SLOT_W-1:0] from_slot);
+    logic [2*WINDOW-1:0] doubled;
+    logic [  WINDOW-1:0] rotated;
+    logic [    SLOT_W:0] found;
     doubled = {held, held} >> from_slot;
-    rotated = doubled[WIN_SIZE-1:0];
-    found   = (WIN_W + 1)'(WIN_SIZE);
-    for (int i = WIN_SIZE - 1; i >= 0; i--) begin
+    rotated = doubled[WINDOW-1:0];
+    found   = (SLOT_W + 1)'(WINDOW);
+    for (int i = WINDOW - 1; i >= 0; i--) begin
       if (rotated[i]) begin
-        found = (WIN_W + 1)'(i);
+        found = (SLOT_W + 1)'(i);
       end
     end
     return found;
@@ -72,12 +78,12 @@ module clm_rx_reorder_step
     return ahead || (total < HALF_DIST);
   endfunction
 
-  // Clamp the window to 1 to 64 entries
-  function automatic logic [WIN_W:0] clamp_window(input logic [WIN_W:0] size);
+  // Clamp the entry's window to 1 to WINDOW entries
+  function automatic logic [SLOT_W:0] clamp_window(input logic [WIN_W:0] size);
     if (size == '0) begin
-      return (WIN_W + 1)'(1);
+      return (SLOT_W + 1)'(1);
     end
-    return (size > (WIN_W + 1)'(WIN_SIZE)) ? (WIN_W + 1)'(WIN_SIZE) : size;
+    return (size > (WIN_W + 1)'(WINDOW)) ? (SLOT_W + 1)'(WINDOW) : (SLOT_W + 1)'(size);
   endfunction
 
   // Positions relative to WinStartR and the head
@@ -89,19 +95,19 @@ module clm_rx_reorder_step
   assign from_head = sn - word.head;
   assign head_from_start = word.head - word.start;
   assign lag = word.start - word.head;
-  assign head_ahead = (head_from_start <= SN_W'(WIN_SIZE));
-  assign sn_slot = sn[WIN_W-1:0];
-  assign head_slot = word.head[WIN_W-1:0];
+  assign head_ahead = (head_from_start <= SN_W'(WINDOW));
+  assign sn_slot = sn[SLOT_W-1:0];
+  assign head_slot = word.head[SLOT_W-1:0];
   assign next_held = first_held(word.held, head_slot);
   assign move_start = sn - window + 1'b1;
   assign move_distance = from_start - window + 1'b1;
-  assign store_bit = in_window ? from_start[WIN_W-1:0] : WIN_W'(window - 1'b1);
+  assign store_bit = in_window ? from_start[SLOT_W-1:0] : SLOT_W'(window - 1'b1);
   assign hole_age = step_now_us - word.mark_us;
 
   // Orphan slots in SN order from the head of their setup
   assign orphan = step_state.orphans ? word.orphan : '0;
   assign orphan_offset = first_held(orphan, word.orphan_from);
-  assign orphan_slot = word.orphan_from + orphan_offset[WIN_W-1:0];
+  assign orphan_slot = word.orphan_from + orphan_offset[SLOT_W-1:0];
   assign orphan_next = step_state.valid ? (orphan | (word.held & word.done)) : orphan;
 
   // Hole at the head with later slots held, past the session's timeout, and
@@ -133,10 +139,10 @@ module clm_rx_reorder_step
           if (!in_window) begin
             result.state.word.start = move_start;
             result.state.word.bitmap = shift_out(word.bitmap, move_distance);
-            result.answer = (from_head >= SN_W'(WIN_SIZE)) ? ROR_REFUSE : ROR_STORE;
-          end else if (word.bitmap[from_start[WIN_W-1:0]]) begin
+            result.answer = (from_head >= SN_W'(WINDOW)) ? ROR_REFUSE : ROR_STORE;
+          end else if (word.bitmap[from_start[SLOT_W-1:0]]) begin
             result.answer = ROR_DUPLICATE;
-          end else if (from_head >= SN_W'(WIN_SIZE)) begin
+          end else if (from_head >= SN_W'(WINDOW)) begin
             result.answer = ROR_REFUSE;
           end else begin
             result.answer = ROR_STORE;
@@ -199,7 +205,7 @@ module clm_rx_reorder_step
       EV_DRAIN: begin
         if (!step_state.valid || (step_event.gen != step_state.gen)) begin
           result.stale = 1'b1;
-        end else if (word.held[sn_slot] && !word.done[sn_slot] && (from_head < SN_W'(WIN_SIZE))) begin
+        end else if (word.held[sn_slot] && !word.done[sn_slot] && (from_head < SN_W'(WINDOW))) begin
           result.state.word.done[sn_slot] = 1'b1;
           result.slot_write = 1'b1;
           result.write = 1'b1;
@@ -213,7 +219,7 @@ module clm_rx_reorder_step
           result.slot = orphan_slot;
           result.release_valid = 1'b1;
           result.state.word.orphan[orphan_slot] = 1'b0;
-          result.state.orphans = ((orphan & ~(WIN_SIZE'(1) << orphan_slot)) != '0);
+          result.state.orphans = ((orphan & ~(WINDOW'(1) << orphan_slot)) != '0);
           result.write = 1'b1;
         end else if (step_state.valid && word.held[head_slot] && word.done[head_slot]) begin
           result.release_valid = 1'b1;
@@ -235,7 +241,7 @@ module clm_rx_reorder_step
           result.flushed = 1'b1;
           result.state.word.head = flush_head;
           result.state.word.mark_us = step_now_us;
-          if ((flush_from_start != '0) && (flush_from_start <= SN_W'(WIN_SIZE))) begin
+          if ((flush_from_start != '0) && (flush_from_start <= SN_W'(WINDOW))) begin
             result.state.word.start  = flush_head;
             result.state.word.bitmap = shift_out(word.bitmap, flush_from_start);
           end

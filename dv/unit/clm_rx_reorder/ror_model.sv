@@ -23,6 +23,11 @@ package ror_model_pkg;
     bit          key_id;
     logic [47:0] pn;
     logic [3:0]  key_gen;
+    phy_rate_t   rate;
+    logic [7:0]  rssi;
+    logic [31:0] tsf_low;
+    int          station;
+    int          tid;
   } record_t;
 
   typedef struct {

@@ -3,6 +3,8 @@ rtl/crypto/clm_crypto_pkg.sv
 -F rtl/lib/lib.f
 -F rtl/rx_reorder/rx_reorder.f
 dv/chk/clm_rx_reorder_chk.sv
+dv/chk/clm_rx_reorder_prf_chk.sv
+dv/chk/clm_rx_reorder_step_prf_chk.sv
 dv/chk/clm_rx_replay_lane_chk.sv
 dv/chk/clm_fifo_chk.sv
 dv/chk/clm_ram_1r1w_chk.sv

@@ -42,6 +42,7 @@ module tb_clm_rx_reorder #(
   logic                          dag_ror_rx_busy;
   int                            rx_busy_tail;
   logic                          dma_ror_result_valid;
+  logic                          ror_dma_result_ready;
   ror_result_t                   dma_ror_result;
   ror_key_t                      dma_ror_result_key;
   logic                          ror_dma_release_valid;
@@ -79,6 +80,7 @@ module tb_clm_rx_reorder #(
       .ror_rsp_ba_bitmap     (ror_rsp_ba_bitmap),
       .dag_ror_rx_busy       (dag_ror_rx_busy),
       .dma_ror_result_valid  (dma_ror_result_valid),
+      .ror_dma_result_ready  (ror_dma_result_ready),
       .dma_ror_result        (dma_ror_result),
       .dma_ror_result_key    (dma_ror_result_key),
       .ror_dma_release_valid (ror_dma_release_valid),
@@ -127,6 +129,8 @@ module tb_clm_rx_reorder #(
   int             stale_events;
   int             release_events;
   drain_t         drains           [$];
+  drain_t         sent_drains      [int];
+  int             result_waits;
   bit             hold_drain       [int];
   int             cycle;
   int             open_cycles;
@@ -225,14 +229,9 @@ module tb_clm_rx_reorder #(
           model.setup(s, rx_sess_entry_t'(reg_ror_tbl_wr.data[$bits(rx_sess_entry_t)-1:0]), now_us);
         end
         EV_DRAIN: begin
-          record.sn = dut.grant_event.record.sn;
-          record.buf_index = dut.grant_event.record.buf_index;
-          record.length = dut.grant_event.record.length;
-          record.status = dut.grant_event.record.status;
-          record.checked = dut.grant_event.record.key.checked;
-          record.key_id = dut.grant_event.record.key.key_id;
-          record.pn = dut.grant_event.record.key.pn;
-          record.key_gen = dut.grant_event.record.key.key_gen;
+          // Take the result as the drain model sent it
+          record = sent_drains[int'(dut.grant_event.record.buf_index)].record;
+          sent_drains.delete(int'(dut.grant_event.record.buf_index));
           if (model.drain(s, record, int'(dut.grant_event.gen))) begin
             record.status = RXS_FLUSHED;
             expect_stale[record.buf_index] = record;
@@ -339,9 +338,16 @@ module tb_clm_rx_reorder #(
           check(0, $sformatf("flushed buffer %0d the model did not expect",
                              ror_dma_release.buf_index));
         end else begin
-          check(int'(ror_dma_release.sn) == expect_stale[int'(ror_dma_release.buf_index)].sn,
-                $sformatf("flushed buffer %0d with SN %0d", ror_dma_release.buf_index,
-                          ror_dma_release.sn));
+          r.record = expect_stale[int'(ror_dma_release.buf_index)];
+          check((int'(ror_dma_release.sn) == r.record.sn) &&
+                  (int'(ror_dma_release.station) == r.record.station) &&
+                  (int'(ror_dma_release.tid) == r.record.tid) &&
+                  (ror_dma_release.rate == r.record.rate) &&
+                  (ror_dma_release.rssi == r.record.rssi) &&
+                  (ror_dma_release.tsf_low == r.record.tsf_low),
+                $sformatf("flushed buffer %0d with SN %0d station %0d TID %0d, model SN %0d station %0d TID %0d",
+                          ror_dma_release.buf_index, ror_dma_release.sn, ror_dma_release.station,
+                          ror_dma_release.tid, r.record.sn, r.record.station, r.record.tid));
           expect_stale.delete(int'(ror_dma_release.buf_index));
           stale_count++;
         end
@@ -360,7 +366,9 @@ module tb_clm_rx_reorder #(
                 (int'(ror_dma_release.length) == r.record.length) &&
                 (ror_dma_release.status == status) &&
                 (int'(ror_dma_release.station) == r.station) &&
-                (int'(ror_dma_release.tid) == r.tid) && ror_dma_release.in_session,
+                (int'(ror_dma_release.tid) == r.tid) && ror_dma_release.in_session &&
+                (ror_dma_release.rate == r.record.rate) && (ror_dma_release.rssi == r.record.rssi) &&
+                (ror_dma_release.tsf_low == r.record.tsf_low),
               $sformatf(
               "release SN %0d buffer %0d, model session %0d SN %0d buffer %0d",
               ror_dma_release.sn,
@@ -461,19 +469,32 @@ module tb_clm_rx_reorder #(
     d.record.pn = ($urandom_range(0, 11) == 0) ? drain_pn[key] - 48'($urandom_range(0, 6)) :
         drain_pn[key];
     d.record.key_gen = ($urandom_range(0, 15) == 0) ? slot_gen(slot) + 4'd1 : slot_gen(slot);
+    d.record.rate = phy_rate_t'($urandom());
+    d.record.rssi = 8'($urandom());
+    d.record.tsf_low = $urandom();
+    d.record.station = model.sessions[s].station;
+    d.record.tid = model.sessions[s].tid;
     next_buffer = (next_buffer + 1) % 65536;
     drains.push_back(d);
   endfunction
 
-  // The drain writes at least one host burst per MPDU, so results come at most every fourth cycle
+  // The drain writes at least one host burst per MPDU, so results come at
+  // most every fourth cycle, and each only when the engine has shown room
   always @(posedge clk) begin
     dma_ror_result_valid <= 1'b0;
     if (rst_n && (drains.size() != 0) && (drains[0].due <= cycle) && (cycle >= drain_next_cycle) &&
         !hold_drain.exists(
             drains[0].session * 4096 + drains[0].record.sn
-        )) begin
+        ) && !ror_dma_result_ready) begin
+      result_waits++;
+    end
+    if (rst_n && (drains.size() != 0) && (drains[0].due <= cycle) && (cycle >= drain_next_cycle) &&
+        !hold_drain.exists(
+            drains[0].session * 4096 + drains[0].record.sn
+        ) && ror_dma_result_ready) begin
       drain_t d;
       d = drains.pop_front();
+      sent_drains[d.record.buf_index] = d;
       drain_next_cycle <= cycle + 4;
       dma_ror_result_valid <= 1'b1;
       dma_ror_result.session <= SESS_W'(d.session);
@@ -482,6 +503,11 @@ module tb_clm_rx_reorder #(
       dma_ror_result.length <= MPDU_LEN_W'(d.record.length);
       dma_ror_result.status <= d.record.status;
       dma_ror_result.session_gen <= SESS_GEN_W'(d.gen);
+      dma_ror_result.station <= STA_W'(d.record.station);
+      dma_ror_result.tid <= TID_W'(d.record.tid);
+      dma_ror_result.rate <= d.record.rate;
+      dma_ror_result.rssi <= d.record.rssi;
+      dma_ror_result.tsf_low <= d.record.tsf_low;
       dma_ror_result_key.checked <= d.record.checked;
       dma_ror_result_key.key_id <= d.record.key_id;
       dma_ror_result_key.pn <= d.record.pn;
@@ -553,12 +579,13 @@ module tb_clm_rx_reorder #(
     rsp_ror_ba_req_valid <= 1'b0;
   endtask
 
-  task automatic setup(int s, int ssn, int timeout_us, bit valid = 1, int win = WIN_SIZE);
+  task automatic setup(int s, int ssn, int timeout_us, bit valid = 1, int win = WIN_SIZE,
+                       int station = -1, int tid = -1);
     rx_sess_entry_t entry;
     entry = '0;
     entry.valid = valid;
-    entry.station = STA_W'(s);
-    entry.tid = TID_W'(s);
+    entry.station = STA_W'((station < 0) ? s : station);
+    entry.tid = TID_W'((tid < 0) ? s : tid);
     entry.win_size = 7'(win);
     entry.ssn = SN_W'(ssn % 4096);
     entry.hole_timeout_us = 16'(timeout_us);
@@ -636,6 +663,7 @@ module tb_clm_rx_reorder #(
     expect_releases.delete();
     expect_stale.delete();
     drains.delete();
+    sent_drains.delete();
     hold_drain.delete();
     replay_checks -= replay_seen.size();
     replay_seen.delete();
@@ -953,6 +981,37 @@ module tb_clm_rx_reorder #(
     expect_window(2, 110, "setup racing drains");
   endtask
 
+  // Twenty drain results of an earlier setup while the host takes no
+  // completion. Each must be held back in the drain, never dropped, and
+  // leave with the station and TID of its own setup.
+  task automatic test_stale_backpressure();
+    int start_stale;
+    int start_released;
+    int start_waits;
+    $display("test: drain results of an earlier setup with completions held");
+    setup(5, 300, 0);
+    settle();
+    start_stale = stale_count;
+    start_released = released_count;
+    for (int sn = 300; sn < 320; sn++) hold_drain[5*4096+sn] = 1;
+    for (int sn = 300; sn < 320; sn++) commit(5, sn);
+    settle();
+    setup(5, 300, 0, 1, WIN_SIZE, 2, 7);
+    ready_percent = 0;
+    idle(4);
+    start_waits = result_waits;
+    for (int sn = 300; sn < 320; sn++) hold_drain.delete(5 * 4096 + sn);
+    idle(800);
+    check(result_waits > start_waits, "drain results never held back");
+    check(stale_count == start_stale, "a flushed completion left with the host ready low");
+    ready_percent = 100;
+    settle();
+    check(stale_count == start_stale + 20, $sformatf(
+          "%0d flushed completions, expected 20", stale_count - start_stale));
+    check(released_count == start_released, "a result of the earlier setup was released in order");
+    $display("stale results held back in the drain for %0d cycles", result_waits - start_waits);
+  endtask
+
   // A hole timeout shorter than a reception keeps the hole until the block ack
   task automatic test_hole_during_rx();
     int start_released;
@@ -1043,6 +1102,7 @@ module tb_clm_rx_reorder #(
     answered_count = 0;
     next_buffer = 0;
     drain_next_cycle = 0;
+    result_waits = 0;
     ready_percent = 100;
     setup_wait = 0;
     setup_wait_max = 0;
@@ -1096,6 +1156,7 @@ module tb_clm_rx_reorder #(
     test_read_after_reset();
     test_teardown_inflight();
     test_hole_during_rx();
+    test_stale_backpressure();
     check(release_events == released_count, $sformatf(
           "%0d release events for %0d releases", release_events, released_count));
     check(stale_events == stale_count, $sformatf(
