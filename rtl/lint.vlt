@@ -65,6 +65,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_store.sv" -match "Bit
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_build.sv" -match "Bits of signal are not used*"
 // The descriptor owner FIFO level is watched only by the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_agg.sv" -match "*owner_fifo_count*"
+// The plan store's chain return queue level is watched only by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_store.sv" -match "*return_count*"
 // A control frame's station index is used for its RA lookup before the framer,
 // which builds the frame from the RA alone.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_framer_seq.sv" -match "*'ctrl_sel'*"
@@ -75,6 +77,9 @@ lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*ror_reg_event*"
 // Receive reorder: FIFO status that only the bound checker reads, and event,
 // session and step structures of which each stage reads some fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rx_reorder/clm_rx_reorder*.sv"
+// The reorder package keeps its window-sized types in a parameterized class,
+// because a package takes no parameter.
+lint_off -rule DECLFILENAME -file "*clm_rx_reorder_pkg.sv" -match "*ror_types*"
 // Channel access and the aggregator only ask for rates taken from the
 // station table, which the host must keep inside the build.
 lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*at_ca_rsp_error*"

@@ -54,7 +54,13 @@ module clm_tx_agg_chk
     input logic                           agg_tba_event_valid,
     input tba_event_t                     agg_tba_event,
     input logic                           tba_agg_event_ready,
-    input logic                           frm_tba_event_valid
+    input logic                           frm_tba_event_valid,
+    input logic                           feed_take,
+    input logic                           feed_key_stale,
+    input mpdu_state_e                    feed_state,
+    input logic                           disc_free_valid,
+    input logic                           disc_free_ready,
+    input logic         [            2:0] return_count
 );
 
   // Held requests stay stable until taken
@@ -157,6 +163,20 @@ module clm_tx_agg_chk
                    !frm_tba_event_valid && (plan_stale != '0))
   else $error("unsent report outside a discard");
 
+  // A staged MPDU sealed under an older key generation never goes out as staged
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   feed_take && feed_key_stale |-> (feed_state != MPDU_STAGED))
+  else $error("MPDU of a replaced key sent as staged");
+
+  // A discarded plan's chain stays offered until the walk takes it
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   disc_free_valid && !disc_free_ready |=> disc_free_valid)
+  else $error("discard chain withdrawn");
+
+  // The queue of chains sent empty never holds more than its four entries
+  assert property (@(posedge clk) disable iff (!rst_n) return_count <= 3'd4)
+  else $error("chain return queue overflow");
+
   // Bits above the station entry read as zero
   assert property (@(posedge clk) disable iff (!rst_n)
                    agg_reg_tbl_rd_valid |->
@@ -225,5 +245,11 @@ bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
     .agg_tba_event_valid   (agg_tba_event_valid),
     .agg_tba_event         (agg_tba_event),
     .tba_agg_event_ready   (tba_agg_event_ready),
-    .frm_tba_event_valid   (frm_tba_event_valid)
+    .frm_tba_event_valid   (frm_tba_event_valid),
+    .feed_take             (u_store.feed_take),
+    .feed_key_stale        (u_store.feed_key_stale),
+    .feed_state            (u_store.pln_frm_mpdu.state),
+    .disc_free_valid       (u_store.disc_free_valid),
+    .disc_free_ready       (u_store.disc_free_ready),
+    .return_count          (u_store.return_count)
 );

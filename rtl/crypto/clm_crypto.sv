@@ -42,6 +42,8 @@ module clm_crypto
     output key_state_t                  cry_agg_key_state,
     input  logic       [KEY_SLOT_W-1:0] agg_cry_bld_slot,
     output key_state_t                  cry_agg_bld_state,
+    input  logic       [KEY_SLOT_W-1:0] agg_cry_frm_slot,
+    output key_state_t                  cry_agg_frm_state,
     output logic                        cry_agg_key_write_valid,
     output logic       [KEY_SLOT_W-1:0] cry_agg_key_write_slot,
 
@@ -103,6 +105,8 @@ module clm_crypto
       .cry_agg_key_state          (cry_agg_key_state),
       .agg_cry_bld_slot           (agg_cry_bld_slot),
       .cry_agg_bld_state          (cry_agg_bld_state),
+      .agg_cry_frm_slot           (agg_cry_frm_slot),
+      .cry_agg_frm_state          (cry_agg_frm_state),
       .cry_agg_key_write_valid    (cry_agg_key_write_valid),
       .cry_agg_key_write_slot     (cry_agg_key_write_slot),
       .dma_cry_key_station        (dma_cry_key_station),

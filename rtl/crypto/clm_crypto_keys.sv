@@ -33,6 +33,8 @@ module clm_crypto_keys
     output key_state_t                  cry_agg_key_state,
     input  logic       [KEY_SLOT_W-1:0] agg_cry_bld_slot,
     output key_state_t                  cry_agg_bld_state,
+    input  logic       [KEY_SLOT_W-1:0] agg_cry_frm_slot,
+    output key_state_t                  cry_agg_frm_state,
     output logic                        cry_agg_key_write_valid,
     output logic       [KEY_SLOT_W-1:0] cry_agg_key_write_slot,
 
@@ -59,6 +61,7 @@ module clm_crypto_keys
   logic           [    SLOTS-1:0]                gcmp_q;
   logic                                          state_in_range;
   logic                                          bld_in_range;
+  logic                                          frm_in_range;
   logic                                          drain_in_range;
   logic           [          1:0][  BLOCK_W-1:0] stage_key_q;
 
@@ -244,6 +247,12 @@ module clm_crypto_keys
   assign cry_agg_bld_state.valid = bld_in_range && valid_q[SLOT_W'(agg_cry_bld_slot)];
   assign cry_agg_bld_state.gcmp = bld_in_range && gcmp_q[SLOT_W'(agg_cry_bld_slot)];
   assign cry_agg_bld_state.key_gen = bld_in_range ? gen_q[SLOT_W'(agg_cry_bld_slot)] : '0;
+
+  // Slot state of the plan on air, for the framer's generation check
+  assign frm_in_range = (32'(agg_cry_frm_slot) < SLOTS);
+  assign cry_agg_frm_state.valid = frm_in_range && valid_q[SLOT_W'(agg_cry_frm_slot)];
+  assign cry_agg_frm_state.gcmp = frm_in_range && gcmp_q[SLOT_W'(agg_cry_frm_slot)];
+  assign cry_agg_frm_state.key_gen = frm_in_range ? gen_q[SLOT_W'(agg_cry_frm_slot)] : '0;
 
   // Valid bits of the drain's station, key IDs 0 and 1
   assign drain_in_range = (32'(dma_cry_key_station) < (SLOTS - GROUP_SLOTS) / 2);

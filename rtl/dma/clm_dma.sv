@@ -86,6 +86,7 @@ module clm_dma
 
     // Receive reorder engine
     output logic        dma_ror_result_valid,
+    input  logic        ror_dma_result_ready,
     output ror_result_t dma_ror_result,
     output ror_key_t    dma_ror_result_key,
     input  logic        ror_dma_release_valid,
@@ -142,9 +143,6 @@ module clm_dma
   logic         [  AXI_ADDR_W-1:9]                 job_base;
   logic         [             3:0]                 job_size_exp;
   logic         [             3:0]                 job_fifo_count;
-  logic                                            halt_valid;
-  logic                                            halt_ready;
-  logic         [      RING_W-1:0]                 halt_ring;
   logic                                            desc_error;
   logic         [      RING_W-1:0]                 desc_error_ring;
 
@@ -305,9 +303,6 @@ module clm_dma
       .ring_desc_job_count(job_count),
       .ring_desc_job_base(job_base),
       .ring_desc_job_size_exp(job_size_exp),
-      .desc_ring_halt_valid(halt_valid),
-      .ring_desc_halt_ready(halt_ready),
-      .desc_ring_halt_ring(halt_ring),
       .cpl_ring_done_valid(tx_done_valid),
       .ring_cpl_done_ready(tx_done_ready),
       .cpl_ring_done_ring(tx_done_side[TX_SIDE_W-1-:RING_W]),
@@ -338,9 +333,6 @@ module clm_dma
       .dma_agg_desc_valid(dma_agg_desc_valid),
       .agg_dma_desc_ready(agg_dma_desc_ready),
       .dma_agg_desc(dma_agg_desc),
-      .desc_ring_halt_valid(halt_valid),
-      .ring_desc_halt_ready(halt_ready),
-      .desc_ring_halt_ring(halt_ring),
       .desc_top_error(desc_error),
       .desc_top_error_ring(desc_error_ring)
   );
@@ -432,6 +424,7 @@ module clm_dma
       .axi_drain_b_valid(write_b_valid[CLIENT_RX_DATA]),
       .axi_drain_b_error(write_b_error),
       .dma_ror_result_valid(dma_ror_result_valid),
+      .ror_dma_result_ready(ror_dma_result_ready),
       .dma_ror_result(dma_ror_result),
       .dma_ror_result_key(dma_ror_result_key),
       .drain_rxcpl_valid(drain_cpl_valid),

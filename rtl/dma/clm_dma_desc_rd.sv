@@ -32,11 +32,6 @@ module clm_dma_desc_rd
     input  logic      agg_dma_desc_ready,
     output desc_rsp_t dma_agg_desc,
 
-    // Ring halt on a read error
-    output logic              desc_ring_halt_valid,
-    input  logic              ring_desc_halt_ready,
-    output logic [RING_W-1:0] desc_ring_halt_ring,
-
     // Error event
     output logic              desc_top_error,
     output logic [RING_W-1:0] desc_top_error_ring
@@ -56,7 +51,7 @@ module clm_dma_desc_rd
   } job_t;
 
   // One entry per burst, or per job that reads nothing. A job that finds its
-  // ring empty, halted or disabled still answers with one error beat, in order.
+  // ring empty, disabled or held still answers with one error beat, in order.
   typedef struct packed {
     logic [RING_W-1:0]       ring;
     logic [RING_INDEX_W-1:0] index;
@@ -205,8 +200,7 @@ module clm_dma_desc_rd
 
   // Pair beats into descriptors
   assign out_free = !dma_agg_desc_valid || agg_dma_desc_ready;
-  assign land_pop = land_valid && tag_valid && !tag.empty && (!half_q || out_free)
-                    && !(half_q && desc_error && !tag_error_q && desc_ring_halt_valid);
+  assign land_pop = land_valid && tag_valid && !tag.empty && (!half_q || out_free);
   assign desc_error = low_error_q || land_error;
   assign out_load = (land_pop && half_q) || (tag_valid && tag.empty && out_free);
   assign tag_pop = out_load && (tag.empty || (done_q + 1'b1 == tag.count));
@@ -255,28 +249,23 @@ module clm_dma_desc_rd
       dma_agg_desc.index <= tag.index + RING_INDEX_W'(done_q);
       dma_agg_desc.desc <= tag.empty ? '0 : tx_desc_t'({land_data[AXI_DATA_W-1:0], low_q});
       dma_agg_desc.error <= tag.empty || desc_error;
+      dma_agg_desc.empty <= tag.empty;
       dma_agg_desc.last <= tag.last && tag_pop;
     end
   end
 
-  // Halt the ring at its first bad descriptor of a burst
+  // Report the first bad descriptor of a burst. The ring goes on, and the aggregator
+  // completes the failed slot.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_ring_halt_valid <= 1'b0;
       desc_top_error <= 1'b0;
     end else begin
       desc_top_error <= land_pop && half_q && desc_error && !tag_error_q;
-      if (land_pop && half_q && desc_error && !tag_error_q) begin
-        desc_ring_halt_valid <= 1'b1;
-      end else if (ring_desc_halt_ready) begin
-        desc_ring_halt_valid <= 1'b0;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (land_pop && half_q && desc_error && !tag_error_q) begin
-      desc_ring_halt_ring <= tag.ring;
       desc_top_error_ring <= tag.ring;
     end
   end

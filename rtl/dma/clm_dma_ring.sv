@@ -42,11 +42,6 @@ module clm_dma_ring
     output logic [  AXI_ADDR_W-1:9] ring_desc_job_base,
     output logic [             3:0] ring_desc_job_size_exp,
 
-    // Ring halt after a descriptor read error
-    input  logic              desc_ring_halt_valid,
-    output logic              ring_desc_halt_ready,
-    input  logic [RING_W-1:0] desc_ring_halt_ring,
-
     // Consumer index after a completion write
     input  logic                    cpl_ring_done_valid,
     output logic                    ring_cpl_done_ready,
@@ -73,7 +68,6 @@ module clm_dma_ring
     OP_SETUP    = 3'd1,
     OP_SESSION  = 3'd2,
     OP_READ     = 3'd3,
-    OP_HALT     = 3'd4,
     OP_DONE     = 3'd5,
     OP_FETCH    = 3'd6,
     OP_STEP     = 3'd7
@@ -97,7 +91,6 @@ module clm_dma_ring
   localparam int unsigned WORD_W = $bits(ring_word_t);
 
   logic           [    TX_RINGS-1:0] ring_valid_q;
-  logic           [    TX_RINGS-1:0] ring_halted_q;
 
   ring_op_e                          op_s0;
   logic                              op_valid_s0;
@@ -130,7 +123,6 @@ module clm_dma_ring
   logic           [   TX_RING_W-1:0] slot_s1;
   logic                              is_tx_s1;
   logic                              valid_s1;
-  logic                              halted_s1;
   logic           [RING_INDEX_W-1:0] avail_s1;
   logic           [             3:0] count_s1;
   logic           [RING_INDEX_W-1:0] consumer_step_s1;
@@ -139,7 +131,6 @@ module clm_dma_ring
   logic                              work_old_s1;
   logic                              work_new_s1;
   logic                              next_valid_s1;
-  logic                              next_halted_s1;
   ring_entry_t                       setup_entry_s1;
   tx_sess_entry_t                    session_entry_s1;
   logic                              session_ring_s1;
@@ -175,7 +166,6 @@ module clm_dma_ring
     msdus_s0 = cpl_ring_done_msdus;
     ring_top_setup_ready = 1'b0;
     ring_top_read_ready = 1'b0;
-    ring_desc_halt_ready = 1'b0;
     ring_cpl_done_ready = 1'b0;
     ring_agg_fetch_ready = 1'b0;
     if (top_ring_doorbell_valid) begin
@@ -188,10 +178,6 @@ module clm_dma_ring
       op_s0 = OP_READ;
       ring_s0 = top_ring_read_ring;
       ring_top_read_ready = 1'b1;
-    end else if (desc_ring_halt_valid) begin
-      op_s0 = OP_HALT;
-      ring_s0 = desc_ring_halt_ring;
-      ring_desc_halt_ready = 1'b1;
     end else if (step_valid) begin
       op_s0 = OP_STEP;
       ring_s0 = step_ring;
@@ -253,7 +239,6 @@ module clm_dma_ring
   assign slot_s1 = TX_RING_W'(ring_s1);
   assign is_tx_s1 = (32'(ring_s1) < TX_RINGS);
   assign valid_s1 = is_tx_s1 && ring_valid_q[slot_s1];
-  assign halted_s1 = ring_halted_q[slot_s1];
   assign avail_s1 = word_s1.producer - word_s1.fetch;
 
   // Never move the consumer index of a category ring back
@@ -278,7 +263,7 @@ module clm_dma_ring
 
   assign head_done_s1 = done_merged_s1[head_slot_s1];
   assign step_more_s1 = head_done_s1 && done_merged_s1[head_slot_s1+1'b1];
-  assign work_old_s1 = valid_s1 && !halted_s1 && (session_ring_s1 ? (avail_s1 != '0) :
+  assign work_old_s1 = valid_s1 && (session_ring_s1 ? (avail_s1 != '0) :
                                                     (word_s1.producer != word_s1.consumer));
   assign setup_entry_s1 = ring_entry_t'(data_s1[$bits(ring_entry_t)-1:0]);
   assign session_entry_s1 = tx_sess_entry_t'(data_s1[$bits(tx_sess_entry_t)-1:0]);
@@ -298,7 +283,7 @@ module clm_dma_ring
     end else begin
       count_s1 = fetch_s1.count;
     end
-    if (!valid_s1 || halted_s1 || fetch_held_s1) begin
+    if (!valid_s1 || fetch_held_s1) begin
       count_s1 = '0;
     end
   end
@@ -307,7 +292,6 @@ module clm_dma_ring
   always_comb begin
     next_word_s1 = word_s1;
     next_valid_s1 = valid_s1;
-    next_halted_s1 = halted_s1;
     ram_wr_en = 1'b0;
     case (op_s1)
       OP_DOORBELL: begin
@@ -322,7 +306,6 @@ module clm_dma_ring
         next_word_s1.consumer = '0;
         next_word_s1.done = '0;
         next_valid_s1 = setup_entry_s1.valid && is_tx_s1;
-        next_halted_s1 = 1'b0;
         ram_wr_en = is_tx_s1;
       end
       OP_SESSION: begin
@@ -331,9 +314,6 @@ module clm_dma_ring
         next_word_s1.consumer_sn = session_entry_s1.ssn;
         next_word_s1.done = '0;
         ram_wr_en = is_tx_s1;
-      end
-      OP_HALT: begin
-        next_halted_s1 = valid_s1;
       end
       OP_DONE, OP_STEP: begin
         if (!session_ring_s1) begin
@@ -364,7 +344,7 @@ module clm_dma_ring
   end
 
   // A category ring has work until every posted descriptor is completed
-  assign work_new_s1 = next_valid_s1 && !next_halted_s1 &&
+  assign work_new_s1 = next_valid_s1 &&
                        (session_ring_s1 ? (next_word_s1.producer != next_word_s1.fetch) :
                                           (next_word_s1.producer != next_word_s1.consumer));
 
@@ -397,14 +377,12 @@ module clm_dma_ring
     endcase
   endfunction
 
-  // Keep valid and halted flags in flops
+  // Keep valid flags in flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_valid_q  <= '0;
-      ring_halted_q <= '0;
+      ring_valid_q <= '0;
     end else if (op_valid_s1 && is_tx_s1) begin
-      ring_valid_q[slot_s1]  <= next_valid_s1;
-      ring_halted_q[slot_s1] <= next_halted_s1;
+      ring_valid_q[slot_s1] <= next_valid_s1;
     end
   end
 
@@ -491,7 +469,6 @@ module clm_dma_ring
         ring_top_read_data.ring.size_exp <= word_s1.size_exp;
         ring_top_read_data.host_index <= word_s1.producer;
         ring_top_read_data.hw_index <= word_s1.consumer;
-        ring_top_read_data.halted <= halted_s1;
       end
     end
   end

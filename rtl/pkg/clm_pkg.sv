@@ -666,7 +666,8 @@ package clm_pkg;
     queue_t      txq;
     logic [15:0] index;
     tx_desc_t    desc;
-    logic        error;  // SLVERR or DECERR on the read
+    logic        error;  // SLVERR or DECERR on the read, or no descriptor
+    logic        empty;  // no descriptor read: ring empty, disabled or fetch held
     logic        last;   // last of the request
   } desc_rsp_t;
 
@@ -708,6 +709,8 @@ package clm_pkg;
     logic [15:0]           desc_index;
     logic [5:0]            msdus;
     logic [MPDU_LEN_W-1:0] mpdu_len;  // MAC header to FCS, for the station counters
+    logic                  station_known;  // category ring frame counted for station
+    logic [STA_W-1:0]      station;
     tx_cpl_t               cpl;
   } tx_cpl_req_t;
 
@@ -752,6 +755,11 @@ package clm_pkg;
     logic [MPDU_LEN_W-1:0] length;
     rx_status_e            status;
     logic [SESS_GEN_W-1:0] session_gen;
+    logic [STA_W-1:0]      station;
+    logic [TID_W-1:0]      tid;
+    phy_rate_t             rate;
+    logic signed [7:0]     rssi;
+    logic [31:0]           tsf_low;
   } ror_result_t;
 
   // NAV update from a frame addressed elsewhere
@@ -978,6 +986,8 @@ package clm_pkg;
     tx_status_e            status;
     logic [3:0]            retries;
     logic [MPDU_LEN_W-1:0] octets;   // MPDU length, FCS included
+    logic                  station_known;  // category ring frame of a known station
+    logic [STA_W-1:0]      station;
   } cnt_tx_event_t;
 
   typedef struct packed {

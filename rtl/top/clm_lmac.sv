@@ -296,6 +296,7 @@ module clm_lmac
   logic          [        SN_W-1:0] ror_rsp_ba_ssn;
   logic          [            63:0] ror_rsp_ba_bitmap;
   logic                             dma_ror_result_valid;
+  logic                             ror_dma_result_ready;
   ror_key_t                         dma_ror_result_key;
   ror_result_t                      dma_ror_result;
   logic                             ror_dma_release_valid;
@@ -359,7 +360,9 @@ module clm_lmac
           txq: tba_dma_cpl.txq,
           status: tba_dma_cpl.cpl.status,
           retries: tba_dma_cpl.cpl.retries,
-          octets: tba_dma_cpl.mpdu_len
+          octets: tba_dma_cpl.mpdu_len,
+          station_known: tba_dma_cpl.station_known,
+          station: tba_dma_cpl.station
       };
 
   // Gather the error events. A replay is counted at its answer, which comes
@@ -571,6 +574,8 @@ module clm_lmac
   key_state_t                               cry_agg_key_state;
   logic                    [KEY_SLOT_W-1:0] agg_cry_bld_slot;
   key_state_t                               cry_agg_bld_state;
+  logic                    [KEY_SLOT_W-1:0] agg_cry_frm_slot;
+  key_state_t                               cry_agg_frm_state;
   logic                                     cry_agg_key_write_valid;
   logic                    [KEY_SLOT_W-1:0] cry_agg_key_write_slot;
   logic                                     agg_cry_tx_valid;
@@ -682,6 +687,8 @@ module clm_lmac
       .cry_agg_key_state       (cry_agg_key_state),
       .agg_cry_bld_slot        (agg_cry_bld_slot),
       .cry_agg_bld_state       (cry_agg_bld_state),
+      .agg_cry_frm_slot        (agg_cry_frm_slot),
+      .cry_agg_frm_state       (cry_agg_frm_state),
       .cry_agg_key_write_valid (cry_agg_key_write_valid),
       .cry_agg_key_write_slot  (cry_agg_key_write_slot),
       .agg_cry_tx_valid        (agg_cry_tx_valid),
@@ -859,6 +866,7 @@ module clm_lmac
       .ror_rsp_ba_bitmap     (ror_rsp_ba_bitmap),
       .dag_ror_rx_busy       (dag_ca_rx_busy),
       .dma_ror_result_valid  (dma_ror_result_valid),
+      .ror_dma_result_ready  (ror_dma_result_ready),
       .dma_ror_result        (dma_ror_result),
       .dma_ror_result_key    (dma_ror_result_key),
       .ror_dma_release_valid (ror_dma_release_valid),
@@ -938,6 +946,7 @@ module clm_lmac
       .cry_dma_replay_answer_valid(mux_dma_answer_valid),
       .cry_dma_replay_answer      (mux_dma_answer),
       .dma_ror_result_valid  (dma_ror_result_valid),
+      .ror_dma_result_ready  (ror_dma_result_ready),
       .dma_ror_result        (dma_ror_result),
       .dma_ror_result_key    (dma_ror_result_key),
       .ror_dma_release_valid (ror_dma_release_valid),
@@ -1067,6 +1076,8 @@ module clm_lmac
       .cry_agg_key_state          (cry_agg_key_state),
       .agg_cry_bld_slot           (agg_cry_bld_slot),
       .cry_agg_bld_state          (cry_agg_bld_state),
+      .agg_cry_frm_slot           (agg_cry_frm_slot),
+      .cry_agg_frm_state          (cry_agg_frm_state),
       .cry_agg_key_write_valid    (cry_agg_key_write_valid),
       .cry_agg_key_write_slot     (cry_agg_key_write_slot),
       .dma_cry_key_station        (dma_cry_key_station),

@@ -108,26 +108,28 @@ module clm_tx_agg
     input  logic             phy_mac_txend,
 
     // Crypto unit, and PNs into the scoreboard records
-    output logic                                 agg_tba_key_valid,
-    input  logic                                 tba_agg_key_ready,
-    output tba_key_t                             agg_tba_key,
-    output logic                                 agg_cry_pn_req_valid,
-    input  logic                                 cry_agg_pn_req_ready,
-    output logic                [KEY_SLOT_W-1:0] agg_cry_pn_req_slot,
-    input  logic                                 cry_agg_pn_valid,
-    input  clm_crypto_pkg::pn_rsp_t              cry_agg_pn,
-    output logic                [KEY_SLOT_W-1:0] agg_cry_key_slot,
-    input  key_state_t                           cry_agg_key_state,
-    output logic                [KEY_SLOT_W-1:0] agg_cry_bld_slot,
-    input  key_state_t                           cry_agg_bld_state,
-    input  logic                                 cry_agg_key_write_valid,
-    input  logic                [KEY_SLOT_W-1:0] cry_agg_key_write_slot,
-    output logic                                 agg_cry_tx_valid,
-    input  logic                                 cry_agg_tx_ready,
-    output clm_crypto_pkg::cry_in_t              agg_cry_tx,
-    input  logic                                 cry_agg_out_valid,
-    output logic                                 agg_cry_out_ready,
-    input  clm_crypto_pkg::cry_out_t             cry_agg_out
+    output logic                                      agg_tba_key_valid,
+    input  logic                                      tba_agg_key_ready,
+    output tba_key_t                                  agg_tba_key,
+    output logic                                      agg_cry_pn_req_valid,
+    input  logic                                      cry_agg_pn_req_ready,
+    output logic                     [KEY_SLOT_W-1:0] agg_cry_pn_req_slot,
+    input  logic                                      cry_agg_pn_valid,
+    input  clm_crypto_pkg::pn_rsp_t                   cry_agg_pn,
+    output logic                     [KEY_SLOT_W-1:0] agg_cry_key_slot,
+    input  key_state_t                                cry_agg_key_state,
+    output logic                     [KEY_SLOT_W-1:0] agg_cry_bld_slot,
+    input  key_state_t                                cry_agg_bld_state,
+    output logic                     [KEY_SLOT_W-1:0] agg_cry_frm_slot,
+    input  key_state_t                                cry_agg_frm_state,
+    input  logic                                      cry_agg_key_write_valid,
+    input  logic                     [KEY_SLOT_W-1:0] cry_agg_key_write_slot,
+    output logic                                      agg_cry_tx_valid,
+    input  logic                                      cry_agg_tx_ready,
+    output clm_crypto_pkg::cry_in_t                   agg_cry_tx,
+    input  logic                                      cry_agg_out_valid,
+    output logic                                      agg_cry_out_ready,
+    input  clm_crypto_pkg::cry_out_t                  cry_agg_out
 );
 
   localparam int unsigned OWNER_DEPTH = 4;
@@ -190,6 +192,8 @@ module clm_tx_agg
   logic                                bld_str_done_ok;
   logic                                bld_str_done_key_lost;
   logic        [      STG_BLOCK_W-1:0] bld_str_done_block;
+  logic                                bld_str_done_sealed;
+  logic        [        KEY_GEN_W-1:0] bld_str_done_key_gen;
   logic                                str_bld_done_keep;
 
   // Plan rebuild
@@ -462,7 +466,11 @@ module clm_tx_agg
       .bld_str_done_ok        (bld_str_done_ok),
       .bld_str_done_key_lost  (bld_str_done_key_lost),
       .bld_str_done_block     (bld_str_done_block),
+      .bld_str_done_sealed    (bld_str_done_sealed),
+      .bld_str_done_key_gen   (bld_str_done_key_gen),
       .str_bld_done_keep      (str_bld_done_keep),
+      .agg_cry_frm_slot       (agg_cry_frm_slot),
+      .cry_agg_frm_state      (cry_agg_frm_state),
       .tba_agg_merge_valid    (tba_agg_merge_valid && active_q),
       .cry_agg_key_write_valid(cry_agg_key_write_valid),
       .cry_agg_key_write_slot (cry_agg_key_write_slot),
@@ -509,6 +517,8 @@ module clm_tx_agg
       .bld_str_done_ok       (bld_str_done_ok),
       .bld_str_done_key_lost (bld_str_done_key_lost),
       .bld_str_done_block    (bld_str_done_block),
+      .bld_str_done_sealed   (bld_str_done_sealed),
+      .bld_str_done_key_gen  (bld_str_done_key_gen),
       .str_bld_done_keep     (str_bld_done_keep),
       .str_bld_free_valid    (str_bld_free_valid),
       .bld_str_free_ready    (bld_str_free_ready),

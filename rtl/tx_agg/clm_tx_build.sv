@@ -24,6 +24,8 @@ module clm_tx_build
     output logic                        bld_str_done_ok,
     output logic                        bld_str_done_key_lost,
     output logic     [ STG_BLOCK_W-1:0] bld_str_done_block,
+    output logic                        bld_str_done_sealed,
+    output logic     [   KEY_GEN_W-1:0] bld_str_done_key_gen,
     input  logic                        str_bld_done_keep,
 
     // Staged MPDUs of a discarded plan
@@ -91,24 +93,22 @@ module clm_tx_build
   localparam int unsigned BLOCKS = 1 << STG_BLOCK_W;
 
   typedef enum logic [4:0] {
-    BD_IDLE      = 5'd0,
-    BD_DESC_REQ  = 5'd1,
-    BD_DESC      = 5'd2,
-    BD_HDR0      = 5'd3,
-    BD_HDR1      = 5'd4,
-    BD_PAD       = 5'd5,
-    BD_SUBHDR    = 5'd6,
-    BD_DATA      = 5'd7,
-    BD_FLUSH     = 5'd8,
-    BD_DONE      = 5'd9,
-    BD_FREE      = 5'd10,
-    BD_FREE_RD   = 5'd11,
-    BD_FREE_NEXT = 5'd12,
-    BD_PN_REQ    = 5'd13,
-    BD_PN_WAIT   = 5'd14,
-    BD_HDR_END   = 5'd15,
-    BD_KEY_READ  = 5'd16,
-    BD_KEY_PICK  = 5'd17
+    BD_IDLE     = 5'd0,
+    BD_DESC_REQ = 5'd1,
+    BD_DESC     = 5'd2,
+    BD_HDR0     = 5'd3,
+    BD_HDR1     = 5'd4,
+    BD_PAD      = 5'd5,
+    BD_SUBHDR   = 5'd6,
+    BD_DATA     = 5'd7,
+    BD_FLUSH    = 5'd8,
+    BD_DONE     = 5'd9,
+    BD_FREE     = 5'd10,
+    BD_PN_REQ   = 5'd13,
+    BD_PN_WAIT  = 5'd14,
+    BD_HDR_END  = 5'd15,
+    BD_KEY_READ = 5'd16,
+    BD_KEY_PICK = 5'd17
   } bd_state_e;
 
   bd_state_e                            state_q;
@@ -198,9 +198,11 @@ module clm_tx_build
   logic                                 link_rd_en;
   logic       [  STG_BLOCK_W-1:0]       link_rd_addr;
 
-  // Free walk
-  logic       [  STG_BLOCK_W-1:0]       free_cur_q;
-  logic       [ MPDU_BLOCK_W-1:0]       free_left_q;
+  // Block returns
+  logic                                 chain_valid;
+  logic                                 chain_ready;
+  logic                                 free_link_rd_valid;
+  logic       [  STG_BLOCK_W-1:0]       free_link_rd_block;
 
   // Header octets
   logic       [            255:0]       header;
@@ -261,9 +263,8 @@ module clm_tx_build
     end
   end
 
-  // Take a job when idle, a chain to free first
-  assign bld_str_free_ready = (state_q == BD_IDLE);
-  assign bld_str_job_ready = (state_q == BD_IDLE) && !str_bld_free_valid;
+  // Take a job when idle
+  assign bld_str_job_ready = (state_q == BD_IDLE);
   assign bld_str_busy = (state_q != BD_IDLE);
   assign bld_str_busy_ac = ac_q;
 
@@ -465,8 +466,8 @@ module clm_tx_build
   // Chain blocks; the framer's link reads go first
   assign link_wr_en = alloc_take && (blocks_q != '0);
   assign link_wr_addr = block_q;
-  assign link_rd_en = frm_bld_link_rd_valid || (state_q == BD_FREE_RD);
-  assign link_rd_addr = frm_bld_link_rd_valid ? frm_bld_link_rd_block : free_cur_q;
+  assign link_rd_en = frm_bld_link_rd_valid || free_link_rd_valid;
+  assign link_rd_addr = frm_bld_link_rd_valid ? frm_bld_link_rd_block : free_link_rd_block;
   assign bld_frm_link_next = link_rd_data;
 
   clm_ram_1r1w #(
@@ -487,9 +488,7 @@ module clm_tx_build
     state_next = state_q;
     unique case (state_q)
       BD_IDLE: begin
-        if (str_bld_free_valid) begin
-          state_next = BD_FREE;
-        end else if (str_bld_job_valid) begin
+        if (str_bld_job_valid) begin
           state_next = str_bld_job_skip ? BD_KEY_READ : BD_DESC_REQ;
         end
       end
@@ -569,20 +568,10 @@ module clm_tx_build
       BD_DONE: begin
         state_next = str_bld_done_keep ? BD_IDLE : BD_FREE;
       end
-      BD_FREE: begin
-        if (free_left_q == '0) begin
-          state_next = BD_IDLE;
-        end else if (free_bld_ready) begin
-          state_next = (free_left_q == MPDU_BLOCK_W'(1)) ? BD_IDLE : BD_FREE_RD;
-        end
-      end
-      BD_FREE_RD: begin
-        if (!frm_bld_link_rd_valid) begin
-          state_next = BD_FREE_NEXT;
-        end
-      end
       default: begin
-        state_next = BD_FREE;
+        if (!chain_valid || chain_ready) begin
+          state_next = BD_IDLE;
+        end
       end
     endcase
   end
@@ -622,9 +611,6 @@ module clm_tx_build
       pad_q <= '0;
       msdu_first_q <= '0;
     end else begin
-      if (bld_str_free_ready && str_bld_free_valid) begin
-        ac_q <= str_bld_free_ac;
-      end
       if (bld_str_job_ready && str_bld_job_valid) begin
         ac_q <= str_bld_job_ac;
         index_q <= str_bld_job_index;
@@ -750,32 +736,34 @@ module clm_tx_build
   assign bld_str_done_ok = !failed_q;
   assign bld_str_done_key_lost = key_lost_q;
   assign bld_str_done_block = first_block_q;
+  assign bld_str_done_sealed = protect_on;
+  assign bld_str_done_key_gen = pn_gen_q;
 
-  // Return the blocks of a failed or passed MPDU
-  assign bld_free_valid = (state_q == BD_FREE) && (free_left_q != '0);
-  assign bld_free_block = free_cur_q;
-  assign bld_free_ac = ac_q;
+  // Hand the blocks of a failed or passed MPDU to the walk. The walk runs apart from the
+  // builder, because a builder waiting for a block may need the blocks of a discarded plan.
+  assign chain_valid = (state_q == BD_FREE) && (blocks_q != '0);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_cur_q  <= '0;
-      free_left_q <= '0;
-    end else begin
-      if (state_q == BD_DONE) begin
-        free_cur_q  <= first_block_q;
-        free_left_q <= blocks_q;
-      end
-      if (bld_str_free_ready && str_bld_free_valid) begin
-        free_cur_q  <= str_bld_free_block;
-        free_left_q <= str_bld_free_count;
-      end
-      if (bld_free_valid && free_bld_ready) begin
-        free_left_q <= free_left_q - 1'b1;
-      end
-      if (state_q == BD_FREE_NEXT) begin
-        free_cur_q <= link_rd_data;
-      end
-    end
-  end
+  clm_tx_build_free u_free (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .str_bld_free_valid  (str_bld_free_valid),
+      .bld_str_free_ready  (bld_str_free_ready),
+      .str_bld_free_ac     (str_bld_free_ac),
+      .str_bld_free_block  (str_bld_free_block),
+      .str_bld_free_count  (str_bld_free_count),
+      .bld_free_chain_valid(chain_valid),
+      .free_bld_chain_ready(chain_ready),
+      .bld_free_chain_ac   (ac_q),
+      .bld_free_chain_block(first_block_q),
+      .bld_free_chain_count(blocks_q),
+      .free_link_rd_valid  (free_link_rd_valid),
+      .free_link_rd_block  (free_link_rd_block),
+      .frm_link_rd_busy    (frm_bld_link_rd_valid),
+      .link_free_next      (link_rd_data),
+      .bld_free_valid      (bld_free_valid),
+      .free_bld_ready      (free_bld_ready),
+      .bld_free_block      (bld_free_block),
+      .bld_free_ac         (bld_free_ac)
+  );
 
 endmodule

@@ -568,7 +568,9 @@ module clm_tx_framer_seq
             agg_tba_event.status <= TXS_OK;
           end
           default: begin
-            agg_tba_event.kind   <= TBA_EV_ERROR;
+            // A failed buffer read is retried like a late MPDU, so only a key loss completes
+            agg_tba_event.kind   <= (pln_frm_mpdu.status == TXS_FETCH_ERROR) ? TBA_EV_LATE :
+                                                                             TBA_EV_ERROR;
             agg_tba_event.status <= pln_frm_mpdu.status;
           end
         endcase

@@ -114,6 +114,10 @@ module clm_tx_plan
 
   // Request and its tables
   plan_req_t                           req_q;
+  plan_req_t                           plan_in;
+  logic                                again_q;
+  logic                                again_set;
+  logic                                drop_wait_q;
   logic           [$clog2(QUEUES)-1:0] queue_index_q;
   tx_sess_entry_t                      sess_q;
   sta_entry_t                          sta_q;
@@ -178,6 +182,8 @@ module clm_tx_plan
   tx_desc_t                            desc;
   logic                                desc_take;
   logic                                desc_done_msdu;
+  logic                                desc_fault;
+  logic                                fault_drop;
 
   // Registered beat and its MSDU totals
   logic                                beat_valid_q;
@@ -241,18 +247,22 @@ module clm_tx_plan
       .pln_tbl_queue_wr(queue_wr_data)
   );
 
-  // Read the tables at the start
-  assign agg_ca_plan_req_ready = (state_q == PL_IDLE) && str_pln_free[ca_agg_plan_req.ac];
-  assign sess_rd_en = agg_ca_plan_req_ready && ca_agg_plan_req_valid;
-  assign sess_rd_addr = ca_agg_plan_req.txq.session;
+  // Read the tables at the start. A drop still waiting to be reported holds the next plan, so
+  // that the scoreboard sees it before it is asked for retries again. A ring plan whose retry
+  // was lost, and an empty plan that stopped at a fault or too-long MSDU because an earlier drop
+  // was still waiting, are planned again with their own request. The queue would otherwise
+  // leave channel access with descriptors carried and none left to fetch.
+  assign plan_in = again_q ? req_q : ca_agg_plan_req;
+  assign agg_ca_plan_req_ready = (state_q == PL_IDLE) && !again_q &&
+                                 str_pln_free[ca_agg_plan_req.ac] && !drop_pending;
+  assign sess_rd_en = (state_q == PL_IDLE) && !drop_pending &&
+                      (again_q ? str_pln_free[req_q.ac] : ca_agg_plan_req_valid &&
+                                                          str_pln_free[ca_agg_plan_req.ac]);
+  assign sess_rd_addr = plan_in.txq.session;
   assign queue_rd_en = sess_rd_en;
-  assign queue_rd_addr = ca_agg_plan_req.txq.is_session ? $clog2(
-      QUEUES
-  )'(AC_NUM) + $clog2(
-      QUEUES
-  )'(ca_agg_plan_req.txq.session) : $clog2(
-      QUEUES
-  )'(ca_agg_plan_req.txq.session[1:0]);
+  assign queue_rd_addr = plan_in.txq.is_session ?
+      $clog2(QUEUES)'(AC_NUM) + $clog2(QUEUES)'(plan_in.txq.session) :
+      $clog2(QUEUES)'(plan_in.txq.session[1:0]);
   // Read a ring's station from its first descriptor, never from the session table
   assign sta_rd_en = ((state_q == PL_TABLES) && req_q.txq.is_session) ||
                      ((state_q == PL_NEW) && desc_take && desc.first && !station_known_q);
@@ -310,7 +320,8 @@ module clm_tx_plan
       .pln_desc_carry        (queue_rd_entry),
       .pln_desc_amsdu        (amsdu_mode_q),
       .pln_desc_sec_len      (sec_len_q),
-      .pln_desc_msdu_done    (grow_open || start_open || too_long),
+      .pln_desc_msdu_done    (grow_open || start_open || too_long || fault_drop),
+      .pln_desc_fault_drop   (fault_drop),
       .pln_dma_desc_req_valid(pln_dma_desc_req_valid),
       .dma_pln_desc_req_ready(dma_pln_desc_req_ready),
       .pln_dma_desc_req      (pln_dma_desc_req),
@@ -319,6 +330,7 @@ module clm_tx_plan
       .desc_pln_beat_valid   (beat_valid_q),
       .desc_pln_beat         (beat_q),
       .desc_pln_take         (desc_take),
+      .desc_pln_fault        (desc_fault),
       .desc_pln_msdu         (msdu_q),
       .desc_pln_seen         (desc_seen_q),
       .desc_pln_unanswered   (unanswered_q),
@@ -361,6 +373,7 @@ module clm_tx_plan
       .tba_agg_retry           (tba_agg_retry),
       .tba_agg_room            (tba_agg_room),
       .pln_mpd_msdu_done       (desc_done_msdu),
+      .pln_mpd_fault           (desc_fault),
       .pln_mpd_msdu            (msdu_q),
       .mpd_pln_retry_valid     (retry_beat_valid_q),
       .mpd_pln_retry           (retry_beat_q),
@@ -373,6 +386,7 @@ module clm_tx_plan
       .mpd_pln_start           (start_open),
       .mpd_pln_trim            (trim_now),
       .mpd_pln_too_long        (too_long),
+      .mpd_pln_fault_drop      (fault_drop),
       .mpd_pln_commit_valid    (commit_valid),
       .mpd_pln_commit          (commit_rec),
       .mpd_pln_commit_sub      (commit_sub),
@@ -407,11 +421,12 @@ module clm_tx_plan
       .pln_rec_commit_valid     (commit_valid),
       .pln_rec_commit           (commit_rec),
       .pln_rec_commit_cookie    (open_cookie_q),
-      .pln_rec_drop_valid       (too_long),
+      .pln_rec_drop_valid       (too_long || fault_drop),
+      .pln_rec_drop_fault       (fault_drop),
       .pln_rec_drop_index       (msdu_q.index),
       .pln_rec_drop_cookie      (msdu_q.cookie),
       .pln_rec_drop_descs       (msdu_q.descs),
-      .pln_rec_drop_len         (msdu_q.single_len),
+      .pln_rec_drop_len         (fault_drop ? MPDU_LEN_W'(0) : msdu_q.single_len),
       .rec_pln_drop_pending     (drop_pending),
       .pln_rec_lost_valid       (ring_lost),
       .pln_rec_lost_sn          (ring_retry_sn_q),
@@ -472,7 +487,8 @@ module clm_tx_plan
       end
       PL_NEW: begin
         if (beat_valid_q && beat_q.last) begin
-          if (trim_now || stop_q || beat_q.error || burst_short_q ||
+          if (trim_now || stop_q || (beat_q.error && !fault_drop) || (desc_fault && !fault_drop) ||
+              burst_short_q ||
               burst_more ||
               (!req_q.txq.is_session && (start_open || open_valid_q))) begin
             state_next = (req_q.txq.is_session || !(station_known_q || sta_rd_en)) ? PL_CLOSE :
@@ -512,15 +528,21 @@ module clm_tx_plan
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q <= '0;
+      again_q <= 1'b0;
       queue_index_q <= '0;
       sess_q <= '0;
       station_known_q <= 1'b0;
       station_q <= '0;
     end else begin
       if (sess_rd_en) begin
-        req_q <= ca_agg_plan_req;
+        req_q <= plan_in;
         queue_index_q <= queue_rd_addr;
         station_known_q <= 1'b0;
+      end
+      if (sess_rd_en) begin
+        again_q <= 1'b0;
+      end else if (again_set) begin
+        again_q <= 1'b1;
       end
       if (state_q == PL_TABLES) begin
         sess_q <= sess_rd_entry;
@@ -532,7 +554,7 @@ module clm_tx_plan
       end
 
       // Look the station up again for the MSDU after a ring drop
-      if (too_long && !req_q.txq.is_session) begin
+      if ((too_long || fault_drop) && !req_q.txq.is_session) begin
         station_known_q <= 1'b0;
       end
     end
@@ -584,9 +606,11 @@ module clm_tx_plan
       ring_retry_index_q <= '0;
       ring_retry_sn_q <= '0;
       ring_lost_q <= 1'b0;
+      drop_wait_q <= 1'b0;
       first_len_q <= '0;
     end else begin
       if (sess_rd_en) begin
+        drop_wait_q <= 1'b0;
         count_q <= '0;
         ampdu_len_q <= '0;
         new_count_q <= '0;
@@ -615,7 +639,7 @@ module clm_tx_plan
       end
 
       // Spend an SN on a dropped MSDU
-      if (too_long && req_q.txq.is_session) begin
+      if ((too_long || fault_drop) && req_q.txq.is_session) begin
         new_count_q <= new_count_q + 1'b1;
       end
 
@@ -639,9 +663,12 @@ module clm_tx_plan
         room_count_q <= room_q.count;
       end
 
-      // Stop at the MSDU that broke a limit
-      if (trim_now) begin
+      // Stop at the MSDU that broke a limit, or at a fault that cannot be dropped now
+      if (trim_now || (desc_fault && !fault_drop)) begin
         stop_q <= 1'b1;
+      end
+      if ((trim_now || (desc_fault && !fault_drop)) && drop_pending && !stop_q) begin
+        drop_wait_q <= 1'b1;
       end
     end
   end
@@ -649,8 +676,9 @@ module clm_tx_plan
   // Save the descriptors left for the next plan of this queue
   assign queue_wr_en = (state_q == PL_DONE);
 
-  // Drop a ring retry whose descriptor refetch failed, because its station is not known. The
-  // scoreboard completes it with a fetch error, once an earlier drop has been reported.
+  // Charge a ring retry whose descriptor refetch failed, because its station is not known. The
+  // scoreboard counts a retry, and drops it with a fetch error at the limit, once an earlier drop
+  // has been reported.
   assign ring_lost = (state_q == PL_CLOSE) && ring_retry_q && !station_known_q && !drop_pending;
 
   // Hand the finished plan to its buffer
@@ -689,7 +717,8 @@ module clm_tx_plan
   assign pln_str_busy_ac = req_q.ac;
   assign pln_str_busy_txq = req_q.txq;
 
-  assign pln_str_empty_valid = (state_q == PL_DONE) && ((count_q == '0) || ring_lost_q);
+  assign again_set = (state_q == PL_DONE) && (ring_lost_q || ((count_q == '0) && drop_wait_q));
+  assign pln_str_empty_valid = (state_q == PL_DONE) && (count_q == '0) && !again_set;
   assign pln_str_empty_ac = req_q.ac;
 
 endmodule

@@ -19,6 +19,7 @@ module clm_tx_plan_desc
     input logic              pln_desc_amsdu,
     input logic       [ 5:0] pln_desc_sec_len,
     input logic              pln_desc_msdu_done,
+    input logic              pln_desc_fault_drop,
 
     // Descriptor reads
     output logic      pln_dma_desc_req_valid,
@@ -31,6 +32,7 @@ module clm_tx_plan_desc
     output logic       desc_pln_beat_valid,
     output desc_rsp_t  desc_pln_beat,
     output logic       desc_pln_take,
+    output logic       desc_pln_fault,
     output pln_msdu_t  desc_pln_msdu,
     output logic       desc_pln_seen,
     output logic       desc_pln_unanswered,
@@ -45,6 +47,7 @@ module clm_tx_plan_desc
 
   // MSDU in progress
   logic                        msdu_open_q;
+  logic                        msdu_orphan_q;
   logic       [          15:0] msdu_index_q;
   logic       [          31:0] msdu_cookie_q;
   logic       [          15:0] msdu_len_q;
@@ -57,6 +60,8 @@ module clm_tx_plan_desc
   logic       [          15:0] msdu_index_now;
   logic       [          31:0] msdu_cookie_now;
   logic       [           5:0] msdu_hdr_now;
+  logic                        msdu_orphan_now;
+  logic                        beat_in_error;
   logic       [MPDU_LEN_W-1:0] single_len_in;
 
   // Registered beat and burst
@@ -65,6 +70,8 @@ module clm_tx_plan_desc
   pln_msdu_t                   msdu_q;
   tx_desc_t                    desc;
   logic                        desc_take;
+  logic                        orphan_q;
+  logic                        fault;
   logic                        desc_seen_q;
   logic                        unanswered_q;
   logic       [          15:0] plan_next_q;
@@ -114,11 +121,23 @@ module clm_tx_plan_desc
   // Follow each MSDU through its descriptors as they arrive
   assign desc_in = dma_pln_desc.desc;
   assign beat_in_take = pln_desc_taking && dma_pln_desc_valid && !dma_pln_desc.error;
+  assign beat_in_error = pln_desc_taking && dma_pln_desc_valid && dma_pln_desc.error;
 
+  // A failed read closes the MSDU it continues, which is then dropped whole with the first
+  // descriptor's cookie. Descriptors without first that follow form an orphan MSDU, dropped
+  // with cookie 0, because their first descriptor is lost.
   always_comb begin
-    if (desc_in.first || !msdu_open_q) begin
+    msdu_orphan_now = 1'b0;
+    if (dma_pln_desc.error) begin
+      msdu_index_now = msdu_open_q ? msdu_index_q : dma_pln_desc.index;
+      msdu_cookie_now = msdu_open_q ? msdu_cookie_q : '0;
+      msdu_len_now = '0;
+      msdu_descs_now = msdu_open_q ? msdu_descs_q + 4'd1 : 4'd1;
+      msdu_hdr_now = msdu_hdr_q;
+    end else if (desc_in.first || !msdu_open_q) begin
+      msdu_orphan_now = !desc_in.first;
       msdu_index_now = dma_pln_desc.index;
-      msdu_cookie_now = desc_in.cookie;
+      msdu_cookie_now = desc_in.first ? desc_in.cookie : '0;
       msdu_len_now = desc_in.buf_len;
       msdu_descs_now = 4'd1;
       unique case (desc_in.kind)
@@ -126,6 +145,7 @@ module clm_tx_plan_desc
         default: msdu_hdr_now = 6'd24;
       endcase
     end else begin
+      msdu_orphan_now = msdu_orphan_q;
       msdu_index_now = msdu_index_q;
       msdu_cookie_now = msdu_cookie_q;
       msdu_len_now = msdu_len_q + desc_in.buf_len;
@@ -141,15 +161,17 @@ module clm_tx_plan_desc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msdu_open_q <= 1'b0;
+      msdu_orphan_q <= 1'b0;
       msdu_index_q <= '0;
       msdu_cookie_q <= '0;
       msdu_len_q <= '0;
       msdu_descs_q <= '0;
       msdu_hdr_q <= '0;
-    end else if (pln_desc_start) begin
+    end else if (pln_desc_start || beat_in_error) begin
       msdu_open_q <= 1'b0;
     end else if (beat_in_take) begin
       msdu_open_q <= !desc_in.last;
+      msdu_orphan_q <= msdu_orphan_now;
       msdu_index_q <= msdu_index_now;
       msdu_cookie_q <= msdu_cookie_now;
       msdu_len_q <= msdu_len_now;
@@ -165,10 +187,12 @@ module clm_tx_plan_desc
       beat_valid_q <= 1'b0;
       beat_q <= '0;
       msdu_q <= '0;
+      orphan_q <= 1'b0;
     end else begin
       beat_valid_q <= pln_desc_taking && dma_pln_desc_valid;
       if (pln_desc_taking && dma_pln_desc_valid) begin
         beat_q <= dma_pln_desc;
+        orphan_q <= msdu_orphan_now;
         msdu_q.len <= msdu_len_now;
         msdu_q.descs <= msdu_descs_now;
         msdu_q.index <= msdu_index_now;
@@ -181,10 +205,13 @@ module clm_tx_plan_desc
     end
   end
 
-  // Decide on the registered beat. After a read error the rest of the burst is dropped, so
-  // the continuation of a failed MSDU never opens an MSDU of its own.
+  // Decide on the registered beat. A read error, or the last descriptor of an orphan MSDU, is a
+  // fault. The planner either drops it with its slots or stops the plan before it, and then
+  // the rest of the burst is left for the next plan.
   assign desc = beat_q.desc;
-  assign desc_take = beat_valid_q && !beat_q.error && !burst_short_q;
+  assign desc_take = beat_valid_q && !beat_q.error && !burst_short_q && !orphan_q;
+  assign fault = beat_valid_q && !burst_short_q &&
+                 (beat_q.error ? !beat_q.empty : (orphan_q && desc.last));
 
   // Track the burst and the first descriptor not yet planned
   always_ff @(posedge clk or negedge rst_n) begin
@@ -212,9 +239,11 @@ module clm_tx_plan_desc
         if (!desc_seen_q && !pln_desc_ring_retry) begin
           plan_next_q <= beat_q.index;
         end
-        if (!burst_refetch_q) begin
-          known_end_q <= beat_q.index + 16'd1;
-        end
+      end
+
+      // Keep every descriptor a new burst read, failed or not, since the ring has moved past it
+      if (beat_valid_q && !beat_q.empty && !burst_refetch_q) begin
+        known_end_q <= beat_q.index + 16'd1;
       end
       if (pln_desc_msdu_done) begin
         plan_next_q <= beat_q.index + 16'd1;
@@ -227,7 +256,7 @@ module clm_tx_plan_desc
       end
       if (beat_valid_q) begin
         burst_got_q <= burst_got_q + 4'd1;
-        if (beat_q.error) begin
+        if ((beat_q.error || fault) && !pln_desc_fault_drop) begin
           burst_short_q <= 1'b1;
         end
       end
@@ -238,6 +267,7 @@ module clm_tx_plan_desc
   assign desc_pln_beat_valid = beat_valid_q;
   assign desc_pln_beat = beat_q;
   assign desc_pln_take = desc_take;
+  assign desc_pln_fault = fault;
   assign desc_pln_msdu = msdu_q;
   assign desc_pln_seen = desc_seen_q;
   assign desc_pln_unanswered = unanswered_q;

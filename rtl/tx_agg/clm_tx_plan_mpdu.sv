@@ -40,6 +40,7 @@ module clm_tx_plan_mpdu
     input tba_retry_t tba_agg_retry,
     input tba_room_t  tba_agg_room,
     input logic       pln_mpd_msdu_done,
+    input logic       pln_mpd_fault,
     input pln_msdu_t  pln_mpd_msdu,
 
     // Retry beat and the decisions on it
@@ -56,6 +57,7 @@ module clm_tx_plan_mpdu
     output logic                      mpd_pln_start,
     output logic                      mpd_pln_trim,
     output logic                      mpd_pln_too_long,
+    output logic                      mpd_pln_fault_drop,
     output logic                      mpd_pln_commit_valid,
     output pln_rec_t                  mpd_pln_commit,
     output logic     [PSDU_LEN_W-1:0] mpd_pln_commit_sub,
@@ -93,6 +95,7 @@ module clm_tx_plan_mpdu
   logic                        start_open;
   logic                        trim_now;
   logic                        too_long;
+  logic                        fault_drop;
   logic                        commit_open;
   logic                        commit_valid;
   pln_rec_t                    commit_rec;
@@ -164,6 +167,11 @@ module clm_tx_plan_mpdu
   assign too_long = pln_mpd_msdu_done && (pln_mpd_count == '0) && !open_valid_q && room_ok &&
                     (pln_mpd_msdu.descs <= 4'(MPDU_DESC_MAX)) && !single_ok &&
                     !pln_mpd_drop_pending;
+  // Drop a failed descriptor or orphan MSDU once every MPDU before it has its SN, so that SNs
+  // stay in ring order. A ring plan drops it only as its first frame.
+  assign fault_drop = pln_mpd_fault && !open_valid_q && room_ok && !pln_mpd_drop_pending &&
+                      !pln_mpd_stop && (pln_mpd_session || (pln_mpd_count == '0));
+
   // A ring frame is committed only at the close, once its key and length are known
   assign commit_open = open_valid_q &&
                        (pln_mpd_close || (pln_mpd_session && (start_open || trim_now)));
@@ -254,6 +262,7 @@ module clm_tx_plan_mpdu
   assign mpd_pln_start = start_open;
   assign mpd_pln_trim = trim_now;
   assign mpd_pln_too_long = too_long;
+  assign mpd_pln_fault_drop = fault_drop;
   assign mpd_pln_commit_valid = commit_valid;
   assign mpd_pln_commit = commit_rec;
   assign mpd_pln_commit_sub = commit_sub;

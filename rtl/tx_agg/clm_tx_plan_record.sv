@@ -30,6 +30,7 @@ module clm_tx_plan_record
     input  logic     [          31:0] pln_rec_drop_cookie,
     input  logic     [           3:0] pln_rec_drop_descs,
     input  logic     [MPDU_LEN_W-1:0] pln_rec_drop_len,
+    input  logic                      pln_rec_drop_fault,
     output logic                      rec_pln_drop_pending,
 
     // Ring retries whose refetch failed
@@ -57,11 +58,16 @@ module clm_tx_plan_record
   logic       [SN_W-1:0] drop_sn_q;
   queue_t                drop_txq_q;
   tx_status_e            drop_status_q;
+  tba_event_e            drop_kind_q;
+  logic                  ring_fault;
 
-  // Take category ring SNs per station and TID for QoS data, else from one shared counter
-  assign rec_pln_sn = pln_rec_txq.is_session ? pln_rec_session_sn : ring_sn;
+  // Take category ring SNs per station and TID for QoS data, else from one shared counter. A
+  // failed ring descriptor names no flow, so it spends no SN and is recorded with SN 0.
+  assign ring_fault = !pln_rec_txq.is_session && pln_rec_drop_valid && pln_rec_drop_fault;
+  assign rec_pln_sn = pln_rec_txq.is_session ? pln_rec_session_sn : (ring_fault ? '0 : ring_sn);
   assign sn_spend = !pln_rec_txq.is_session &&
-                    ((pln_rec_commit_valid && !pln_rec_commit.retry) || pln_rec_drop_valid);
+                    ((pln_rec_commit_valid && !pln_rec_commit.retry) ||
+                     (pln_rec_drop_valid && !pln_rec_drop_fault));
 
   clm_tx_plan_sn #(
       .SMALL_BUILD(SMALL_BUILD)
@@ -141,15 +147,18 @@ module clm_tx_plan_record
       drop_sn_q <= '0;
       drop_txq_q <= '0;
       drop_status_q <= TXS_TOO_LONG;
+      drop_kind_q <= TBA_EV_ERROR;
     end else if (pln_rec_drop_valid) begin
       drop_txq_q <= pln_rec_txq;
       drop_pending_q <= 1'b1;
       drop_aged_q <= 1'b0;
       drop_ripe_q <= 1'b0;
-      drop_from_ring_q <= !pln_rec_txq.is_session;
+      drop_from_ring_q <= sn_spend;
       drop_sn_q <= rec_pln_sn;
-      drop_status_q <= TXS_TOO_LONG;
+      drop_status_q <= pln_rec_drop_fault ? TXS_FETCH_ERROR : TXS_TOO_LONG;
+      drop_kind_q <= TBA_EV_ERROR;
     end else if (pln_rec_lost_valid) begin
+      // Charge a lost ring retry like a late MPDU, so it is dropped only at its retry limit
       drop_txq_q <= pln_rec_txq;
       drop_pending_q <= 1'b1;
       drop_aged_q <= 1'b0;
@@ -157,6 +166,7 @@ module clm_tx_plan_record
       drop_from_ring_q <= 1'b0;
       drop_sn_q <= pln_rec_lost_sn;
       drop_status_q <= TXS_FETCH_ERROR;
+      drop_kind_q <= TBA_EV_LATE;
     end else if (pln_tba_event_valid && tba_pln_event_ready) begin
       drop_pending_q <= 1'b0;
     end else begin
@@ -174,7 +184,7 @@ module clm_tx_plan_record
 
   always_comb begin
     pln_tba_event = '0;
-    pln_tba_event.kind = TBA_EV_ERROR;
+    pln_tba_event.kind = drop_kind_q;
     pln_tba_event.txq = drop_txq_q;
     pln_tba_event.ssn = drop_sn_q;
     pln_tba_event.status = drop_status_q;

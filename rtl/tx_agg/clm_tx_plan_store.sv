@@ -48,7 +48,13 @@ module clm_tx_plan_store
     input  logic                        bld_str_done_ok,
     input  logic                        bld_str_done_key_lost,
     input  logic     [ STG_BLOCK_W-1:0] bld_str_done_block,
+    input  logic                        bld_str_done_sealed,
+    input  logic     [   KEY_GEN_W-1:0] bld_str_done_key_gen,
     output logic                        str_bld_done_keep,
+
+    // Slot state of the running plan
+    output logic       [KEY_SLOT_W-1:0] agg_cry_frm_slot,
+    input  key_state_t                  cry_agg_frm_state,
 
     // Plan rebuild after a merge
     input  logic                          tba_agg_merge_valid,
@@ -81,6 +87,9 @@ module clm_tx_plan_store
   localparam int unsigned REC_W = $bits(pln_rec_t);
   localparam int unsigned RAM_ADDR_W = 2 + PLAN_INDEX_W;
   localparam int unsigned BLOCK_BYTES_W = 8;
+  localparam int unsigned RETURN_DEPTH = 4;
+  localparam int unsigned RETURN_W = $bits(ac_e) + STG_BLOCK_W + MPDU_BLOCK_W;
+  localparam int unsigned LEVEL_W = $clog2(RETURN_DEPTH + 1);
 
   typedef enum logic [1:0] {
     DS_IDLE = 2'd0,
@@ -97,6 +106,28 @@ module clm_tx_plan_store
   stage_state_e   [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  stage_q;
   logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  key_lost_q;
   logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0][STG_BLOCK_W-1:0] block_q;
+  logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  sealed_q;
+  logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0][  KEY_GEN_W-1:0] gen_q;
+
+  // Generation check as the framer takes an MPDU
+  key_state_t                                                         feed_key_q;
+  logic                                                               feed_write_q;
+  logic                                                               feed_write;
+  logic                                                               feed_key_stale;
+  logic                                                               return_in_valid;
+  logic                                                               return_in_ready;
+  logic                                                               return_out_valid;
+  logic                                                               return_out_ready;
+  logic           [    RETURN_W-1:0]                                  return_in;
+  logic           [    RETURN_W-1:0]                                  return_out;
+  logic           [     LEVEL_W-1:0]                                  return_count;
+  ac_e                                                                return_ac;
+  logic           [ STG_BLOCK_W-1:0]                                  return_block;
+  logic           [MPDU_BLOCK_W-1:0]                                  return_blocks;
+  logic                                                               disc_free_valid;
+  logic                                                               disc_free_ready;
+  logic           [MPDU_BLOCK_W-1:0]                                  disc_free_count;
+  logic           [MPDU_BLOCK_W-1:0]                                  feed_free_count;
 
   // Feed state
   logic                                                               feed_active_q;
@@ -244,22 +275,74 @@ module clm_tx_plan_store
       key_lost_q[bld_str_done_ac][bld_str_done_index] <= bld_str_done_key_lost;
     end
   end
-  assign pln_frm_mpdu_valid = feed_rec_valid_q;
+  assign pln_frm_mpdu_valid = feed_rec_valid_q && (!feed_key_stale || return_in_ready);
   assign feed_take = pln_frm_mpdu_valid && frm_pln_mpdu_ready;
 
+  // Send a staged MPDU sealed under an older generation of its slot as zero-length delimiters.
+  // One never on air is left for retry and takes a fresh PN when built again, and one sent
+  // before is dropped, because its PN belongs to the old key.
   always_comb begin
     pln_frm_mpdu = '0;
     pln_frm_mpdu.sn = feed_rec_q.sn;
     pln_frm_mpdu.mpdu_len = feed_rec_q.mpdu_len;
     pln_frm_mpdu.retry = feed_rec_q.on_air;
     pln_frm_mpdu.first_block = block_q[feed_ac_q][feed_index_q];
-    pln_frm_mpdu.status = key_lost_q[feed_ac_q][feed_index_q] ? TXS_KEY_REPLACED : TXS_FETCH_ERROR;
+    pln_frm_mpdu.status = (key_lost_q[feed_ac_q][feed_index_q] || feed_key_stale) ?
+                          TXS_KEY_REPLACED : TXS_FETCH_ERROR;
     unique case (feed_stage)
-      STAGE_DONE: pln_frm_mpdu.state = MPDU_STAGED;
+      STAGE_DONE: begin
+        if (!feed_key_stale) begin
+          pln_frm_mpdu.state = MPDU_STAGED;
+        end else begin
+          pln_frm_mpdu.state = feed_rec_q.on_air ? MPDU_FAILED : MPDU_LATE;
+        end
+      end
       STAGE_FAILED: pln_frm_mpdu.state = MPDU_FAILED;
       default: pln_frm_mpdu.state = MPDU_LATE;
     endcase
   end
+
+  // Read the running plan's slot state. The read is registered, so a write to the slot in
+  // this cycle or the last one counts as a changed generation too.
+  assign agg_cry_frm_slot = hdr_q[feed_ac_q].key_slot;
+  assign feed_write = cry_agg_key_write_valid && (cry_agg_key_write_slot == agg_cry_frm_slot);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_key_q   <= '0;
+      feed_write_q <= 1'b0;
+    end else begin
+      feed_key_q   <= cry_agg_frm_state;
+      feed_write_q <= feed_write;
+    end
+  end
+
+  assign feed_key_stale = (feed_stage == STAGE_DONE) && sealed_q[feed_ac_q][feed_index_q] &&
+                          (!feed_key_q.valid || feed_write || feed_write_q ||
+                           (feed_key_q.key_gen != gen_q[feed_ac_q][feed_index_q]));
+
+  // Queue the blocks of each MPDU sent empty for its key, ahead of the discard walk
+  assign feed_free_count = MPDU_BLOCK_W'((feed_rec_q.mpdu_len +
+                                          MPDU_LEN_W'(STG_BLOCK_BYTES - 1 - 4)) >> BLOCK_BYTES_W);
+  assign return_in_valid = feed_take && feed_key_stale;
+  assign return_in = {feed_ac_q, block_q[feed_ac_q][feed_index_q], feed_free_count};
+
+  clm_fifo #(
+      .WIDTH(RETURN_W),
+      .DEPTH(RETURN_DEPTH)
+  ) u_return_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (return_in_valid),
+      .in_ready (return_in_ready),
+      .in_data  (return_in),
+      .out_valid(return_out_valid),
+      .out_ready(return_out_ready),
+      .out_data (return_out),
+      .count    (return_count)
+  );
+
+  assign {return_ac, return_block, return_blocks} = return_out;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -551,8 +634,11 @@ module clm_tx_plan_store
 
   // Walk the discarded plan: return new MPDUs to the scoreboard as unsent and free staged copies.
   // Retries are still failed in the scoreboard and need no report.
+  // The discard ends only once the builder has left the category, so the plan stays held
+  // until it can be asked for again.
   assign disc_rd_rec = pln_rec_t'(rd_data);
-  assign disc_finish = (disc_state_q == DS_READ) && (disc_next_q >= hdr_q[disc_ac_q].info.mpdus);
+  assign disc_finish = (disc_state_q == DS_READ) && (disc_next_q >= hdr_q[disc_ac_q].info.mpdus) &&
+                       !(bld_str_busy && (bld_str_busy_ac == disc_ac_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -591,11 +677,11 @@ module clm_tx_plan_store
           if (str_tba_event_valid && tba_str_event_ready) begin
             disc_event_due_q <= 1'b0;
           end
-          if (str_bld_free_valid && bld_str_free_ready) begin
+          if (disc_free_valid && disc_free_ready) begin
             disc_free_due_q <= 1'b0;
           end
           if ((!disc_event_due_q || tba_str_event_ready) &&
-              (!disc_free_due_q || bld_str_free_ready)) begin
+              (!disc_free_due_q || disc_free_ready)) begin
             disc_state_q <= DS_READ;
           end
         end
@@ -614,16 +700,24 @@ module clm_tx_plan_store
   end
 
   // A staged MPDU holds one block for every 256 octets before its FCS
-  assign str_bld_free_valid = (disc_state_q == DS_ACT) && disc_free_due_q;
-  assign str_bld_free_ac = disc_ac_q;
-  assign str_bld_free_block = block_q[disc_ac_q][disc_index_q];
-  assign str_bld_free_count = MPDU_BLOCK_W'((disc_rec_q.mpdu_len + MPDU_LEN_W'(STG_BLOCK_BYTES - 1 - 4))
-                                            >> BLOCK_BYTES_W);
+  assign disc_free_valid = (disc_state_q == DS_ACT) && disc_free_due_q;
+  assign disc_free_count = MPDU_BLOCK_W'((disc_rec_q.mpdu_len +
+                                          MPDU_LEN_W'(STG_BLOCK_BYTES - 1 - 4)) >> BLOCK_BYTES_W);
 
-  // Remember the first block of each staged MPDU
+  // Return chains, those of MPDUs sent empty first
+  assign return_out_ready = bld_str_free_ready;
+  assign disc_free_ready = bld_str_free_ready && !return_out_valid;
+  assign str_bld_free_valid = return_out_valid || disc_free_valid;
+  assign str_bld_free_ac = return_out_valid ? return_ac : disc_ac_q;
+  assign str_bld_free_block = return_out_valid ? return_block : block_q[disc_ac_q][disc_index_q];
+  assign str_bld_free_count = return_out_valid ? return_blocks : disc_free_count;
+
+  // Remember the first block and the key generation of each staged MPDU
   always_ff @(posedge clk) begin
     if (bld_str_done_valid) begin
-      block_q[bld_str_done_ac][bld_str_done_index] <= bld_str_done_block;
+      block_q[bld_str_done_ac][bld_str_done_index]  <= bld_str_done_block;
+      sealed_q[bld_str_done_ac][bld_str_done_index] <= bld_str_done_sealed;
+      gen_q[bld_str_done_ac][bld_str_done_index]    <= bld_str_done_key_gen;
     end
   end
 

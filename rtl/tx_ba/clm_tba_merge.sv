@@ -231,6 +231,8 @@ module clm_tba_merge
     ok_status = (event_status inside {TXS_GROUP_SENT, TXS_ECC}) ? event_status : TXS_OK;
     if (op_error) begin
       drop_status = event_status;
+    end else if (op_late && (event_status == TXS_FETCH_ERROR)) begin
+      drop_status = TXS_FETCH_ERROR;
     end else if (op_drop || op_expire) begin
       drop_status = TXS_LIFETIME;
     end else begin

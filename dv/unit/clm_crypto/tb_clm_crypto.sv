@@ -87,6 +87,8 @@ module tb_clm_crypto #(
       .cry_agg_key_state          (cry_agg_key_state),
       .agg_cry_bld_slot           (agg_cry_pn_req_slot),
       .cry_agg_bld_state          (),
+      .agg_cry_frm_slot           (agg_cry_pn_req_slot),
+      .cry_agg_frm_state          (),
       .cry_agg_key_write_valid    (),
       .cry_agg_key_write_slot     (),
       .dma_cry_key_station        ('0),

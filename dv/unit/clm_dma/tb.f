@@ -12,6 +12,7 @@ rtl/dma/clm_dma_rxbuf.sv
 rtl/rx_reorder/clm_rx_replay_lane.sv
 rtl/dma/clm_dma_rx_split.sv
 rtl/dma/clm_dma_rx_pack.sv
+rtl/dma/clm_dma_rx_burst.sv
 rtl/dma/clm_dma_rx_drain.sv
 rtl/dma/clm_dma_cpl_wr.sv
 rtl/dma/clm_dma_axi.sv

@@ -101,6 +101,8 @@ module tb_clm_dma
   logic                            stg_dma_rx_last;
   logic                            stg_dma_rx_error;
   logic                            dma_ror_result_valid;
+  logic                            ror_dma_result_ready;
+  logic                            ror_ready_q;
   ror_result_t                     dma_ror_result;
   ror_key_t                        dma_ror_result_key;
   logic                            dma_cry_rx_valid;
@@ -189,6 +191,7 @@ module tb_clm_dma
       .cry_dma_replay_answer_valid(1'b0),
       .cry_dma_replay_answer(clm_crypto_pkg::REPLAY_PASS),
       .dma_ror_result_valid(dma_ror_result_valid),
+      .ror_dma_result_ready(ror_dma_result_ready),
       .dma_ror_result(dma_ror_result),
       .dma_ror_result_key(dma_ror_result_key),
       .ror_dma_release_valid(ror_dma_release_valid),
@@ -480,6 +483,19 @@ module tb_clm_dma
     end
   end
 
+  // Give the drain room for session results with gaps, and check that it
+  // issues one only after room was shown
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dma_ror_result_valid && !ror_ready_q) check(1'b0, "reorder result issued without room");
+      ror_ready_q <= ror_dma_result_ready;
+      ror_dma_result_ready <= (($urandom % 100) < 60);
+    end else begin
+      ror_ready_q <= 1'b0;
+      ror_dma_result_ready <= 1'b0;
+    end
+  end
+
   // -----------------------------------------------------------------------
   // Drivers
   // -----------------------------------------------------------------------
@@ -578,7 +594,7 @@ module tb_clm_dma
     desc_rsp_t d;
     wait_count(desc_seen, 1, what);
     d = desc_seen.pop_front();
-    check(d.error && d.last, $sformatf("%s: expected one error beat", what));
+    check(d.error && d.empty && d.last, $sformatf("%s: expected one empty beat", what));
   endtask
 
   task automatic fill_descs(input logic [39:0] base, input int unsigned first,
@@ -893,7 +909,7 @@ module tb_clm_dma
 
   task automatic test_descriptor_error();
     dma_ring_rd_t state;
-    $display("phase: SLVERR on a descriptor read halts only its ring");
+    $display("phase: SLVERR on a descriptor read fails its slots and the ring goes on");
     doorbell(2, 4);
     expect_qevent(2, 1'b1, "ring 2 doorbell");
     doorbell(3, 4);
@@ -905,18 +921,20 @@ module tb_clm_dma
       desc_rsp_t d;
       d = desc_seen.pop_front();
       check(d.error, "ring 2 descriptor without error");
+      check(!d.empty, "ring 2 failed descriptor marked empty");
+      check(d.index == 16'(i), "ring 2 failed descriptor index");
       check(d.last == (i == 3), "ring 2 last flag");
     end
-    expect_descs(3, RING_VO_BASE, 4, 0, 4, "ring 3 beside the halted ring");
-    expect_qevent(2, 1'b0, "ring 2 halted");
+    expect_descs(3, RING_VO_BASE, 4, 0, 4, "ring 3 beside the failing ring");
     tick(20);
     check(event_count[DMA_EV_DESC_ERR] == 1, $sformatf(
           "%0d descriptor error events", event_count[DMA_EV_DESC_ERR]));
     check(err_ring_seen == RING_W'(2), "error ring number");
     desc_request(2, 0, 4, 1'b0);
-    expect_empty("ring 2 halted fetch");
+    expect_empty("ring 2 new fetch before a completion");
     table_read(2, state);
-    check(state.halted, "ring 2 not halted");
+    check(!state.halted && state.ring.valid && state.hw_index == 16'd0,
+          $sformatf("ring 2 table read after the error %p", state));
     table_read(3, state);
     check(!state.halted, "ring 3 halted");
     qevent_seen.delete();
@@ -1237,7 +1255,10 @@ module tb_clm_dma
           r = ror_seen.pop_front();
           check(
               r.session == entries[i].hdr.session && r.sn == entries[i].hdr.sn
-                && r.buf_index == 16'(b.index) && r.length == body_octets(entries[i].hdr.length) && r.status == status,
+                && r.buf_index == 16'(b.index) && r.length == body_octets(entries[i].hdr.length) && r.status == status
+                && r.station == entries[i].hdr.station && r.tid == entries[i].hdr.tid
+                && r.rssi == entries[i].hdr.rssi && r.rate == entries[i].info.rate
+                && r.tsf_low == entries[i].info.tsf_low,
               $sformatf("entry %0d reorder result %p", i, r));
         end
       end else begin
@@ -1491,6 +1512,159 @@ module tb_clm_dma
           "buffer ring after failed entries %p", state));
   endtask
 
+  // Post buffers of a restarted ring, from slot 0 of its own base
+  task automatic post_ring_buffers(input logic [39:0] base, input int unsigned first_slot,
+                                   input int unsigned count, input int unsigned index_base);
+    logic [7:0] bytes[];
+    bytes = new[16];
+    for (int unsigned i = 0; i < count; i++) begin
+      rxbuf_t b;
+      rx_buf_entry_t e;
+      b.addr = RX_DATA_BASE + RX_BUF_STRIDE * (64 + first_slot + i);
+      b.index = index_base + first_slot + i;
+      e = '0;
+      e.addr_low = b.addr[31:0];
+      e.addr_high = 32'(b.addr[39:32]);
+      e.buf_index = 16'(b.index);
+      foreach (bytes[k]) bytes[k] = e[8*k+:8];
+      mem_write(base + 16 * (first_slot + i), bytes);
+      buffers.push_back(b);
+    end
+    doorbell(RING_RX_BUF, first_slot + count);
+  endtask
+
+  // A buffer ring write discards fetched buffers, and MPDUs reserved before it
+  // are written to buffers of the new ring
+  task automatic test_ring_restart();
+    localparam logic [39:0] NEW_RING_BASE = RX_BUF_BASE + 40'h1_0000;
+    localparam logic [39:0] RESTART_CPL_BASE = RX_CPL_BASE + 40'h20_0000;
+    localparam int unsigned RESERVED = 3;
+    localparam int unsigned NEW_BUFFERS = 5;
+    logic [7:0] zeros[];
+    stage_entry_t early;
+    stage_entry_t entries[$];
+    rxbuf_t early_buffer;
+    dma_ring_rd_t state;
+    ring_entry_t off;
+    int unsigned guard;
+    int unsigned ring_errors_before;
+    $display("phase: receive buffer ring written again with buffers fetched and in flight");
+    tick(2000);
+    rst_n <= 1'b0;
+    tick(5);
+    rst_n <= 1'b1;
+    tick(2);
+    buffers.delete();
+    rx_posted = 0;
+    lat_min = 4;
+    lat_max = 60;
+    ring_errors_before = event_count[DMA_EV_RX_RING_ERR];
+    zeros = new[16 * 32];
+    foreach (zeros[k]) zeros[k] = 8'd0;
+    mem_write(RESTART_CPL_BASE, zeros);
+    ring_setup(RING_RX_CPL, RESTART_CPL_BASE, 5);
+    ring_setup(RING_RX_BUF, RX_BUF_BASE, 5);
+
+    // Fetch eight buffers of the first ring, reserve three and drain one of them
+    post_buffers(8, 999);
+    tick(300);
+    @(negedge clk);
+    for (int unsigned i = 0; i < RESERVED; i++) begin
+      dag_dma_buf_take = 1'b1;
+      @(negedge clk);
+    end
+    dag_dma_buf_take = 1'b0;
+    early = make_entry(90, 1'b0, 1'b0, 39);
+    stage_send(early);
+    early_buffer = buffers.pop_front();
+
+    // Leave four more entry reads in flight across the disabling write
+    lat_min = 300;
+    lat_max = 300;
+    post_buffers(4, 999);
+    guard = 0;
+    while (reads_out == 0 && guard < 200) begin
+      tick();
+      guard++;
+    end
+    check(reads_out != 0, "no buffer ring read in flight at the ring write");
+    off = '0;
+    off.base = RX_BUF_BASE;
+    off.size_exp = 4'd5;
+    table_write(TBL_RING, RING_RX_BUF, 128'(off));
+    buffers.delete();
+    tick(2);
+    check(!dma_dag_buf_avail, "fetched buffers still counted after the ring write");
+    tick(400);
+    lat_min = 4;
+    lat_max = 60;
+    check(!dma_dag_buf_avail, "buffers of reads in flight counted after the ring write");
+    table_read(RING_RX_BUF, state);
+    check(state.hw_index == 16'd1 && state.host_index == 16'd12, $sformatf(
+          "disabled buffer ring indices %p, expected 1 taken of 12", state));
+
+    // The new ring first covers the two reservations left, then counts again
+    ring_setup(RING_RX_BUF, NEW_RING_BASE, 5);
+    table_read(RING_RX_BUF, state);
+    check(state.hw_index == 16'd0 && state.host_index == 16'd0, $sformatf(
+          "buffer ring indices after it is enabled again %p", state));
+    post_ring_buffers(NEW_RING_BASE, 0, RESERVED - 1, 2000);
+    tick(300);
+    check(!dma_dag_buf_avail, "reserved MPDUs not charged to the new ring");
+    post_ring_buffers(NEW_RING_BASE, RESERVED - 1, NEW_BUFFERS - RESERVED + 1, 2000);
+    tick(300);
+    check(dma_dag_buf_avail, "buffers of the new ring not counted");
+    @(negedge clk);
+    for (int unsigned i = 0; i < NEW_BUFFERS - RESERVED + 1; i++) begin
+      check(dma_dag_buf_avail, $sformatf("new-ring buffer %0d not counted", i));
+      dag_dma_buf_take = 1'b1;
+      @(negedge clk);
+    end
+    dag_dma_buf_take = 1'b0;
+    tick();
+    check(!dma_dag_buf_avail, "more buffers counted than the new ring holds");
+
+    // The MPDU drained before the write kept its old buffer
+    begin
+      logic [127:0] word;
+      rx_cpl_t c;
+      wait_cpl(RESTART_CPL_BASE, 5, 0, 39, word);
+      c = rx_cpl_t'(word);
+      check(c.buf_index == 16'(early_buffer.index) && c.sn == early.hdr.sn, $sformatf(
+            "MPDU drained before the ring write: completion %p", c));
+    end
+
+    // Every later MPDU goes to a buffer of the new ring, in ring order
+    for (int unsigned i = 0; i < NEW_BUFFERS; i++) begin
+      entries.push_back(make_entry(120 + 40 * i, 1'b0, 1'b0, 40 + i));
+    end
+    foreach (entries[i]) stage_send(entries[i]);
+    foreach (entries[i]) begin
+      logic [127:0] word;
+      rx_cpl_t c;
+      rxbuf_t b;
+      b = buffers.pop_front();
+      wait_cpl(RESTART_CPL_BASE, 5, i + 1, 39, word);
+      c = rx_cpl_t'(word);
+      check(c.buf_index == 16'(b.index) && c.status == RXS_OK && c.sn == entries[i].hdr.sn,
+            $sformatf("MPDU %0d after the ring write: completion %p, expected buffer %0d", i, c,
+                      b.index));
+      for (int k = 0; k < entries[i].data.size(); k++) begin
+        if (mem_byte(b.addr + k) != entries[i].data[k]) begin
+          check(1'b0, $sformatf("MPDU %0d octet %0d in buffer %0d", i, k, b.index));
+          break;
+        end
+      end
+    end
+    tick(200);
+    table_read(RING_RX_BUF, state);
+    check(state.hw_index == 16'(NEW_BUFFERS), $sformatf(
+          "buffer ring consumer %0d, expected %0d", state.hw_index, NEW_BUFFERS));
+    check(event_count[DMA_EV_RX_RING_ERR] == ring_errors_before,
+          "ring read error raised by the ring write");
+    $display("restart: %0d MPDUs written to buffers of the new ring", NEW_BUFFERS);
+  endtask
+
   initial begin
     idle_inputs();
     rst_n = 1'b0;
@@ -1509,6 +1683,7 @@ module tb_clm_dma
     test_mixed();
     test_peak();
     test_ring_error();
+    test_ring_restart();
     tick(20);
     if (errors == 0) begin
       $display("PASS tb_clm_dma (%0d reads, %0d writes)", ar_count, aw_count);

@@ -267,7 +267,10 @@ module tb_clm_tx_ba;
         default: m_state[q][sn] = M_DROPPED;
       endcase
     end
-    model_finish(q, prior, TXS_OK, (kind == TBA_EV_ERROR) ? status : TXS_RETRY_LIMIT, was_due);
+    // A late report of a failed read that reaches the limit drops with the read's status
+    model_finish(q, prior, TXS_OK,
+                 ((kind == TBA_EV_ERROR) || ((kind == TBA_EV_LATE) && (status == TXS_FETCH_ERROR))) ?
+                 status : TXS_RETRY_LIMIT, was_due);
   endfunction
 
   // Merge a block ack or ACK

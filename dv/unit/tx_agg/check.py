@@ -164,9 +164,24 @@ def expected_pns(c, plan, next_pn):
 
 def expected_plan(c, ring_sn):
     """Plan the case from its limits: retries first, then A-MSDUs, trimmed at the first limit.
-    A descriptor read error ends the plan before the MSDU it belongs to."""
+    A descriptor read error in the first new MSDU of a plan without retries drops that MSDU up
+    to the failed descriptor, then the rest of its chain as an orphan, and planning goes on.
+    Any other read error ends the plan before the MSDU it belongs to."""
+    faults = []
     if "desc_error" in c:
-        c = dict(c, descs=c["descs"][:c["desc_error"]])
+        bad = c["desc_error"]
+        first_new = c.get("first_new", 0)
+        head = c["descs"][first_new:]
+        end = next((i for i, d in enumerate(head) if d["last"]), len(head) - 1) + first_new
+        if not c["retries"] and first_new <= bad <= end:
+            faults.append({"retry": False, "len": 0, "fault": True,
+                           "descs": [d["index"] for d in c["descs"][first_new:bad + 1]]})
+            if bad < end:
+                faults.append({"retry": False, "len": 0, "fault": True,
+                               "descs": [d["index"] for d in c["descs"][bad + 1:end + 1]]})
+            c = dict(c, first_new=end + 1)
+        else:
+            c = dict(c, descs=c["descs"][:bad])
     air = AirTime(c["format"], c["mcs"], c["nss"], c["sgi"])
     resp = AirTime(0, RESP_RATE, 1, 0)
     txop = PPDU_MAX if c["budget_us"] == 0 else min(c["budget_us"] * CYC_PER_US, PPDU_MAX)
@@ -220,9 +235,9 @@ def expected_plan(c, ring_sn):
         msdus[-1].append(d)
     amsdu = session and c["amsdu_ok"]
     room = c["room_count"] if session else 1
-    new = 0
+    new = len(faults)
     open_m = None
-    dropped = []
+    dropped = list(faults)
     for parts in ([] if stop else msdus):
         length = sum(p["len"] for p in parts)
         if open_m and amsdu:
@@ -457,8 +472,8 @@ def main():
         if restart:
             ring_sn = {k: v for k, v in ring_sn.items() if k == "shared" or k[0] != c["station"]}
         if c.get("ring_lost"):
-            # Nothing is planned or recorded, and the retry is reported failed
-            want = [(EV_ERROR, r_["sn"], TXS_FETCH_ERROR) for r_ in c["retries"]]
+            # Nothing is planned or recorded, and the retry is charged like a late MPDU
+            want = [(EV_LATE, r_["sn"], TXS_FETCH_ERROR) for r_ in c["retries"]]
             seen = new_seen.get(c["queue"], 0)
             extra = new_by_queue.get(c["queue"], [])[seen:]
             if r["events"] != want or r["ppdus"] or extra:
@@ -486,8 +501,18 @@ def main():
             ring_sn[flow] = ring_sn.get(flow, 0) + len(plan) + len(dropped)
             print(f"check: {name}: ring SN {[m['sn'] for m in plan]} from flow {flow}")
         too_long = [sn for kind, sn, status in r["events"] if kind == EV_ERROR and status == 6]
-        if too_long != [m["sn"] for m in dropped]:
-            errors.append(f"{name}: too-long drops {too_long}, want {[m['sn'] for m in dropped]}")
+        want_long = [m["sn"] for m in dropped if not m.get("fault")]
+        if too_long != want_long:
+            errors.append(f"{name}: too-long drops {too_long}, want {want_long}")
+        # Failed descriptors and orphan MSDUs are dropped with a fetch error
+        faulted = [sn for kind, sn, status in r["events"]
+                   if kind == EV_ERROR and status == TXS_FETCH_ERROR]
+        want_faults = [m["sn"] for m in dropped if m.get("fault")]
+        if faulted != want_faults:
+            errors.append(f"{name}: fetch-error drops {faulted}, want {want_faults}")
+        elif want_faults:
+            print(f"check: {name}: descriptor faults dropped at SNs {faulted}, "
+                  f"descriptors {[m['descs'] for m in dropped if m.get('fault')]}")
         print(f"check: {name}: {len(plan)} MPDUs planned, "
               f"{sum(len(m['descs']) for m in plan)} descriptors")
         if not plan:
@@ -558,13 +583,17 @@ def main():
             dropped_key = [m["sn"] for m, pn in zip(plan, pns) if pn is None]
             got_key = [sn for kind, sn, status in r["events"]
                        if kind == EV_ERROR and status == TXS_KEY_REPLACED]
-            if got_key != dropped_key:
+            if got_key != dropped_key and "rekey" not in c:
                 errors.append(f"{name}: key-replaced drops {got_key}, want {dropped_key}")
             print(f"check: {name}: {len(fresh)} fresh PNs from {fresh[0][1] if fresh else 0:#x}, "
                   f"{sum(1 for m in plan if 'pn' in m.get('rkey', {}))} retries with a PN, "
                   f"{len(dropped_key)} dropped as key replaced")
-        late = {sn for kind, sn, _ in r["events"] if kind == EV_LATE}
-        failed = {sn for kind, sn, status in r["events"] if kind == EV_ERROR and status != 6}
+        # A failed buffer read is charged like a late MPDU, with its status
+        late = {sn for kind, sn, status in r["events"]
+                if kind == EV_LATE and status != TXS_FETCH_ERROR}
+        failed = {sn for kind, sn, status in r["events"]
+                  if (kind == EV_ERROR and status != 6 and sn not in want_faults) or
+                  (kind == EV_LATE and status == TXS_FETCH_ERROR)}
         if "error_msdu" in c:
             bad_index = c["descs"][c["error_msdu"]]["index"]
             bad = [m["sn"] for m in plan if bad_index in m["descs"]]
@@ -574,6 +603,33 @@ def main():
         if len(mpdus) != len(plan):
             errors.append(f"{name}: {len(mpdus)} subframes, want {len(plan)}")
             continue
+        if "rekey" in c:
+            # MPDUs reached after the key write go out empty: dropped if sent before, else
+            # left for retry. The slot's next PNs come from the new key.
+            outcome = [(kind, sn) for kind, sn, _ in r["events"]
+                       if kind in (EV_SENT, EV_LATE, EV_ERROR)]
+            empty = [m["sn"] for m, got in zip(plan, mpdus) if got is None]
+            if c["rekey"]["mode"] == 0:
+                want = [(EV_ERROR if m.get("on_air") else EV_LATE, m["sn"]) for m in plan]
+                want_empty = [m["sn"] for m in plan]
+            else:
+                cut = next((i for i, (kind, _) in enumerate(outcome) if kind != EV_SENT),
+                           len(outcome))
+                want = [(EV_SENT, m["sn"]) for m in plan[:cut]]
+                want += [(EV_LATE, m["sn"]) for m in plan[cut:]]
+                want_empty = [m["sn"] for m in plan[cut:]]
+                if cut == len(plan):
+                    errors.append(f"{name}: no MPDU reached after the key write")
+            if outcome != want or empty != want_empty:
+                errors.append(f"{name}: outcomes {outcome}, empty {empty}, want {want} and "
+                              f"{want_empty}")
+            replaced = [sn for kind, sn, status in r["events"]
+                        if kind == EV_ERROR and status == TXS_KEY_REPLACED]
+            if replaced != [m["sn"] for m in plan if m.get("on_air") and m["sn"] in empty]:
+                errors.append(f"{name}: key-replaced drops {replaced}")
+            next_pn[c["rekey"]["slot"]] = c["rekey"]["pn"]
+            print(f"check: {name}: {len(plan) - len(empty)} MPDUs sent before the key write, "
+                  f"{len(empty)} sent empty, {len(replaced)} dropped as key replaced")
         for m, got, pn in zip(plan, mpdus, pns):
             if got is None:
                 if m["sn"] not in late | failed:

@@ -94,6 +94,12 @@ def case(host, cases, name, **kw):
         host.lines.append(f"DERR {c['descs'][c['desc_error']]['index']}")
     if "reset_after" in c:
         host.lines.append(f"RESET {c['reset_after']}")
+    if "pool" in c:
+        host.lines.append(f"POOL {c['pool']}")
+    if "rekey" in c:
+        k = c["rekey"]
+        host.lines.append(f"REKEY {k['mode']} {k['slot']} {int(k['cipher'] == 'gcmp256')} "
+                          f"{k['pn']} {int.from_bytes(bytes.fromhex(k['key']), 'little'):064x}")
     for r in c["retries"]:
         line = f"RETRY {r['sn']} {r['desc_index']} {r['descs']} {r['mpdu_len']}"
         if "pn" in r:
@@ -174,6 +180,10 @@ def main():
     # A read error on the first descriptor of a chained MSDU ends the plan before that MSDU
     case(host, cases, "desc_error", msdus=[[600]] * 2 + [[400, 400, 400]] + [[600]] * 3,
          amsdu_ok=0, desc_error=2)
+    # A read error on the first descriptor of a plan drops that slot and planning goes on, and
+    # one inside the first chain drops the chain up to it and then the orphaned rest of it
+    case(host, cases, "desc_error_drop", msdus=[[700]] + [[600]] * 5, amsdu_ok=0, desc_error=0)
+    case(host, cases, "desc_error_split", msdus=[[500, 300, 200]] + [[600]] * 4, desc_error=1)
     case(host, cases, "late_fetch", msdus=[[1500]] * 28, slow_after=7)
     case(host, cases, "fetch_error", msdus=[[1200]] * 20, error_msdu=9)
     case(host, cases, "reset_mid_ppdu", msdus=[[1500]] * 30, reset_after=300)
@@ -211,14 +221,22 @@ def main():
     case(host, cases, "ring_station4_restart", ring=0, msdus=[[200]], amsdu_ok=0, station=4,
          start_index=len(flows) + 4)
 
-    # A ring retry whose descriptor refetch fails is dropped with a fetch error, not planned
+    # A ring retry whose descriptor refetch fails is charged a retry with a fetch error, not
+    # planned, and the ring offers nothing new behind it
     case(host, cases, "ring_retry_lost", ring=3, msdus=[[300]], amsdu_ok=0, start_index=1,
-         desc_error=0, ring_lost=True,
+         first_new=1, desc_error=0, ring_lost=True,
          retries=[{"sn": 77, "desc_index": 1, "descs": 1, "mpdu_len": 26 + 300 + 4}])
 
     # The window is full when the plan is asked for, and a merge opens it while the plan is
     # still being planned: the session is planned again instead of reported empty
     case(host, cases, "window_wake", msdus=[[500]] * 12, room_count=5, amsdu_ok=0, wake=True)
+
+    # Staging eviction: the first MPDU of a 20-block pool is staged and the second waits for a
+    # block when a merge fails an older MPDU. The discarded plan's copies must go back while the
+    # builder still waits, so that the retry is staged and the category contends again.
+    case(host, cases, "eviction", msdus=[[1500]] * 2 + [[3800]] * 6, first_new=2, room_next=4090,
+         room_count=10, max_mpdus=4, amsdu_ok=0, pool=20,
+         rebuild={"mode": 1, "sn": 4087, "desc_index": 1, "descs": 1, "mpdu_len": 26 + 1500 + 4})
 
     # Protected sessions, last because their key stays written. The session's pairwise slot is
     # 2 x station 3 + key ID 0.
@@ -246,6 +264,26 @@ def main():
     case(host, cases, "protected_group", ring=2, msdus=[[300], [200]], amsdu_ok=0, group=1,
          start_index=1, key={"slot": 256, "cipher": "ccmp128", "pn": 0x55, "gen": 1,
                              "key": rng.randbytes(16).hex()})
+
+    # Keys written under staged MPDUs: a ring frame never on air goes out empty and stays for
+    # retry, a ring retry sent before goes out empty and is dropped, and a session PPDU on air
+    # sends the MPDUs it reaches after the write as zero-length delimiters
+    key3 = {"slot": slot, "cipher": "ccmp128", "pn": 0x500, "gen": 3,
+            "key": rng.randbytes(16).hex()}
+    key4 = {"slot": slot, "cipher": "gcmp256", "pn": 0x900, "gen": 4,
+            "key": rng.randbytes(32).hex()}
+    key5 = {"slot": slot, "cipher": "ccmp128", "pn": 0x40, "gen": 5,
+            "key": rng.randbytes(16).hex()}
+    ring_start = len(flows) + 5
+    case(host, cases, "rekey_ring", ring=0, msdus=[[300]], amsdu_ok=0, station=3, tid=2,
+         start_index=ring_start, key_kept=gcmp, rekey=dict(key3, mode=0))
+    case(host, cases, "rekey_ring_sent", ring=0, msdus=[[300]], amsdu_ok=0, station=3, tid=2,
+         start_index=ring_start + 1, first_new=1, key_kept=key3, rekey=dict(key4, mode=0),
+         retries=[{"sn": 2000, "desc_index": ring_start + 1, "descs": 1,
+                   "mpdu_len": 26 + 16 + 300 + 4, "on_air": 1, "slot": slot, "gen": 3,
+                   "pn": 0x600}])
+    case(host, cases, "rekey_live", msdus=[[1500]] * 12, amsdu_ok=0, max_mpdus=12,
+         key_kept=key4, rekey=dict(key5, mode=1))
 
     # Read back at the end: the mid-PPDU reset forgot every write made before it
     table_reads(host, "end", [3, 4, 7, 72, 200])

@@ -115,6 +115,8 @@ module tb_tx_agg;
   key_state_t                        cry_agg_key_state;
   logic            [ KEY_SLOT_W-1:0] agg_cry_bld_slot;
   key_state_t                        cry_agg_bld_state;
+  logic            [ KEY_SLOT_W-1:0] agg_cry_frm_slot;
+  key_state_t                        cry_agg_frm_state;
   logic                              cry_agg_key_write_valid;
   logic            [ KEY_SLOT_W-1:0] cry_agg_key_write_slot;
   logic                              agg_cry_tx_valid;
@@ -159,6 +161,8 @@ module tb_tx_agg;
       .cry_agg_key_state          (cry_agg_key_state),
       .agg_cry_bld_slot           (agg_cry_bld_slot),
       .cry_agg_bld_state          (cry_agg_bld_state),
+      .agg_cry_frm_slot           (agg_cry_frm_slot),
+      .cry_agg_frm_state          (cry_agg_frm_state),
       .cry_agg_key_write_valid    (cry_agg_key_write_valid),
       .cry_agg_key_write_slot     (cry_agg_key_write_slot),
       .ror_cry_replay_valid       (1'b0),
@@ -317,6 +321,8 @@ module tb_tx_agg;
       .cry_agg_key_state('0),
       .agg_cry_bld_slot(),
       .cry_agg_bld_state('0),
+      .agg_cry_frm_slot(),
+      .cry_agg_frm_state('0),
       .cry_agg_key_write_valid(1'b0),
       .cry_agg_key_write_slot('0),
       .agg_cry_tx_valid(),
@@ -383,6 +389,7 @@ module tb_tx_agg;
         beat = '0;
         beat.txq = agg_dma_desc_req.txq;
         beat.error = 1'b1;
+        beat.empty = 1'b1;
         beat.last = 1'b1;
         desc_beats.push_back(beat);
       end
@@ -450,6 +457,7 @@ module tb_tx_agg;
   tba_retry_t retries_of [int unsigned] [$];
   tba_retry_t new_of     [int unsigned] [int unsigned];
   bit         merged_of  [int unsigned];
+  int unsigned counted_of [int unsigned];
 
   assign tba_agg_plan_req_ready = rst_n;
   assign tba_agg_room = room;
@@ -466,6 +474,15 @@ module tb_tx_agg;
           retry_beats.push_back(retries_of[agg_tba_plan_req.session][i]);
         end
         room = room_of[agg_tba_plan_req.session];
+
+        // A session planned again within its case finds the window past the MPDUs it recorded
+        begin
+          automatic int unsigned s = agg_tba_plan_req.session;
+          automatic int unsigned extra = (new_of.exists(s) ? new_of[s].size() : 0) -
+              (counted_of.exists(s) ? counted_of[s] : 0);
+          room.next_sn = room.next_sn + SN_W'(extra);
+          room.count = room.count - (WIN_W + 1)'(extra);
+        end
       end else if (retries_of.exists(0)) begin
         foreach (retries_of[0][i]) begin
           retry_beats.push_back(retries_of[0][i]);
@@ -583,6 +600,7 @@ module tb_tx_agg;
   logic                          rd_valid_pipe   [STG_RD_LATENCY];
   stg_rd_t                       rd_data_pipe    [STG_RD_LATENCY];
   logic        [STG_BLOCK_W-1:0] alloc_pick;
+  int unsigned                   pool_blocks;
 
   logic                          wr_ready_random;
 
@@ -626,7 +644,7 @@ module tb_tx_agg;
         end
       end
       stg_agg_alloc_block <= alloc_pick;
-      stg_agg_alloc_ready <= rst_n && (blocks_used < STG_BLOCKS) && ($urandom_range(0, 4) != 0);
+      stg_agg_alloc_ready <= rst_n && (blocks_used < pool_blocks) && ($urandom_range(0, 4) != 0);
     end
     rd_valid_pipe[0] <= rst_n && agg_stg_rd_valid;
     rd_data_pipe[0].data <= stg_mem[{agg_stg_rd_addr.block, agg_stg_rd_addr.word}];
@@ -911,6 +929,7 @@ module tb_tx_agg;
     merged_of[session] = 1'b1;
     room_of[session].next_sn = room_of[session].next_sn + SN_W'(recorded);
     room_of[session].count = room_of[session].count - (WIN_W + 1)'(recorded);
+    counted_of[session] = recorded;
     $fdisplay(fout, "MERGE %0d", recorded);
     tba_agg_merge_valid = 1'b1;
     tba_agg_merge_failed = 1'b1;
@@ -945,6 +964,12 @@ module tb_tx_agg;
     bit did_reset;
     int unsigned rebuild_mode;
     int unsigned wake_count;
+    bit rekey_due;
+    int unsigned rekey_mode;
+    int unsigned rekey_slot;
+    logic rekey_gcmp;
+    logic [PN_W-1:0] rekey_pn;
+    logic [255:0] rekey_key;
 
     if (!$value$plusargs("out=%s", outdir)) begin
       outdir = ".";
@@ -964,6 +989,7 @@ module tb_tx_agg;
     slow_after = '1;
     txends = 0;
     blocks_used = 0;
+    pool_blocks = STG_BLOCKS;
     cases_done = 0;
     reg_all_cfg = '0;
     reg_all_cfg.own_addr = 48'h01_00_00_00_00_02;
@@ -992,6 +1018,7 @@ module tb_tx_agg;
     tba_agg_merge_failed = 1'b0;
     tba_agg_merge = '0;
     rebuild_mode = 0;
+    rekey_due = 1'b0;
     desc_error_on = 1'b0;
     desc_error_index = 0;
     cry_reg_tbl_wr_valid = 1'b0;
@@ -1077,6 +1104,7 @@ module tb_tx_agg;
         error_addr = '0;
         slow_after = '1;
         desc_error_on = 1'b0;
+        pool_blocks = STG_BLOCKS;
         reg_all_cfg.max_mpdus = 7'(a[6]);
         reg_all_cfg.rts_threshold = 16'(a[7]);
         room_of[a[0]] = '{next_sn: SN_W'(a[4]), count: (WIN_W + 1)'(a[5])};
@@ -1150,6 +1178,17 @@ module tb_tx_agg;
         n = $sscanf(line, "FAULT %d %d", a[0], a[1]);
         error_addr = a[0];
         slow_after = 32'(a[1]);
+      end else if (cmd == "REKEY") begin
+        n = $sscanf(line, "REKEY %d %d %d %d %h", a[0], a[1], a[2], a[3], rekey_key);
+        rekey_due = 1'b1;
+        rekey_mode = 32'(a[0]);
+        rekey_slot = 32'(a[1]);
+        rekey_gcmp = a[2][0];
+        rekey_pn = PN_W'(a[3]);
+      end else if (cmd == "POOL") begin
+        n = $sscanf(line, "POOL %d", a[0]);
+        pool_blocks = 32'(a[0]);
+        $display("tb: staging pool cut to %0d blocks", pool_blocks);
       end else if (cmd == "DERR") begin
         n = $sscanf(line, "DERR %d", a[0]);
         desc_error_on = 1'b1;
@@ -1258,6 +1297,26 @@ module tb_tx_agg;
           end
         end
         rebuild_mode = 0;
+        // Replace the plan's key while it waits, or once its PPDU is on air with every MPDU
+        // staged before the write
+        if (rekey_due && rekey_mode == 0) begin
+          $display("tb: key slot %0d written before the start", rekey_slot);
+          key_write(rekey_slot, rekey_gcmp, rekey_pn, rekey_key);
+          rekey_due = 1'b0;
+        end
+        if (rekey_due && rekey_mode == 1) begin
+          while (u_dut.bld_str_busy || u_dut.u_store.job_valid_q ||
+                 (u_dut.u_store.build_next_q[plan_ac] < u_dut.u_store.hdr_q[plan_ac].info.mpdus))
+          @(posedge clk);
+          fork
+            begin
+              do @(posedge clk); while (!(mac_phy_tx_valid && phy_mac_tx_ready));
+              $display("tb: key slot %0d written on air at cycle %0d", rekey_slot, cycle);
+              key_write(rekey_slot, rekey_gcmp, rekey_pn, rekey_key);
+            end
+          join_none
+          rekey_due = 1'b0;
+        end
         if (!empty_seen) begin
           $fdisplay(fout, "INFO %0d %0d %0d %0d", agg_ca_plan_info[plan_ac].duration_us,
                     agg_ca_plan_info[plan_ac].mpdus, agg_ca_plan_info[plan_ac].needs_rts,
