@@ -6,4 +6,5 @@ rtl/chan_access/clm_ca_backoff.sv
 rtl/chan_access/clm_ca_drr.sv
 rtl/chan_access/clm_chan_access.sv
 dv/chk/clm_chan_access_chk.sv
+dv/chk/clm_chan_access_prf_chk.sv
 dv/unit/clm_chan_access/tb_clm_chan_access.sv
