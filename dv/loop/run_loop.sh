@@ -13,14 +13,21 @@ finish() {
   [ "$1" = PASS ]
 }
 
+# Instrument for coverage when COVERAGE=1
+coverage=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
+fi
+rm -f "$out/coverage.dat"
+
 # Build under a lock so that loop tests started together share one build,
 # and again whenever a source is newer than the binary
 (
   flock 9
-  if [ ! -x "$dir/obj/sim" ] || [ -n "$(find rtl dv/chk dv/loop dv/top/tb_air_pkg.sv dv/top/tb.f \
+  if [ ! -x "$dir/obj/sim" ] || [ -n "$(find rtl dv/chk dv/coverage dv/loop dv/top/tb_air_pkg.sv dv/top/tb.f \
       -newer "$dir/obj/sim" -print -quit)" ]; then
     echo "loop: building the two-block testbench" >"$dir/build.log"
-    verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique \
+    verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique "${coverage[@]}" \
       -F rtl/clm_lmac.f $(grep '^dv/chk/' dv/top/tb.f) -f dv/loop/tb_loop.f \
       --top-module tb_loop_top -Mdir "$dir/obj" -o sim >>"$dir/build.log" 2>&1
   fi
@@ -35,6 +42,7 @@ msdus=$(awk -v m="$mode" '!/^#/ && $1 == m {print $3}' dv/loop/tests.list)
 msdus=${LOOP_MSDUS:-$msdus}
 start=$(date +%s)
 stdbuf -oL "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +mode="$mode" +out="$out" \
+  +verilator+coverage+file+"$out/coverage.dat" \
   ${msdus:++msdus=$msdus} >"$out/run.log" 2>&1
 rc=$?
 if [ $rc -eq 0 ]; then

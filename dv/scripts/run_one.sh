@@ -12,6 +12,13 @@ finish() {
   [ "$1" = PASS ]
 }
 
+# Instrument for line, branch and cover-point data when COVERAGE=1
+coverage=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
+fi
+rm -f "$out/coverage.dat"
+
 # Run a Python model test
 if [[ $name == py_* ]]; then
   if python3 "dv/model/test_${name#py_}.py" >"$out/run.log" 2>&1 && grep -q '^PASS' "$out/run.log"; then
@@ -33,7 +40,7 @@ if [[ $name == top_build_* ]]; then
   cfg=${name#top_build_}
   small=0
   [ "$cfg" = small ] && small=1
-  if verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique \
+  if verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique "${coverage[@]}" \
       -f dv/top/tb.f --top-module tb_top -GSMALL_BUILD=$small -Mdir "$out/obj" -o sim \
       -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
       >"$out/build.log" 2>&1; then
@@ -57,6 +64,7 @@ if [[ $name == top_* ]]; then
   fi
   start=$(date +%s.%N)
   "$bin" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +test="$test" +out="$out" \
+    +verilator+coverage+file+"$out/coverage.dat" \
     >"$out/run.log" 2>&1
   rc=$?
   # Report simulation speed from the last cycle stamp and the CPU time of the log
@@ -89,12 +97,13 @@ if [ -f "$dir/gen.py" ] && ! python3 "$dir/gen.py" "$out" >"$out/gen.log" 2>&1; 
   finish FAIL "vector generator, see $out/gen.log"
   exit
 fi
-if ! verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique \
+if ! verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique "${coverage[@]}" \
     -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$out/obj" -o sim >"$out/build.log" 2>&1; then
   finish FAIL "build, see $out/build.log"
   exit
 fi
-"$out/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 +out="$out" >"$out/run.log" 2>&1
+"$out/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 +out="$out" \
+  +verilator+coverage+file+"$out/coverage.dat" >"$out/run.log" 2>&1
 rc=$?
 if [ -f "$dir/check.py" ] && [ $rc -eq 0 ]; then
   python3 "$dir/check.py" "$out" >>"$out/run.log" 2>&1 || rc=1
