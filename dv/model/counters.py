@@ -1,5 +1,8 @@
 """Event counters predicted from what the testbench sent"""
 
+import os
+
+from . import airtime as at
 from . import baseq as bq
 from . import frames as fr
 from . import tbfiles as tf
@@ -178,3 +181,202 @@ def predict_rx_single(out_dir, counters, station, mac):
             counters.station(station, "RX_OCTETS", mpdu.length - FCS_LEN)
             counters.add("CNT_ACK_SENT")
     return counters
+
+
+def air_ppdus(out_dir):
+    """Peer PPDUs a test logged in cnt_air.txt, with the octets the PHY
+    delivered taken from its receive-end events: (rate, data, delivered,
+    rxend_cycle)."""
+    delivered_at = {int(f[0]): int(f[3]) for kind, f in tf.phy_events(out_dir)
+                    if kind == "RXEND" and len(f) > 3}
+    out = []
+    with open(os.path.join(out_dir, "cnt_air.txt")) as f:
+        for line in f:
+            parts = line.split()
+            if not parts or parts[0] != "PPDU":
+                continue
+            rxend = int(parts[4])
+            if rxend not in delivered_at:
+                raise ValueError(f"no receive end at cycle {rxend}")
+            data = bytes.fromhex(parts[5])
+            out.append((at.Rate.unpack(int(parts[1], 16)), data,
+                        min(delivered_at[rxend], len(data)), rxend))
+    return out
+
+
+def predict_responses(out_dir, counters, station, mac, session_tid, ssn, buffers):
+    """Receive and response counters of peer PPDUs to one station with one
+    receive session. Each MPDU delivered whole with a good FCS is taken in
+    order: a frame to another RA sets the NAV from its Duration, an RTS is
+    answered by a CTS unless the NAV is set, a BlockAckReq moves the window,
+    and QoS data takes a host buffer when it is stored. One response is
+    counted per PPDU, as the response table of the specification gives it."""
+    rx = bq.Recipient(ssn=ssn)
+    lengths = {}
+    last_kept = {}
+    free = buffers
+    nav_end = -1
+    for rate, data, delivered, rxend in air_ppdus(out_dir):
+        if rate.fmt == at.FMT_NON_HT:
+            whole = []
+            if delivered == len(data):
+                whole = [fr.Parsed(0, len(data), True, data, fr.fcs_ok(data))]
+            cut = not whole
+            single = True
+            bad_delims = 0
+        else:
+            whole, cut, bad_delims = rx_psdu_mpdus(data, None, delivered, mac, session_tid)
+            parsed = fr.parse_psdu(data, own_addrs=[mac]).mpdus
+            single = len(parsed) == 1 and parsed[0].eof
+        counters.add("CNT_BAD_DELIM", bad_delims)
+        if cut:
+            counters.add("CNT_PHY_ERR")
+        cts = False
+        bar = False
+        acked = False
+        for mpdu in whole:
+            if not mpdu.fcs_ok:
+                counters.add("CNT_BAD_FCS")
+                continue
+            hdr = fr.parse_header(mpdu.data)
+            if hdr.ra != mac:
+                nav_end = max(nav_end, rxend + hdr.duration * at.CYC_PER_US)
+                continue
+            if hdr.fc0 == fr.FC_RTS:
+                if nav_end > rxend:
+                    counters.add("CNT_CTS_NAV")
+                else:
+                    cts = True
+                continue
+            if hdr.fc0 == fr.FC_BAR:
+                if hdr.tid == session_tid:
+                    rx.block_ack_req(hdr.sn)
+                    bar = True
+                    acked = True
+                continue
+            if hdr.fc0 != fr.FC_QOS_DATA:
+                continue
+
+            # The host buffer is reserved at the delimiter, before the SN is looked at
+            if free == 0:
+                counters.add("CNT_NO_BUFFER")
+                continue
+            if hdr.tid == session_tid:
+                answer = rx.commit(hdr.sn)
+                if answer == bq.STORE:
+                    free -= 1
+                    lengths[hdr.sn] = mpdu.length - FCS_LEN
+                    rx.drain_result(hdr.sn)
+                    acked = True
+                elif answer in (bq.DUPLICATE, bq.OLD):
+                    counters.add("CNT_DUPLICATE")
+                    acked = answer == bq.DUPLICATE
+            elif hdr.retry and last_kept.get(hdr.tid) == hdr.sn:
+                counters.add("CNT_DUPLICATE")
+                acked = True
+            else:
+                last_kept[hdr.tid] = hdr.sn
+                free -= 1
+                counters.station(station, "RX_MPDUS")
+                counters.station(station, "RX_OCTETS", mpdu.length - FCS_LEN)
+                acked = True
+        if cts:
+            counters.add("CNT_CTS_SENT")
+        elif acked:
+            counters.add("CNT_ACK_SENT" if single and not bar else "CNT_BA_SENT")
+    for release in rx.take_released():
+        if release.status == bq.RXS_OK:
+            counters.station(station, "RX_MPDUS")
+            counters.station(station, "RX_OCTETS", lengths[release.sn])
+    return counters
+
+
+def tx_air_frames(psdu):
+    """(kind, tid, [(tid, sn)]) of one PSDU the block sent: kind is "data",
+    "bar", "rts" or "other"."""
+    if psdu.rate.fmt == at.FMT_NON_HT:
+        fc0 = psdu.data[0] if psdu.data else 0
+        if fc0 == fr.FC_BAR:
+            return "bar", fr.parse_header(psdu.data).tid, []
+        if fc0 == fr.FC_RTS:
+            return "rts", None, []
+        if fc0 != fr.FC_QOS_DATA:
+            return "other", None, []
+        hdr = fr.parse_header(psdu.data)
+        return "data", hdr.tid, [(hdr.tid, hdr.sn)]
+    mpdus = []
+    for mpdu in fr.parse_psdu(psdu.data).mpdus:
+        if mpdu.data[0] == fr.FC_BAR:
+            return "bar", fr.parse_header(mpdu.data).tid, []
+        if mpdu.data[0] == fr.FC_QOS_DATA:
+            hdr = fr.parse_header(mpdu.data)
+            mpdus.append((hdr.tid, hdr.sn))
+    if not mpdus:
+        return "other", None, []
+    return "data", mpdus[0][0], mpdus
+
+
+def predict_tx_air(out_dir, counters, station, batches):
+    """Transmit counters of session traffic to one station, from what went on
+    air and whether the peer answered it. A PSDU with sifs_start clear starts
+    a TXOP of the category of its first MPDU or BlockAckReq, or of the frame
+    after an RTS. A data PSDU or BlockAckReq with no response before the next
+    transmit request is a response timeout and a missed exchange, and every
+    MPDU in such a data PSDU counts a retry. An answered PSDU is taken as
+    acknowledged whole, because the peer model answers every good MPDU.
+
+    batches lists the MSDUs queued per session in ring order, as dicts with
+    "tid", "lengths" and "outcome" ("ok" or "drop"), and each MSDU takes the
+    next SN of its session from 0."""
+    psdus = tf.tx_psdus(out_dir)
+    answered = []
+    for kind, fields in tf.phy_events(out_dir):
+        if kind == "TXEND":
+            answered.append(False)
+        elif kind == "RESPONSE" and answered:
+            answered[-1] = True
+    if len(answered) < len(psdus):
+        raise ValueError(f"{len(psdus)} PSDUs but {len(answered)} transmit ends")
+    failures = {}
+    for index, psdu in enumerate(psdus):
+        kind, tid, mpdus = tx_air_frames(psdu)
+        if not psdu.sifs_start:
+            start_tid = tid
+            if kind == "rts" and index + 1 < len(psdus):
+                start_tid = tx_air_frames(psdus[index + 1])[1]
+            if start_tid is not None:
+                counters.add(ac_key("TXOP_WON", tid_ac(start_tid)))
+        if kind not in ("data", "bar") or answered[index]:
+            continue
+        counters.add(ac_key("RESP_TIMEOUT", tid_ac(tid)))
+        counters.station(station, "BA_MISSED")
+        for key in mpdus:
+            failures[key] = failures.get(key, 0) + 1
+            counters.add("CNT_RETRY")
+    next_sn = {}
+    for batch in batches:
+        tid = batch["tid"]
+        for length in batch["lengths"]:
+            sn = next_sn.get(tid, 0)
+            next_sn[tid] = sn + 1
+            retries = min(failures.get((tid, sn), 0), 15)
+            counters.station(station, "TX_RETRIES", retries)
+            if batch["outcome"] == "ok":
+                counters.station(station, "TX_MPDUS")
+                counters.station(station, "TX_OCTETS", QOS_HEADER_LEN + length + FCS_LEN)
+            else:
+                counters.station(station, "TX_DROPS")
+                counters.add("CNT_DROP")
+    return counters
+
+
+def read_batches(out_dir, outcomes):
+    """Batches of tx_batches.txt, each with the outcome its label maps to."""
+    out = []
+    with open(os.path.join(out_dir, "tx_batches.txt")) as f:
+        for line in f:
+            parts = line.split()
+            if parts and parts[0] == "BATCH":
+                out.append({"tid": int(parts[3]), "lengths": [int(p) for p in parts[4:]],
+                            "outcome": outcomes[parts[1]]})
+    return out

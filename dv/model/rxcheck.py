@@ -45,6 +45,36 @@ def rebuild(rate, mpdus, mac, peer):
     return psdu + fr.eof_pad(len(psdu), at.psdu_padded(rate, len(psdu)))
 
 
+def check_ppdu_fields(entries, stored_in):
+    """Rate, RSSI and TSF of each delivered session MPDU against the PPDU it
+    was stored from. The TSF less the receive-start cycle in microseconds
+    must be the same for every completion, to within the one-microsecond
+    tick."""
+    errors = []
+    offsets = []
+    for e in entries:
+        if not tf.field(e, 39, 39) or tf.field(e, 35, 32) != bq.RXS_OK:
+            continue
+        sn = tf.field(e, 63, 52)
+        start = stored_in.get(sn)
+        if start is None:
+            errors.append(f"SN {sn}: no receive start known for its PPDU")
+            continue
+        cycle, rate, rssi = start
+        got_rate = at.Rate.unpack(tf.field(e, 77, 64))
+        got_rssi = tf.field(e, 87, 80)
+        got_rssi -= 256 if got_rssi >= 128 else 0
+        if got_rate != rate:
+            errors.append(f"SN {sn}: completion rate {got_rate}, PPDU rate {rate}")
+        if got_rssi != rssi:
+            errors.append(f"SN {sn}: completion RSSI {got_rssi}, PPDU RSSI {rssi}")
+        offsets.append((tf.field(e, 127, 96) - cycle // at.CYC_PER_US) % (1 << 32))
+    if offsets and max(offsets) - min(offsets) > 1:
+        errors.append(f"TSF at the receive start drifts from the PPDU start times by "
+                      f"{max(offsets) - min(offsets)} us")
+    return errors
+
+
 def check(out_dir, name):
     errors = []
     info = open(f"{out_dir}/tb_info.txt").read().split()
@@ -58,6 +88,9 @@ def check(out_dir, name):
     latencies = {int(f[0]): int(f[2]) for kind, f in events if kind == "TXREQ" and f[1] == "1"}
     sent = tf.tx_psdus(out_dir)
     rx = bq.Recipient(ssn=int(info[info.index("ssn") + 1]))
+    starts = [(int(f[0]), at.Rate.unpack(int(f[1], 16)), int(f[2]))
+              for kind, f in events if kind == "RXSTART"]
+    stored_in = {}
 
     # Replay what the peer sent through the recipient model
     end_index = 0
@@ -84,6 +117,7 @@ def check(out_dir, name):
                     continue
                 if rx.commit(hdr.sn) == bq.STORE:
                     rx.drain_result(hdr.sn)
+                    stored_in[hdr.sn] = starts[end_index - 1] if end_index <= len(starts) else None
                 if hdr.ack_policy == fr.ACK_NORMAL:
                     response_due = True
             response_due = response_due and code == 0
@@ -134,6 +168,7 @@ def check(out_dir, name):
     want_ok = [r.sn for r in released if r.status == bq.RXS_OK]
     flushed = {r.sn for r in released if r.status == bq.RXS_FLUSHED}
     got_ok = [sn for sn, status in got if status == bq.RXS_OK]
+    errors += check_ppdu_fields(tf.entries(ring), stored_in)
     if got_ok != want_ok:
         errors.append(f"delivered SNs {got_ok}, model {want_ok}")
     for sn, status in got:

@@ -17,9 +17,9 @@ BATCH_FAULTS = {
 }
 
 # The scoreboard's drop counter, and TXOPs once a BlockAckReq may follow, are
-# not fixed by the stimulus. The test sets up no receive buffers, and the
-# deaggregator counts each received block ack in CNT_NO_BUFFER then.
-NOT_DRIVEN = {"CNT_DROP", "CNT_NO_BUFFER"}
+# not fixed by the stimulus. The test sets up no receive buffers, so the block
+# acks that arrive must leave CNT_NO_BUFFER at zero.
+NOT_DRIVEN = {"CNT_DROP"}
 UNCHECKED = NOT_DRIVEN | {cm.ac_key("TXOP_WON", ac) for ac in range(4)}
 
 

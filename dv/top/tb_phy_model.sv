@@ -36,8 +36,10 @@ module tb_phy_model
   } tx_state_e;
 
   // Peer identity and behaviour
+  // Octet 0 sits in bits 7:0, so the peer and own addresses go on air as
+  // 02:11:00:00:00:02 and 02:11:00:00:00:01, both individual
   logic        [47:0] peer_addr = 48'h02_00_00_00_11_02;
-  logic        [47:0] mac_addr = 48'h02_00_00_00_11_01;
+  logic        [47:0] mac_addr = 48'h01_00_00_00_11_02;
   logic        [ 7:0] peer_basic_rates = 8'hFF;
   bit                 peer_answers = 1'b1;
   int unsigned        lost_response_percent = 0;
@@ -426,6 +428,7 @@ module tb_phy_model
     nav_by_rts = 1'b0;
     @(posedge clk);
     phy_mac_rxstart <= 1'b0;
+    note($sformatf("RXSTART %0d %h %0d", cycle - 1, rate, rssi));
     beats = (psdu.size() + 7) / 8;
     sent_octets = 0;
     for (int b = 0; b < beats; b++) begin

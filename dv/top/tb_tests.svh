@@ -841,6 +841,9 @@ endtask
 `include "tb_tests_tx_drr.svh"
 `include "tb_tests_tx_group_ecc.svh"
 `include "tb_tests_tx_ring.svh"
+`include "tb_tests_stress.svh"
+`include "tb_tests_counters.svh"
+`include "tb_tests_read_err.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -850,6 +853,7 @@ task automatic run_test(input string name);
     "host_tx_ecc": test_host_tx_ecc();
     "host_ring_err": test_host_ring_err();
     "host_read_err": test_host_read_err();
+    "tx_read_err_chain": test_tx_read_err_chain();
     "cnt_station": test_cnt_station();
     "host_rx_single_session": test_host_rx_single_session();
     "reg_smoke": test_reg_smoke();
@@ -910,6 +914,19 @@ task automatic run_test(input string name);
     "tx_window_full": test_tx_window_full();
     "tx_drr_two": test_tx_drr_two();
     "tx_group_ecc": test_tx_group_ecc();
+    "tx_underrun_fetch": test_tx_underrun_fetch();
+    "tx_late_sweep": test_tx_late_sweep();
+    "crypto_tx_peak_64": test_crypto_tx_peak_64();
+    "crypto_rx_peak_gcmp_64": test_crypto_rx_peak_gcmp_64();
+    "crypto_key_on_air": test_crypto_key_on_air();
+    "cnt_responses": test_cnt_responses();
+    "cnt_drops": test_cnt_drops();
+    "cnt_lifetime": test_cnt_lifetime();
+    "cnt_collision": test_cnt_collision();
+    "rx_replay_nonqos": test_rx_replay_nonqos();
+    "rx_key_old": test_rx_key_old();
+    "rx_ring_restart": test_rx_ring_restart();
+    "cnt_category": test_cnt_category();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -137,12 +137,14 @@ task automatic host_send_session(input logic [11:0] sn0, input int unsigned coun
   phy_rate_t rate;
   octets_t psdu;
   octets_t mpdus[$];
+  longint start;
   rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
   build_rx_ampdu(rate, count, sn0, 100, 900, psdu, mpdus);
   fork
     begin
       if (header_error) host_force_header_error(count);
     end
+    host_watch_rxstart(start);
     rx_exchange(rate, psdu, 1'b1);
   join
   foreach (mpdus[i]) begin
@@ -153,7 +155,7 @@ task automatic host_send_session(input logic [11:0] sn0, input int unsigned coun
     e.tid = RX_TID;
     e.rate = rate;
     e.rssi = 8'hD8;
-    e.rxstart_cycle = 0;
+    e.rxstart_cycle = start;
     e.status = (header_error && i == count - 1) ? RXS_ECC : RXS_OK;
     host_expect.push_back(e);
   end
@@ -219,7 +221,8 @@ task automatic host_check_completions(input longint timeout);
       expect_equal($sformatf("SN %0d status", e.sn), cpl.status, e.status);
       expect_equal($sformatf("SN %0d length", e.sn), cpl.length, e.mpdu.size() - 4);
       expect_equal($sformatf("SN %0d station", e.sn), cpl.station, 7'd1);
-      if (!e.in_session) begin
+      // Rate, RSSI and TSF at the receive start, in and outside sessions
+      begin
         longint elapsed_us;
         longint tsf_expected;
         elapsed_us = (e.rxstart_cycle - host_tsf_base_cycle) / CYC_PER_US;
