@@ -1,11 +1,12 @@
 # OpenROAD flow settings for clm_lmac on ASAP7
 
 export PLATFORM          = asap7
-export DESIGN_NAME       = clm_lmac
-export DESIGN_NICKNAME   = clm_lmac_$(BUILD)
+UNIT                    ?= clm_lmac
+export DESIGN_NAME       = $(UNIT)
+export DESIGN_NICKNAME   = $(UNIT)_$(BUILD)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS        = -noabc
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL = $(if $(filter clm_lmac,$(UNIT)),1,0)
 export VERILOG_FILES     = $(shell $(REPO)/syn/flist.sh $(REPO)/rtl/clm_lmac.f)
 export VERILOG_TOP_PARAMS = SMALL_BUILD $(SMALL)
 export SDC_FILE          = $(REPO)/syn/constraint.sdc
@@ -29,3 +30,9 @@ export MACRO_PLACE_HALO  = 2 2
 # the staging SRAM, so an uncorrectable staging word cannot lose the entries
 # behind it.
 export SYNTH_MEMORY_MAX_BITS = 12288
+
+# Layout of one unit (make pnr)
+export CORE_UTILIZATION  = 30
+export PLACE_DENSITY     = 0.60
+export MIN_ROUTING_LAYER = M2
+export MAX_ROUTING_LAYER = M7

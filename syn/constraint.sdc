@@ -1,6 +1,7 @@
 # 320 MHz, ASAP7 units are picoseconds
 
-current_design clm_lmac
+# The flow names the design, a unit or the whole block, in DESIGN_NAME
+current_design $::env(DESIGN_NAME)
 
 set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk]

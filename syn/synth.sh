@@ -20,7 +20,7 @@ if [ -z "$odb" ]; then
 fi
 
 echo "synth: buffering and timing at the slow corner"
-REPO="$repo" ODB="$odb" openroad -no_init -exit "$repo/syn/timing.tcl" 2>&1 | grep -v "1212" | tee "$out/timing.rpt"
+DESIGN_NAME=clm_lmac REPO="$repo" ODB="$odb" openroad -no_init -exit "$repo/syn/timing.tcl" 2>&1 | grep -v "1212" | tee "$out/timing.rpt"
 grep -q "^wns" "$out/timing.rpt" || { echo "synth: FAIL, no timing summary"; exit 1; }
 
 echo "synth: figures per unit"
