@@ -9,7 +9,7 @@ PYTHON    ?= python3
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth soak unit top pytest mutants clean
+.PHONY: all lint test elab model synth pnr soak unit top pytest mutants clean
 
 all: lint test elab
 
@@ -33,6 +33,13 @@ test:
 test-one:
 	@dv/scripts/run_one.sh $(BUILD_DIR) $(T)
 
+# Every test again with instrumented builds, then the merged data checked
+.PHONY: coverage
+coverage:
+	@mkdir -p $(BUILD_DIR)/coverage
+	@COVERAGE=1 dv/scripts/run_tests.sh $(BUILD_DIR)/coverage $(JOBS); \
+	  $(PYTHON) dv/coverage/report.py $(BUILD_DIR)/coverage
+
 # Yosys reads each build and checks for latches, loops and drivers
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
@@ -41,6 +48,11 @@ elab:
 	  SMALL=$$( [ $$b = small ] && echo 1 || echo 0 ) yosys -q -l $(BUILD_DIR)/elab/$$b.log -c syn/elab.tcl || exit 1; \
 	done
 	@echo "elab: clean"
+
+# SymbiYosys proofs at window 8 and two sessions
+.PHONY: formal
+formal:
+	@dv/formal/run.sh $(BUILD_DIR)/formal 2
 
 # Two-block soak at the requirements' 5,000 MSDUs, outside CI
 soak:
@@ -57,6 +69,11 @@ clean:
 # Synthesis and timing of the full-size design on ASAP7
 synth:
 	@syn/synth.sh $(BUILD_DIR)/synth large
+
+# Layout of the units, each from one config and SDC, outside CI
+PNR_UNITS ?= clm_resp clm_airtime clm_regs clm_chan_access
+pnr:
+	@for u in $(PNR_UNITS); do syn/pnr.sh $(BUILD_DIR)/pnr/$$u $$u small || exit 1; done
 
 # Planted one-line faults of the units whose own tests pass
 MUTANT_UNITS := lib airtime chan_access tx_ba rx_reorder dma tx_agg resp rx_deagg regs stage crypto

@@ -66,6 +66,8 @@ port                                 dir    type                 meaning
 ``cry_agg_key_state``                out    ``key_state_t``      its valid bit, cipher and generation
 ``agg_cry_bld_slot``                 in     9                    slot looked up by the MPDU builder
 ``cry_agg_bld_state``                out    ``key_state_t``      the same for the builder
+``agg_cry_frm_slot``                 in     9                    slot of the plan the framer sends
+``cry_agg_frm_state``                out    ``key_state_t``      the same for the framer's check
 ``dma_cry_key_station``              in     7                    station looked up by the receive drain
 ``cry_dma_key_valid``                out    2                    valid bits of its slots for key IDs 0 and 1
 ``ror_cry_replay_valid``             in     1                    replay check

@@ -151,7 +151,8 @@ signal                                     type                meaning
 ``dag_ca_ctrl_valid``                      ``rx_ctrl_t``       CTS, ACK or block ack for this block
 ``stg_dma_rx_valid/ready``                 header and data     drain of committed entries
 ``stg_dma_rx_info``                        rate, TSF, keys     ``rx_stage_info_t``, valid with a header beat
-``dma_ror_result_valid``                   ``ror_result_t``    drain result of a session MPDU, with its setup count
+``dma_ror_result_valid``                   ``ror_result_t``    drain result of a session MPDU, with its setup count, station, TID, rate, RSSI and TSF
+``ror_dma_result_ready``                   level               room for one more drain result, sampled by the drain before it issues one
 ``ror_dma_release_valid/ready``            ``rx_cpl_t``        in-order release to the completion ring
 ``dma_ror_result_key``                     ``ror_key_t``       replay check due, key ID, PN and generation of a drained MPDU
 =========================================  ==================  ==============================================
@@ -182,6 +183,8 @@ signal                                     type                  meaning
 ``cry_agg_key_state``                      ``key_state_t``       valid, cipher and generation of that slot
 ``agg_cry_bld_slot``                       key slot              slot of the MPDU being built
 ``cry_agg_bld_state``                      ``key_state_t``       valid, cipher and generation of that slot
+``agg_cry_frm_slot``                       key slot              slot of the plan the framer sends
+``cry_agg_frm_state``                      ``key_state_t``       valid, cipher and generation of that slot
 ``cry_agg_key_write_valid``                key slot              a slot written, its generation stepped
 ``agg_tba_key_valid/ready``                ``tba_key_t``         PN taken by the builder, into the record
 ``dma_cry_rx_valid/ready``                 ``cry_in_t``          drained MPDU beats, security header removed

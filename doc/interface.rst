@@ -261,9 +261,11 @@ it has. An MPDU whose slot has become invalid or changed its cipher since its
 plan was made is also completed with ``TXS_KEY_REPLACED``, because its length
 no longer holds. An MPDU completed this way is sent as zero-length delimiters
 in the PPDU of its plan. A PPDU that has started when its slot is written, and
-a category ring frame staged before the write, still carry the MPDUs staged
-under the old key. The peer fails their MIC, and their retries are completed
-with ``TXS_KEY_REPLACED``.
+a category ring frame staged before the write, are not planned again. Each of
+their staged MPDUs is checked when the framer reaches it, and one whose slot
+generation has changed since it was built is sent as zero-length delimiters.
+If it has never been on air it is left for retry and takes a fresh PN when it
+is built again. If it has, it is completed with ``TXS_KEY_REPLACED``.
 
 PHY receive
 -----------
@@ -425,10 +427,10 @@ the block counts setups modulo 16. An MPDU stored in a session carries the
 count it was stored under through staging to its drain result. A drain result
 of an earlier setup changes no slot of the present one. It is completed with
 ``RXS_FLUSHED`` and ``in_session`` set, apart from the sequence order, so that
-its host buffer comes back, and its station and TID fields are those of the
-present entry. At most four such completions wait for the completion ring at
-a time, and a further drain result of an earlier setup that finds four
-waiting gets no completion.
+its host buffer comes back. Its station, TID, rate, RSSI and TSF fields are
+those of the MPDU. No drain result is ever lost. While completions wait for
+the completion ring, the drain holds back the next session MPDU, so a slow
+completion ring can stall the drain of every MPDU behind it.
 
 The MPDUs of the earlier setup whose drain result has already come are kept
 at the setup. They are completed in SN order, with the status of their drain
@@ -550,15 +552,42 @@ written again. To restart the ring, clear its memory and then write its ring
 table entry, which clears ``halted`` and restarts its indices at zero. The
 waiting completions are then written from slot 0 with phase 1.
 
-A read error on a transmit ring holds up only the MPDU it belongs to. A
-descriptor whose read is answered SLVERR or DECERR is completed alone with
-``TXS_FETCH_ERROR``, ``msdus`` 1 and ``cookie`` and ``sn`` 0, and the ring goes
-on with the next slot. Descriptors without ``first`` that follow it are
-completed in the same way, because the MSDU they continue has lost its first
-descriptor. A buffer read answered SLVERR or DECERR sends its MPDU as
-zero-length delimiters, keeping the declared length, and the MPDU counts a
-retry and is fetched again for its next transmission. An MPDU that reaches its
-retry limit in this way completes with ``TXS_FETCH_ERROR``.
+A read error on a transmit ring holds up only the MPDU it belongs to, and the
+ring goes on with the next slot. A descriptor read answered SLVERR or DECERR
+ends the aggregate being planned before the MSDU that holds the descriptor,
+and the descriptor is read again when its queue is planned next. When a
+failed read comes before any new MSDU of a plan, the failed slot is completed
+with ``TXS_FETCH_ERROR`` as given below. A descriptor that reads correctly when
+it is read again is sent as usual.
+
+A failed descriptor that starts an MSDU, or that follows a whole MSDU, is
+completed alone with ``msdus`` 1 and ``cookie`` 0. A descriptor error can also
+split an MSDU chain, and with it an A-MSDU:
+
+* When the failed descriptor continues an MSDU whose first descriptor was
+  read, that MSDU is completed whole, in one completion with
+  ``TXS_FETCH_ERROR``, the ``cookie`` of its first descriptor and ``msdus``
+  counting its descriptors up to and including the failed one.
+* The descriptors without ``first`` that follow a failed descriptor, up to
+  and including the next one with ``last``, have lost their first descriptor.
+  They are completed together in one completion with ``TXS_FETCH_ERROR``,
+  their count in ``msdus`` and ``cookie`` 0.
+* The A-MSDU being formed ends with the MSDU before the failed one and is sent
+  with the MSDUs it already holds. No part of the failed MSDU is sent.
+
+On a session ring each of these completions takes the next SN of the session,
+which it carries in ``sn``, and that SN is passed over like a dropped MPDU. On
+a category ring it takes no SN, and ``sn`` is 0.
+
+A buffer read answered SLVERR or DECERR sends its MPDU as zero-length
+delimiters, keeping the declared length, and the MPDU counts a retry and is
+fetched again for its next transmission, as a late MPDU does. A category ring
+frame is treated the same way, and so is a category ring retry whose first
+descriptor, read again to find its station, is answered with an error. That
+frame is not sent, counts a retry and is planned again at once. An MPDU whose
+retry limit is reached by a failed read completes with ``TXS_FETCH_ERROR``, and
+one whose limit is reached by any other failure completes with
+``TXS_RETRY_LIMIT``.
 
 The receive buffer ring holds free host buffers. The host writes entries and
 the ring's producer index. Each buffer receives one MPDU, so the host sets
@@ -571,6 +600,23 @@ receive completion with ``RXS_RING_ERR``, the ring slot number in
 around it. The hardware index moves past the slot once that completion is
 taken, so you can write the entry again and return the slot with the next
 producer index.
+
+A write of the receive buffer ring's table entry restarts the ring, whether
+it disables the ring or enables it. The block discards every buffer it has
+fetched from the old ring and not yet handed to the drain, together with
+entries whose reads are still in flight, and never writes them. Discarded
+entries whose read failed get no ``RXS_RING_ERR`` completion. A buffer that
+the drain took before the write is written and completed as usual, which for
+an MPDU held for reordering can be much later. A write with ``valid`` clear
+keeps both indices readable, and the hardware index then counts exactly the
+old slots the drain took. So, to move the ring, you disable it, read its
+hardware index, take back every slot from there up to your producer index at
+once, and enable the ring at its new base, which sets both indices to zero.
+
+MPDUs that reserved a host buffer at their delimiter before the write keep
+their reservation and are written to the first buffers of the new ring. The
+block counts no free buffer, and drops new MPDUs for lack of one, until the
+new ring has covered those reservations.
 
 Transmit descriptor
 ^^^^^^^^^^^^^^^^^^^
@@ -833,12 +879,14 @@ block ack for a session whose next plan has not started      the plan is rebuilt
 block ack for a session whose plan is on air                 merged, the plan goes on unchanged
 block ack from another station or TID while one is due       ignored, the exchange takes the peer's block ack or times out
 BlockAckReq and MPDUs of one session in one PPDU             applied in the order they were received
-host buffer ring empty at a delimiter                        the MPDU is dropped, not acknowledged, and counted
+host buffer ring empty at a delimiter                        a data or management MPDU is dropped, not acknowledged, counted
+buffer ring table write with buffers fetched or in flight    those buffers are never written, reserved MPDUs use the new ring
 completion ring full                                         the block waits for the host, receive buffers run out first
 key slot write and PN take in one cycle                      the write first, the take gets the new PN and generation
 key slot write and replay check waiting                      the write first, checks wait 18 cycles while the counters clear
 key slot write while a frame of that slot is in an engine    the frame keeps the key it read at its start and reports its generation
 key slot write while a session plan of the slot waits        the plan is planned again, its staged MPDUs are never sent
+key slot write as the framer reaches a staged MPDU of it     the write first, the MPDU goes out as zero-length delimiters
 ===========================================================  =========================================================================
 
 Reset

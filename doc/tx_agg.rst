@@ -42,10 +42,19 @@ with the scoreboard and is reported one cycle after its record as
 next MSDU. While that report waits for the framer's reports to pause, a second
 such MSDU ends the plan instead.
 
-A descriptor answered with a read error ends the plan. The planner also drops
-the descriptors that follow it in the same burst, so the continuation of an
-MSDU whose first descriptor failed never goes out as an MSDU of its own. The
-plan keeps the MPDUs completed before the error.
+A descriptor answered with a read error is a fault, and so is the last
+descriptor of an orphan MSDU (descriptors without ``first`` that no MSDU opened,
+which follow a failed descriptor). The planner drops a fault when no new MPDU of
+the plan is open, the window has room and no earlier drop waits to be reported.
+It records the fault with the scoreboard like a too-long MSDU and reports it as
+``TBA_EV_ERROR`` with status ``TXS_FETCH_ERROR``, and planning goes on with the
+rest of the burst. The record of a failed descriptor that continues an MSDU
+covers that MSDU from its first descriptor and carries its cookie, and the
+record of a lone failed descriptor or of an orphan MSDU carries cookie 0. A
+session fault takes the next SN, and a ring fault takes SN 0 and spends no
+counter. Any other fault ends the plan before the MSDU that holds it, the rest
+of the burst is kept for the next plan of the queue, and the descriptor is read
+again then. The plan keeps the MPDUs completed before the fault.
 
 Descriptors read past the trim point are not lost. The planner keeps, per
 queue, the index of the first unplanned descriptor and the number already
@@ -59,8 +68,11 @@ and record. The planner then reads the frame's first descriptor again
 (``refetch`` at the record's index, one descriptor) to learn the station, and
 takes no new descriptor, so the ring's saved position is left as it was. When
 that read fails, the station is not known and the frame is not planned. The
-plan is reported empty and the frame is reported as ``TBA_EV_ERROR`` with
-status ``TXS_FETCH_ERROR``, so the scoreboard completes it.
+frame is reported as ``TBA_EV_LATE`` with status ``TXS_FETCH_ERROR``, so the
+scoreboard counts a retry and drops it with that status at its limit. The plan
+is not reported empty. Once the report is taken, the planner plans the
+category again with the same request, so the frame is tried again while
+channel access still waits for its plan.
 
 A category ring frame takes its SN from a counter of its own flow. QoS data
 counts per station and TID, and every other frame (data and management)
@@ -118,6 +130,16 @@ already started, is sent as it is. A marked plan is withdrawn from
 #. The staging blocks of every staged MPDU are returned, and an MPDU the
    builder is still fetching is returned when it is done.
 #. The plan buffer is freed.
+
+The discard is the staging eviction of the interface specification. A new
+plan's first MPDU is always the first one built, so when it lacks room the
+only staged copies of its category are those of the stale plan it replaces.
+Returning them makes room, and the evicted MPDUs come back from the scoreboard
+with their SN and recorded PN and are fetched again. Blocks go back through a
+return walk of their own (``clm_tx_build_free``), which takes chains from the
+discard and from the builder and follows the link table one block at a time.
+It runs while the builder waits for a block, because that block may be one
+that only the discard can return.
 
 The plan is then built again. The scoreboard returns the failed MPDUs in SN
 order, so the newly failed ones lead, the discarded MPDUs follow with their
@@ -192,9 +214,20 @@ being planned when the write comes is marked once it is written. The plan is
 discarded and built again, so the MPDUs staged under the old key are never
 sent.
 
+A started plan, and a category-ring plan, are not discarded. For them the
+builder reports with each staged MPDU whether it was sealed and under which
+slot generation. When the framer takes the MPDU, the plan buffers compare that
+generation with the slot's present one, read through ``agg_cry_frm_slot``. A
+changed generation, an emptied slot, or a write to the slot in that cycle or
+the one before (the slot read is registered) sends the MPDU as zero-length
+delimiters. An MPDU never on air is reported ``TBA_EV_LATE``, stays for retry
+and takes a fresh PN when it is built again. One sent before is reported
+``TBA_EV_ERROR`` with ``TXS_KEY_REPLACED``. Its blocks are queued for the
+return walk ahead of the discard.
+
 A read error on any descriptor or buffer marks the MPDU failed. The blocks of a
 failed MPDU, and of an MPDU that the framer passed while it was still being
-fetched, are returned by walking the link table.
+fetched, are handed to the return walk.
 
 Framing
 -------
@@ -221,9 +254,10 @@ length holds. After the last MPDU, EOF delimiters fill the PSDU and its last
 0 to 3 octets are zero. A non-HT PSDU is one MPDU without a delimiter.
 
 An uncorrectable staging word inverts the FCS of its MPDU. Each MPDU is
-reported on ``agg_tba_event_valid`` as ``TBA_EV_SENT``, ``TBA_EV_LATE`` or
-``TBA_EV_ERROR`` (status ``TXS_FETCH_ERROR``) with its SN, when the framer
-reaches it. Staging blocks of a sent MPDU are returned as their last word is
+reported on ``agg_tba_event_valid`` with its SN when the framer reaches it:
+``TBA_EV_SENT`` when sent, ``TBA_EV_LATE`` when late, ``TBA_EV_LATE`` with
+status ``TXS_FETCH_ERROR`` when a read of it failed, and ``TBA_EV_ERROR`` with
+status ``TXS_KEY_REPLACED`` when its key was replaced. Staging blocks of a sent MPDU are returned as their last word is
 used.
 
 Control frames are built from ``ctrl_frame_t``. BlockAckReq and block ack
@@ -306,8 +340,12 @@ with the new room. Further cases send descriptor chains with odd lengths, MPDUs
 without A-MSDU, a first MPDU alone past the TXOP, a first MSDU dropped as
 too long, retries ahead of new MPDUs,
 a late fetch, a buffer read error, a descriptor read error on the first
-descriptor of a chained MSDU, a plan rebuilt after a merge while it was written and one
+descriptor of a chained MSDU, a failed first descriptor of a plan that is
+dropped while planning goes on, a chain split inside the first MSDU of a plan,
+a plan rebuilt after a merge while it was written and one
 rebuilt after it was offered (held from the merge until it is offered again),
+an eviction case in which a 20-block pool holds the plan's first MPDU while
+the builder waits for a block of the second and a merge fails an older MPDU,
 with the scoreboard's queue short of room one cycle in four, a reset in mid-PPDU followed by
 a full case, two categories planned together, and category ring frames in VHT and
 non-HT. Further ring frames check the SN counters of two stations, two TIDs

@@ -39,6 +39,8 @@ top level              both builds through the PHY model and the host-memory
                        model, checked against the reference model
 Murphi                 the block-ack exchange and the reorder pipeline
                        (``make model``, outside CI)
+formal                 SymbiYosys proofs of ordering, release, delimiter,
+                       medium and response-time properties (``make formal``)
 =====================  ======================================================
 
 Assertions sit in checker modules in ``dv/chk`` that are bound to the design
@@ -56,7 +58,28 @@ PHY model dropped, the MSDUs queued and the faults planted. The tests
 counter of the build and compare it with the model. ``cnt_station`` covers
 the counters the others leave at zero: a block ack from another station
 ignored during an exchange, block acks received with no receive buffer free,
-and MPDUs of a known station outside any session. ``irq_coalesce`` checks each
+and MPDUs of a known station outside any session.
+
+A second group of counter tests takes its expected counts from what the PHY
+model saw on air as well as from the stimulus. A PSDU the block sends with
+``sifs_start`` clear starts a TXOP of its category, and a data PSDU or
+BlockAckReq that the peer did not answer is a response timeout, a missed
+exchange and a retry of every MPDU in it. ``cnt_responses`` replays the peer's
+PPDUs through the response table and the NAV rule: an RTS with the NAV idle,
+an RTS under a NAV set by a frame to another station, A-MPDUs with a lost MPDU,
+with every FCS bad and cut by a PHY error, a BlockAckReq, a single MPDU outside
+any session and its duplicate, and an A-MPDU that finds three of six host
+buffers. ``cnt_drops`` sends four MPDUs to a silent peer at a retry limit of 3
+and counts the TXOPs of the BlockAckReqs that follow, ``cnt_lifetime`` does the
+same with a lifetime of 300 us, ``cnt_collision`` has AC_VI and AC_BE end
+their backoff in one slot once, and ``cnt_category`` sends data and management
+frames, a no-ack and a group frame, a lost ACK and a drop on the AC_VO ring and
+checks the per-station counters of their first descriptor's station.
+``rx_replay_nonqos`` checks that protected data without QoS has its own replay
+counter, ``rx_key_old`` that session MPDUs decrypted before a key write and
+released after it complete with ``RXS_KEY_OLD``, and ``rx_ring_restart``
+rewrites the receive buffer ring entry idle and in mid-reception.
+``irq_coalesce`` checks each
 completion interrupt against the completion writes seen on the AXI B channel,
 with the count alone, the timer alone and both at once.
 
@@ -73,7 +96,10 @@ single beats of a read, which ``host_ring_err`` uses on two receive buffer
 ring entries and ``host_read_err`` on one descriptor and one buffer of a
 transmit session ring, while two categories and two sessions send. The other
 three queues must finish their batch within twice their time without errors
-plus 40,000 cycles.
+plus 40,000 cycles. ``tx_read_err_chain`` fails one descriptor inside an
+A-MSDU chain of a session ring, and one descriptor and one buffer of a category
+ring, and checks the status, cookie, descriptor count and SN of every
+completion and both consumer indices.
 
 ``key_write`` writes pairwise and group key slots through the table window in
 both builds and compares the crypto unit's key cache (valid bit, generation,
@@ -299,8 +325,8 @@ SLVERR                  one per 1,000 reads at each host model, on transmit buff
 ======================  ===================================================================
 
 The MPDU behind a corrupted delimiter is sent intact, so that its reception can
-be checked. SLVERR is given to buffer data reads only, because a descriptor
-read error halts its ring and the host model does not restart rings.
+be checked. SLVERR is given to buffer data reads only. Descriptor read errors
+are covered by ``host_read_err`` and the aggregator unit test.
 
 ``dv/loop/check_loop_soak.py`` works from the run log, which records every
 queued MSDU, every PSDU as the PHY pulled it, every planted error, and every
@@ -352,11 +378,201 @@ error soak over 5,000 MSDUs on 16 sessions        delivered once and in order or
                                                   reported dropped, resync 99%
 ================================================  ====================================  ======================
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs through Yosys's ``read_slang``
+front end, two at a time, and prints one line per proof with its engine, its
+method and depth, and its result, then a ``N passed, N failed, N known
+failures`` line. A failed or undecided proof fails the target, and so does a
+missing ``sby``, ``yosys``, ``yosys-abc``, ``yices-smt2`` or ``bitwuzla``. A proof listed as
+``formal_<proof>`` in ``dv/known_failures.txt`` is reported but does not fail
+the run. The whole run took 4 minutes 33 seconds of wall time on the shared
+8-core machine where it was run, under a load of about 30.
+
+Each proof is a checker module in ``dv/formal`` that is bound to the unit and
+keeps whatever shadow state its properties need. The proof tools take
+immediate assertions only, so each property is an immediate ``assert`` there
+and each input constraint an ``assume``. The same properties are written again
+as concurrent SVA in ``dv/chk`` and run in the unit benches under Verilator.
+The reorder engine is built with ``WINDOW`` at 8 and ``SESSIONS`` at 2, where
+its RAM wrappers are flop models. Reset is asserted in the first cycle of every
+proof and released for good after it.
+
+======================  ========  =======================  ===============  ===========================
+proof                   property  unit                     engine           method and depth
+======================  ========  =======================  ===============  ===========================
+``reorder_step``        1, 2, 3   ``clm_rx_reorder_step``  smtbmc bitwuzla  k-induction, depth 1, full
+``reorder_store``       1         ``clm_rx_reorder``       smtbmc bitwuzla  bounded, 10 cycles
+``reorder_release``     1, 2, 3   ``clm_rx_reorder``       smtbmc bitwuzla  bounded, 15 cycles
+``deagg_delimiter``     4         ``clm_rx_deagg_scan``    smtbmc yices     k-induction, depth 8, full
+``deagg_units``         4         ``clm_rx_deagg_scan``    smtbmc yices     k-induction, depth 10, full
+``medium_chan_access``  5         ``clm_chan_access``      abc pdr          pdr, unbounded, full
+``medium_cts``          5         ``clm_resp``             abc pdr          pdr, unbounded, full
+``response_bound``      6         ``clm_resp``             abc pdr          pdr, unbounded, full
+======================  ========  =======================  ===============  ===========================
+
+The properties are numbered as in the requirements:
+
+1. Every sequence number in a window is released once or reported dropped.
+2. Release follows sequence order across the 4,096 wrap.
+3. Nothing is released past a hole before the hole timeout or a BlockAckReq.
+4. The deaggregator never emits an MPDU from a failed delimiter.
+5. There is no TXSTART while the NAV or CCA is busy, except the SIFS starts
+   that the interface specification allows.
+6. Responses start within a bound.
+
+Receive reordering
+^^^^^^^^^^^^^^^^^^
+
+``reorder_step`` proves properties 1 to 3 on the event step of the engine for
+every session word and every event. It assumes that the session word it reads
+is well formed, and proves that the word it writes is well formed again, so
+the assumption holds for every word that the step itself produces. A session
+word is well formed when its head lies at most one window ahead of WinStartR
+or less than half the sequence space behind it, every held slot's SN lies below
+the window end and has its bitmap bit set when it lies inside the window, every
+done slot is held, and the window size lies between 1 and 8. The proof then
+shows that a stored MPDU only takes a free slot, that only a held and drained
+head slot is released and the head then moves on by exactly one, that the head
+never moves backward, and that the head passes an empty slot only below
+WinStartR or on a hole timeout (timeout set, not held off by a reception, age
+at least the timeout). It also shows that WinStartR moves only to a
+BlockAckReq's SN, to SN minus the window plus one for a later SN, or to the new
+head of a timeout flush, and never past a held slot.
+
+``reorder_store`` and ``reorder_release`` check the whole engine, with its
+arbiter, forwarding and slot RAM, against shadow state kept per session and
+slot. A store must find its slot free. A release must name a slot that holds an
+SN stored and drained and not yet released, and that SN. Releases must rise
+modulo 4,096, and a release that skips SNs must stay within the WinStartR that
+a BlockAckReq, a later SN or a timeout flush last wrote. These two runs are
+bounded. The first release can come 13 cycles after reset, and each further
+cycle of depth took about twice as long as the one before, so
+``reorder_release`` ends at 15 cycles. The pipeline forwards from the two
+stages ahead of the read, so every pair of events that can meet on one session
+word falls within four cycles, and the 15 cycles hold every such pattern after
+the first setup. A hole timeout needs the microsecond tick, which comes 320
+cycles after reset, so the timeout path is proved by ``reorder_step`` and
+checked in simulation only.
+
+===================================================  =============================================
+assumption                                           reason
+===================================================  =============================================
+each session is set up once, valid, with SSN 4,092,  one setup per session, SSN placed so that the
+station 0 and TID 0                                  window straddles 4,095
+requests and bitmap reads name a session of the      table and session indices of the build
+build, one bitmap read waits at a time
+offered, committed and BlockAckReq SNs lie within    keeps the solver within the time limit
+32 of SSN minus 8
+a drain result names a stored, not yet drained SN    the drain reports each stored MPDU once
+of the present setup, in the cycle after
+``ror_dma_result_ready``
+payload fields of drain results zero, no table       no property reads them
+reads
+===================================================  =============================================
+
+Deaggregator
+^^^^^^^^^^^^
+
+The ``deagg`` proofs run on the delimiter scan, where every MPDU starts. The
+checker recomputes the delimiter CRC-8 bit by bit and keeps its own count of
+the PSDU octets left and of the peer's largest MPDU. ``deagg_delimiter``
+proves that an MPDU starts only at a delimiter whose CRC-8 and signature match
+and whose length fits the peer's maximum and the rest of the PSDU, that the
+single MPDU of a non-HT PPDU starts only when its length is 1 to 11,454
+octets, and that staging and a host buffer are reserved only after such a
+start. ``deagg_units`` proves that no MPDU starts at a zero-length delimiter
+and that the scan passes on as MPDU data only the units that the MPDU's own
+delimiter length gives it, so no unit after a failed delimiter is passed on
+before a good one. The peer's largest MPDU is assumed to be 3,895, 7,991 or
+11,454 octets, the values a station table entry may hold. Helper assertions tie
+the scan's own counters to the checker's, which makes both proofs inductive.
+
+Channel access and responses
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``medium_chan_access`` proves that channel access hands the aggregator a start
+without ``sifs_start``, or an RTS or BlockAckReq, only while CCA is idle and the
+NAV is zero, and that a start with ``sifs_start`` comes only inside an exchange
+that the block opened with such a start. ``medium_cts`` proves that the
+response generator offers a CTS only while the NAV is zero. ACK and block-ack
+responses are exempt. All inputs are free in both proofs.
+
+``response_bound`` proves that the response generator hands its frame to the
+framer, or drops a CTS because the NAV was set, within 107 cycles of the
+receive-end summary. The proof assumes the latencies of its neighbours:
+
+=============================  ===========================================
+assumption                     value
+=============================  ===========================================
+air-time request taken         in the cycle it is made, because the air-time
+                               unit serves the response generator first
+air-time answer                within 40 cycles, the air-time unit's budget
+block-ack bitmap               3 to 8 cycles after the request, the reorder
+                               engine's pipeline
+framer ready                   within 64 cycles of a valid frame
+=============================  ===========================================
+
+The bound is exact. With a bound of 106 the proof fails.
+
+Planted faults
+^^^^^^^^^^^^^^
+
+Each proof was run against a copy of the RTL with one line changed, and each
+failed:
+
+======================  ======================================================  ===========================
+proof                   fault                                                   failed assertion
+======================  ======================================================  ===========================
+``reorder_step``        release of a held head slot whose drain result has      ``no_held_skipped``
+                        not come
+``reorder_step``        hole timeout taken while the age is below the timeout   ``hole_passed_legally``
+``reorder_store``       no forwarding from the compute stage to the read stage  ``store_over_free_slot``
+``reorder_release``     slot record never written by a drain result             ``release_of_stored``
+``deagg_delimiter``     delimiter CRC-8 compared with zero, not with the octet  ``start_at_good_delimiter``
+``deagg_units``         MPDU unit count rounded with 7, not 3                   ``helper_left``
+``deagg_units``         resync accepts a zero-length delimiter (the RTL before  ``start_with_length``
+                        its fix)
+``medium_chan_access``  CCA left out of the free-medium decode                  ``txop_start_idle``
+``medium_chan_access``  a start after the win flagged ``sifs_start``            ``sifs_start_in_txop``
+``medium_cts``          CTS drop tests the ACK kind                             ``cts_nav_idle``
+``response_bound``      bitmap answer taken only after the air-time answer      ``response_bound``
+======================  ======================================================  ===========================
+
+Simulation
+^^^^^^^^^^
+
+The concurrent SVA twins are bound in the unit benches. The reorder engine
+twin checks only sessions that have been set up once since reset, because a
+later setup hands the slots of the earlier one to orphan releases, which the
+proof leaves out.
+
+=======================================  =========================================  =======================
+checker                                  properties                                 bench
+=======================================  =========================================  =======================
+``clm_rx_reorder_prf_chk``               1, 2, 3 (engine, as ``reorder_store``      ``clm_rx_reorder``
+                                         and ``reorder_release``)
+``clm_rx_reorder_step_prf_chk``          1, 2, 3 (step, as ``reorder_step``)        ``clm_rx_reorder``
+``clm_rx_deagg_scan_prf_chk``            4                                          ``clm_rx_deagg``
+``clm_chan_access_prf_chk``              5 (channel access)                         ``clm_chan_access``
+``clm_chan_access_chk``                  5 (``p_start_idle``, ``p_ctrl_idle``)      ``clm_chan_access``
+``clm_resp_chk``                         5 (``a_cts_idle_nav``), 6                  ``clm_resp``
+                                         (``a_response_bound``, 640 cycles)
+=======================================  =========================================  =======================
+
+All four benches pass with the twins bound. In those runs the reorder bench
+released SNs past a moved WinStartR 2,666 times, across SN 4,095 8 times and
+after a hole flush 6 times (cover points ``c_release_skips``,
+``c_release_wraps`` and ``c_hole_flushed``). The deaggregator bench started
+249 MPDUs through the twin (``c_resync_good_start``) and the channel-access
+bench made 32 SIFS starts (``c_sifs_start``).
+
 Review cases without a test yet
 -------------------------------
 
-These cases of the design review have no top-level test. R-2 waits for the
-staging eviction, which is not built.
+These cases of the design review have no top-level test. R-2 is covered in
+the ``tx_agg`` unit bench by its eviction case.
 
 =====  ==================================================================
 case   test to add
@@ -367,6 +583,101 @@ R-2    one saturated BE session of 11,454-octet MPDUs, a block ack
 R-3    key write with SNs 0 to 9 staged and 10 to 63 planned, every MPDU
        delivered at the receiver
 =====  ==================================================================
+
+Coverage
+--------
+
+Coverage is collected from the runs of ``make test``, so CI simulates once.
+``run_one.sh`` and ``run_loop.sh`` build every bench with Verilator's
+``--coverage-line`` and ``--coverage-user``, and each test writes
+``coverage.dat`` in its own folder of the build directory.
+``dv/coverage/coverage.vlt`` turns off line and branch points in ``dv/``, so
+only the design is counted, while the cover statements of the checkers stay
+in. Set ``COVERAGE=0`` to build without the instrumentation, for example to
+time a test.
+
+``make coverage`` reads ``results.txt`` of the last ``make test`` in the same
+``BUILD_DIR``, merges the data file of every unit bench, top-level test and
+loopback test with ``verilator_coverage``, and prints lines and branches per
+folder of ``rtl/`` and in total, then every cover point with its hit count.
+Points are merged by source position over instances, builds and tests.
+
+===========  ==================================================================
+figure       what is counted
+===========  ==================================================================
+lines        each source line of ``rtl/`` spanned by a line or branch point,
+             covered when one of those points was reached
+branches     each arm of an ``if``, ``case`` or conditional operator
+cover point  each ``cover property`` in ``dv/chk``, hits summed over all tests
+===========  ==================================================================
+
+Code that no bench elaborates has no points and is not counted. The missed
+lines and branches are written to ``coverage/missed.txt`` in the build
+directory.
+
+The check fails when any of the following holds:
+
+* ``results.txt`` or the data file of a test is missing, unless that test is
+  a known failure;
+* a line of the merged data file cannot be parsed;
+* a line or branch figure, per folder or in total, is under 90%;
+* a cover point has no hit, or is not built into any bench.
+
+A miss that is written down in ``dv/known_failures.txt`` is reported as known
+and does not fail the check. Its name is ``coverage_line_<folder>``,
+``coverage_branch_<folder>``, ``coverage_line_total``,
+``coverage_branch_total`` or ``coverage_cover_<label>``. A listed miss that
+is met again is named in the report, so that you can take it out of the list.
+
+Excluded code is listed in ``dv/coverage/exclusions.tsv``, one row per
+region, with the file, the line or range and the reason. A row that matches
+no point fails the check, so the list cannot go stale.
+
+The test plan's cases are cover points in ``dv/chk/clm_lmac_cover_chk.sv``,
+which is bound to the top level and watches the units' events and a few
+internal states. The unit checkers hold a few more.
+
+===========================================  =========================================================================  ==================================
+cover point                                  case                                                                       planned in
+===========================================  =========================================================================  ==================================
+``c_rx_release_wrap``                        release steps from SN 4,032 to 4,095 into SN 0 to 63                       ``corner_sn_wrap_rx``
+``c_tx_bitmap_wrap``                         a block ack whose bitmap is set past SN 4,095                              ``corner_sn_wrap_tx``
+``c_bar_past_held``                          a BlockAckReq moves the window while slots are held                        ``corner_bar_past``
+``c_vht_eof_pad``                            EOF padding after the last MPDU of a VHT PPDU                              ``corner_eof_pad``
+``c_signature_in_payload``                   a resync candidate with a good CRC-8 and signature fails the header check  ``corner_sig_payload``
+``c_key_replaced``                           a completion with key-replaced status                                      ``crypto_key_replace``
+``c_tx_retried_ok``                          an MPDU acknowledged after a retry                                         ``corner_sn_wrap_tx``
+``c_tx_retry_limit``                         an MPDU dropped at the retry limit                                         ``tx_rts_noanswer``, ``loop_soak``
+``c_tx_fetch_error``                         a buffer read error completes an MPDU                                      ``tx_slverr``, ``loop_soak``
+``c_tx_group_sent``                          a group frame completes at its transmit end                                ``crypto_group``
+``c_tx_late_zero_delimiters``                a late MPDU sent as zero-length delimiters                                 review case DR-11
+``c_rts_sent``                               RTS above the length threshold                                             ``tx_txop_rts``
+``c_rts_fail``                               no CTS after an RTS                                                        ``tx_rts_noanswer``
+``c_bar_sent``                               BlockAckReq after a block-ack timeout                                      ``tx_lost_ba``
+``c_txop_continuation``                      a plan requested inside a TXOP                                             ``tx_retry_cont``
+``c_internal_collision``                     EDCA internal collision                                                    ``tx_collision``
+``c_response_timeout``                       CTS, ACK or block-ack timeout                                              ``tx_mgmt``
+``c_foreign_ack_ignored``                    a block ack from another station ignored                                   ``tx_foreign_ba``, ``cnt_station``
+``c_ack_sent``                               ACK started                                                                ``rx_released_dup``
+``c_block_ack_sent``                         block ack started                                                          ``crypto_rx_ccmp``
+``c_cts_withheld_nav``                       CTS withheld because the NAV is set                                        none named
+``c_rx_bad_fcs``                             MPDU with a bad FCS                                                        ``crypto_rx_ccmp``
+``c_rx_cut``                                 MPDU cut by a PHY error                                                    ``rx_errors``
+``c_rx_no_space``                            no staging space or host buffer                                            ``cnt_station``
+``c_rx_duplicate``                           duplicate or old MPDU                                                      ``rx_released_dup``
+``c_rx_refused``                             slot still held by an older SN                                             review case DR-2
+``c_rx_other_bss``                           group data of another BSS dropped                                          none named
+``c_hole_flushed``                           hole timeout moves the head                                                ``rx_hole``
+``c_stale_result``, ``c_rx_flushed``         drain result of an earlier setup                                           ``rx_session_churn``
+``c_rx_mic_fail``, ``c_rx_replay``           MIC failure, replay at release                                             ``crypto_replay_mic``
+``c_rx_key_old``                             an MPDU decrypted under an older key generation                            review case DR-1
+``c_tx_ecc_uncorrectable``                   uncorrectable transmit staging word                                        ``host_tx_ecc``
+``c_rx_ecc_uncorrectable``                   uncorrectable receive staging word                                         ``host_rx_ecc``
+``c_ecc_log_full``                           a record finds the error log full                                          ``host_scrub``
+``c_desc_read_error``                        descriptor read error                                                      ``host_read_err``
+``c_rx_ring_read_error``                     receive buffer ring read error                                             ``host_ring_err``
+``c_rx_write_error``, ``c_cpl_write_error``  receive data and completion write errors                                   ``host_write_err``
+===========================================  =========================================================================  ==================================
 
 Mutants
 -------
