@@ -109,8 +109,8 @@ or run that covers the case, and says so where that test does not exist yet.
        the one transmit bank, and the PHY underruns.
      - serious
      - Framer reads come first and banks are interleaved by word.
-     - ``clm_stage`` unit test, and the transmit-underrun assertion of the
-       framer
+     - ``clm_stage`` unit test, the transmit-underrun assertion of the
+       framer, and the top-level test ``tx_underrun_fetch``
    * - DR-11
      - Fetch starts at the grant, so a non-HT frame is late and a VHT first
        MPDU that is always late stalls the window.
@@ -118,7 +118,8 @@ or run that covers the case, and says so where that test does not exist yet.
      - Planned MPDUs are fetched before the grant into a block pool with a
        reserve per category, and a category contends only when its first MPDU,
        or the whole non-HT PSDU, is staged.
-     - ``clm_tx_agg`` unit test, late MPDU case
+     - ``clm_tx_agg`` unit test, late MPDU case, and the top-level test
+       ``tx_late_sweep``
    * - DR-12
      - The scrub writes back an old word over a newer write.
      - serious

@@ -173,46 +173,72 @@ the PHY model sends them. The checker then compares each host buffer with the
 MAC header and plaintext, and each completion with the status the interface
 specification gives.
 
-========================  ==================================================================
-test                      case
-========================  ==================================================================
-``crypto_tx_ccmp``        40 MSDUs of 40 to 1,500 octets in A-MSDUs from SN 4,090, PNs from
-                          just below a carry into PN2, the first block ack lost and SNs
-                          4,091 and 1 lost once; every MPDU opened, MSDUs in order, PNs
-                          consecutive in SN order, a retry on its first PN with Retry set
-``crypto_tx_gcmp``        the same with GCMP-256 and no HT Control field
-``crypto_rx_ccmp``        16 MPDUs from SN 4,088 with rising PNs, one lost to a bad FCS and
-                          sent again with its first PN behind 8 new ones; delivered
-                          decrypted in SN order, block-ack bitmaps checked
-``crypto_rx_gcmp``        the same with GCMP-256 under key ID 1
-``crypto_key_replace``    key ID 0 rewritten while SNs 2 and 5 wait for retry and SNs 8 to
-                          15 are staged behind a busy medium; 2 and 5 complete with
-                          ``TXS_KEY_REPLACED`` and are not sent again, 8 to 15 take new PNs
-                          in SN order and nothing goes out under the old key
-``crypto_key_switch``     the same case, rekeyed through key ID 1 and the station's
-                          ``tx_key_id``; nothing is lost and every SN keeps its first PN and
-                          key ID
-``crypto_group``          6 group frames each on AC_BE (TID 0) and AC_VO (TID 6) under one
-                          group key; PNs used once each and rising within each TID, every
-                          frame completed with ``TXS_GROUP_SENT``
-``crypto_rx_group``       group frames from the peer on TIDs 0 and 6 under one group key,
-                          with the PNs of the two TIDs interleaved and one PN repeated; only
-                          the repeat is dropped as a replay, because each group slot keeps a
-                          counter per TID
-``crypto_replay_mic``     a replayed PN, a corrupt MIC with a good FCS, an unprotected frame
-                          and a frame naming an empty key slot, each released in SN order
-                          with its status; CNT_REPLAY, CNT_MIC_FAIL and MIC_FAIL checked
-``crypto_ba_latency``     block-ack TXSTART after 64 CCMP MPDUs of 11,454 octets (7,991 in
-                          the small build), bound 640 cycles, and the 64 MPDUs delivered
-``crypto_rx_peak_gcmp``   the same with GCMP-256 at the build's peak rate; staging holds far
-                          less than the PSDU, so a full bitmap shows the drain kept up, and
-                          the time from receive end to the last completion is printed
-``crypto_tx_peak``        ``tx_peak`` with a CCMP key: no zero-length delimiter, no underrun,
-                          every MPDU opened, MSDU rate on air printed
-``crypto_tx_retry``        16 MSDUs under GCMP-256 and pairwise key ID 1, SNs 101 and 106 lost
-                          once; each SN keeps its first PN and its sealed octets when sent
-                          again, and every MSDU is acknowledged
-========================  ==================================================================
+============================  ==================================================================
+test                          case
+============================  ==================================================================
+``crypto_tx_ccmp``            40 MSDUs of 40 to 1,500 octets in A-MSDUs from SN 4,090, PNs from
+                              just below a carry into PN2, the first block ack lost and SNs
+                              4,091 and 1 lost once; every MPDU opened, MSDUs in order, PNs
+                              consecutive in SN order, a retry on its first PN with Retry set
+``crypto_tx_gcmp``            the same with GCMP-256 and no HT Control field
+``crypto_rx_ccmp``            16 MPDUs from SN 4,088 with rising PNs, one lost to a bad FCS and
+                              sent again with its first PN behind 8 new ones; delivered
+                              decrypted in SN order, block-ack bitmaps checked
+``crypto_rx_gcmp``            the same with GCMP-256 under key ID 1
+``crypto_key_replace``        key ID 0 rewritten while SNs 2 and 5 wait for retry and SNs 8 to
+                              15 are staged behind a busy medium; 2 and 5 complete with
+                              ``TXS_KEY_REPLACED`` and are not sent again, 8 to 15 take new PNs
+                              in SN order and nothing goes out under the old key
+``crypto_key_switch``         the same case, rekeyed through key ID 1 and the station's
+                              ``tx_key_id``; nothing is lost and every SN keeps its first PN and
+                              key ID
+``crypto_group``              6 group frames each on AC_BE (TID 0) and AC_VO (TID 6) under one
+                              group key; PNs used once each and rising within each TID, every
+                              frame completed with ``TXS_GROUP_SENT``
+``crypto_rx_group``           group frames from the peer on TIDs 0 and 6 under one group key,
+                              with the PNs of the two TIDs interleaved and one PN repeated; only
+                              the repeat is dropped as a replay, because each group slot keeps a
+                              counter per TID
+``crypto_replay_mic``         a replayed PN, a corrupt MIC with a good FCS, an unprotected frame
+                              and a frame naming an empty key slot, each released in SN order
+                              with its status; CNT_REPLAY, CNT_MIC_FAIL and MIC_FAIL checked
+``crypto_ba_latency``         block-ack TXSTART after 64 CCMP MPDUs of 11,454 octets (7,991 in
+                              the small build), bound 640 cycles, and the 64 MPDUs delivered
+``crypto_rx_peak_gcmp``       the same with GCMP-256 at the build's peak rate; staging holds far
+                              less than the PSDU, so a full bitmap shows the drain kept up, and
+                              the time from receive end to the last completion is printed
+``crypto_tx_peak``            ``tx_peak`` with a CCMP key: no zero-length delimiter, no underrun,
+                              every MPDU opened, MSDU rate on air printed
+``crypto_tx_retry``           16 MSDUs under GCMP-256 and pairwise key ID 1, SNs 101 and 106 lost
+                              once; each SN keeps its first PN and its sealed octets when sent
+                              again, and every MSDU is acknowledged
+``crypto_tx_peak_64``         ``crypto_tx_peak`` with 64-octet MSDUs in A-MSDUs
+``crypto_rx_peak_gcmp_64``    four A-MPDUs of 64 GCMP-256 MPDUs of 64-octet MSDUs from the
+                              peer, every MPDU acknowledged and delivered decrypted, block-ack
+                              TXSTART bound 640 cycles
+``crypto_key_on_air``         the pairwise key written while an A-MPDU of that key is on air;
+                              MPDUs not yet sent go out as zero-length delimiters, never-sent
+                              ones are delivered later under the new key with fresh PNs, and
+                              MPDUs on air before complete with ``TXS_KEY_REPLACED``
+============================  ==================================================================
+
+Transmit under host latency
+---------------------------
+
+=======================  ==================================================================
+test                     case
+=======================  ==================================================================
+``tx_underrun_fetch``    several categories and sessions staging at once at a host latency
+                         of 1,024 to 1,280 cycles while the PHY model pulls transmit data
+                         in bursts of one symbol at the build's rate; an assertion fails
+                         the test if transmit data is not valid while the PHY is ready
+                         between TXSTART and the last beat of the PSDU (DR-10)
+``tx_late_sweep``        host latency stepped from 8 cycles to 20 µs with category-ring
+                         and session traffic; the PSDU length matches the TXVECTOR and
+                         the delimiters, late MPDUs go out as zero-length delimiters and
+                         are retried, every MSDU is delivered once or dropped at its retry
+                         limit, and a cycle watchdog ends an endless late loop (DR-11)
+=======================  ==================================================================
 
 Corner cases
 ------------
@@ -587,18 +613,17 @@ R-3    key write with SNs 0 to 9 staged and 10 to 63 planned, every MPDU
 Coverage
 --------
 
-Coverage is collected from the runs of ``make test``, so CI simulates once.
-``run_one.sh`` and ``run_loop.sh`` build every bench with Verilator's
-``--coverage-line`` and ``--coverage-user``, and each test writes
-``coverage.dat`` in its own folder of the build directory.
+``make coverage`` runs every test again with instrumented builds, in
+``coverage/`` of the build directory. With ``COVERAGE=1``, ``run_one.sh`` and
+``run_loop.sh`` build each bench with Verilator's ``--coverage-line`` and
+``--coverage-user``, and each test writes ``coverage.dat`` in its own folder.
+``make test`` builds without the instrumentation, to keep CI short.
 ``dv/coverage/coverage.vlt`` turns off line and branch points in ``dv/``, so
 only the design is counted, while the cover statements of the checkers stay
-in. Set ``COVERAGE=0`` to build without the instrumentation, for example to
-time a test.
+in.
 
-``make coverage`` reads ``results.txt`` of the last ``make test`` in the same
-``BUILD_DIR``, merges the data file of every unit bench, top-level test and
-loopback test with ``verilator_coverage``, and prints lines and branches per
+It then reads ``results.txt`` of that run, merges the data file of every
+unit bench, top-level test and loopback test with ``verilator_coverage``, and prints lines and branches per
 folder of ``rtl/`` and in total, then every cover point with its hit count.
 Points are merged by source position over instances, builds and tests.
 

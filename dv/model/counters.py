@@ -110,17 +110,24 @@ def predict_rx(out_dir, counters, station, mac, ssn, tid):
     return counters
 
 
+# Long retry limit at reset (RETRY_LIMIT bits 15:8)
+LONG_RETRY_LIMIT = 4
+
+
 def predict_tx(counters, station, batches):
     """Transmit counters of a run made of batches. Each batch is a dict with
     the MSDU lengths sent in one A-MPDU ("lengths"), the index of an MSDU
-    whose buffer read fails ("fetch_error"), the number of responses the PHY
+    whose buffer reads all fail ("fetch_error"), the number of responses the PHY
     model lost for it ("lost"), and MSDUs sent with a bad FCS once ("bad")."""
     for batch in batches:
         tid = batch["tid"]
         for index, length in enumerate(batch["lengths"]):
             if index == batch.get("fetch_error"):
+                # Every transmission reads the buffer again, fails and counts a retry,
+                # until the long retry limit drops the MPDU
                 counters.station(station, "TX_DROPS")
-                counters.add("CNT_DMA_ERR")
+                counters.station(station, "TX_RETRIES", LONG_RETRY_LIMIT)
+                counters.add("CNT_DMA_ERR", LONG_RETRY_LIMIT)
                 continue
             counters.station(station, "TX_MPDUS")
             counters.station(station, "TX_OCTETS", QOS_HEADER_LEN + length + FCS_LEN)

@@ -22,6 +22,12 @@ BATCH_FAULTS = {
 NOT_DRIVEN = {"CNT_DROP"}
 UNCHECKED = NOT_DRIVEN | {cm.ac_key("TXOP_WON", ac) for ac in range(4)}
 
+# The retries of the MPDU whose buffer reads fail go out as zero-length
+# delimiters, alone or beside other MPDUs, so the responses they miss are not
+# fixed by the stimulus either
+UNCHECKED_B = UNCHECKED | {cm.ac_key("RESP_TIMEOUT", ac) for ac in range(4)} | \
+    {cm.station_key(1, "BA_MISSED")}
+
 
 def batches(out_dir, names):
     out = []
@@ -48,7 +54,7 @@ def main(out_dir):
     model.add("CNT_RETRY", model.values.get(cm.station_key(1, "TX_RETRIES"), 0))
     want = model.values
     got = cm.read_dump(os.path.join(out_dir, "counters.txt"))
-    names = set(got) - UNCHECKED
+    names = set(got) - UNCHECKED_B
     errors += [f"after batch b: {e}" for e in cm.compare(got, want, names)]
 
     # After the ECC error: the uncorrectable word and the MPDUs, whose retry

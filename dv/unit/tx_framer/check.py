@@ -16,6 +16,7 @@ STATE_LATE = 1
 EV_SENT = 1
 EV_LATE = 2
 EV_ERROR = 4
+TXS_FETCH_ERROR = 3
 SIGNATURE = 0x4E
 CTRL_KIND_CODES = {"ack": 0, "cts": 1, "ba": 2, "rts": 3, "bar": 4}
 CTRL_LENGTHS = {"ack": 14, "cts": 14, "rts": 20, "bar": 24, "ba": 32}
@@ -152,9 +153,12 @@ def main():
             want, bad_fcs = expected_plan(case)
             want_fmt = case["fmt"]
             for m in case["mpdus"]:
+                # A failed buffer read is retried as a late MPDU that keeps its status
                 kind = {0: EV_SENT, 1: EV_LATE, 2: EV_ERROR}[m["state"]]
-                expected_events.append((kind, m["sn"], m["status"] if kind == EV_ERROR else 0,
-                                        case["session"]))
+                if kind == EV_ERROR and m["status"] == TXS_FETCH_ERROR:
+                    kind = EV_LATE
+                status = m["status"] if m["state"] == 2 else 0
+                expected_events.append((kind, m["sn"], status, case["session"]))
                 expected_frees.extend(m["blocks"])
         else:
             want, bad_fcs = expected_ctrl(case), []

@@ -54,28 +54,30 @@ the drain of `clm_dma` and the host data writes.
 The test command, which CI runs, is
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make test` builds
 and runs every unit, model, top-level and two-block loopback test and ends with
 one `N passed, N failed, N known failures` line, and `make elab` has Yosys read
-both builds and check for latches, loops and driver faults. `make mutants`
-applies each planted fault of `dv/mutants/mutants.tsv` to a copy of the tree
-and runs its test. `make model` runs the Murphi models (outside CI, needs
-`rumur`), and `make synth` synthesizes the large build with the OpenROAD flow
-on ASAP7, times the netlist after a coarse placement and buffering, and prints
-a table per unit. `make soak` runs the two-block soak at 2,500 MSDUs each way,
-outside CI. `make test-one T=<name>` runs one test.
+both builds and check for latches, loops and driver faults. `make formal` runs
+the eight SymbiYosys proofs of the six required properties and prints one line
+per proof with its engine, method and depth. `make mutants` applies each
+planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its
+test. `make test-one T=<name>` runs one test.
 
-In the last run here, on 8 cores shared with a synthesis run, `make test` ran
-29 unit benches, 7 model tests, 131 top-level runs on the two top builds and
-the two loopback runs (165 passed, 6 known failures), and the whole `.ci/run`
-on a clean clone with an empty HOME took about 32 minutes. The longest runs are
-the two-block soak, the example-1 goodput run and the channel-access bench.
+Outside CI, `make coverage` runs every test again with Verilator coverage and
+checks lines, branches and the test plan's cover points against 90%,
+`make model` runs the Murphi models (needs `rumur`), `make synth` synthesizes
+the large build with the OpenROAD flow on ASAP7, times the netlist after a
+coarse placement and buffering and prints a table per unit, `make pnr` places
+and routes units of the small build one at a time from the same config and
+SDC (`PNR_UNITS` names them), and `make soak` runs the two-block soak at 2,500
+MSDUs each way.
 
-The flow needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
-scapy and cryptography, and tshark. `.ci/run` installs the packages.
+The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
+with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
+`.ci/run` installs the packages.
 
 ## Features
 
@@ -87,8 +89,10 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
   window limits, plan rebuild after a merge that failed an MPDU (offered plans
   included, with a TXOP continuation waiting for the merge), A-MSDU builder
   with CCMP-128 and GCMP-256 protection in line (PN taken at first build and
-  kept by retries, plans of a rewritten key slot discarded and rebuilt), and a
-  framer with VHT delimiters, CRC-8, CRC-32 at 64 bits a cycle,
+  kept by retries, plans of a rewritten key slot discarded and rebuilt, and a
+  staged MPDU whose key slot was written since it was sealed sent as
+  zero-length delimiters), staging returns that run beside the builder with
+  the copies of a stale plan evicted, and a framer with VHT delimiters, CRC-8, CRC-32 at 64 bits a cycle,
   padding, EOF padding, zero-length delimiters for late MPDUs and the
   control-frame port with responses first.
 - Receive deaggregator: delimiter scan with resynchronization on every
@@ -103,7 +107,10 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
   read, compute and write pipeline with forwarding, modulo-4,096 windows of 64,
   retries, retry limit and a lifetime sweep, RTS failures charged to the plan,
   BlockAckReq, hole timeout held during a reception, setup count on drain
-  results, in-order release.
+  results, in-order release. Reorder slot records keep the rate, RSSI and TSF
+  of each MPDU until its completion, and the drain is held back rather than
+  lose a result. The reorder engine takes window and session parameters, so
+  the proofs run it at window 8 and two sessions.
 - Channel access: EDCA for four categories with internal collisions, EIFS,
   starts on slot boundaries, TXOP continuation, RTS/CTS, response timeouts with
   CW doubling, block acks matched by station and TID, 64-bit TSF and deficit
@@ -119,8 +126,12 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
   drain).
 - Host DMA: AXI4 manager with one ID per client, at most 32 reads, reads issued
   only with landing space reserved, descriptor bursts of eight, completion
-  rings with phase bits, a completion ring halted by a write error, receive
-  buffer ring read errors completed per slot, an exact
+  rings with phase bits, a completion ring halted by a write error, descriptor
+  read errors completed per slot without halting the ring (A-MSDU chains split
+  by the error completed as the specification gives), buffer read errors sent
+  as zero-length delimiters and retried to the limit, receive buffer ring read
+  errors completed per slot, a buffer ring restart that discards fetched
+  buffers, an exact
   transmit consumer index for completions out of ring order, receive buffer
   ring and drain.
 - Staging: transmit block pool and receive circular buffer on ASAP7 SRAM
@@ -143,6 +154,10 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
 | air-time result latency | 40 cycles | 17 cycles, fixed | `make test` (`clm_airtime`) |
 | block-ack TXSTART after receive end, 64 MPDUs of 11,454 octets (7,991 in the small build) | 640 cycles with CCMP on | 39 cycles in both builds with CCMP on, every MPDU delivered decrypted; 39 with GCMP-256 and without protection | `make test` (`top_*_crypto_ba_latency`, `top_*_crypto_rx_peak_gcmp`, `top_*_ba_latency`) |
 | transmit at the peak PHY rate, 1,500-octet MSDUs in A-MSDUs | 3,466.7 and 866.7 Mb/s PHY rate sustained | no zero-length delimiter and no underrun in 3 PPDUs, unprotected and with CCMP-128; MSDU rate on air 2,688.0 Mb/s (large) and 787.9 Mb/s (small) in both | `make test` (`top_*_tx_peak`, `top_*_crypto_tx_peak`) |
+| transmit at the peak PHY rate with CCMP-128, 64-octet MSDUs in A-MSDUs | 3,466.7 and 866.7 Mb/s PHY rate sustained | no zero-length delimiter and no underrun in 3 PPDUs in both builds; MSDU rate on air 493.5 Mb/s (large) and 334.4 Mb/s (small) | `make test` (`top_*_crypto_tx_peak_64`) |
+| receive at the peak PHY rate with GCMP-256, 64-octet MSDUs | every MPDU stored and delivered | four A-MPDUs of 64 MPDUs, all 256 acknowledged and delivered decrypted in both builds, block-ack TXSTART 39 cycles | `make test` (`top_*_crypto_rx_peak_gcmp_64`) |
+| transmit data never runs dry inside a PPDU while the PHY pulls symbol bursts during heavy fetch (DR-10) | no underrun | 20 PSDUs, 104 MSDUs, 0 underruns and 0 zero-length delimiters at a host latency of 1,024 to 1,280 cycles, in both builds | `make test` (`top_*_tx_underrun_fetch`) |
+| host latency swept to 20 µs (DR-11) | late MPDUs sent as zero-length delimiters keeping the PSDU length, retried, no endless late loop | 170 MSDUs delivered once in both builds; at 5,760 to 6,400 cycles 4 late subframes (large) and 5 (small), 21 and 25 MSDUs retried, none dropped | `make test` (`top_*_tx_late_sweep`) |
 | receive at the peak PHY rate with GCMP-256 | every MPDU stored and delivered | 64 MPDUs of the largest size delivered decrypted, the last completion 15,359 cycles after receive end | `make test` (`top_*_crypto_rx_peak_gcmp`) |
 | crypto engine throughput per direction, 1,500- and 64-octet MSDUs | 433 MB/s (large), 108 MB/s (small) | CCMP-128 985.6 and 553.5 MB/s, GCMP-256 721.8 and 538.9 MB/s, unit bench only | `make test` (`clm_crypto`) |
 | host read latency at peak rate, 64-octet MSDUs | stated | 1,280 cycles (4 µs), 55 to 58 cycles per MSDU against 59 needed | `make test` (`clm_dma`) |
@@ -150,10 +165,12 @@ scapy and cryptography, and tshark. `.ci/run` installs the packages.
 | saturated AC_BE goodput, worked example 1, 32 PPDUs | within 1% of S_max at the measured mean backoff (896.73 Mb/s at 7.5) | 744.93 Mb/s at a mean backoff of 22.65 slots over 31 gaps, 0.00% from S_max, every TXOP start on the slot grid | `make test` (`top_large_goodput_ex1`) |
 | two-block error soak, 16 sessions, both directions at once, 5% bad FCS, 1% bad delimiters, 2% lost block acks, 1 SLVERR per 1,000 reads | 5,000 MSDUs, each delivered once and in order or reported dropped | 500 MSDUs (250 each way): 481 delivered once and in order, 19 reported dropped (18 retry limit, 1 fetch error), no duplicate, no corrupted octet, none unaccounted | `make test` (`loop_soak`) |
 | resynchronization after a corrupted delimiter | 99% | 7 of 7 (100%) in `loop_soak`, with one further case not counted because the next MPDU was not heard, and 61 of 61 in two one-way soaks of 2,500 MSDUs on an earlier tree | `make test` (`loop_soak`) |
-| Murphi block-ack exchange | no error | 3,609,063 states, 23 s, no error | `make model` |
-| Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 70 s, no error | `make model` |
+| Murphi block-ack exchange | no error | 3,609,063 states, 22 s, no error | `make model` |
+| Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 255 s on a loaded machine (70 s unloaded before), no error | `make model` |
+| SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 107 cycles of the air-time and bitmap answers | `make formal` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, in the last `.ci/run` | `make mutants` |
 | synthesis, large build | 320 MHz on ASAP7 | 856,888 cells, 106,680 flops, 789 macros, 417,023 µm²; at the slow corner after a coarse placement and buffering every path meets 3.125 ns, worst slack +40 ps in the transmit scoreboard's merge stage (table below); the placed flow has not been run | `make synth` |
+| layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 
 Figures per unit from `make synth` (large build, slow corner, timed after a coarse
 initial placement and buffering, not after the placed flow):
@@ -181,13 +198,12 @@ weakness, with its reason.
 
 | item | reason |
 |---|---|
-| Top-level tests `host_read_err` fail in both builds (known failures) | a descriptor read error still halts its transmit ring, and a buffer read error completes the MPDU at once with `TXS_FETCH_ERROR` instead of sending zero-length delimiters and retrying it to the limit, as the specification requires; the planner cannot yet skip a failed descriptor slot |
-| A category-ring retry whose descriptor refetch fails is completed with `TXS_FETCH_ERROR` at once | no retry to the limit, as for the other refetch errors above |
-| Top-level tests `cnt_station` fail in both builds (known failures) | CNT_NO_BUFFER counts received ACKs and block acks while no receive buffer is free, because the deaggregator raises the event at the delimiter, before the frame type is known; control frames use no buffer by the specification |
+| Top-level test `host_read_err` fails in the large build (known failure) | AC_BE, whose ring has no read errors, does not finish within the test's wait (1.12 million cycles for its clean batch, because a category ring sends one frame at a time), while the ring with the errors completes every slot; the test passes in the small build |
+| A category-ring retry whose descriptor refetch fails is not tested at the top level | only the aggregator unit case `ring_retry_lost` covers it |
 | A category ring sends one frame at a time | the transmit scoreboard keeps one MPDU per category ring, so the ring's next descriptor is fetched only after the previous completion is written, and frames behind one doorbell do not share a TXOP |
-| Top-level tests `crypto_tx_ccmp` and `crypto_tx_gcmp` fail in the small build (known failures) | after a lost block ack and a lost SN 4091 the BlockAckReq is answered, but SN 4091 is never retried and transmit stops at 12 of 40 MSDUs; suspected, not shown: four MPDUs of 3,895 octets fill the 16 KB pool and the builder waits for a block held by a plan the merge made stale, whose discard frees blocks only through the idle builder |
-| Staging eviction for a retry that finds no room (review case R-2) is not built | a category holds staging only for its current plan |
-| A PPDU already started when its key is written, and a category-ring frame staged before the write, go out under the old key | the key write discards waiting session plans only; the peer fails their MIC and the retry completes with `TXS_KEY_REPLACED` |
+| Top-level test `tx_retry_cont` fails in the large build (known failure, a regression of this landing) | the retry leads a new TXOP instead of continuing the first one; likely cause, not shown: a discard now ends only once the builder has left the category, and in the large build the builder can still be building the stale plan when the 576-cycle continuation wait ends. Every MPDU is still delivered once |
+| Staging eviction frees every staged copy of the stale plan, not only until the first MPDU fits | a rebuilt plan keeps no staged copies, so the evicted MPDUs are fetched from the host again |
+| Top-level test `crypto_key_on_air` fails in both builds (known failure) | the key write under a running PPDU is built (a staged MPDU whose slot generation changed goes out as zero-length delimiters), but in the test the whole first A-MPDU goes out as zero-length delimiters, SNs 0 to 7 complete `TXS_KEY_REPLACED` and SNs 8 to 15 are never sent; not investigated |
 | An MPDU whose key slot became invalid or changed cipher since planning is completed with `TXS_KEY_REPLACED` even if it never went on air, and a key write in the same cycle as the builder's slot check can do the same to a never-sent MPDU | its planned length no longer holds; the same-cycle case was found by reasoning |
 | The builder's PN write into the scoreboard record is not checked against reuse of the record by SN + 64 | found by reasoning, no test |
 | Key tables are write-only and no register shows a slot's generation | `top_*_key_write` reads the key cache by hierarchical reference |
@@ -198,9 +214,9 @@ weakness, with its reason.
 | An unprotected MPDU waits in the drain until the engine has returned every earlier protected MPDU | host writes stay in order; the peak-rate tests pass with this |
 | `RXS_UNPROTECTED` checks unicast data only | an unprotected group data frame is not checked against the group keys |
 | The deaggregator bench does not check the parsed security fields | only the top-level crypto tests cover them |
-| The testbench's own address goes on air as 01:11:00:00:00:02, which has the group bit set | the design takes the pairwise key for any frame to its own address, so the receive crypto tests pass; a real own address never has that bit |
-| Not tested at the top level: a PPDU already started at a key write, SPP A-MSDU, four-address frames, protected data without QoS (the TID 15 replay counter), and `RXS_KEY_OLD` | no test written |
-| Receive completions of session MPDUs carry rate, RSSI and TSF as 0 | carrying them needs 54 more bits in each reorder slot record, a RAM of sessions x 64 entries (about 885 kbit in the large build); MPDUs outside sessions carry them |
+| Other testbench station addresses have the group bit set on air (the second round-robin peer 03:11:00:00:00:02, the foreign station of `tx_foreign_ba` and the station of `cnt_station`) | only the own address was changed to a unicast one |
+| Not tested at the top level: SPP A-MSDU, four-address frames and a category-ring frame staged before a key write | no test written |
+| The receive slot-record RAM is 54 bits wider per record (about 108,000 µm² instead of 72,000 µm² in the large build, from the RAM wrapper's tiling table) | rate, RSSI and TSF are kept per slot until release, because an MPDU can wait in its slot without a time limit when the hole timeout is 0; not yet measured by `make synth` |
 | A TXOP continuation carries a rebuilt plan only if it is staged within 576 cycles of the block ack's receive end | discard, replanning and refetch took 541 cycles in `top_large_tx_retry_cont`; with a slower host the TXOP ends and the retry leads the next one |
 | The merge wait that holds a plan after its PPDU ends at the session's first merge | a lifetime-sweep merge landing before the block ack ends it early (found by reasoning) |
 | An MPDU charged as late or by an RTS failure before it ever went on air is sent with Retry set | the session word marks only MPDUs of discarded plans as never on air |
@@ -210,23 +226,36 @@ weakness, with its reason.
 | An RTS that opens a TXOP starts 25 cycles after the slot boundary | the control-frame path from the win to the PHY; the PHY model allows 32, and a plan rebuilt at the win waits for its own Duration |
 | A queue whose ring and planner are empty costs one planner request before it leaves its deficit round-robin list | only the planner's empty report drops a queue, because descriptors the planner holds are not visible as ring work |
 | Example-1 goodput runs at a mean backoff of 22.65 slots against 7.5 | the goodput is within 0.00% of S_max at the measured backoff; the extra slots are likely contention waiting for the next 76 KB plan to be staged, not investigated |
-| Transmit frames from the category rings are not counted per station | the completion request carries no station and the scoreboard record holds none |
-| Counters not checked against the model with a non-zero count: CNT_DROP, CNT_COLLISION, CNT_CTS_SENT, CNT_CTS_NAV, CNT_BA_SENT and CNT_TXOP_WON when a BlockAckReq follows | no test produces and checks those counts yet; CNT_REPLAY and CNT_MIC_FAIL are checked at one each by `crypto_replay_mic` |
+| Top-level tests `cnt_category` fail in both builds (known failures): transmit frames from the category rings are not counted per station | the counters take a station from the completion request, and the rule is in the register guide, but the planner and scoreboard do not fill it yet |
+| CNT_DROP of session MPDUs has no passing non-zero top-level check, and ECC_COUNTS and ECC_LOST are checked against fixed values in `host_scrub`, not against the counter model | `cnt_drops` expects retry-limit drops from a silent peer, which never come (line below) |
 | Rewriting a transmit session entry while completions of its earlier use are in flight counts them for the new station | the session-to-station map changes when the window command starts |
 | The receive counter queue can overflow (assertion `a_rx_kept`) if receive completions change station every cycle beside transmit completions | the pipeline takes one update a cycle and merges only same-station events; no unit produces this pattern |
-| A receive buffer ring entry write does not flush buffers already fetched | those buffers are still used after the ring restarts (found by reasoning) |
-| A fifth drain result of an earlier session setup that finds four waiting gets no completion, so its host buffer is lost | drain results cannot be held back and that queue holds four; `rx_session_churn` sets sessions up again only after the drains finish, so no test reaches it |
-| Completions of MPDUs of an earlier setup carry the station and TID of the current session entry | the drain result carries no station or TID |
+| An MPDU cut by receive end before any of its octets is scanned counts in CNT_NO_BUFFER by the frame type of the MPDU before it | it reaches the header parse without a first word (found by reasoning, no test) |
+| A slow completion ring stalls the receive drain while flushed completions of an earlier setup wait | the drain holds back the next session MPDU so that no drain result is ever lost |
+| Completions of MPDUs of an earlier setup that are released ahead of the new setup carry the new entry's station and TID | the slot record keeps neither, and 11 more bits per record (180 kbit in the large build) were not spent |
 | The first MPDU of a VHT PPDU longer than its peer's maximum holds staging space and a host buffer until its FCS | its station is known only after the TA match, so it is dropped at the FCS |
 | Receive staging holds at most 64 MPDUs from delimiter to drain | entry headers are kept in a 64-entry flop queue so a bad header word loses no entry |
 | Table writes to the deaggregator wait for the end of a PPDU (up to 5,484 µs), and station-table reads wait while the planner builds a plan | tables are written and read between uses |
 | A planted fault that drops `!hold_replaced` from `life_expire_valid` (`clm_tba_life`) passes the scoreboard bench | the term looks redundant because a new record always issues after an expire offered in its own cycle (found by reasoning, not proved) |
 | That the framer's events never overflow the two places kept free in the scoreboard's event queue is asserted (`p_agg_room`), not proved | the bound relies on the framer sending at most one event per subframe |
-| The Murphi models were not run again after this landing's changes to the scoreboard pipeline (window move in the write stage, flush rule) and the reorder engine (MPDUs of an earlier setup released first) | `make model` was not run; the scoreboard bench and the reorder benches cover the changes |
+| The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back | they were run again unchanged on the tree before this landing and pass; the scoreboard and reorder unit benches cover these changes |
 | The Murphi reorder pipeline model leaves out the register stage added for timing | with it the model did not finish in five minutes here; the reorder unit test covers forwarding through the stage |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are 35% of the crypto unit's area | a tower-field S-box would be smaller but deeper |
-| Files over the 600-line guideline: `clm_tx_ba.sv` (906 lines), `clm_chan_access.sv` (881), `clm_tx_build.sv` (781), `clm_tx_plan.sv` (695), `clm_rx_reorder.sv` (692), `clm_regs.sv` (687), `clm_tx_agg.sv` (657), `clm_dma_rx_drain.sv` (650), `clm_regs_count.sv` (638) | not split yet |
-| Coverage, SymbiYosys proofs and layout are not run and have no make targets yet, although every unit now runs at the top level | not built this landing; the reorder unit has no window-size parameter for proofs at window 8, and the six properties exist as Verilator SVA only |
+| Files over the 600-line guideline: `clm_tx_ba.sv` (906 lines), `clm_chan_access.sv` (881), `clm_tx_build.sv` (769), `clm_tx_plan.sv` (724), `clm_tx_plan_store.sv` (724), `clm_regs.sv` (687), `clm_rx_reorder.sv` (685, 564 of logic), `clm_tx_agg.sv` (667), `clm_regs_count.sv` (648), `clm_dma.sv` (615), `clm_dma_rx_drain.sv` (603) | not split yet; the package and the top are long by nature |
+| Coverage is not measured and not in CI | `make coverage` and its check are built, but an instrumented top build did not finish within 40 minutes on the shared machine here, so no figure exists yet and the 90% line and branch target and the test plan's cover points are unchecked |
 | The two-block soak in CI carries 500 MSDUs (250 each way), not the requirements' 5,000 | two full blocks simulate at about 5,000 cycles a second here, so 5,000 MSDUs take over an hour; `make soak` runs 2,500 each way outside CI and was not run to its end here |
-| `.ci/run` takes about 32 minutes on 8 cores, over the ten-minute aim | the two-block soak, the example-1 goodput run and the channel-access bench with its mutants dominate |
-| 320 MHz is met only at synthesis with a coarse placement (worst slack +40 ps, `make synth`); the placed and routed flow has not been run, and no `make pnr` target exists yet | the two earlier attempts missed it (best -294 ps in the transmit scoreboard's merge stage), and the merge stage was then pipelined; slack after routing and clock-tree insertion is not known |
+| `.ci/run` takes about 45 minutes on 8 cores, over the half-hour aim | the two-block soak, the goodput runs and the channel-access bench with its mutants dominate |
+| 320 MHz is met at synthesis with a coarse placement (worst slack +40 ps on the tree before this landing, `make synth`), and after layout only for `clm_resp` | `make synth` was not run on this landing's tree; the layout of `clm_airtime` was stopped in detailed routing when the shared machine ran out of memory, and the other units, several of them over 40,000 cells, have no reduced-size layout yet, so no placed-and-routed figure exists for them |
+| Transmit MPDU lifetime is never applied, and top-level tests `cnt_lifetime` fail in both builds (known failures) | the planner records every MPDU with `no_expiry` set and no expiry time, so the lifetime sweep never drops one; the specification does not yet say when a lifetime starts |
+| Top-level tests `cnt_drops` fail in both builds (known failures) | the test expects retry-limit drops from a silent peer, but an unanswered BlockAckReq is only sent again, so the MPDUs are never retried; the test must make the peer drop the SNs instead |
+| A session MPDU sent to a peer that never answers is never dropped | the BlockAckReq is sent again every BAR_TIMEOUT and the data is not retried, so neither the retry limit nor the lifetime ends it |
+| `cnt_tx` does not compare response timeouts and missed block acks after its buffer read errors | the retries of the MPDU whose reads fail go out as zero-length delimiters alone or beside other MPDUs, which the stimulus does not fix |
+| The completion's `retries` field is given as transmissions less one, but an MPDU dropped at its limit reports its failures | `cnt_category` and `tx_rts_noanswer` see retries equal to the failures counted; the specification must say which |
+| A category-ring drop (too long, or a failed descriptor) followed by a frame in the same plan relies on the drop's report reaching the scoreboard before the frame's record | found by reasoning; when completion room is short the new record is served first and is ignored |
+| After a key write under a started PPDU, the MPDUs it sends empty take fresh PNs only in a later plan, after later SNs of that PPDU took theirs, so the receiver's in-order replay check can drop those later SNs (review case R-3) | found by reasoning, no test |
+| A plain MPDU staged under a plan whose slot was invalid when planned goes out plain if a key is written before its turn | only sealed MPDUs carry a generation to compare; found by reasoning |
+| `tx_late_sweep` counts late subframes but cannot name their SNs | consecutive late MPDUs run together as one stretch of zero-length delimiters, so retries are checked by the end result only (every MSDU once, or dropped at its retry limit) |
+| The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it | the first release comes at cycle 13 and each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step only |
+| The hole-timeout flush is proved on the reorder step only, and the reorder proofs assume one setup per session | the microsecond tick comes 320 cycles after reset, past every bounded run; releases left over from an earlier setup are covered by `rx_session_churn` in simulation only |
+| `clm_resp` drops a bitmap answer that arrives while it is still waiting for its air-time request to be taken | safe only because the air-time unit takes the response's request at once and the reorder engine answers 3 or more cycles later; `response_bound` assumes both |
+| Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof |
