@@ -178,7 +178,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 255 s on a loaded machine (70 s unloaded before), no error | `make model` |
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 107 cycles of the air-time and bitmap answers | `make formal` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, on a clean clone of the final tree | `make mutants` |
-| synthesis, large build | 320 MHz on ASAP7 | 856,888 cells, 106,680 flops, 789 macros, 417,023 µm²; at the slow corner after a coarse placement and buffering every path meets 3.125 ns, worst slack +40 ps in the transmit scoreboard's merge stage (table below); the placed flow has not been run | `make synth` |
+| synthesis, large build | 320 MHz on ASAP7 | 856,888 cells, 106,680 flops, 789 macros, 417,023 µm²; at the slow corner after a coarse placement and buffering every path meets 3.125 ns, worst slack +40 ps in the transmit scoreboard's merge stage (table below), on an earlier tree before the reorder slot records grew | `make synth` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 
 Figures per unit from `make synth` (large build, slow corner, timed after a coarse
@@ -210,7 +210,7 @@ weakness, with its reason.
 | Top-level test `host_read_err` fails in the large build (known failure) | AC_BE, whose ring has no read errors, does not finish within the test's wait (1.12 million cycles for its clean batch, because a category ring sends one frame at a time), while the ring with the errors completes every slot; the test passes in the small build |
 | A category-ring retry whose descriptor refetch fails is not tested at the top level | only the aggregator unit case `ring_retry_lost` covers it |
 | A category ring sends one frame at a time | the transmit scoreboard keeps one MPDU per category ring, so the ring's next descriptor is fetched only after the previous completion is written, and frames behind one doorbell do not share a TXOP |
-| Top-level test `tx_retry_cont` fails in the large build (known failure, a regression of this landing) | the retry leads a new TXOP instead of continuing the first one; likely cause, not shown: a discard now ends only once the builder has left the category, and in the large build the builder can still be building the stale plan when the 576-cycle continuation wait ends. Every MPDU is still delivered once |
+| Top-level test `tx_retry_cont` fails in the large build (known failure, a regression: it passed before the staging return walk) | the retry leads a new TXOP instead of continuing the first one; likely cause, not shown: a discard now ends only once the builder has left the category, and in the large build the builder can still be building the stale plan when the 576-cycle continuation wait ends. Every MPDU is still delivered once |
 | Staging eviction frees every staged copy of the stale plan, not only until the first MPDU fits | a rebuilt plan keeps no staged copies, so the evicted MPDUs are fetched from the host again |
 | Top-level test `crypto_key_on_air` fails in both builds (known failure): a key written under a running PPDU loses MPDUs and stalls the session | the MPDUs not yet sent do go out as zero-length delimiters keeping the PSDU length, but those never on air (SNs 4 to 7 in the test) complete `TXS_KEY_REPLACED` instead of being sent again with fresh PNs, and the later SNs 11 to 15 are never sent; cause not found |
 | An MPDU whose key slot became invalid or changed cipher since planning is completed with `TXS_KEY_REPLACED` even if it never went on air, and a key write in the same cycle as the builder's slot check can do the same to a never-sent MPDU | its planned length no longer holds; the same-cycle case was found by reasoning |
@@ -247,14 +247,14 @@ weakness, with its reason.
 | Table writes to the deaggregator wait for the end of a PPDU (up to 5,484 µs), and station-table reads wait while the planner builds a plan | tables are written and read between uses |
 | A planted fault that drops `!hold_replaced` from `life_expire_valid` (`clm_tba_life`) passes the scoreboard bench | the term looks redundant because a new record always issues after an expire offered in its own cycle (found by reasoning, not proved) |
 | That the framer's events never overflow the two places kept free in the scoreboard's event queue is asserted (`p_agg_room`), not proved | the bound relies on the framer sending at most one event per subframe |
-| The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back | they were run again unchanged on the tree before this landing and pass; the scoreboard and reorder unit benches cover these changes |
+| The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back | they were run again unchanged on the tree before the reorder changes above and pass; the scoreboard and reorder unit benches cover these changes |
 | The Murphi reorder pipeline model leaves out the register stage added for timing | with it the model did not finish in five minutes here; the reorder unit test covers forwarding through the stage |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are 35% of the crypto unit's area | a tower-field S-box would be smaller but deeper |
 | Files over the 600-line guideline: `clm_tx_ba.sv` (906 lines), `clm_chan_access.sv` (881), `clm_tx_build.sv` (769), `clm_tx_plan.sv` (724), `clm_tx_plan_store.sv` (724), `clm_regs.sv` (687), `clm_rx_reorder.sv` (685, 564 of logic), `clm_tx_agg.sv` (667), `clm_regs_count.sv` (648), `clm_dma.sv` (615), `clm_dma_rx_drain.sv` (603) | not split yet; the package and the top are long by nature |
 | Coverage is not measured and not in CI | `make coverage` and its check are built, but an instrumented top build did not finish within 40 minutes on the shared machine here, so no figure exists yet and the 90% line and branch target and the test plan's cover points are unchecked |
 | The two-block soak in CI carries 500 MSDUs (250 each way), not the requirements' 5,000 | two full blocks simulate at about 5,000 cycles a second here, so 5,000 MSDUs take over an hour; `make soak` runs 2,500 each way outside CI and was not run to its end here |
 | `.ci/run` takes about 50 minutes on 8 cores, over the half-hour aim | the two-block soak, the goodput runs and the channel-access bench with its mutants dominate |
-| 320 MHz is met at synthesis with a coarse placement (worst slack +40 ps on the tree before this landing, `make synth`), and after layout only for `clm_resp` | `make synth` was not run on this landing's tree; the layout of `clm_airtime` was stopped in detailed routing when the shared machine ran out of memory, and the other units, several of them over 40,000 cells, have no reduced-size layout yet, so no placed-and-routed figure exists for them |
+| 320 MHz is met at synthesis with a coarse placement (worst slack +40 ps on an earlier tree, before the reorder slot records, staging returns and read-error handling changed, `make synth`), and after layout only for `clm_resp` | `make synth` was not run on the current tree; the layout of `clm_airtime` was stopped in detailed routing when the shared machine ran out of memory, and the other units, several of them over 40,000 cells, have no reduced-size layout yet, so no placed-and-routed figure exists for them |
 | Transmit MPDU lifetime is never applied, and top-level tests `cnt_lifetime` fail in both builds (known failures) | the planner records every MPDU with `no_expiry` set and no expiry time, so the lifetime sweep never drops one; the specification does not yet say when a lifetime starts |
 | Top-level tests `cnt_drops` fail in both builds (known failures) | the test expects retry-limit drops from a silent peer, but an unanswered BlockAckReq is only sent again, so the MPDUs are never retried; the test must make the peer drop the SNs instead |
 | A session MPDU sent to a peer that never answers is never dropped | the BlockAckReq is sent again every BAR_TIMEOUT and the data is not retried, so neither the retry limit nor the lifetime ends it |
