@@ -180,6 +180,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, on a clean clone of the final tree | `make mutants` |
 | synthesis, large build | 320 MHz on ASAP7 | 856,888 cells, 106,680 flops, 789 macros, 417,023 µm²; at the slow corner after a coarse placement and buffering every path meets 3.125 ns, worst slack +40 ps in the transmit scoreboard's merge stage (table below), on an earlier tree before the reorder slot records grew | `make synth` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
+| layout of `clm_airtime`, small build | the same | 13,787 instances, 12,885 nets routed, 0 DRC violations, worst setup slack +970.6 ps and hold slack +36.6 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_airtime` |
 
 Figures per unit from `make synth` (large build, slow corner, timed after a coarse
 initial placement and buffering, not after the placed flow):
@@ -254,7 +255,7 @@ weakness, with its reason.
 | Coverage is not measured and not in CI | `make coverage` and its check are built, but an instrumented top build did not finish within 40 minutes on the shared machine here, so no figure exists yet and the 90% line and branch target and the test plan's cover points are unchecked |
 | The two-block soak in CI carries 500 MSDUs (250 each way), not the requirements' 5,000 | two full blocks simulate at about 5,000 cycles a second here, so 5,000 MSDUs take over an hour; `make soak` runs 2,500 each way outside CI and was not run to its end here |
 | `.ci/run` takes about 50 minutes on 8 cores, over the half-hour aim | the two-block soak, the goodput runs and the channel-access bench with its mutants dominate |
-| 320 MHz is met at synthesis with a coarse placement (worst slack +40 ps on an earlier tree, before the reorder slot records, staging returns and read-error handling changed, `make synth`), and after layout only for `clm_resp` | `make synth` was not run on the current tree; the layout of `clm_airtime` was stopped in detailed routing when the shared machine ran out of memory, and the other units, several of them over 40,000 cells, have no reduced-size layout yet, so no placed-and-routed figure exists for them |
+| 320 MHz is met at synthesis with a coarse placement (worst slack +40 ps on an earlier tree, before the reorder slot records, staging returns and read-error handling changed, `make synth`), and after layout only for `clm_resp` and `clm_airtime` (`make pnr`) | `make synth` was not run on the current tree; the other units, several of them over 40,000 cells, have no reduced-size layout yet, so no placed-and-routed figure exists for them, and the gate-level checks of `make pnr` (one top-level test on the netlist, reset from X in Icarus) are not built |
 | Transmit MPDU lifetime is never applied, and top-level tests `cnt_lifetime` fail in both builds (known failures) | the planner records every MPDU with `no_expiry` set and no expiry time, so the lifetime sweep never drops one; the specification does not yet say when a lifetime starts |
 | Top-level tests `cnt_drops` fail in both builds (known failures) | the test expects retry-limit drops from a silent peer, but an unanswered BlockAckReq is only sent again, so the MPDUs are never retried; the test must make the peer drop the SNs instead |
 | A session MPDU sent to a peer that never answers is never dropped | the BlockAckReq is sent again every BAR_TIMEOUT and the data is not retried, so neither the retry limit nor the lifetime ends it |
