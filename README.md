@@ -225,7 +225,7 @@ weakness, with its reason.
 | `RXS_UNPROTECTED` checks unicast data only | an unprotected group data frame is not checked against the group keys |
 | The deaggregator bench does not check the parsed security fields | only the top-level crypto tests cover them |
 | Other testbench station addresses have the group bit set on air (the second round-robin peer 03:11:00:00:00:02, the foreign station of `tx_foreign_ba` and the station of `cnt_station`) | only the own address was changed to a unicast one |
-| Not tested at the top level: SPP A-MSDU, four-address frames and a category-ring frame staged before a key write | no test written |
+| Not tested at the top level: SPP A-MSDU, four-address frames, a category-ring frame staged before a key write, and the NAV reset by CF-End or by the RTS rule | no test written; the NAV reset is covered by the `clm_resp` unit bench only |
 | The receive slot-record RAM is 54 bits wider per record (about 108,000 µm² instead of 72,000 µm² in the large build, from the RAM wrapper's tiling table) | rate, RSSI and TSF are kept per slot until release, because an MPDU can wait in its slot without a time limit when the hole timeout is 0; not yet measured by `make synth` |
 | A TXOP continuation carries a rebuilt plan only if it is staged within 576 cycles of the block ack's receive end | discard, replanning and refetch took 541 cycles in `top_large_tx_retry_cont`; with a slower host the TXOP ends and the retry leads the next one |
 | The merge wait that holds a plan after its PPDU ends at the session's first merge | a lifetime-sweep merge landing before the block ack ends it early (found by reasoning) |
