@@ -10,32 +10,13 @@ import os
 import struct
 
 from . import airtime as at
+from .cryptocheck import Report
 from . import frames as fr
 from . import tbfiles as tf
 
 TXS_OK = 0
 TXS_RETRY_LIMIT = 1
 COOKIE_OCTETS = 4
-
-
-class Report:
-    def __init__(self, name):
-        self.name = name
-        self.errors = []
-
-    def error(self, text):
-        self.errors.append(text)
-
-    def note(self, text):
-        print(f"{self.name}: {text}")
-
-    def finish(self):
-        for e in self.errors[:40]:
-            print(f"{self.name}: ERROR {e}")
-        if len(self.errors) > 40:
-            print(f"{self.name}: ERROR ... {len(self.errors) - 40} more")
-        print(f"{'FAIL' if self.errors else 'PASS'} check_{self.name}")
-        return 1 if self.errors else 0
 
 
 def read_log(out_dir):
