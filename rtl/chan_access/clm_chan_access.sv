@@ -657,6 +657,10 @@ module clm_chan_access
         end else if ((state_q == ST_WAIT_BAR) && (xac_q == ac_e'(c)) &&
             (ba_match || timer_expired)) begin
           bar_pending_q[c] <= 1'b0;
+        end else if (event_valid && (event_next.kind == TBA_EV_BLOCK_ACK) &&
+            (state_q != ST_WAIT_BAR) && (event_next.txq == bar_q[c].txq)) begin
+          // Withdraw a BlockAckReq that a block ack of its session has answered meanwhile
+          bar_pending_q[c] <= 1'b0;
         end
       end
     end

@@ -952,7 +952,8 @@ package clm_pkg;
 
   typedef struct packed {
     tba_entry_state_e state;
-    logic [3:0]       retries;
+    logic [3:0]       retries;  // attempts charged against the retry limit
+    logic [3:0]       sent;     // transmissions on air
   } tba_entry_t;
 
   typedef struct packed {

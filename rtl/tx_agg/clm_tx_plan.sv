@@ -417,6 +417,7 @@ module clm_tx_plan
       .pln_rec_lookup_valid     (sn_lookup),
       .pln_rec_lookup_desc      (desc),
       .pln_rec_session_sn       (next_sn_q + SN_W'(new_count_q)),
+      .pln_rec_lifetime_us      (sess_q.lifetime_us),
       .rec_pln_sn               (new_sn),
       .pln_rec_commit_valid     (commit_valid),
       .pln_rec_commit           (commit_rec),

@@ -19,6 +19,7 @@ module clm_tx_plan_record
     input  logic                pln_rec_lookup_valid,
     input  tx_desc_t            pln_rec_lookup_desc,
     input  logic     [SN_W-1:0] pln_rec_session_sn,
+    input  logic     [    15:0] pln_rec_lifetime_us,
     output logic     [SN_W-1:0] rec_pln_sn,
 
     // New MPDUs and MSDUs dropped as too long
@@ -60,6 +61,7 @@ module clm_tx_plan_record
   tx_status_e            drop_status_q;
   tba_event_e            drop_kind_q;
   logic                  ring_fault;
+  logic       [    15:0] lifetime_us;
 
   // Take category ring SNs per station and TID for QoS data, else from one shared counter. A
   // failed ring descriptor names no flow, so it spends no SN and is recorded with SN 0.
@@ -86,6 +88,10 @@ module clm_tx_plan_record
       .sn_pln_spent            (ring_sn_spent)
   );
 
+  // Pass the session's lifetime in the expiry field, which the scoreboard turns into a TSF time.
+  // A lifetime is at most half the 16-bit TSF range, so that it compares across the wrap.
+  assign lifetime_us = pln_rec_lifetime_us[15] ? 16'h7FFF : pln_rec_lifetime_us;
+
   // Record every new MPDU with the scoreboard
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,7 +110,8 @@ module clm_tx_plan_record
         new_q.rec.msdus <= 6'(pln_rec_drop_descs);
         new_q.rec.mpdu_len <= pln_rec_drop_len;
         new_q.rec.pad <= 2'd0 - pln_rec_drop_len[1:0];
-        new_q.rec.no_expiry <= 1'b1;
+        new_q.rec.expiry_us <= lifetime_us;
+        new_q.rec.no_expiry <= !pln_rec_txq.is_session || (lifetime_us == '0);
       end else if (pln_rec_commit_valid && !pln_rec_commit.retry) begin
         new_q.txq <= pln_rec_txq;
         new_q.sn <= pln_rec_commit.sn;
@@ -114,7 +121,8 @@ module clm_tx_plan_record
         new_q.rec.msdus <= 6'(pln_rec_commit.descs);
         new_q.rec.mpdu_len <= pln_rec_commit.mpdu_len;
         new_q.rec.pad <= 2'd0 - pln_rec_commit.mpdu_len[1:0];
-        new_q.rec.no_expiry <= 1'b1;
+        new_q.rec.expiry_us <= lifetime_us;
+        new_q.rec.no_expiry <= !pln_rec_txq.is_session || (lifetime_us == '0);
       end
     end
   end

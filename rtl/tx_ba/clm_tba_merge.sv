@@ -33,6 +33,7 @@ module clm_tba_merge
     output tx_status_e                         drop_status,
     output logic           [WIN_SIZE-1:0][3:0] retries,
     output logic           [WIN_SIZE-1:0]      retry_mask,
+    output logic           [WIN_SIZE-1:0]      charge_mask,
     output logic                               ssn_set
 );
 
@@ -67,10 +68,11 @@ module clm_tba_merge
   endfunction
 
   // Count one failure against the retry limit
-  function automatic tba_entry_t fail_entry(input logic [3:0] count, input logic [3:0] limit);
+  function automatic tba_entry_t fail_entry(input tba_entry_t entry, input logic [3:0] limit);
     tba_entry_t result;
-    result.retries = (count == 4'hF) ? count : count + 4'd1;
-    result.state   = (result.retries >= limit) ? ENTRY_DROPPED : ENTRY_FAILED;
+    result = entry;
+    result.retries = (entry.retries == 4'hF) ? entry.retries : entry.retries + 4'd1;
+    result.state = (result.retries >= limit) ? ENTRY_DROPPED : ENTRY_FAILED;
     return result;
   endfunction
 
@@ -137,6 +139,7 @@ module clm_tba_merge
     entries_before = word_in.entries;
     entries = word_in.entries;
     retry_mask = '0;
+    charge_mask = '0;
     for (int i = 0; i < WIN_SIZE; i++) begin
       if (!in_window[i]) begin
         entries_before[i].state = ENTRY_IDLE;
@@ -144,17 +147,21 @@ module clm_tba_merge
       end
     end
 
+    // Count each transmission, but not the second report of a ring frame with a bad word
     if (op_sent && event_in_window) begin
       if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT,
           ENTRY_UNSENT}) begin
         entries[event_index].state = ENTRY_INFLIGHT;
+        if ((event_status != TXS_ECC) && (entries[event_index].sent != 4'hF)) begin
+          entries[event_index].sent = entries[event_index].sent + 4'd1;
+        end
       end
     end
 
     if (op_late && event_in_window) begin
       if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT,
           ENTRY_UNSENT}) begin
-        entries[event_index] = fail_entry(entries[event_index].retries, retry_limit);
+        entries[event_index] = fail_entry(entries[event_index], retry_limit);
         retry_mask[event_index] = 1'b1;
       end
     end
@@ -176,9 +183,10 @@ module clm_tba_merge
       entries[event_index].state = ENTRY_DROPPED;
     end
 
-    // The lifetime sweep names a window index, not an SN
+    // The lifetime sweep names a window index, not an SN. It also takes MPDUs of a plan that
+    // has not started, which the planner then plans again without them.
     if (op_expire && in_window[event_index] &&
-        (entries[event_index].state inside {ENTRY_FAILED, ENTRY_UNSENT})) begin
+        (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT})) begin
       entries[event_index].state = ENTRY_DROPPED;
     end
 
@@ -191,17 +199,24 @@ module clm_tba_merge
             ENTRY_FAILED, ENTRY_UNSENT})) begin
           entries[i].state = ENTRY_DROPPED;
         end else if (entries[i].state == ENTRY_INFLIGHT) begin
-          entries[i] = fail_entry(entries[i].retries, retry_limit);
+          entries[i] = fail_entry(entries[i], retry_limit);
           retry_mask[i] = 1'b1;
         end
       end
     end
 
+    // Charge an unanswered A-MPDU or BlockAckReq to every MPDU of the session not yet acked.
+    // Only those on air count as retries, so a silent peer still reaches the retry limit
+    // while BlockAckReqs hold back the data.
     if (age_out) begin
       for (int i = 0; i < WIN_SIZE; i++) begin
         if (entries[i].state == ENTRY_INFLIGHT) begin
-          entries[i] = fail_entry(entries[i].retries, retry_limit);
+          entries[i] = fail_entry(entries[i], retry_limit);
           retry_mask[i] = 1'b1;
+        end else if (op_timeout && !is_ring &&
+            (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT})) begin
+          entries[i] = fail_entry(entries[i], retry_limit);
+          charge_mask[i] = 1'b1;
         end
       end
     end
@@ -210,7 +225,7 @@ module clm_tba_merge
     if (op_rts_fail) begin
       for (int i = 0; i < WIN_SIZE; i++) begin
         if (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT}) begin
-          entries[i] = fail_entry(entries[i].retries, short_limit);
+          entries[i] = fail_entry(entries[i], short_limit);
           retry_mask[i] = 1'b1;
         end
       end
@@ -225,8 +240,9 @@ module clm_tba_merge
       ok_mask[i] = !was_done && (entries[i].state == ENTRY_ACKED);
       drop_mask[i] = !was_done && (entries[i].state == ENTRY_DROPPED);
     end
+    // Report transmissions less one
     for (int i = 0; i < WIN_SIZE; i++) begin
-      retries[i] = entries[i].retries;
+      retries[i] = (entries[i].sent == '0) ? '0 : entries[i].sent - 4'd1;
     end
     ok_status = (event_status inside {TXS_GROUP_SENT, TXS_ECC}) ? event_status : TXS_OK;
     if (op_error) begin
@@ -252,11 +268,11 @@ module clm_tba_merge
       if (is_ring && (used == '0)) begin
         word_out.ssn = event_sn;
         word_out.next_sn = event_sn + 1'b1;
-        word_out.entries[event_index] = '{state: ENTRY_QUEUED, retries: '0};
+        word_out.entries[event_index] = '{state: ENTRY_QUEUED, retries: '0, sent: '0};
       end else if (!is_ring && (event_sn == word_in.next_sn) &&
           (used < SN_W'(word_in.win_size))) begin
         word_out.next_sn = event_sn + 1'b1;
-        word_out.entries[event_index] = '{state: ENTRY_QUEUED, retries: '0};
+        word_out.entries[event_index] = '{state: ENTRY_QUEUED, retries: '0, sent: '0};
       end
     end
 

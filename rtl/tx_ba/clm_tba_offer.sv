@@ -11,7 +11,7 @@ module clm_tba_offer
     output tba_sess_word_t                word_out,
     output logic                          bar_push,
     output logic           [WIN_SIZE-1:0] failed_mask,
-    output logic           [WIN_SIZE-1:0] unsent_mask,
+    output logic           [WIN_SIZE-1:0] fresh_mask,
     output logic           [     WIN_W:0] room,
     output logic                          has_work
 );
@@ -34,7 +34,7 @@ module clm_tba_offer
     for (int i = 0; i < WIN_SIZE; i++) begin
       failed_mask[i] = (word_merged.entries[i].state inside {ENTRY_FAILED, ENTRY_UNSENT}) &&
           !word_merged.bar_due;
-      unsent_mask[i] = (word_merged.entries[i].state == ENTRY_UNSENT);
+      fresh_mask[i] = (word_merged.entries[i].sent == '0);
     end
   end
 

@@ -14,7 +14,7 @@ module clm_tba_retry
     input  logic [QUEUE_ID_W-1:0] load_session,
     input  logic [      SN_W-1:0] load_base,
     input  logic [  WIN_SIZE-1:0] load_failed,
-    input  logic [  WIN_SIZE-1:0] load_unsent,
+    input  logic [  WIN_SIZE-1:0] load_fresh,
     input  logic [      SN_W-1:0] load_room_sn,
     input  logic [       WIN_W:0] load_room_count,
     output logic                  idle,
@@ -24,6 +24,7 @@ module clm_tba_retry
     output logic      [QUEUE_ID_W+WIN_W-1:0] rec_rd_addr,
     input  logic                             rec_rd_grant,
     input  mpdu_rec_t                        rec_rd_data,
+    input  logic      [            SN_W-1:0] rec_rd_key_sn,
 
     // Lifetime drops back into the pipeline
     output logic                  drop_valid,
@@ -56,7 +57,7 @@ module clm_tba_retry
   logic         [QUEUE_ID_W-1:0] session_q;
   logic         [      SN_W-1:0] base_q;
   logic         [  WIN_SIZE-1:0] pending_q;
-  logic         [  WIN_SIZE-1:0] unsent_q;
+  logic         [  WIN_SIZE-1:0] fresh_q;
   logic                          sent_before_q;
   logic         [      SN_W-1:0] room_sn_q;
   logic         [       WIN_W:0] room_count_q;
@@ -64,6 +65,7 @@ module clm_tba_retry
   logic         [     WIN_W-1:0] first;
   logic         [      SN_W-1:0] sn_q;
   mpdu_rec_t                     rec_q;
+  logic         [      SN_W-1:0] key_sn_q;
   logic                          expired;
   logic         [          15:0] age;
   logic                          unused_age;
@@ -95,7 +97,7 @@ module clm_tba_retry
       session_q    <= '0;
       base_q       <= '0;
       pending_q    <= '0;
-      unsent_q     <= '0;
+      fresh_q      <= '0;
       sent_before_q <= 1'b0;
       room_sn_q    <= '0;
       room_count_q <= '0;
@@ -107,7 +109,7 @@ module clm_tba_retry
             session_q    <= load_session;
             base_q       <= load_base;
             pending_q    <= load_failed;
-            unsent_q     <= load_unsent;
+            fresh_q      <= load_fresh;
             room_sn_q    <= load_room_sn;
             room_count_q <= load_room_count;
             state_q      <= RETRY_PICK;
@@ -118,7 +120,7 @@ module clm_tba_retry
             state_q <= RETRY_LAST;
           end else if (rec_rd_grant) begin
             sn_q <= base_q + SN_W'(first);
-            sent_before_q <= !unsent_q[base_q[WIN_W-1:0]+first];
+            sent_before_q <= !fresh_q[base_q[WIN_W-1:0]+first];
             pending_q[base_q[WIN_W-1:0]+first] <= 1'b0;
             state_q <= RETRY_WAIT;
           end
@@ -157,6 +159,7 @@ module clm_tba_retry
   always_ff @(posedge clk) begin
     if (state_q == RETRY_READ) begin
       rec_q <= rec_rd_data;
+      key_sn_q <= rec_rd_key_sn;
     end
   end
 
@@ -168,10 +171,12 @@ module clm_tba_retry
   assign tba_agg_retry_last = (state_q == RETRY_LAST);
   assign tba_agg_retry_sn = sn_q;
 
-  // Mark whether the MPDU has been on air, which sets its Retry bit
+  // Mark whether the MPDU has been on air, which sets its Retry bit, and offer only a PN
+  // taken for this SN
   always_comb begin
     tba_agg_retry_rec = rec_q;
     tba_agg_retry_rec.on_air = sent_before_q;
+    tba_agg_retry_rec.key.pn_valid = rec_q.key.pn_valid && (key_sn_q == sn_q);
   end
 
   assign tba_agg_room_sn = room_sn_q;

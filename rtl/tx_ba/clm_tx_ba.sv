@@ -188,7 +188,7 @@ module clm_tx_ba
   logic                                        bar_push_s3;
   logic                                        changed_s3;
   logic           [         WIN_SIZE-1:0]      failed_mask_s3;
-  logic           [         WIN_SIZE-1:0]      unsent_mask_s3;
+  logic           [         WIN_SIZE-1:0]      fresh_mask_s3;
   logic           [              WIN_W:0]      room_s3;
   logic                                        has_work_s3;
   logic                                        bar_push_s4_q;
@@ -223,6 +223,8 @@ module clm_tx_ba
   logic                                        key_wr_en_q;
   logic           [       REC_ADDR_W-1:0]      key_wr_addr_q;
   mpdu_key_t                                   key_wr_data_q;
+  logic           [             SN_W-1:0]      key_wr_sn_q;
+  logic           [             SN_W-1:0]      key_rd_sn;
   logic           [  $clog2(BAR_DEPTH):0]      bar_count;
   logic                                        bar_in_ready;
   bar_req_t                                    bar_push_data;
@@ -233,6 +235,8 @@ module clm_tx_ba
   logic           [        SESSION_W-1:0]      read_session;
   logic           [         WIN_SIZE-1:0]      retry_mask;
   logic           [         WIN_SIZE-1:0]      retry_mask_s3_q;
+  logic           [         WIN_SIZE-1:0]      charge_mask;
+  logic           [         WIN_SIZE-1:0]      charge_mask_s3_q;
   logic                                        count_drop_valid;
   logic                                        count_full;
 
@@ -600,6 +604,7 @@ module clm_tx_ba
       .drop_status      (drop_status),
       .retries          (retries),
       .retry_mask       (retry_mask),
+      .charge_mask      (charge_mask),
       .ssn_set          (ssn_set_s2)
   );
 
@@ -609,10 +614,12 @@ module clm_tx_ba
       ok_mask_s3_q <= '0;
       drop_mask_s3_q <= '0;
       retry_mask_s3_q <= '0;
+      charge_mask_s3_q <= '0;
     end else begin
       ok_mask_s3_q <= s2_q.valid ? ok_mask : '0;
       drop_mask_s3_q <= s2_q.valid ? drop_mask : '0;
       retry_mask_s3_q <= s2_q.valid ? retry_mask : '0;
+      charge_mask_s3_q <= s2_q.valid ? charge_mask : '0;
     end
   end
 
@@ -649,13 +656,14 @@ module clm_tx_ba
       .word_out   (word_s3),
       .bar_push   (bar_push_s3),
       .failed_mask(failed_mask_s3),
-      .unsent_mask(unsent_mask_s3),
+      .fresh_mask (fresh_mask_s3),
       .room       (room_s3),
       .has_work   (has_work_s3)
   );
 
   // Flag a sweep or lifetime drop that changed the session
-  assign changed_s3 = s3_q.valid && ((retry_mask_s3_q != '0) || (drop_mask_s3_q != '0) ||
+  assign changed_s3 = s3_q.valid && ((retry_mask_s3_q != '0) || (charge_mask_s3_q != '0) ||
+      (drop_mask_s3_q != '0) ||
       bar_push_s3 ||
       ({word_s3_q.bar_due, word_s3_q.bar_queued, word_s3_q.bar_wait} != bar_flags_s3_q));
 
@@ -691,6 +699,7 @@ module clm_tx_ba
     if (agg_tba_new_valid) begin
       rec_wr_addr_q <= {new_session, agg_tba_new_sn[WIN_W-1:0]};
       rec_wr_data_q <= agg_tba_new_rec;
+      rec_wr_data_q.expiry_us <= tsf_us_q + agg_tba_new_rec.expiry_us;
     end
   end
 
@@ -708,7 +717,9 @@ module clm_tx_ba
       .wr_data(rec_wr_data_q[$bits(mpdu_rec_t)-1:$bits(mpdu_key_t)])
   );
 
-  // Clear the key fields with each new record, and take the builder's PN otherwise
+  // Clear the key fields with each new record, and take the builder's PN otherwise. Each key
+  // write is tagged with its whole SN, because a PN taken for an MPDU that has since left the
+  // window can land on the record of SN + 64, and the retry stream must not offer that PN.
   assign tba_agg_key_ready = !agg_tba_new_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -723,23 +734,25 @@ module clm_tx_ba
     if (agg_tba_new_valid) begin
       key_wr_addr_q <= {new_session, agg_tba_new_sn[WIN_W-1:0]};
       key_wr_data_q <= '0;
+      key_wr_sn_q <= agg_tba_new_sn;
     end else if (agg_tba_key_valid) begin
       key_wr_addr_q <= {queue_index(agg_tba_key.txq), agg_tba_key.sn[WIN_W-1:0]};
       key_wr_data_q <= agg_tba_key.key;
+      key_wr_sn_q <= agg_tba_key.sn;
     end
   end
 
   clm_ram_1r1w #(
-      .WIDTH($bits(mpdu_key_t)),
+      .WIDTH($bits(mpdu_key_t) + SN_W),
       .DEPTH(QUEUES * WIN_SIZE)
   ) u_key_ram (
       .clk    (clk),
       .rd_en  (rec_rd_en_q),
       .rd_addr(rec_rd_addr_q),
-      .rd_data(rec_rd_data.key),
+      .rd_data({key_rd_sn, rec_rd_data.key}),
       .wr_en  (key_wr_en_q),
       .wr_addr(key_wr_addr_q),
-      .wr_data(key_wr_data_q)
+      .wr_data({key_wr_sn_q, key_wr_data_q})
   );
 
   clm_tba_cpl #(
@@ -778,7 +791,7 @@ module clm_tx_ba
       .load_session       (s3_q.session),
       .load_base          (word_s3.ssn),
       .load_failed        (failed_mask_s3),
-      .load_unsent        (unsent_mask_s3),
+      .load_fresh         (fresh_mask_s3),
       .load_room_sn       (word_s3_q.next_sn),
       .load_room_count    (room_s3),
       .idle               (retry_idle),
@@ -786,6 +799,7 @@ module clm_tx_ba
       .rec_rd_addr        (retry_rd_addr),
       .rec_rd_grant       (!cpl_rd_req),
       .rec_rd_data        (rec_rd_data),
+      .rec_rd_key_sn      (key_rd_sn),
       .drop_valid         (drop_valid),
       .drop_session       (drop_session),
       .drop_sn            (drop_sn),
@@ -870,7 +884,8 @@ module clm_tx_ba
       tba_agg_merge_valid <= s3_q.valid && word_s3_q.valid &&
           ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL}) ||
           ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
-      tba_agg_merge_failed <= (retry_mask_s3_q != '0) || (drop_mask_s3_q != '0);
+      tba_agg_merge_failed <= (retry_mask_s3_q != '0) || (charge_mask_s3_q != '0) ||
+          (drop_mask_s3_q != '0);
     end
   end
 

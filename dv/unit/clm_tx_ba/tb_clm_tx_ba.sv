@@ -149,6 +149,7 @@ module tb_clm_tx_ba;
   bit           m_ring_ecc         [QUEUES];
   model_state_e m_state            [QUEUES] [SN_MOD];
   int unsigned  m_retries          [QUEUES] [SN_MOD];
+  int unsigned  m_sent             [QUEUES] [SN_MOD];
   int unsigned  m_expiry           [QUEUES] [SN_MOD];
   bit           m_expires          [QUEUES] [SN_MOD];
   cpl_exp_t     m_cpl              [QUEUES] [     $];
@@ -194,6 +195,7 @@ module tb_clm_tx_ba;
       for (int s = 0; s < SN_MOD; s++) begin
         m_state[q][s]   = M_IDLE;
         m_retries[q][s] = 0;
+        m_sent[q][s]    = 0;
       end
     end
     m_bar.delete();
@@ -209,6 +211,12 @@ module tb_clm_tx_ba;
     m_state[q][sn] = (m_retries[q][sn] >= limit_of(q)) ? M_DROPPED : M_FAILED;
   endfunction
 
+  // Charge an attempt to an MPDU that was not on air, which counts no retry event
+  function automatic void model_charge(input int unsigned q, input int unsigned sn);
+    if (m_retries[q][sn] < 15) m_retries[q][sn]++;
+    m_state[q][sn] = (m_retries[q][sn] >= limit_of(q)) ? M_DROPPED : M_FAILED;
+  endfunction
+
   // Report resolved MPDUs in SN order, then move the window
   function automatic void model_finish(input int unsigned q, input model_state_e prior[SN_MOD],
                                        input tx_status_e ok_status, input tx_status_e drop_status,
@@ -221,7 +229,7 @@ module tb_clm_tx_ba;
         cpl_exp_t e;
         e.sn = sn;
         e.status = (m_state[q][sn] == M_ACKED) ? ok_status : drop_status;
-        e.retries = m_retries[q][sn];
+        e.retries = (m_sent[q][sn] == 0) ? 0 : m_sent[q][sn] - 1;
         m_cpl[q].push_back(e);
         if (e.status inside {TXS_RETRY_LIMIT, TXS_LIFETIME}) m_drop_events++;
       end
@@ -231,6 +239,7 @@ module tb_clm_tx_ba;
       if (m_state[q][m_ssn[q]] == M_DROPPED) passed_drop = 1;
       m_state[q][m_ssn[q]] = M_IDLE;
       m_retries[q][m_ssn[q]] = 0;
+      m_sent[q][m_ssn[q]] = 0;
       m_ssn[q] = mod_sn(m_ssn[q] + 1);
     end
     if (!is_ring(q) && passed_drop) m_bar_due[q] = 1;
@@ -249,6 +258,7 @@ module tb_clm_tx_ba;
     end
     m_state[q][sn]   = M_QUEUED;
     m_retries[q][sn] = 0;
+    m_sent[q][sn]    = 0;
   endfunction
 
   function automatic void model_single(input int unsigned q, input tba_event_e kind,
@@ -261,7 +271,10 @@ module tb_clm_tx_ba;
     if (in_window(q, sn) && m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED, M_UNSENT})
     begin
       case (kind)
-        TBA_EV_SENT: m_state[q][sn] = M_INFLIGHT;
+        TBA_EV_SENT: begin
+          m_state[q][sn] = M_INFLIGHT;
+          if (status != TXS_ECC && m_sent[q][sn] < 15) m_sent[q][sn]++;
+        end
         TBA_EV_LATE: model_fail(q, sn);
         TBA_EV_UNSENT: if (m_state[q][sn] == M_QUEUED) m_state[q][sn] = M_UNSENT;
         default: m_state[q][sn] = M_DROPPED;
@@ -308,7 +321,7 @@ module tb_clm_tx_ba;
                  TXS_RETRY_LIMIT, 1'b0);
   endfunction
 
-  // Age out every MPDU in flight
+  // Age out every MPDU in flight, and charge every other MPDU of a session not yet acked
   function automatic void model_timeout(input int unsigned q);
     model_state_e prior[SN_MOD];
     bit any;
@@ -322,6 +335,8 @@ module tb_clm_tx_ba;
       if (m_state[q][sn] == M_INFLIGHT) begin
         any = 1;
         model_fail(q, sn);
+      end else if (!is_ring(q) && m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT}) begin
+        model_charge(q, sn);
       end
     end
     if (!is_ring(q) && any) m_bar_due[q] = 1;
@@ -433,7 +448,7 @@ module tb_clm_tx_ba;
     r.desc_index = desc_of(q, sn);
     r.msdus = 6'(sn % 7 + 1);
     r.mpdu_len = 14'(100 + sn);
-    r.expiry_us = 16'(tsf_us + lifetime);
+    r.expiry_us = 16'(lifetime);
     r.no_expiry = (lifetime < 0);
     m_expiry[q][sn] = int'(tsf_us) + lifetime;
     m_expires[q][sn] = (lifetime >= 0);
@@ -717,7 +732,7 @@ module tb_clm_tx_ba;
         check(
             got < exp_sn.size() && int'(retry_sn) == exp_sn[got] && retry_rec.desc_index == desc_of(
             q, retry_sn), $sformatf("retry %0d of q %0d: sn %0d", got, q, retry_sn));
-        check(retry_rec.on_air == (m_state[q][retry_sn] != M_UNSENT), $sformatf(
+        check(retry_rec.on_air == (m_sent[q][retry_sn] != 0), $sformatf(
               "retry of q %0d sn %0d: on_air %0b", q, retry_sn, retry_rec.on_air));
         got++;
       end
@@ -894,7 +909,7 @@ module tb_clm_tx_ba;
     for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
       int unsigned sn;
       sn = mod_sn(m_ssn[q] + k);
-      if (m_state[q][sn] inside {M_FAILED, M_UNSENT} && m_expires[q][sn] &&
+      if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT} && m_expires[q][sn] &&
           longint'(m_expiry[q][sn]) <= longint'(tsf_us) + 20) begin
         m_state[q][sn] = M_DROPPED;
       end
