@@ -330,7 +330,8 @@ def predict_tx_air(out_dir, counters, station, batches):
     after an RTS. A data PSDU or BlockAckReq with no response before the next
     transmit request is a response timeout and a missed exchange, and every
     MPDU in such a data PSDU counts a retry. An answered PSDU is taken as
-    acknowledged whole, because the peer model answers every good MPDU.
+    acknowledged whole, because the peer model answers every good MPDU. The
+    retries of a completion are its MPDU's transmissions less one.
 
     batches lists the MSDUs queued per session in ring order, as dicts with
     "tid", "lengths" and "outcome" ("ok" or "drop"), and each MSDU takes the
@@ -366,7 +367,9 @@ def predict_tx_air(out_dir, counters, station, batches):
         for length in batch["lengths"]:
             sn = next_sn.get(tid, 0)
             next_sn[tid] = sn + 1
-            retries = min(failures.get((tid, sn), 0), 15)
+            # retries is transmissions less one, and a dropped MPDU failed every transmission
+            failed = failures.get((tid, sn), 0)
+            retries = min(failed if batch["outcome"] == "ok" else max(failed - 1, 0), 15)
             counters.station(station, "TX_RETRIES", retries)
             if batch["outcome"] == "ok":
                 counters.station(station, "TX_MPDUS")

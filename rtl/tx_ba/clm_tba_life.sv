@@ -29,73 +29,92 @@ module clm_tba_life
 
   localparam logic [QUEUE_ID_W-1:0] LAST_QUEUE = QUEUE_ID_W'(QUEUES - 1);
 
+  typedef struct packed {
+    logic [QUEUE_ID_W-1:0] session;
+    logic [WIN_W-1:0]      index;
+  } rec_addr_t;
+
+  logic                  grant;
+  logic                  take;
+  rec_addr_t             request_addr;
+  rec_addr_t             resume_addr;
   logic [QUEUE_ID_W-1:0] session_q;
   logic [     WIN_W-1:0] index_q;
   logic                  wait_q;
   logic                  wait_hit_q;
+  rec_addr_t             wait_addr_q;
   logic                  read_q;
   logic                  read_hit_q;
-  logic [QUEUE_ID_W-1:0] read_session_q;
-  logic [     WIN_W-1:0] read_index_q;
+  rec_addr_t             read_addr_q;
   logic                  hold_q;
-  logic [QUEUE_ID_W-1:0] hold_session_q;
-  logic [     WIN_W-1:0] hold_index_q;
+  rec_addr_t             hold_addr_q;
   logic [          15:0] age;
   logic                  expired;
   logic                  read_replaced;
   logic                  hold_replaced;
   logic                  unused_fields;
 
-  // Read one record at a time while no expired record waits
-  assign rec_rd_req  = !hold_q && !wait_q && !read_q;
-  assign rec_rd_addr = {session_q, index_q};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      session_q <= '0;
-      index_q   <= '0;
-    end else if (rec_rd_req && rec_rd_grant) begin
-      index_q <= index_q + 1'b1;
-      if (index_q == '1) begin
-        session_q <= (session_q == LAST_QUEUE) ? '0 : session_q + 1'b1;
-      end
+  function automatic rec_addr_t next_addr(input rec_addr_t addr);
+    rec_addr_t result;
+    result.index = addr.index + 1'b1;
+    result.session = addr.session;
+    if (addr.index == '1) begin
+      result.session = (addr.session == LAST_QUEUE) ? '0 : addr.session + 1'b1;
     end
-  end
+    return result;
+  endfunction
+
+  // Read a record every free cycle while no expired record waits
+  assign rec_rd_req = !hold_q;
+  assign request_addr = '{session: session_q, index: index_q};
+  assign rec_rd_addr = request_addr;
+  assign grant = rec_rd_req && rec_rd_grant;
 
   // Check the expiry as the record arrives, as the retry stream does
   assign age = tsf_us - rec_rd_data.expiry_us;
   assign expired = !rec_rd_data.no_expiry && !age[15];
-  assign read_replaced = read_hit_q ||
-      (rec_wr_valid && (rec_wr_addr == {read_session_q, read_index_q}));
-  assign hold_replaced = rec_wr_valid && (rec_wr_addr == {hold_session_q, hold_index_q});
+  assign read_replaced = read_hit_q || (rec_wr_valid && (rec_wr_addr == read_addr_q));
+  assign hold_replaced = rec_wr_valid && (rec_wr_addr == hold_addr_q);
+  assign take = read_q && expired && !read_replaced;
+  assign resume_addr = next_addr(read_addr_q);
+
+  // Resume after a taken record, because the reads behind it are dropped while it is held
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      session_q <= '0;
+      index_q   <= '0;
+    end else if (take) begin
+      session_q <= resume_addr.session;
+      index_q   <= resume_addr.index;
+    end else if (grant) begin
+      session_q <= next_addr(request_addr).session;
+      index_q   <= next_addr(request_addr).index;
+    end
+  end
 
   // Hold an expired record until the pipeline takes it. A new MPDU written to the same record
   // from the cycle of the request on cancels it, because the RAM's registered write lands no
   // earlier than its registered read and the drop would then name the new MPDU.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_q         <= 1'b0;
-      wait_hit_q     <= 1'b0;
-      read_q         <= 1'b0;
-      read_hit_q     <= 1'b0;
-      read_session_q <= '0;
-      read_index_q   <= '0;
-      hold_q         <= 1'b0;
-      hold_session_q <= '0;
-      hold_index_q   <= '0;
+      wait_q      <= 1'b0;
+      wait_hit_q  <= 1'b0;
+      wait_addr_q <= '0;
+      read_q      <= 1'b0;
+      read_hit_q  <= 1'b0;
+      read_addr_q <= '0;
+      hold_q      <= 1'b0;
+      hold_addr_q <= '0;
     end else begin
-      wait_q <= rec_rd_req && rec_rd_grant;
-      wait_hit_q <= rec_wr_valid && (rec_wr_addr == {session_q, index_q});
-      read_q <= wait_q;
-      read_hit_q <= wait_hit_q || (rec_wr_valid && (rec_wr_addr == {read_session_q, read_index_q}));
-      if (rec_rd_req && rec_rd_grant) begin
-        read_session_q <= session_q;
-        read_index_q   <= index_q;
-      end
-      if (read_q && expired && !read_replaced) begin
-        hold_q         <= 1'b1;
-        hold_session_q <= read_session_q;
-        hold_index_q   <= read_index_q;
+      wait_q <= grant && !take;
+      wait_hit_q <= rec_wr_valid && (rec_wr_addr == request_addr);
+      wait_addr_q <= request_addr;
+      read_q <= wait_q && !take;
+      read_hit_q <= wait_hit_q || (rec_wr_valid && (rec_wr_addr == wait_addr_q));
+      read_addr_q <= wait_addr_q;
+      if (take) begin
+        hold_q      <= 1'b1;
+        hold_addr_q <= read_addr_q;
       end else if (hold_q && (life_expire_ready || hold_replaced)) begin
         hold_q <= 1'b0;
       end
@@ -103,8 +122,8 @@ module clm_tba_life
   end
 
   assign life_expire_valid = hold_q && !hold_replaced;
-  assign life_expire_session = hold_session_q;
-  assign life_expire_index = hold_index_q;
+  assign life_expire_session = hold_addr_q.session;
+  assign life_expire_index = hold_addr_q.index;
 
   assign unused_fields = ^{rec_rd_data.cookie, rec_rd_data.desc_index, rec_rd_data.msdus,
       rec_rd_data.mpdu_len, rec_rd_data.pad, rec_rd_data.on_air, rec_rd_data.key, age[14:0]};
