@@ -230,6 +230,16 @@ clear, and the aggregator sends it without the Retry bit. A failed MPDU stays
 failed. ``tba_agg_merge_failed`` is set with a merge that failed or dropped at
 least one MPDU.
 
+The planner passes the session's lifetime in the ``expiry_us`` field of each new
+record (``no_expiry`` set for none), and the scoreboard adds TSF bits 15:0 as it
+writes the record. Each window entry keeps two counts: the attempts charged
+against the retry limit and the transmissions on air. The second gives the
+completion's ``retries`` and the ``on_air`` flag of a retry beat, which sets
+the Retry bit and lets the builder keep the recorded PN. The key fields of a
+record are written with the whole SN, and a retry beat offers the PN only when
+that SN is its own. A PN write for an MPDU that has left the window therefore
+cannot hand its PN to the MPDU 64 SNs later that took over the record.
+
 The aggregator's event queue holds eight events. ``tba_agg_event_ready`` falls
 when fewer than three places are free, and the aggregator then holds its
 planner and plan-store events. The framer's events never wait and use the

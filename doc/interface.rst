@@ -200,10 +200,10 @@ field               value
 Frame Control       QoS data 0x88, data 0x08, management type 0 with the subtype of
                     the descriptor. Data frames set FromDS as an access point and
                     ToDS as a client. Retry is set on every transmission of an MPDU
-                    that the transmit scoreboard returned as failed. An MPDU whose
-                    plan was discarded before any of it went on air comes back
-                    uncharged and is sent again without Retry. Order is set on
-                    QoS data with HT Control
+                    that has been on air before. An MPDU charged an attempt before
+                    it ever went on air (late data, a failed read, a missing CTS or
+                    an unanswered exchange), and one whose plan was discarded, is
+                    sent without Retry. Order is set on QoS data with HT Control
 Duration            below
 Address 1           the station's address, or the descriptor's DA for a
                     group-addressed or management frame
@@ -232,6 +232,47 @@ a Duration of 0.
 Every frame from a category ring, management frames included, is sent alone at
 the rate of the station entry named in its first descriptor, with the
 station's streams, width and guard interval.
+
+Retries and lifetime
+^^^^^^^^^^^^^^^^^^^^
+
+Every MPDU counts the attempts charged to it. A session MPDU is held to the
+long retry limit and a category ring frame to the short one (``RETRY``, where
+0 is taken as 1 and a value above 15 as 15). One attempt is charged to an MPDU:
+
+* when it is sent in a PPDU whose ACK or block ack does not report it, or that
+  gets no response;
+* when it is sent as zero-length delimiters, because its data was late or its
+  buffer read failed;
+* when an RTS for its plan gets no CTS, against the short limit;
+* when a PPDU or a BlockAckReq of its session gets no block ack while the MPDU
+  waits unacknowledged in the window, also when it was not in that PPDU.
+
+An MPDU whose attempts reach its limit is completed with ``TXS_RETRY_LIMIT``,
+or with ``TXS_FETCH_ERROR`` when the last attempt was a failed read. Because
+the last rule charges every waiting MPDU, a session whose peer stops answering
+completes its whole window after at most limit exchanges, even while
+BlockAckReqs hold back its data. ``CNT_RETRY`` counts the attempts of the first
+three kinds only.
+
+The lifetime of a session MPDU starts when the block first reads its
+descriptors to plan it, and lasts ``lifetime_us`` of the session entry, where
+0 means no lifetime and a value above 32,767 is taken as 32,767. Category ring
+frames have no lifetime. Lifetimes are timed on TSF bits 15:0, so a TSF write
+moves every running lifetime with it. An MPDU whose lifetime has ended is
+completed with ``TXS_LIFETIME`` and is never sent again. The block finds it
+when its session is planned and by a sweep that visits every waiting MPDU
+within 2,000 cycles in the small build and 17,000 cycles in the large one,
+while no completion or retry is being read. An MPDU that waits for a retry is
+dropped, and so is one of a plan that has not started, which is then planned
+again without it. An MPDU of a PPDU that has started is sent, and is dropped
+after its response if that fails it.
+
+When the window of a session moves past a dropped MPDU, a BlockAckReq with the
+new SSN is due, so that the peer releases the MPDUs it holds behind the gap.
+While it is due, no MPDU of the session is planned. The ``retries`` field of a
+completion counts the MPDU's transmissions less one, for an acknowledged and a
+dropped MPDU alike, so attempts charged without a transmission are not in it.
 
 Protected MPDUs
 ^^^^^^^^^^^^^^^
@@ -877,6 +918,7 @@ response due while a transmit start is waiting               the response goes f
 two categories reach zero backoff in one slot                the higher category transmits, the others double CW and draw again
 block ack for a session whose next plan has not started      the plan is rebuilt with the failed MPDUs first
 block ack for a session whose plan is on air                 merged, the plan goes on unchanged
+block ack for a session whose BlockAckReq waits to be sent   merged, the BlockAckReq is withdrawn and not sent
 block ack from another station or TID while one is due       ignored, the exchange takes the peer's block ack or times out
 BlockAckReq and MPDUs of one session in one PPDU             applied in the order they were received
 host buffer ring empty at a delimiter                        a data or management MPDU is dropped, not acknowledged, counted
@@ -921,8 +963,8 @@ receive buffer ring read SLVERR or DECERR   completion with ``RXS_RING_ERR`` for
 completion write error                      that completion ring halts with CPL_WR_ERR, other rings go on
 host data late                              zero-length delimiters, the MPDU is retried
 CTS timeout                                 each waiting MPDU counts a retry against the short limit, CW doubled
-ACK or block-ack timeout                    each MPDU on air counts a retry, CW doubled, BlockAckReq due for a session
-BlockAckReq unanswered                      CW doubled, the BlockAckReq is sent again BAR_TIMEOUT later
+ACK or block-ack timeout                    each MPDU on air counts a retry, each other waiting session MPDU an attempt, CW doubled, BlockAckReq due
+BlockAckReq unanswered                      CW doubled, each waiting MPDU an attempt, the BlockAckReq is sent again BAR_TIMEOUT later
 block ack from another TA or TID            ignored and counted, the response timeout runs on
 retry limit or lifetime                     completion with ``TXS_RETRY_LIMIT`` or ``TXS_LIFETIME``, BlockAckReq due
 uncorrectable transmit staging word         FCS forced bad and the MPDU retried, group frame completed with ``TXS_ECC``
