@@ -2,7 +2,9 @@
 
 module clm_tx_ba_chk
   import clm_pkg::*;
-(
+#(
+    parameter int unsigned REC_ADDR_W = 11
+) (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      ca_tba_event_valid,
@@ -23,6 +25,13 @@ module clm_tx_ba_chk
     input logic                      tba_agg_retry_valid,
     input logic           [SN_W-1:0] tba_agg_retry_sn,
     input logic                      tba_agg_retry_last,
+    input mpdu_rec_t                 tba_agg_retry_rec,
+    input logic [REC_ADDR_W-1:0]     retry_addr,
+    input logic                      new_write,
+    input logic [REC_ADDR_W-1:0]     new_addr,
+    input logic                      key_write,
+    input logic [REC_ADDR_W-1:0]     key_addr,
+    input logic [SN_W-1:0]           key_sn,
     input logic                      agg_tba_retry_ready,
     input logic                      tba_ca_bar_valid,
     input bar_req_t                  tba_ca_bar,
@@ -34,6 +43,8 @@ module clm_tx_ba_chk
 );
 
   logic [SN_W-1:0] used;
+  logic [SN_W-1:0] pn_sn     [2**REC_ADDR_W];
+  logic            pn_taken  [2**REC_ADDR_W];
 
   assign used = write_word.next_sn - write_word.ssn;
 
@@ -100,6 +111,22 @@ module clm_tx_ba_chk
       tba_ca_bar
   ));
 
+  // Track the SN of the last PN written to each record, cleared by a new MPDU
+  always_ff @(posedge clk) begin
+    if (new_write) begin
+      pn_taken[new_addr] <= 1'b0;
+    end else if (key_write) begin
+      pn_taken[key_addr] <= 1'b1;
+      pn_sn[key_addr] <= key_sn;
+    end
+  end
+
+  // Offer a PN only to the SN it was taken for, also when the record was reused by SN + 64
+  p_pn_own_sn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tba_agg_retry_valid && !tba_agg_retry_last && tba_agg_retry_rec.key.pn_valid |->
+      pn_taken[retry_addr] && (pn_sn[retry_addr] == tba_agg_retry_sn));
+
   // Hold back only a due BlockAckReq that is not queued
   p_bar_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,7 +135,9 @@ module clm_tx_ba_chk
 
 endmodule
 
-bind clm_tx_ba clm_tx_ba_chk u_chk (
+bind clm_tx_ba clm_tx_ba_chk #(
+    .REC_ADDR_W(REC_ADDR_W)
+) u_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .ca_tba_event_valid  (ca_tba_event_valid),
@@ -129,6 +158,13 @@ bind clm_tx_ba clm_tx_ba_chk u_chk (
     .tba_agg_retry_valid (tba_agg_retry_valid),
     .tba_agg_retry_sn    (tba_agg_retry_sn),
     .tba_agg_retry_last  (tba_agg_retry_last),
+    .tba_agg_retry_rec   (tba_agg_retry_rec),
+    .retry_addr          ({u_retry.session_q, tba_agg_retry_sn[WIN_W-1:0]}),
+    .new_write           (agg_tba_new_valid),
+    .new_addr            ({new_session, agg_tba_new_sn[WIN_W-1:0]}),
+    .key_write           (agg_tba_key_valid && tba_agg_key_ready),
+    .key_addr            ({queue_index(agg_tba_key.txq), agg_tba_key.sn[WIN_W-1:0]}),
+    .key_sn              (agg_tba_key.sn),
     .agg_tba_retry_ready (agg_tba_retry_ready),
     .tba_ca_bar_valid    (tba_ca_bar_valid),
     .tba_ca_bar          (tba_ca_bar),

@@ -85,8 +85,13 @@ module clm_tba_advance
         word_out.entries[i] = '0;
       end
     end
+    // Ask again when the window moves past a drop behind a BlockAckReq already queued, so
+    // the peer learns the newer SSN once the older one is answered
     if (!is_ring && any_passed_drop) begin
       word_out.bar_due = 1'b1;
+      if (word_in.bar_queued || word_in.bar_wait) begin
+        word_out.bar_stale = 1'b1;
+      end
     end
   end
 

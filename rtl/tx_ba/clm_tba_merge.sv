@@ -285,9 +285,10 @@ module clm_tba_merge
     // Keep the BlockAckReq state
     if (!is_ring) begin
       if (op_bitmap) begin
-        word_out.bar_due = 1'b0;
+        word_out.bar_due = word_in.bar_stale;
         word_out.bar_queued = 1'b0;
         word_out.bar_wait = 1'b0;
+        word_out.bar_stale = 1'b0;
       end
       if (age_out && (inflight_before != '0)) begin
         word_out.bar_due = 1'b1;

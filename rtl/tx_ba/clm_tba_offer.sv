@@ -26,6 +26,7 @@ module clm_tba_offer
     word_out = word_merged;
     if (bar_push) begin
       word_out.bar_queued = 1'b1;
+      word_out.bar_stale  = 1'b0;
     end
   end
 

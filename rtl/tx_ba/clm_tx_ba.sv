@@ -508,6 +508,7 @@ module clm_tx_ba
     word_forward.ssn = base_s3;
     word_forward.bar_due = word_s3.bar_due;
     word_forward.bar_queued = word_s3.bar_queued;
+    word_forward.bar_stale = word_s3.bar_stale;
   end
 
   // Select the forwarded word with a flop, because the select fans out to the whole merge

@@ -53,6 +53,9 @@ module tb_clm_tx_ba;
   queue_t                          new_txq;
   logic         [        SN_W-1:0] new_sn;
   mpdu_rec_t                       new_rec;
+  logic                            key_valid;
+  logic                            key_ready;
+  tba_key_t                        key;
   logic                            plan_valid;
   queue_t                          plan_txq;
   logic                            plan_ready;
@@ -105,9 +108,9 @@ module tb_clm_tx_ba;
       .agg_tba_new_txq       (new_txq),
       .agg_tba_new_sn        (new_sn),
       .agg_tba_new_rec       (new_rec),
-      .agg_tba_key_valid     (1'b0),
-      .tba_agg_key_ready     (),
-      .agg_tba_key           ('0),
+      .agg_tba_key_valid     (key_valid),
+      .tba_agg_key_ready     (key_ready),
+      .agg_tba_key           (key),
       .agg_tba_plan_req_valid(plan_valid),
       .agg_tba_plan_req      (plan_txq),
       .tba_agg_plan_req_ready(plan_ready),
@@ -146,10 +149,13 @@ module tb_clm_tx_ba;
   int unsigned  m_ssn              [QUEUES];
   int unsigned  m_next             [QUEUES];
   bit           m_bar_due          [QUEUES];
+  bit           m_bar_stale        [QUEUES];
   bit           m_ring_ecc         [QUEUES];
   model_state_e m_state            [QUEUES] [SN_MOD];
   int unsigned  m_retries          [QUEUES] [SN_MOD];
   int unsigned  m_sent             [QUEUES] [SN_MOD];
+  bit           m_pn_valid         [QUEUES] [SN_MOD];
+  logic [47:0]  m_pn               [QUEUES] [SN_MOD];
   int unsigned  m_expiry           [QUEUES] [SN_MOD];
   bit           m_expires          [QUEUES] [SN_MOD];
   cpl_exp_t     m_cpl              [QUEUES] [     $];
@@ -190,12 +196,14 @@ module tb_clm_tx_ba;
       m_ssn[q] = 0;
       m_next[q] = 0;
       m_bar_due[q] = 0;
+      m_bar_stale[q] = 0;
       m_ring_ecc[q] = 0;
       m_cpl[q].delete();
       for (int s = 0; s < SN_MOD; s++) begin
         m_state[q][s]   = M_IDLE;
         m_retries[q][s] = 0;
         m_sent[q][s]    = 0;
+        m_pn_valid[q][s] = 0;
       end
     end
     m_bar.delete();
@@ -242,8 +250,13 @@ module tb_clm_tx_ba;
       m_sent[q][m_ssn[q]] = 0;
       m_ssn[q] = mod_sn(m_ssn[q] + 1);
     end
-    if (!is_ring(q) && passed_drop) m_bar_due[q] = 1;
+    // A drop passed behind a BlockAckReq already sent asks again once that one is answered
+    if (!is_ring(q) && passed_drop) begin
+      if (was_due) m_bar_stale[q] = 1;
+      m_bar_due[q] = 1;
+    end
     if (!is_ring(q) && m_bar_due[q] && !was_due) begin
+      m_bar_stale[q] = 0;
       m_bar.push_back(q);
       m_bar_ssn.push_back(m_ssn[q]);
     end
@@ -259,6 +272,7 @@ module tb_clm_tx_ba;
     m_state[q][sn]   = M_QUEUED;
     m_retries[q][sn] = 0;
     m_sent[q][sn]    = 0;
+    m_pn_valid[q][sn] = 0;
   endfunction
 
   function automatic void model_single(input int unsigned q, input tba_event_e kind,
@@ -314,7 +328,10 @@ module tb_clm_tx_ba;
         model_fail(q, sn);
       end
     end
-    if (!is_ring(q)) m_bar_due[q] = 0;
+    if (!is_ring(q)) begin
+      m_bar_due[q]   = m_bar_stale[q];
+      m_bar_stale[q] = 0;
+    end
     // A ring frame with no response completes as TXS_ECC after an uncorrectable staging word
     if (status == TXS_GROUP_SENT && is_ring(q) && m_ring_ecc[q]) status = TXS_ECC;
     model_finish(q, prior, (status inside {TXS_GROUP_SENT, TXS_ECC}) ? status : TXS_OK,
@@ -379,6 +396,22 @@ module tb_clm_tx_ba;
     new_valid = 1'b0;
     agg_valid = 1'b0;
     ca_valid  = 1'b0;
+    key_valid = 1'b0;
+  endtask
+
+  // Write the PN the builder took for an MPDU into its record
+  task automatic send_key(input int unsigned q, input int unsigned sn, input logic [47:0] pn);
+    drive_begin();
+    key_valid = 1'b1;
+    key = '0;
+    key.txq = qof(q);
+    key.sn = SN_W'(sn);
+    key.key.pn_valid = 1'b1;
+    key.key.pn = pn;
+    m_pn_valid[q][sn] = 1;
+    m_pn[q][sn] = pn;
+    @(posedge clk);
+    while (!key_ready) @(posedge clk);
   endtask
 
   task automatic release_inputs();
@@ -431,6 +464,7 @@ module tb_clm_tx_ba;
     m_ssn[AC_NUM+s] = ssn;
     m_next[AC_NUM+s] = ssn;
     m_bar_due[AC_NUM+s] = 0;
+    m_bar_stale[AC_NUM+s] = 0;
     m_station[AC_NUM+s] = s + 1;
     m_tid[AC_NUM+s] = s % 8;
     m_lifetime[AC_NUM+s] = lifetime;
@@ -734,6 +768,10 @@ module tb_clm_tx_ba;
             q, retry_sn), $sformatf("retry %0d of q %0d: sn %0d", got, q, retry_sn));
         check(retry_rec.on_air == (m_sent[q][retry_sn] != 0), $sformatf(
               "retry of q %0d sn %0d: on_air %0b", q, retry_sn, retry_rec.on_air));
+        check(retry_rec.key.pn_valid == m_pn_valid[q][retry_sn] && (!retry_rec.key.pn_valid ||
+              retry_rec.key.pn == m_pn[q][retry_sn]), $sformatf(
+              "retry of q %0d sn %0d: pn_valid %0b pn %0h", q, retry_sn, retry_rec.key.pn_valid,
+              retry_rec.key.pn));
         got++;
       end
     end
@@ -774,6 +812,8 @@ module tb_clm_tx_ba;
     ca_event = '0;
     rd_valid = 1'b0;
     rd_index = '0;
+    key_valid = 1'b0;
+    key = '0;
     model_reset();
     retry_seen = 0;
     drop_seen  = 0;
@@ -1584,6 +1624,168 @@ module tb_clm_tx_ba;
     random_ready = 1'b0;
   endtask
 
+  // A peer that stops answering: the lost block ack and each unanswered BlockAckReq charge
+  // every waiting MPDU, and the window moves at the retry limit
+  task automatic test_silent_peer();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned retries_before;
+    int unsigned drops_before;
+    $display("test silent peer: unanswered exchanges charge the whole window up to the limit");
+    q = AC_NUM + 9;
+    cfg.long_retry_limit = 8'd3;
+    setup(9, 1000, 16);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 6; k++) send_new(q, 1000 + k, -1);
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 1000 + k, TXS_OK);
+    retries_before = m_retry_events;
+    drops_before = m_drop_events;
+    send_timeout(q);
+    settle();
+    check(m_retry_events == retries_before + 4, "only the MPDUs on air counted retries");
+
+    // Two BlockAckReqs go unanswered and the third attempt reaches the limit
+    for (int n = 0; n < 2; n++) begin
+      send_timeout(q);
+      settle();
+    end
+    check(m_drop_events == drops_before + 6 && m_ssn[q] == 1006, $sformatf(
+          "%0d drops, window at %0d", m_drop_events - drops_before, m_ssn[q]));
+    check(m_retry_events == retries_before + 4, "BlockAckReq charges counted as retries");
+    wait_us(2);
+    settle();
+    check(m_bar.size() == 0, "BlockAckReq with the new SSN not sent");
+    send_block_ack(q, 1006, 64'h0);
+    settle();
+    plan(q, room, next_sn);
+    check(room == 16 && plan_retries.size() == 0, "window empty after the drops");
+    cfg.long_retry_limit = 8'd4;
+  endtask
+
+  // Retry bit and retries field: attempts charged before an MPDU went on air do not count
+  task automatic test_retry_bit();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test retry bit: late and RTS charges before air leave on_air clear");
+    q = AC_NUM + 10;
+    setup(10, 50, 8);
+    plan(q, room, next_sn);
+    send_new(q, 50, -1);
+    send_new(q, 51, -1);
+    send_agg(q, TBA_EV_LATE, 50, TXS_OK);
+    send_agg(q, TBA_EV_SENT, 51, TXS_OK);
+    send_block_ack(q, 50, 64'h2);
+    settle();
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 1 && plan_retries[0] == 50 && m_sent[q][50] == 0,
+          "late MPDU offered as never on air");
+    send_rts_fail(q);
+    settle();
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 1 && m_sent[q][50] == 0, "RTS failure left the MPDU off air");
+
+    // Two transmissions before the block ack give retries 1
+    send_agg(q, TBA_EV_SENT, 50, TXS_OK);
+    send_block_ack(q, 50, 64'h0);
+    settle();
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 1 && m_sent[q][50] == 1, "MPDU offered as on air");
+    send_agg(q, TBA_EV_SENT, 50, TXS_OK);
+    send_block_ack(q, 50, 64'h1);
+    settle();
+  endtask
+
+  // An MPDU of a plan that has not started expires, and the planner is told to plan again
+  task automatic test_queued_expire();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned failed_before;
+    $display("test queued expire: staged MPDUs past their lifetime are dropped and replanned");
+    q = AC_NUM + 11;
+    setup(11, 200, 8, 3);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 4; k++) send_new(q, 200 + k, (k == 0) ? 3 : -1);
+    for (int k = 1; k < 4; k++) send_agg(q, TBA_EV_SENT, 200 + k, TXS_OK);
+    send_block_ack(q, 200, 64'hE);
+    settle();
+    failed_before = failed_merges_seen;
+    model_expire(q);
+    wait_us(20);
+    settle();
+    check(m_ssn[q] == 204 && m_bar_due[q], "window at 204 with a BlockAckReq due");
+    check(failed_merges_seen > failed_before, "no failed merge toward the planner");
+    send_block_ack(q, 204, 64'h0);
+    settle();
+  endtask
+
+  // A drop that moves the window behind a BlockAckReq already sent asks again after its answer
+  task automatic test_bar_stale();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned bars;
+    $display("test bar stale: a second drop behind a sent BlockAckReq sends one more");
+    q = AC_NUM + 13;
+    setup(13, 300, 8);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 4; k++) send_new(q, 300 + k, -1);
+    send_agg(q, TBA_EV_SENT, 300, TXS_OK);
+    send_agg(q, TBA_EV_SENT, 301, TXS_OK);
+    bars = bar_seen;
+    send_agg(q, TBA_EV_ERROR, 300, TXS_FETCH_ERROR);
+    settle();
+    check(bar_seen == bars + 1 && m_ssn[q] == 301, "BlockAckReq with SSN 301");
+    send_agg(q, TBA_EV_ERROR, 301, TXS_FETCH_ERROR);
+    settle();
+    check(bar_seen == bars + 1 && m_ssn[q] == 302, "window at 302, no BlockAckReq yet");
+    send_block_ack(q, 301, 64'h0);
+    settle();
+    check(bar_seen == bars + 2, "no BlockAckReq with SSN 302 after the answer");
+    send_block_ack(q, 302, 64'h0);
+    settle();
+    plan(q, room, next_sn);
+    send_agg(q, TBA_EV_SENT, 302, TXS_OK);
+    send_agg(q, TBA_EV_SENT, 303, TXS_OK);
+    send_block_ack(q, 302, 64'h3);
+    settle();
+  endtask
+
+  // A PN write that lands after the record went to SN + 64 is not offered with that SN
+  task automatic test_pn_reuse();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test pn reuse: a late PN write for SN 5 after SN 69 took its record");
+    q = AC_NUM + 12;
+    setup(12, 5, 1);
+    plan(q, room, next_sn);
+    send_new(q, 5, -1);
+    send_agg(q, TBA_EV_SENT, 5, TXS_OK);
+    send_bitmap(q, 5, 64'h1, TXS_OK);
+    settle();
+    setup(12, 69, 1);
+    plan(q, room, next_sn);
+    send_new(q, 69, -1);
+    send_key(q, 5, 48'h5555);
+    send_agg(q, TBA_EV_LATE, 69, TXS_OK);
+    settle();
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 1 && m_pn_valid[q][69] == 0, "SN 69 offered without a PN");
+
+    // Its own PN is offered
+    send_key(q, 69, 48'h6969);
+    send_agg(q, TBA_EV_LATE, 69, TXS_OK);
+    settle();
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 1 && m_pn_valid[q][69], "SN 69 offered with its own PN");
+    send_agg(q, TBA_EV_SENT, 69, TXS_OK);
+    send_bitmap(q, 69, 64'h1, TXS_OK);
+    settle();
+  endtask
+
   initial begin
     rd_valid = 1'b0;
     rd_index = '0;
@@ -1610,6 +1812,11 @@ module tb_clm_tx_ba;
     test_forward_move();
     test_bar_full();
     test_life_replace();
+    test_silent_peer();
+    test_retry_bit();
+    test_queued_expire();
+    test_bar_stale();
+    test_pn_reuse();
     test_event_ready();
     test_reset_read();
     test_random(1, 1000, 500);
