@@ -270,7 +270,9 @@ after its response if that fails it.
 
 When the window of a session moves past a dropped MPDU, a BlockAckReq with the
 new SSN is due, so that the peer releases the MPDUs it holds behind the gap.
-While it is due, no MPDU of the session is planned. The ``retries`` field of a
+While it is due, no MPDU of the session is planned. When the window moves past
+another drop after the BlockAckReq was queued, a second one with the newer SSN
+follows the block ack that answers the first. The ``retries`` field of a
 completion counts the MPDU's transmissions less one, for an acknowledged and a
 dropped MPDU alike, so attempts charged without a transmission are not in it.
 
