@@ -47,6 +47,9 @@ module tb_phy_model
   int unsigned        cca_external = 0;
   bit                 collide_next = 1'b0;
   int unsigned        peer_drop_sns                     [ $];
+  int unsigned        peer_lose_sns                     [ $];
+  int unsigned        peer_ignore_rts = 0;
+  int unsigned        lost_response_psdus               [ $];
 
   // Peer recipient scoreboard per TID
   logic        [11:0] peer_win_start                    [16];
@@ -542,7 +545,14 @@ module tb_phy_model
           )) begin
         rx_duration = get16(tx_psdu, 2);
         case (tx_psdu[0])
-          8'hB4: response = cts_frame(mac_addr, 16'd0);
+          8'hB4: begin
+            if (peer_ignore_rts != 0) begin
+              peer_ignore_rts--;
+              note($sformatf("RTS_IGNORED %0d", psdus_sent - 1));
+            end else begin
+              response = cts_frame(mac_addr, 16'd0);
+            end
+          end
           8'h84: begin
             ba_tid = tx_psdu[17][7:4];
             peer_bar(ba_tid, get16(tx_psdu, 18) >> 4);
@@ -595,6 +605,16 @@ module tb_phy_model
               end
             end
           end
+          // Lose the listed SNs on every transmission
+          if (good && tx_psdu[pos+4] == 8'h88) begin
+            foreach (peer_lose_sns[k]) begin
+              if (peer_lose_sns[k] == int'(sn)) begin
+                good = 1'b0;
+                note($sformatf("PEER_LOSE %0d %0d", psdus_sent - 1, sn));
+                break;
+              end
+            end
+          end
           if (good && peer_index(get_addr(tx_psdu, pos + 4 + 4)) >= 0) begin
             rx_second = (peer_index(get_addr(tx_psdu, pos + 4 + 4)) == 1);
             peer_mpdus_good++;
@@ -636,6 +656,12 @@ module tb_phy_model
       response = ack_frame(mac_addr, 16'd0);
     end
     if (response.size() == 0) return;
+    foreach (lost_response_psdus[k]) begin
+      if (lost_response_psdus[k] == psdus_sent - 1) begin
+        note($sformatf("LOST %0d %0d", cycle, psdus_sent - 1));
+        return;
+      end
+    end
     if ($urandom_range(99) < lost_response_percent) begin
       note($sformatf("LOST %0d", cycle));
       return;
