@@ -240,6 +240,54 @@ test                     case
                          limit, and a cycle watchdog ends an endless late loop (DR-11)
 =======================  ==================================================================
 
+Drops, category rings and late starts
+-------------------------------------
+
+These transmit tests run in both builds. Each logs what it queued, and its
+checker reads the PHY model's record of every PSDU on air and the completion
+ring, with expected values from the originator and recipient models of
+``dv/model/baseq.py`` and the air-time model. The helpers are in
+``dv/top/tx_air.py``.
+
+=========================  ==================================================================
+test                       case
+=========================  ==================================================================
+``tx_lifetime_loss``       20 MSDUs with a lifetime of 1,000 µs and a retry limit of 15, the
+                           peer losing SNs 3 and 9 on every transmission. No PPDU holding
+                           them is requested after the first read of their descriptor plus
+                           the lifetime, both complete with ``TXS_LIFETIME`` no earlier, a
+                           BlockAckReq passes them, and the peer's reorder model releases
+                           every other SN in order
+``tx_silent_peers``        two sessions to a station that goes silent mid-traffic and one
+                           to a station that keeps answering, all on AC_BE. Every MSDU of
+                           the silent sessions completes once, within a bound computed from
+                           the retry limit, the timeouts, the DRR quantum and CWmax, and the
+                           busy session's MSDU rate after the drain is at least 90% of its
+                           rate before the silence, less one A-MPDU
+``ring_burst_txop``        eight frames of 1,500 octets on AC_VO behind one doorbell, sent in
+                           one TXOP of at most 1,504 µs, each SIFS after the previous ACK
+``ring_burst_lost_ack``    the same with the third ACK lost: that frame is sent again with
+                           Retry set in a new TXOP before the fourth, and completes with one
+                           retry
+``ring_drop_cpl_full``     an AC_VO descriptor read answered SLVERR and a good frame behind
+                           it while the 16-entry completion ring is full for 300 µs. No slot
+                           is written before the host consumes it, the error completes with
+                           ``TXS_FETCH_ERROR``, and the good frame goes on air and completes
+                           once, after it
+``ring_refetch_err``       a non-HT AC_VO frame whose ACK is lost and whose descriptor then
+                           answers SLVERR. It is not sent again, completes with
+                           ``TXS_FETCH_ERROR`` and no retry, and the frame behind it is sent
+``rx_late_start``          the peer starts a second A-MPDU 32 cycles after the first ends.
+                           No transmit request rises while it is on air, and one block ack
+                           for both A-MPDUs starts within 640 cycles of its end
+``tx_retry_bit``           two unanswered RTS frames, peer losses, and host reads of up to
+                           30,000 cycles that make MPDUs late. Retry is set exactly on MPDUs
+                           whose SN was on air before
+``tx_retries_field``       six MSDUs lost 0, 1, 2 or every time at a retry limit of 3. Each
+                           completion's ``retries`` is its transmissions on air less one, and
+                           the transmissions and statuses match the originator model
+=========================  ==================================================================
+
 Corner cases
 ------------
 

@@ -844,6 +844,10 @@ endtask
 `include "tb_tests_stress.svh"
 `include "tb_tests_counters.svh"
 `include "tb_tests_read_err.svh"
+`include "tb_tests_tx_life.svh"
+`include "tb_tests_tx_silent.svh"
+`include "tb_tests_ring_burst.svh"
+`include "tb_tests_late_start.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -927,6 +931,15 @@ task automatic run_test(input string name);
     "rx_key_old": test_rx_key_old();
     "rx_ring_restart": test_rx_ring_restart();
     "cnt_category": test_cnt_category();
+    "tx_lifetime_loss": test_tx_lifetime_loss();
+    "tx_silent_peers": test_tx_silent_peers();
+    "ring_burst_txop": test_ring_burst_txop();
+    "ring_burst_lost_ack": test_ring_burst_lost_ack();
+    "ring_drop_cpl_full": test_ring_drop_cpl_full();
+    "ring_refetch_err": test_ring_refetch_err();
+    "rx_late_start": test_rx_late_start();
+    "tx_retry_bit": test_tx_retry_bit();
+    "tx_retries_field": test_tx_retries_field();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
