@@ -8,6 +8,8 @@ JOBS      ?= $(shell nproc)
 PYTHON    ?= python3
 
 export TMPDIR ?= /tmp
+# One compiler cache for every build of the tree, mutant copies included
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 .PHONY: all lint test elab model synth pnr soak unit top pytest mutants clean
 

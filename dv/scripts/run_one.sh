@@ -12,6 +12,19 @@ finish() {
   [ "$1" = PASS ]
 }
 
+# Compile jobs of one build, set by the scheduler. Every generated file is its own
+# translation unit, so a top build spreads over as many jobs as it is given.
+build_jobs=${BUILD_JOBS:-2}
+vflags=(--binary --timing --assert -j "$build_jobs" --output-groups 0 -Wno-fatal
+  --x-initial unique --x-assign unique)
+
+# Share compiled objects between builds when ccache is installed. The Verilator
+# runtime is the same in every build, and a mutant changes one unit's files only.
+if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(realpath "$build")/ccache}
+fi
+
 # Instrument for line, branch and cover-point data when COVERAGE=1
 coverage=()
 if [ "${COVERAGE:-0}" = 1 ]; then
@@ -40,7 +53,7 @@ if [[ $name == top_build_* ]]; then
   cfg=${name#top_build_}
   small=0
   [ "$cfg" = small ] && small=1
-  if verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique "${coverage[@]}" \
+  if verilator "${vflags[@]}" "${coverage[@]}" \
       -f dv/top/tb.f --top-module tb_top -GSMALL_BUILD=$small -Mdir "$out/obj" -o sim \
       -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
       >"$out/build.log" 2>&1; then
@@ -97,7 +110,7 @@ if [ -f "$dir/gen.py" ] && ! python3 "$dir/gen.py" "$out" >"$out/gen.log" 2>&1; 
   finish FAIL "vector generator, see $out/gen.log"
   exit
 fi
-if ! verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique "${coverage[@]}" \
+if ! verilator "${vflags[@]}" "${coverage[@]}" \
     -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$out/obj" -o sim >"$out/build.log" 2>&1; then
   finish FAIL "build, see $out/build.log"
   exit

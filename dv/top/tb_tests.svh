@@ -846,87 +846,89 @@ endtask
 `include "tb_tests_read_err.svh"
 
 task automatic run_test(input string name);
+  // Run each test in a process of its own. Verilator then emits each one as a separate
+  // function, so the C++ of the tests is split across files and compiles in parallel.
   case (name)
-    "host_rx_ecc": test_host_rx_ecc();
-    "host_scrub": test_host_scrub();
-    "host_write_err": test_host_write_err();
-    "host_tx_ecc": test_host_tx_ecc();
-    "host_ring_err": test_host_ring_err();
-    "host_read_err": test_host_read_err();
-    "tx_read_err_chain": test_tx_read_err_chain();
-    "cnt_station": test_cnt_station();
-    "host_rx_single_session": test_host_rx_single_session();
-    "reg_smoke": test_reg_smoke();
-    "rx_ampdu": test_rx_ampdu();
-    "rx_errors": test_rx_errors();
-    "rx_hole": test_rx_hole();
-    "rx_bar": test_rx_bar();
-    "tx_ampdu": test_tx_ampdu();
-    "tx_lost_ba": test_tx_lost_ba();
-    "tx_slverr": test_tx_slverr();
-    "tx_mgmt": test_tx_mgmt();
-    "tx_ring_burst": test_tx_ring_burst();
-    "reset_mid": test_reset_mid();
-    "rready_heavy": test_rready_heavy();
-    "ba_latency": test_ba_latency();
-    "goodput_ex1": test_goodput(1);
-    "goodput_ex3": test_goodput(3);
-    "tx_foreign_ba": test_tx_foreign_ba();
-    "tx_rts_noanswer": test_tx_rts_noanswer();
-    "tx_txop_rts": test_tx_txop_rts();
-    "tx_collision": test_tx_collision();
-    "tx_retry_cont": test_tx_retry_cont();
-    "tx_peak": test_tx_peak();
-    "tx_retry_next": test_tx_retry_next();
-    "irq_coalesce": test_irq_coalesce();
-    "cnt_rx": test_cnt_rx();
-    "cnt_tx": test_cnt_tx();
-    "cnt_pending": test_cnt_pending();
-    "corner_sn_wrap_rx": test_corner_sn_wrap_rx();
-    "corner_sn_wrap_tx": test_corner_sn_wrap_tx();
-    "corner_bar_past": test_corner_bar_past();
-    "corner_eof_pad": test_corner_eof_pad();
-    "corner_sig_payload": test_corner_sig_payload();
-    "rx_cts_cca": test_rx_cts_cca();
-    "rx_group_bss": test_rx_group_bss();
-    "rx_teardown_inflight": test_rx_teardown_inflight();
-    "rx_ba_tail": test_rx_ba_tail();
-    "rx_resp_rates": test_rx_resp_rates();
-    "rx_few_buffers": test_rx_few_buffers();
-    "key_write": test_key_write();
-    "crypto_tx_ccmp": test_crypto_tx(CRYPTO_CCMP);
-    "crypto_tx_gcmp": test_crypto_tx(CRYPTO_GCMP);
-    "crypto_rx_ccmp": test_crypto_rx(CRYPTO_CCMP);
-    "crypto_rx_gcmp": test_crypto_rx(CRYPTO_GCMP);
-    "crypto_key_replace": test_crypto_key_replace();
-    "crypto_key_switch": test_crypto_key_switch();
-    "crypto_rx_group": test_crypto_rx_group();
-    "crypto_group": test_crypto_group();
-    "crypto_replay_mic": test_crypto_replay_mic();
-    "crypto_ba_latency": test_crypto_ba_latency();
-    "crypto_rx_peak_gcmp": test_crypto_rx_peak_gcmp();
-    "crypto_tx_peak": test_crypto_tx_peak();
-    "crypto_tx_retry": test_crypto_tx_retry();
-    "rx_old_single": test_rx_old_single();
-    "rx_released_dup": test_rx_released_dup();
-    "rx_first_limit": test_rx_first_limit();
-    "rx_session_churn": test_rx_session_churn();
-    "tx_window_full": test_tx_window_full();
-    "tx_drr_two": test_tx_drr_two();
-    "tx_group_ecc": test_tx_group_ecc();
-    "tx_underrun_fetch": test_tx_underrun_fetch();
-    "tx_late_sweep": test_tx_late_sweep();
-    "crypto_tx_peak_64": test_crypto_tx_peak_64();
-    "crypto_rx_peak_gcmp_64": test_crypto_rx_peak_gcmp_64();
-    "crypto_key_on_air": test_crypto_key_on_air();
-    "cnt_responses": test_cnt_responses();
-    "cnt_drops": test_cnt_drops();
-    "cnt_lifetime": test_cnt_lifetime();
-    "cnt_collision": test_cnt_collision();
-    "rx_replay_nonqos": test_rx_replay_nonqos();
-    "rx_key_old": test_rx_key_old();
-    "rx_ring_restart": test_rx_ring_restart();
-    "cnt_category": test_cnt_category();
+    "host_rx_ecc": fork test_host_rx_ecc(); join
+    "host_scrub": fork test_host_scrub(); join
+    "host_write_err": fork test_host_write_err(); join
+    "host_tx_ecc": fork test_host_tx_ecc(); join
+    "host_ring_err": fork test_host_ring_err(); join
+    "host_read_err": fork test_host_read_err(); join
+    "tx_read_err_chain": fork test_tx_read_err_chain(); join
+    "cnt_station": fork test_cnt_station(); join
+    "host_rx_single_session": fork test_host_rx_single_session(); join
+    "reg_smoke": fork test_reg_smoke(); join
+    "rx_ampdu": fork test_rx_ampdu(); join
+    "rx_errors": fork test_rx_errors(); join
+    "rx_hole": fork test_rx_hole(); join
+    "rx_bar": fork test_rx_bar(); join
+    "tx_ampdu": fork test_tx_ampdu(); join
+    "tx_lost_ba": fork test_tx_lost_ba(); join
+    "tx_slverr": fork test_tx_slverr(); join
+    "tx_mgmt": fork test_tx_mgmt(); join
+    "tx_ring_burst": fork test_tx_ring_burst(); join
+    "reset_mid": fork test_reset_mid(); join
+    "rready_heavy": fork test_rready_heavy(); join
+    "ba_latency": fork test_ba_latency(); join
+    "goodput_ex1": fork test_goodput(1); join
+    "goodput_ex3": fork test_goodput(3); join
+    "tx_foreign_ba": fork test_tx_foreign_ba(); join
+    "tx_rts_noanswer": fork test_tx_rts_noanswer(); join
+    "tx_txop_rts": fork test_tx_txop_rts(); join
+    "tx_collision": fork test_tx_collision(); join
+    "tx_retry_cont": fork test_tx_retry_cont(); join
+    "tx_peak": fork test_tx_peak(); join
+    "tx_retry_next": fork test_tx_retry_next(); join
+    "irq_coalesce": fork test_irq_coalesce(); join
+    "cnt_rx": fork test_cnt_rx(); join
+    "cnt_tx": fork test_cnt_tx(); join
+    "cnt_pending": fork test_cnt_pending(); join
+    "corner_sn_wrap_rx": fork test_corner_sn_wrap_rx(); join
+    "corner_sn_wrap_tx": fork test_corner_sn_wrap_tx(); join
+    "corner_bar_past": fork test_corner_bar_past(); join
+    "corner_eof_pad": fork test_corner_eof_pad(); join
+    "corner_sig_payload": fork test_corner_sig_payload(); join
+    "rx_cts_cca": fork test_rx_cts_cca(); join
+    "rx_group_bss": fork test_rx_group_bss(); join
+    "rx_teardown_inflight": fork test_rx_teardown_inflight(); join
+    "rx_ba_tail": fork test_rx_ba_tail(); join
+    "rx_resp_rates": fork test_rx_resp_rates(); join
+    "rx_few_buffers": fork test_rx_few_buffers(); join
+    "key_write": fork test_key_write(); join
+    "crypto_tx_ccmp": fork test_crypto_tx(CRYPTO_CCMP); join
+    "crypto_tx_gcmp": fork test_crypto_tx(CRYPTO_GCMP); join
+    "crypto_rx_ccmp": fork test_crypto_rx(CRYPTO_CCMP); join
+    "crypto_rx_gcmp": fork test_crypto_rx(CRYPTO_GCMP); join
+    "crypto_key_replace": fork test_crypto_key_replace(); join
+    "crypto_key_switch": fork test_crypto_key_switch(); join
+    "crypto_rx_group": fork test_crypto_rx_group(); join
+    "crypto_group": fork test_crypto_group(); join
+    "crypto_replay_mic": fork test_crypto_replay_mic(); join
+    "crypto_ba_latency": fork test_crypto_ba_latency(); join
+    "crypto_rx_peak_gcmp": fork test_crypto_rx_peak_gcmp(); join
+    "crypto_tx_peak": fork test_crypto_tx_peak(); join
+    "crypto_tx_retry": fork test_crypto_tx_retry(); join
+    "rx_old_single": fork test_rx_old_single(); join
+    "rx_released_dup": fork test_rx_released_dup(); join
+    "rx_first_limit": fork test_rx_first_limit(); join
+    "rx_session_churn": fork test_rx_session_churn(); join
+    "tx_window_full": fork test_tx_window_full(); join
+    "tx_drr_two": fork test_tx_drr_two(); join
+    "tx_group_ecc": fork test_tx_group_ecc(); join
+    "tx_underrun_fetch": fork test_tx_underrun_fetch(); join
+    "tx_late_sweep": fork test_tx_late_sweep(); join
+    "crypto_tx_peak_64": fork test_crypto_tx_peak_64(); join
+    "crypto_rx_peak_gcmp_64": fork test_crypto_rx_peak_gcmp_64(); join
+    "crypto_key_on_air": fork test_crypto_key_on_air(); join
+    "cnt_responses": fork test_cnt_responses(); join
+    "cnt_drops": fork test_cnt_drops(); join
+    "cnt_lifetime": fork test_cnt_lifetime(); join
+    "cnt_collision": fork test_cnt_collision(); join
+    "rx_replay_nonqos": fork test_rx_replay_nonqos(); join
+    "rx_key_old": fork test_rx_key_old(); join
+    "rx_ring_restart": fork test_rx_ring_restart(); join
+    "cnt_category": fork test_cnt_category(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
