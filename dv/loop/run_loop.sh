@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Build the loopback testbench once and run one loopback test (loop_MODE)
+# Build the loopback testbench once and run one loopback test (loop_MODE).
+# loop_build only builds it.
 set -u
 build=$1
 name=$2
@@ -13,6 +14,12 @@ finish() {
   [ "$1" = PASS ]
 }
 
+# Share compiled objects with the other builds when ccache is installed
+if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(realpath "$build")/ccache}
+fi
+
 # Instrument for coverage when COVERAGE=1
 coverage=()
 if [ "${COVERAGE:-0}" = 1 ]; then
@@ -21,20 +28,26 @@ fi
 rm -f "$out/coverage.dat"
 
 # Build under a lock so that loop tests started together share one build,
-# and again whenever a source is newer than the binary
+# and again whenever an HDL source or file list is newer than the binary
 (
   flock 9
   if [ ! -x "$dir/obj/sim" ] || [ -n "$(find rtl dv/chk dv/coverage dv/loop dv/top/tb_air_pkg.sv dv/top/tb.f \
-      -newer "$dir/obj/sim" -print -quit)" ]; then
+      \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) -newer "$dir/obj/sim" -print -quit)" ]; then
     echo "loop: building the two-block testbench" >"$dir/build.log"
-    verilator --binary --timing --assert -j 2 -Wno-fatal --x-initial unique --x-assign unique "${coverage[@]}" \
+    verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" --output-groups 0 -Wno-fatal \
+      --x-initial unique --x-assign unique "${coverage[@]}" \
       -F rtl/clm_lmac.f $(grep '^dv/chk/' dv/top/tb.f) -f dv/loop/tb_loop.f \
-      --top-module tb_loop_top -Mdir "$dir/obj" -o sim >>"$dir/build.log" 2>&1
+      --top-module tb_loop_top -Mdir "$dir/obj" -o sim \
+      -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" >>"$dir/build.log" 2>&1
   fi
 ) 9>"$dir/lock" || {
   finish FAIL "build, see $dir/build.log"
   exit
 }
+if [ "$mode" = build ]; then
+  finish PASS
+  exit
+fi
 
 # Take the seed and the MSDUs each way from the list; LOOP_MSDUS overrides the count
 seed=$(awk -v m="$mode" '!/^#/ && $1 == m {print $2}' dv/loop/tests.list)

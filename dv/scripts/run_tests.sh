@@ -4,43 +4,111 @@
 set -u
 build=$1
 jobs=$2
-mkdir -p "$build"
+mkdir -p "$build/jobs"
 
-# Collect test names
-units=$(ls dv/unit/*/tb.f 2>/dev/null | xargs -r -n1 dirname | xargs -r -n1 basename)
-pys=$(ls dv/model/test_*.py 2>/dev/null | sed 's|dv/model/test_\(.*\)\.py|py_\1|')
-tops=""
-if [ -f dv/top/tests.list ]; then
-  # Longest first: the optional fourth column is a run-time weight
-  tops=$(awk '!/^#/ && NF {
-      for (i = 0; i < 2; i++) {
-        c = i ? "small" : "large"
-        if ($3 == "" || $3 == c || $3 == "both") print ($4 == "" ? 0 : $4), "top_" c "_" $1
-      }
-    }' dv/top/tests.list | sort -k1,1nr -s | awk '{print $2}')
-fi
+# Expected seconds of a job, longest first. A previous run's times.txt in the
+# build folder overrides the weights of the lists.
+declare -A weight
+declare -A needs
+declare -A cores
+order=()
 
-loops=$(awk '!/^#/ && NF {print "loop_" $1}' dv/loop/tests.list 2>/dev/null)
-
-run_list() {
-  grep -v '^$' | xargs -r -P "$1" -I{} dv/scripts/run_one.sh "$build" {} | tee -a "$results"
+add_job() {
+  weight[$1]=$2
+  needs[$1]=${3:-}
+  cores[$1]=${4:-1}
+  order+=("$1")
 }
 
-# The two top builds take two cores each, then their tests take every core.
-# Unit benches, model tests and loopback tests share the other cores meanwhile.
-results=$build/results.txt
-: >"$results"
-if [ -n "${tops// /}" ]; then
-  (
-    printf '%s\n' top_build_large top_build_small | run_list 2
-    printf '%s\n' $tops | run_list "$jobs"
-  ) &
-  side=$((jobs > 5 ? jobs - 4 : 1))
-else
-  side=$jobs
+# Give each top build half the cores, so both finish before their tests start
+build_cores=$((jobs > 1 ? jobs / 2 : 1))
+if [ -f dv/top/tests.list ]; then
+  add_job top_build_large 100000 "" "$build_cores"
+  add_job top_build_small 99000 "" "$build_cores"
+  while read -r w name cfg; do
+    add_job "top_${cfg}_$name" "$w" "top_build_$cfg"
+  done < <(awk '!/^#/ && NF {
+      for (i = 0; i < 2; i++) {
+        c = i ? "small" : "large"
+        if ($3 == "" || $3 == c || $3 == "both") print ($4 == "" ? 10 : $4), $1, c
+      }
+    }' dv/top/tests.list)
 fi
-printf '%s\n' $loops $units $pys | run_list "$side"
-wait
+
+# Loopback tests share one build
+if [ -f dv/loop/tests.list ]; then
+  add_job loop_build 98000 "" "$build_cores"
+  while read -r w name; do
+    add_job "loop_$name" "$w" loop_build
+  done < <(awk '!/^#/ && NF {print ($4 == "" ? 60 : $4), $1}' dv/loop/tests.list)
+fi
+
+for f in dv/unit/*/tb.f; do
+  [ -f "$f" ] && add_job "$(basename "$(dirname "$f")")" 30
+done
+for f in dv/model/test_*.py; do
+  [ -f "$f" ] || continue
+  name=${f#dv/model/test_}
+  add_job "py_${name%.py}" 5
+done
+
+if [ -f "$build/times.txt" ]; then
+  while read -r name seconds; do
+    [ -n "${weight[$name]+x}" ] && [ "${cores[$name]}" = 1 ] && weight[$name]=$seconds
+  done <"$build/times.txt"
+fi
+
+# Longest first; a job waits for its build, and a waiting job never holds a core
+mapfile -t queue < <(for n in "${order[@]}"; do echo "${weight[$n]} $n"; done | sort -k1,1nr -s |
+  awk '{print $2}')
+
+results=$build/results.txt
+times=$build/times.txt.new
+: >"$results"
+: >"$times"
+declare -A done_job
+declare -A pid_job
+declare -A start_of
+used=0
+
+start_job() {
+  local name=$1
+  start_of[$name]=$(date +%s)
+  BUILD_JOBS=${cores[$name]} dv/scripts/run_one.sh "$build" "$name" >"$build/jobs/$name.out" 2>&1 &
+  pid_job[$!]=$name
+  used=$((used + cores[$name]))
+}
+
+finish_job() {
+  local name=$1
+  used=$((used - cores[$name]))
+  done_job[$name]=1
+  cat "$build/jobs/$name.out" | tee -a "$results"
+  echo "$name $(($(date +%s) - start_of[$name]))" >>"$times"
+}
+
+echo "test: ${#queue[@]} jobs on $jobs cores"
+while :; do
+  waiting=()
+  for name in "${queue[@]}"; do
+    dep=${needs[$name]}
+    if [ -n "$dep" ] && [ -n "${weight[$dep]+x}" ] && [ -z "${done_job[$dep]+x}" ]; then
+      waiting+=("$name")
+    elif [ $((used + cores[$name])) -le "$jobs" ] || [ "$used" -eq 0 ]; then
+      start_job "$name"
+    else
+      waiting+=("$name")
+    fi
+  done
+  queue=("${waiting[@]}")
+  [ "${#pid_job[@]}" -eq 0 ] && break
+  wait -n -p finished
+  if [ -n "${finished:-}" ] && [ -n "${pid_job[$finished]+x}" ]; then
+    finish_job "${pid_job[$finished]}"
+    unset "pid_job[$finished]"
+  fi
+done
+mv "$times" "$build/times.txt"
 
 # Summarize against the known-failure list
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk 'NF {print $1}')
