@@ -213,6 +213,8 @@ class host_api;
                                       input phy_rate_t rate, input max_mpdu_e max_mpdu,
                                       input bit amsdu_ok);
     sta_entry_t entry;
+    // Refuse a group address, because no station sends from one
+    if (addr[0]) fail($sformatf("station %0d address %h has the group bit set", index, addr));
     entry = '0;
     entry.valid = 1'b1;
     entry.addr = addr;

@@ -1,7 +1,7 @@
 // Counter tests against the counter model
 
 localparam logic [3:0] COUNT_SINGLE_TID = 4'd2;
-localparam logic [47:0] COUNT_OTHER_ADDR = 48'h02_00_00_00_33_07;
+localparam logic [47:0] COUNT_OTHER_ADDR = 48'h07_00_00_00_33_02;
 localparam int unsigned COUNT_BUFFERS = 16;
 localparam logic [15:0] COUNT_NAV_US = 16'd2000;
 

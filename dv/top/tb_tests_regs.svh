@@ -468,7 +468,7 @@ task automatic test_cnt_station();
   u_phy.peer_answers = 1'b0;
   regs_tx_batch(0, 4, 99, "a");
   reg_write(ring_host_reg(4), 32'd4);
-  regs_answer_foreign(48'h02_00_00_00_11_09);
+  regs_answer_foreign(48'h09_00_00_00_11_02);
   u_phy.peer_answers = 1'b1;
   wait_completions(TX_CPL_BASE, 4, 2000000, "batch a completions");
   repeat (5000) @(posedge clk);

@@ -1,7 +1,7 @@
 // Receive and response tests
 
 localparam logic [31:0] RX_CTRL_ACCEPT_GROUP = 32'h4;
-localparam logic [47:0] RX_OTHER_BSSID = 48'h02_00_00_00_77_07;
+localparam logic [47:0] RX_OTHER_BSSID = 48'h07_00_00_00_77_02;
 
 // RTS from the peer
 function automatic octets_t rx_rts_frame(input logic [47:0] ra, input logic [47:0] ta,

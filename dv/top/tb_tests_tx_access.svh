@@ -5,7 +5,7 @@ localparam logic [15:0] ACCESS_REG_RETRY_LIMIT = 16'h011C;
 localparam logic [15:0] ACCESS_REG_BA_TIMEOUT = 16'h0128;
 localparam logic [15:0] ACCESS_REG_BAR_TIMEOUT = 16'h012C;
 localparam logic [15:0] ACCESS_REG_EDCA_BE = 16'h0144;
-localparam logic [47:0] ACCESS_OTHER_ADDR = 48'h02_00_00_00_11_07;
+localparam logic [47:0] ACCESS_OTHER_ADDR = 48'h07_00_00_00_11_02;
 localparam logic [3:0] ACCESS_TID = 4'd0;
 localparam logic [AXI_ADDR_W-1:0] ACCESS_RING_B = TX_RING_BASE + 'h8000;
 

@@ -1,7 +1,7 @@
 // Deficit round robin between two stations
 
 localparam logic [15:0] DRR_REG_QUANTUM = 16'h0138;
-localparam logic [47:0] DRR_PEER2_ADDR = 48'h02_00_00_00_11_03;
+localparam logic [47:0] DRR_PEER2_ADDR = 48'h03_00_00_00_11_02;
 localparam logic [3:0] DRR_TID = 4'd0;
 localparam logic [AXI_ADDR_W-1:0] DRR_RING_B = TX_RING_BASE + 'h8000;
 localparam int unsigned DRR_QUANTUM_US = 300;
