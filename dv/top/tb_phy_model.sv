@@ -47,6 +47,7 @@ module tb_phy_model
   int unsigned        cca_external = 0;
   bit                 collide_next = 1'b0;
   int unsigned        peer_drop_sns                     [ $];
+  int unsigned        peer_drop_always                  [ $];
 
   // Peer recipient scoreboard per TID
   logic        [11:0] peer_win_start                    [16];
@@ -592,6 +593,13 @@ module tb_phy_model
                 good = 1'b0;
                 note($sformatf("PEER_DROP %0d %0d", psdus_sent, sn));
                 break;
+              end
+            end
+            // Lose each SN of the second list on every transmission
+            foreach (peer_drop_always[k]) begin
+              if (good && peer_drop_always[k] == int'(sn)) begin
+                good = 1'b0;
+                note($sformatf("PEER_DROP %0d %0d", psdus_sent, sn));
               end
             end
           end

@@ -844,6 +844,10 @@ endtask
 `include "tb_tests_stress.svh"
 `include "tb_tests_counters.svh"
 `include "tb_tests_read_err.svh"
+`include "tb_tests_nav.svh"
+`include "tb_tests_frame_kinds.svh"
+`include "tb_tests_rx_setup.svh"
+`include "tb_tests_counters_model.svh"
 
 task automatic run_test(input string name);
   case (name)
@@ -927,6 +931,18 @@ task automatic run_test(input string name);
     "rx_key_old": test_rx_key_old();
     "rx_ring_restart": test_rx_ring_restart();
     "cnt_category": test_cnt_category();
+    "nav_cf_end": test_nav_cf_end();
+    "nav_rts_reset": test_nav_rts_reset();
+    "rx_spp_amsdu": test_rx_spp_amsdu();
+    "tx_spp_amsdu": test_tx_spp_amsdu();
+    "rx_four_addr": test_rx_four_addr();
+    "rx_setup_other_sta": test_rx_setup_other_sta();
+    "rx_group_unprot": test_rx_group_unprot();
+    "cnt_drop_session": test_cnt_drop_session();
+    "cnt_ecc_model": test_cnt_ecc_model();
+    "cnt_mic_short": test_cnt_mic_short();
+    "cnt_rx_cut": test_cnt_rx_cut();
+    "tx_plain_then_key": test_tx_plain_then_key();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
