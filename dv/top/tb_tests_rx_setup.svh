@@ -96,5 +96,5 @@ task automatic test_rx_setup_other_sta();
     progress($sformatf("completion %0d: station %0d TID %0d SN %0d status %0d", i, cpl.station,
                        cpl.tid, cpl.sn, cpl.status));
   end
-  dump_region("rx_cpl.txt", RX_CPL_BASE, 16 * 32);
+  crypto_dump_rx(count);
 endtask
