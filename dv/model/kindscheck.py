@@ -61,7 +61,10 @@ def rx_status(mpdu, seal_write, slot_write, counted):
         frame = frame[:-1] + bytes([frame[-1] ^ 0x01])
     if slot_write is None or not slot_write.valid:
         return cc.RXS_NO_KEY
+    # A frame too short for its security header, one octet and the MIC fails at the drain,
+    # and CNT_MIC_FAIL counts it like a MIC the engine rejects
     if len(frame) < length + SEC_HEADER + 1 + SHORT_MIC:
+        counted.append(mpdu["sn"])
         return cc.RXS_MIC
     try:
         crypto.unprotect(slot_write.cipher, slot_write.key, frame, length, slot_write.spp)
