@@ -29,24 +29,25 @@ def main(out_dir):
     lengths = batches[0]["lengths"]
     tid = batches[0]["tid"]
 
-    # Failures on air: each loss the peer logged, and every MPDU of a data PSDU nobody answered
+    # Failures on air: each loss the peer logged, and every MPDU of a data PSDU nobody answered.
+    # The peer logs a loss under the count of PSDUs sent so far, one past the PSDU's index.
     psdus = tf.tx_psdus(out_dir)
     answered = []
-    drops_on_air = {}
+    failed = set()
     for kind, fields in tf.phy_events(out_dir):
         if kind == "TXEND":
             answered.append(False)
         elif kind == "RESPONSE" and answered:
             answered[-1] = True
         elif kind == "PEER_DROP":
-            sn = int(fields[1])
-            drops_on_air[sn] = drops_on_air.get(sn, 0) + 1
-    failures = dict(drops_on_air)
+            failed.add((int(fields[0]) - 1, int(fields[1])))
     for index, psdu in enumerate(psdus):
         kind, _, mpdus = cm.tx_air_frames(psdu)
         if kind == "data" and not answered[index]:
-            for _, sn in mpdus:
-                failures[sn] = failures.get(sn, 0) + 1
+            failed |= {(index, sn) for _, sn in mpdus}
+    failures = {}
+    for _, sn in failed:
+        failures[sn] = failures.get(sn, 0) + 1
 
     # Each lost SN fails exactly the retry limit, then completes as dropped
     want = cm.Counters()
