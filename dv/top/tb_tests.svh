@@ -848,6 +848,10 @@ endtask
 `include "tb_tests_tx_silent.svh"
 `include "tb_tests_ring_burst.svh"
 `include "tb_tests_late_start.svh"
+`include "tb_tests_nav.svh"
+`include "tb_tests_frame_kinds.svh"
+`include "tb_tests_rx_setup.svh"
+`include "tb_tests_counters_model.svh"
 
 task automatic run_test(input string name);
   // Run each test in a process of its own. Verilator then emits each one as a separate
@@ -942,6 +946,18 @@ task automatic run_test(input string name);
     "rx_late_start": fork test_rx_late_start(); join
     "tx_retry_bit": fork test_tx_retry_bit(); join
     "tx_retries_field": fork test_tx_retries_field(); join
+    "nav_cf_end": fork test_nav_cf_end(); join
+    "nav_rts_reset": fork test_nav_rts_reset(); join
+    "rx_spp_amsdu": fork test_rx_spp_amsdu(); join
+    "tx_spp_amsdu": fork test_tx_spp_amsdu(); join
+    "rx_four_addr": fork test_rx_four_addr(); join
+    "rx_setup_other_sta": fork test_rx_setup_other_sta(); join
+    "rx_group_unprot": fork test_rx_group_unprot(); join
+    "cnt_drop_session": fork test_cnt_drop_session(); join
+    "cnt_ecc_model": fork test_cnt_ecc_model(); join
+    "cnt_mic_short": fork test_cnt_mic_short(); join
+    "cnt_rx_cut": fork test_cnt_rx_cut(); join
+    "tx_plain_then_key": fork test_tx_plain_then_key(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
