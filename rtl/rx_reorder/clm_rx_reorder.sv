@@ -157,8 +157,6 @@ module clm_rx_reorder
 
   // Release stage, behind the slot record read
   logic                                     release_valid_q;
-  logic           [              TID_W-1:0] release_tid_q;
-  logic           [              STA_W-1:0] release_station_q;
   slot_record_t                             slot_record;
   logic                                     slot_rd_en;
   logic                                     slot_wr_en;
@@ -337,6 +335,8 @@ module clm_rx_reorder
       grant_event.kind = EV_DRAIN;
       grant_event.sn = drain_out.result.sn;
       grant_event.record.sn = drain_out.result.sn;
+      grant_event.record.station = drain_out.result.station;
+      grant_event.record.tid = drain_out.result.tid;
       grant_event.record.buf_index = drain_out.result.buf_index;
       grant_event.record.length = drain_out.result.length;
       grant_event.record.status = drain_out.result.status;
@@ -552,13 +552,6 @@ module clm_rx_reorder
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (slot_rd_en) begin
-      release_tid_q     <= write_step_q.state.word.tid;
-      release_station_q <= write_step_q.state.word.station;
-    end
-  end
-
   // Answer the deaggregator at a fixed latency
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -630,8 +623,8 @@ module clm_rx_reorder
   always_comb begin
     release_in = '0;
     release_in.cpl.sn = slot_record.sn;
-    release_in.cpl.tid = release_tid_q;
-    release_in.cpl.station = release_station_q;
+    release_in.cpl.tid = slot_record.tid;
+    release_in.cpl.station = slot_record.station;
     release_in.cpl.station_known = 1'b1;
     release_in.cpl.in_session = 1'b1;
     release_in.cpl.rate = slot_record.rate;

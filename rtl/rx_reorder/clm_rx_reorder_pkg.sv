@@ -67,9 +67,12 @@ package clm_rx_reorder_pkg;
     } step_t;
   endclass
 
-  // Slot record, written whole by the drain result
+  // Slot record, written whole by the drain result. Station and TID are
+  // those of the MPDU, because slots of an earlier setup outlive its entry.
   typedef struct packed {
     logic [SN_W-1:0]       sn;
+    logic [STA_W-1:0]      station;
+    logic [TID_W-1:0]      tid;
     logic [15:0]           buf_index;
     logic [MPDU_LEN_W-1:0] length;
     rx_status_e            status;

@@ -207,9 +207,10 @@ package ror_model_pkg;
       for (int k = 0; k < WINDOW; k++) begin
         slot = (sessions[s].orphan_from + k) % WINDOW;
         if (sessions[s].orphan[slot]) begin
+          // An MPDU of an earlier setup leaves with its own station and TID
           out.session = s;
-          out.station = sessions[s].station;
-          out.tid = sessions[s].tid;
+          out.station = sessions[s].orphan_record[slot].station;
+          out.tid = sessions[s].orphan_record[slot].tid;
           out.record = sessions[s].orphan_record[slot];
           sessions[s].orphan[slot] = 0;
           return 1;

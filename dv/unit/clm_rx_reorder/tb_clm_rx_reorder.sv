@@ -981,6 +981,24 @@ module tb_clm_rx_reorder #(
     expect_window(2, 110, "setup racing drains");
   endtask
 
+  // MPDUs of an earlier setup held behind a hole when the entry is set up
+  // for another station and TID. They are completed ahead of the new setup
+  // with the station and TID they were received with.
+  task automatic test_orphan_station();
+    int start_released;
+    $display("test: held MPDUs of an earlier setup for another station");
+    setup(3, 200, 0, 1, WIN_SIZE, 1, 2);
+    settle();
+    start_released = released_count;
+    for (int sn = 201; sn < 206; sn++) commit(3, sn);
+    settle();
+    check(model.held_count(3) == 5, "MPDUs behind the hole not held");
+    setup(3, 400, 0, 1, WIN_SIZE, 5, 6);
+    for (int sn = 400; sn < 404; sn++) commit(3, sn);
+    settle();
+    expect_released(start_released + 9, "earlier setup, then the new one");
+  endtask
+
   // Twenty drain results of an earlier setup while the host takes no
   // completion. Each must be held back in the drain, never dropped, and
   // leave with the station and TID of its own setup.
@@ -1155,6 +1173,7 @@ module tb_clm_rx_reorder #(
     test_table_read();
     test_read_after_reset();
     test_teardown_inflight();
+    test_orphan_station();
     test_hole_during_rx();
     test_stale_backpressure();
     check(release_events == released_count, $sformatf(
