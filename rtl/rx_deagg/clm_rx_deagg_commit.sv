@@ -541,7 +541,8 @@ module clm_rx_deagg_commit
       bad_fcs_q <= done.mpdu && !done.info.cut && !done.info.fcs_ok;
       too_long_q <= done.mpdu && done.too_long;
       cut_q <= done.mpdu && done.info.cut;
-      no_space_q <= done.mpdu && !done.info.staged && buffer_frame(done.info.hdr.frame);
+      no_space_q <= done.mpdu && !done.info.staged && done.info.typed &&
+                    buffer_frame(done.info.hdr.frame);
       duplicate_q <= done.mpdu && ((done.plain && done.duplicate) ||
                                    (done.commit && ror_dag_answer_valid &&
                                     ((ror_dag_answer == ROR_DUPLICATE) ||

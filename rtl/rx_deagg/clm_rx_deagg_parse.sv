@@ -68,6 +68,7 @@ module clm_rx_deagg_parse
   dag_word_t                       word;
   logic         [WORD_INDEX_W-1:0] index_q;
   logic         [WORD_INDEX_W-1:0] index;
+  logic                            typed_q;
   fields_t                         fields_q;
   fields_t                         fields_next;
   logic         [       TID_W-1:0] tid_q;
@@ -121,6 +122,16 @@ module clm_rx_deagg_parse
       if (word.valid) begin
         index_q <= (index == '1) ? index : index + 1'b1;
       end
+    end
+  end
+
+  // Note whether the MPDU has delivered its Frame Control. An MPDU cut before
+  // its first word reaches here without one, with the previous MPDU's fields.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      typed_q <= 1'b0;
+    end else if (word.valid) begin
+      typed_q <= !word.last && (typed_q || word.first);
     end
   end
 
@@ -271,6 +282,7 @@ module clm_rx_deagg_parse
     info_e0 = '0;
     info_e0.hdr = hdr_e0;
     info_e0.cut = word.cut;
+    info_e0.typed = typed_q || word.first;
     info_e0.staged = word.staged;
     info_e0.single = word.single;
     info_e0.qos = qos;

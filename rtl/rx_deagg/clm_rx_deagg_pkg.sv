@@ -48,6 +48,7 @@ package clm_rx_deagg_pkg;
     rx_hdr_t               hdr;
     logic                  fcs_ok;
     logic                  cut;
+    logic                  typed;  // Frame Control arrived, so the frame type is known
     logic                  staged;
     logic                  single;
     logic                  qos;

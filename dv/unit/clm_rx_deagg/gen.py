@@ -76,7 +76,7 @@ class Reference:
         # Setup count that the reorder engine reports for each session
         self.gens = {0: 5, 3: 14}
 
-    def mpdu(self, data, complete, staged, single, summary, vht=False):
+    def mpdu(self, data, complete, staged, single, summary, vht=False, arrived=None):
         length = len(data)
         self.exp["rsv"].append(length) if staged else None
         good = complete and fr.fcs_ok(data)
@@ -86,8 +86,10 @@ class Reference:
             self.events["bad_fcs"] += 1
         hdr = fr.parse_header(data)
         kind = frame_kind(hdr)
-        # Only data and management frames take a buffer, so only they count
-        if not staged and kind in ("data", "qos", "mgmt"):
+        # Only data and management frames take a buffer, so only they count,
+        # and only once Frame Control has arrived to give the type
+        typed = complete or (arrived is not None and arrived >= 4)
+        if not staged and typed and kind in ("data", "qos", "mgmt"):
             self.events["no_space"] += 1
         to_us = hdr.ra == fr.mac(OWN)
         group = fr.is_group(hdr.ra)
@@ -115,7 +117,10 @@ class Reference:
         commit = in_session and staged
         bar = good and to_us and kind == "bar" and session is not None
         plain = good and storable and not in_session
-        if qos and to_us and session is not None and len(data) > 24:
+        # The offer waits for the word holding QoS Control, and a cut MPDU
+        # delivers only its whole words
+        offered = len(data) > 24 if complete else (arrived or 0) >= 32
+        if qos and to_us and session is not None and offered:
             self.exp["req"].append([REQ_OFFER, session, hdr.sn])
         answer = None
         if commit:
@@ -240,7 +245,7 @@ class Writer:
                 # The scan never reached this delimiter
                 continue
             self.ref.mpdu(psdu[start:start + length], complete, staged, eof, summary,
-                          vht=fmt == FMT_VHT)
+                          vht=fmt == FMT_VHT, arrived=received - start)
         if error != RXEND_OK:
             self.ref.events["phy_error"] += 1
         summary["error"] = int(error != RXEND_OK or not summary["any_good"])
@@ -428,6 +433,20 @@ def main():
     body += fr.ZERO_DELIMITER * 2
     body += fr.eof_pad(len(body), len(body) + 4 * 6)
     w.ppdu("resync_zero_length", FMT_VHT, bytes(body))
+
+    # No host buffer and a receive end just after a delimiter, so the cut
+    # MPDU has no octet and no type, then one cut after its first word
+    for extra in (0, 8):
+        mp = [qos_mpdu(1, 121, size=60), qos_mpdu(1, 122, size=60)]
+        first = len(fr.ampdu_subframe(mp[0]))
+        size = 60
+        while (first + 4) % 8:
+            size += 1
+            mp[0] = qos_mpdu(1, 121, size=size)
+            first = len(fr.ampdu_subframe(mp[0]))
+        psdu = fr.vht_psdu(mp)
+        w.ppdu(f"no_buffer_cut_{extra}", FMT_VHT, psdu, cut_beats=(first + 4 + extra) // 8,
+               error=RXEND_CARRIER_LOST, space=(1, 0))
 
     # Random A-MPDUs with corruption, zero-length delimiters and cuts
     sn = 130
