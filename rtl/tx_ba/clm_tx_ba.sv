@@ -140,6 +140,7 @@ module clm_tx_ba
   stage_t                                      s3_q;
   tba_sess_word_t                              word_s2_q;
   tba_sess_word_t                              word_s3_q;
+  logic           [            STA_W-1:0]      station_s3_q;
   tba_sess_word_t                              word_s3;
   logic           [                  2:0]      bar_flags_s3_q;
   logic                                        ack_only_s2_q;
@@ -623,6 +624,7 @@ module clm_tx_ba
     drop_status_s3_q <= drop_status;
     retries_s3_q <= retries;
     base_s3_q <= word_s2.ssn;
+    station_s3_q <= word_s2.station;
   end
 
   // Finish the word in the write stage
@@ -751,6 +753,7 @@ module clm_tx_ba
       .tsf_low          (ca_all_tsf[31:0]),
       .push_valid       ((ok_mask_s3_q | drop_mask_s3_q) != '0),
       .push_session     (s3_q.session),
+      .push_station     (station_s3_q),
       .push_base        (base_s3_q),
       .push_ok_mask     (ok_mask_s3_q),
       .push_drop_mask   (drop_mask_s3_q),
