@@ -14,6 +14,7 @@ module clm_regs_count_chk
     input logic rx_in_ready,
     input logic rx_hold_valid_q,
     input logic rx_merge,
+    input logic rx_room,
     input logic ba_push,
     input logic ba_in_ready,
     input logic pick_valid,
@@ -35,6 +36,10 @@ module clm_regs_count_chk
   a_rx_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     rx_push && rx_hold_valid_q |-> rx_in_ready || rx_merge);
+
+  // Take a receive event only when it can be queued or merged
+  a_rx_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_push |-> rx_room);
 
   a_ba_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) ba_push |-> ba_in_ready);

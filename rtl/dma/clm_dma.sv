@@ -32,6 +32,8 @@ module clm_dma
     output dma_err_event_t                dma_reg_err_event,
     output logic                          dma_reg_cnt_rx_valid,
     output cnt_rx_event_t                 dma_reg_cnt_rx,
+    input  logic                          reg_dma_cnt_rx_ready,
+    output logic                          dma_reg_cnt_mic_short,
 
     // Channel access
     output logic         dma_ca_qevent_valid,
@@ -161,6 +163,8 @@ module clm_dma
   logic                                            tx_cpl_error;
   logic                                            rx_cpl_valid;
   logic                                            rx_cpl_ready;
+  logic                                            rx_cpl_counted;
+  logic                                            rx_cpl_offer;
   rx_cpl_t                                         rx_cpl_data;
   logic                                            rx_done_valid;
   logic         [             0:0]                 rx_done_side;
@@ -430,7 +434,8 @@ module clm_dma
       .drain_rxcpl_valid(drain_cpl_valid),
       .rxcpl_drain_ready(drain_cpl_ready),
       .drain_rxcpl(drain_cpl),
-      .drain_top_error(drain_error)
+      .drain_top_error(drain_error),
+      .drain_top_mic_short(dma_reg_cnt_mic_short)
   );
 
   // Transmit completions carry their ring number and return slots when written
@@ -501,9 +506,11 @@ module clm_dma
     end
   end
 
-  // Count every receive completion whose station is known, in session or not
-  assign dma_reg_cnt_rx_valid = rx_cpl_valid && rx_cpl_ready
-                                && (rx_cpl_data.in_session || rx_cpl_data.station_known);
+  // Count every receive completion whose station is known, in session or
+  // not. Offer it to the ring only while the counters can take its event.
+  assign rx_cpl_counted = rx_cpl_data.in_session || rx_cpl_data.station_known;
+  assign rx_cpl_offer = rx_cpl_valid && (reg_dma_cnt_rx_ready || !rx_cpl_counted);
+  assign dma_reg_cnt_rx_valid = rx_cpl_ready && rx_cpl_counted;
   assign dma_reg_cnt_rx = '{
           station: rx_cpl_data.station,
           status: rx_cpl_data.status,
@@ -521,7 +528,7 @@ module clm_dma
       .top_cpl_doorbell_valid(doorbell_valid && (reg_dma_doorbell_ring == RING_RX_CPL)),
       .top_cpl_doorbell_index(reg_dma_doorbell_index),
       .cpl_top_state(rx_cpl_state),
-      .src_cpl_valid(rx_cpl_valid),
+      .src_cpl_valid(rx_cpl_offer),
       .cpl_src_ready(rx_cpl_ready),
       .src_cpl_data(rx_cpl_data),
       .src_cpl_side(1'b0),

@@ -66,7 +66,8 @@ module clm_dma_rx_drain
     output rx_cpl_t     drain_rxcpl,
 
     // Error event
-    output logic drain_top_error
+    output logic drain_top_error,
+    output logic drain_top_mic_short
 );
 
   localparam int unsigned PEND_DEPTH = 8;
@@ -569,12 +570,15 @@ module clm_dma_rx_drain
       rd_ptr_q <= '0;
       dma_ror_result_valid <= 1'b0;
       drain_top_error <= 1'b0;
+      drain_top_mic_short <= 1'b0;
     end else begin
       if (retire) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
       dma_ror_result_valid <= retire && rd_entry.hdr.in_session;
       drain_top_error <= retire && write_error_q[rd_slot];
+      // Count a frame too short for its MIC with the engine's MIC failures
+      drain_top_mic_short <= retire && rd_entry.too_short && (rd_status == RXS_MIC);
     end
   end
 

@@ -1016,6 +1016,7 @@ package clm_pkg;
     logic [1:0]               ecc_uncorr;  // transmit and receive staging
     logic                     replay;
     logic                     mic_fail;
+    logic                     mic_short;   // too short for its MIC, failed by the drain
     logic [CNT_DMA_ERR_W-1:0] dma_error;   // one bit per failed host request kind
   } cnt_err_event_t;
 

@@ -91,12 +91,13 @@ module clm_regs
     input logic [    RSP_EV_W-1:0] rsp_reg_event,
 
     // Counter events
-    input logic           tba_reg_cnt_tx_valid,
-    input cnt_tx_event_t  tba_reg_cnt_tx,
-    input logic           dma_reg_cnt_rx_valid,
-    input cnt_rx_event_t  dma_reg_cnt_rx,
-    input cnt_ac_event_t  ca_reg_cnt_ac,
-    input cnt_err_event_t top_reg_cnt_err,
+    input  logic           tba_reg_cnt_tx_valid,
+    input  cnt_tx_event_t  tba_reg_cnt_tx,
+    input  logic           dma_reg_cnt_rx_valid,
+    input  cnt_rx_event_t  dma_reg_cnt_rx,
+    output logic           reg_dma_cnt_rx_ready,
+    input  cnt_ac_event_t  ca_reg_cnt_ac,
+    input  cnt_err_event_t top_reg_cnt_err,
 
     // Staging ECC
     output logic         [15:0] reg_stg_scrub_interval,
@@ -530,10 +531,11 @@ module clm_regs
       .tba_reg_cnt_tx(tba_reg_cnt_tx),
       .dma_reg_cnt_rx_valid(dma_reg_cnt_rx_valid),
       .dma_reg_cnt_rx(dma_reg_cnt_rx),
+      .count_dma_rx_ready(reg_dma_cnt_rx_ready),
       .ca_reg_cnt_ac(ca_reg_cnt_ac),
       .top_count_ecc_uncorr(top_reg_cnt_err.ecc_uncorr),
       .top_count_replay(top_reg_cnt_err.replay),
-      .top_count_mic_fail(top_reg_cnt_err.mic_fail),
+      .top_count_mic_fail({top_reg_cnt_err.mic_short, top_reg_cnt_err.mic_fail}),
       .top_count_dma_error(top_reg_cnt_err.dma_error),
       .top_count_sess_wr_valid(sess_wr_valid),
       .top_count_sess_wr_index(sess_wr_index),

@@ -9,16 +9,17 @@ module clm_regs_count
     input logic rst_n,
 
     // Counter events
-    input logic          tba_reg_cnt_tx_valid,
-    input cnt_tx_event_t tba_reg_cnt_tx,
-    input logic          dma_reg_cnt_rx_valid,
-    input cnt_rx_event_t dma_reg_cnt_rx,
-    input cnt_ac_event_t ca_reg_cnt_ac,
+    input  logic          tba_reg_cnt_tx_valid,
+    input  cnt_tx_event_t tba_reg_cnt_tx,
+    input  logic          dma_reg_cnt_rx_valid,
+    input  cnt_rx_event_t dma_reg_cnt_rx,
+    output logic          count_dma_rx_ready,
+    input  cnt_ac_event_t ca_reg_cnt_ac,
 
     // Error events kept here
     input logic [              1:0] top_count_ecc_uncorr,
     input logic                     top_count_replay,
-    input logic                     top_count_mic_fail,
+    input logic [              1:0] top_count_mic_fail,
     input logic [CNT_DMA_ERR_W-1:0] top_count_dma_error,
 
     // Station of each transmit session, from table writes
@@ -93,7 +94,6 @@ module clm_regs_count
 
   typedef struct packed {
     op_kind_e               kind;
-    logic                   via_session;
     logic [SESS_W-1:0]      session;
     logic [STA_W-1:0]       station;
     logic [CNT_INDEX_W-1:0] index;
@@ -127,6 +127,14 @@ module clm_regs_count
   typedef struct packed {
     logic [STA_W-1:0]       station;
     logic [MERGE_W-1:0]     delivered;
+    logic [MERGE_W-1:0]     dropped;
+    logic [RETRY_SUM_W-1:0] retries;
+    logic [OCTET_SUM_W-1:0] octets;
+  } tx_queued_t;
+
+  typedef struct packed {
+    logic [STA_W-1:0]       station;
+    logic [MERGE_W-1:0]     delivered;
     logic [OCTET_SUM_W-1:0] octets;
   } rx_entry_t;
 
@@ -156,38 +164,42 @@ module clm_regs_count
   // Event queues
   // -------------------------------------------------------------------
 
-  tx_entry_t                        tx_in;
-  tx_entry_t                        tx_head;
-  tx_entry_t                        tx_hold_q;
-  logic                             tx_hold_valid_q;
-  logic                             tx_merge;
-  rx_entry_t                        rx_in;
-  rx_entry_t                        rx_head;
-  rx_entry_t                        rx_hold_q;
-  logic                             rx_hold_valid_q;
-  logic                             rx_merge;
-  logic      [          SESS_W-1:0] ba_head;
-  logic                             tx_push;
-  logic                             rx_push;
-  logic                             ba_push;
-  logic                             tx_in_ready;
-  logic                             rx_in_ready;
-  logic                             ba_in_ready;
-  logic                             tx_valid;
-  logic                             rx_valid;
-  logic                             ba_valid;
-  logic                             tx_pop;
-  logic                             rx_pop;
-  logic                             ba_pop;
-  logic      [$clog2(FIFO_DEPTH):0] tx_level;
-  logic      [$clog2(FIFO_DEPTH):0] rx_level;
-  logic      [$clog2(FIFO_DEPTH):0] ba_level;
+  tx_entry_t                         tx_in;
+  tx_queued_t                        tx_queued;
+  tx_queued_t                        tx_head;
+  tx_entry_t                         tx_hold_q;
+  logic                              tx_hold_valid_q;
+  logic                              tx_merge;
+  rx_entry_t                         rx_in;
+  rx_entry_t                         rx_head;
+  rx_entry_t                         rx_hold_q;
+  logic                              rx_hold_valid_q;
+  logic                              rx_merge;
+  logic                              rx_can_merge;
+  logic                              rx_room;
+  logic       [          SESS_W-1:0] ba_head;
+  logic                              tx_push;
+  logic                              rx_push;
+  logic                              ba_push;
+  logic                              tx_in_ready;
+  logic                              rx_in_ready;
+  logic                              ba_in_ready;
+  logic                              tx_valid;
+  logic                              rx_valid;
+  logic                              ba_valid;
+  logic                              tx_pop;
+  logic                              rx_pop;
+  logic                              ba_pop;
+  logic       [$clog2(FIFO_DEPTH):0] tx_level;
+  logic       [$clog2(FIFO_DEPTH):0] rx_level;
+  logic       [$clog2(FIFO_DEPTH):0] ba_level;
 
   // Keep session completions, category ring completions that name a
-  // station, and delivered MPDUs of stations in the build
-  assign tx_push = tba_reg_cnt_tx_valid && (tba_reg_cnt_tx.txq.is_session ?
-      (32'(tba_reg_cnt_tx.txq.session) < SESSIONS) :
-      (tba_reg_cnt_tx.station_known && (32'(tba_reg_cnt_tx.station) < STATIONS)));
+  // station, and delivered MPDUs of stations in the build. A session
+  // completion carries the station its MPDU was sent to.
+  assign tx_push = tba_reg_cnt_tx_valid && (32'(tba_reg_cnt_tx.station) < STATIONS) &&
+      (tba_reg_cnt_tx.txq.is_session ? (32'(tba_reg_cnt_tx.txq.session) < SESSIONS) :
+                                       tba_reg_cnt_tx.station_known);
   assign tx_in = '{
           via_session: tba_reg_cnt_tx.txq.is_session,
           session: tba_reg_cnt_tx.txq.session,
@@ -211,11 +223,19 @@ module clm_regs_count
   // window, costs the pipeline one update.
   assign tx_merge = tx_push && tx_hold_valid_q && !tx_in_ready
       && (tx_hold_q.via_session == tx_in.via_session)
-      && (tx_in.via_session ? (tx_hold_q.session == tx_in.session) :
-                              (tx_hold_q.station == tx_in.station))
+      && (!tx_in.via_session || (tx_hold_q.session == tx_in.session))
+      && (tx_hold_q.station == tx_in.station)
       && ((9'(tx_hold_q.delivered) + 9'(tx_hold_q.dropped)) < 9'(MERGE_MAX));
-  assign rx_merge = rx_push && rx_hold_valid_q && !rx_in_ready
-      && (rx_hold_q.station == rx_in.station) && (rx_hold_q.delivered < MERGE_W'(MERGE_MAX));
+  assign rx_can_merge = rx_hold_valid_q && (rx_hold_q.station == rx_in.station)
+      && (rx_hold_q.delivered < MERGE_W'(MERGE_MAX));
+  assign rx_merge = rx_push && !rx_in_ready && rx_can_merge;
+
+  // Hold back a receive completion that could be neither queued nor merged.
+  // Receive completions are the only source that can come every cycle, so
+  // they take the cycles the other sources leave.
+  assign rx_room = !rx_hold_valid_q || rx_in_ready || rx_can_merge;
+  assign count_dma_rx_ready = rx_room || (dma_reg_cnt_rx.status != RXS_OK)
+      || (32'(dma_reg_cnt_rx.station) >= STATIONS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,15 +270,24 @@ module clm_regs_count
   assign ba_push = ca_reg_cnt_ac.session_timeout && ca_reg_cnt_ac.session_timeout_txq.is_session
       && (32'(ca_reg_cnt_ac.session_timeout_txq.session) < SESSIONS);
 
+  // Queue the counts without the session, which only the merge compares
+  assign tx_queued = '{
+          station: tx_hold_q.station,
+          delivered: tx_hold_q.delivered,
+          dropped: tx_hold_q.dropped,
+          retries: tx_hold_q.retries,
+          octets: tx_hold_q.octets
+      };
+
   clm_fifo #(
-      .WIDTH($bits(tx_entry_t)),
+      .WIDTH($bits(tx_queued_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_tx_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (tx_hold_valid_q),
       .in_ready (tx_in_ready),
-      .in_data  (tx_hold_q),
+      .in_data  (tx_queued),
       .out_valid(tx_valid),
       .out_ready(tx_pop),
       .out_data (tx_head),
@@ -367,21 +396,16 @@ module clm_regs_count
     pick_op = '0;
     pick_op.kind = OP_BA;
     pick_op.session = ba_head;
-    pick_op.via_session = 1'b1;
     if (pick_read) begin
       pick_op.kind = OP_READ;
-      pick_op.via_session = 1'b0;
       pick_op.station = read_station_q;
       pick_op.index = read_index_q;
     end else if (pick_clear) begin
       pick_op.kind = OP_CLEAR;
-      pick_op.via_session = 1'b0;
       pick_op.station = clear_station_q;
       pick_op.index = clear_index_q;
     end else if (tx_pop) begin
       pick_op.kind = OP_TX;
-      pick_op.via_session = tx_head.via_session;
-      pick_op.session = tx_head.session;
       pick_op.station = tx_head.station;
       pick_op.delivered = tx_head.delivered;
       pick_op.dropped = tx_head.dropped;
@@ -389,14 +413,14 @@ module clm_regs_count
       pick_op.octets = tx_head.octets;
     end else if (rx_pop) begin
       pick_op.kind = OP_RX;
-      pick_op.via_session = 1'b0;
       pick_op.station = rx_head.station;
       pick_op.delivered = rx_head.delivered;
       pick_op.octets = rx_head.octets;
     end
   end
 
-  assign mirror_rd_en = pick_valid && pick_op.via_session;
+  // Look up the station only for session timeouts, since completions carry theirs
+  assign mirror_rd_en = pick_valid && (pick_op.kind == OP_BA);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,8 +498,8 @@ module clm_regs_count
   assign map_entry = (mirror_last_valid_q
       && (mirror_last_addr_q == SESS_ADDR_W'(p_op_q.session))) ?
       mirror_last_data_q : mirror_rd_data;
-  assign map_known = !p_op_q.via_session || map_entry.known;
-  assign map_station = p_op_q.via_session ? map_entry.station : p_op_q.station;
+  assign map_known = (p_op_q.kind != OP_BA) || map_entry.known;
+  assign map_station = (p_op_q.kind == OP_BA) ? map_entry.station : p_op_q.station;
   assign sta_rd_en = p_valid_q && map_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -591,7 +615,7 @@ module clm_regs_count
     flat_add = '0;
     flat_add[FLAT_ECC_UNCORR] = 3'(top_count_ecc_uncorr[0]) + 3'(top_count_ecc_uncorr[1]);
     flat_add[FLAT_REPLAY] = 3'(top_count_replay);
-    flat_add[FLAT_MIC_FAIL] = 3'(top_count_mic_fail);
+    flat_add[FLAT_MIC_FAIL] = 3'(top_count_mic_fail[0]) + 3'(top_count_mic_fail[1]);
     for (int k = 0; k < CNT_DMA_ERR_W; k++) begin
       flat_add[FLAT_DMA_ERR] = flat_add[FLAT_DMA_ERR] + 3'(top_count_dma_error[k]);
     end

@@ -351,6 +351,8 @@ module clm_lmac
   cnt_tx_event_t                    tba_reg_cnt_tx;
   logic                             dma_reg_cnt_rx_valid;
   cnt_rx_event_t                    dma_reg_cnt_rx;
+  logic                             reg_dma_cnt_rx_ready;
+  logic                             dma_reg_cnt_mic_short;
   cnt_ac_event_t                    ca_reg_cnt_ac;
   cnt_err_event_t                   top_reg_cnt_err;
 
@@ -375,6 +377,7 @@ module clm_lmac
           replay: cry_ror_replay_answer_valid &&
                   (cry_ror_replay_answer == clm_crypto_pkg::REPLAY_REPLAY),
           mic_fail: cry_reg_event[CRY_REG_EV_MIC_FAIL],
+          mic_short: dma_reg_cnt_mic_short,
           dma_error: host_reg_event.dma
       };
 
@@ -458,6 +461,7 @@ module clm_lmac
       .tba_reg_cnt_tx             (tba_reg_cnt_tx),
       .dma_reg_cnt_rx_valid       (dma_reg_cnt_rx_valid),
       .dma_reg_cnt_rx             (dma_reg_cnt_rx),
+      .reg_dma_cnt_rx_ready       (reg_dma_cnt_rx_ready),
       .ca_reg_cnt_ac              (ca_reg_cnt_ac),
       .top_reg_cnt_err            (top_reg_cnt_err),
       .reg_stg_scrub_interval     (reg_stg_scrub_interval),
@@ -906,6 +910,8 @@ module clm_lmac
       .dma_reg_err_event     (dma_reg_err_event),
       .dma_reg_cnt_rx_valid  (dma_reg_cnt_rx_valid),
       .dma_reg_cnt_rx        (dma_reg_cnt_rx),
+      .reg_dma_cnt_rx_ready  (reg_dma_cnt_rx_ready),
+      .dma_reg_cnt_mic_short (dma_reg_cnt_mic_short),
       .dma_ca_qevent_valid   (dma_ca_qevent_valid),
       .dma_ca_qevent         (dma_ca_qevent),
       .agg_dma_desc_req_valid(agg_dma_desc_req_valid),

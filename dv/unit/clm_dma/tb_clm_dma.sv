@@ -98,6 +98,8 @@ module tb_clm_dma
   dma_err_event_t                  dma_reg_err_event;
   logic                            dma_reg_cnt_rx_valid;
   cnt_rx_event_t                   dma_reg_cnt_rx;
+  logic                            reg_dma_cnt_rx_ready = 1'b1;
+  logic                            dma_reg_cnt_mic_short;
   logic                            stg_dma_rx_last;
   logic                            stg_dma_rx_error;
   logic                            dma_ror_result_valid;
@@ -151,6 +153,8 @@ module tb_clm_dma
       .dma_reg_err_event(dma_reg_err_event),
       .dma_reg_cnt_rx_valid(dma_reg_cnt_rx_valid),
       .dma_reg_cnt_rx(dma_reg_cnt_rx),
+      .reg_dma_cnt_rx_ready(reg_dma_cnt_rx_ready),
+      .dma_reg_cnt_mic_short(dma_reg_cnt_mic_short),
       .dma_ca_qevent_valid(dma_ca_qevent_valid),
       .dma_ca_qevent(dma_ca_qevent),
       .agg_dma_desc_req_valid(agg_dma_desc_req_valid),
@@ -481,6 +485,21 @@ module tb_clm_dma
       agg_dma_data_ready <= 1'b0;
       agg_dma_desc_ready <= 1'b0;
     end
+  end
+
+  // Hold the counters' ready low at random, and check that no receive
+  // completion is counted while it is low
+  int unsigned cnt_ready_pct = 100;
+  int unsigned cnt_held_cycles = 0;
+  int unsigned mic_short_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dma_reg_cnt_rx_valid && !reg_dma_cnt_rx_ready) check(1'b0, "receive completion counted without room");
+      if (u_dut.rx_cpl_valid && !reg_dma_cnt_rx_ready) cnt_held_cycles++;
+      if (dma_reg_cnt_mic_short) mic_short_pulses++;
+    end
+    reg_dma_cnt_rx_ready <= (($urandom % 100) < cnt_ready_pct);
   end
 
   // Give the drain room for session results with gaps, and check that it
@@ -1166,11 +1185,16 @@ module tb_clm_dma
     dag_dma_buf_return = 1'b0;
     tick();
     check(dma_dag_buf_avail, "returned buffers not counted");
-    rx_drain_run(0, 1);
+    cnt_ready_pct = 40;
+    rx_drain_run(0, 1, 1'b1);
+    cnt_ready_pct = 100;
+    check(cnt_held_cycles != 0, "receive completions never waited for the counters");
+    $display("receive completions waited %0d cycles for the counters", cnt_held_cycles);
   endtask
 
   // Drain a fixed mix of entries and check buffers, results and completions
-  task automatic rx_drain_run(input int unsigned cpl_first, input int unsigned write_errors);
+  task automatic rx_drain_run(input int unsigned cpl_first, input int unsigned write_errors,
+                              input bit with_short = 1'b0);
     stage_entry_t entries[$];
     rx_cpl_t releases[$];
     int unsigned cpl_n;
@@ -1178,6 +1202,10 @@ module tb_clm_dma
     int unsigned errors_before;
     int unsigned written_before;
     int unsigned pulses_before;
+    int unsigned short_before;
+    int unsigned short_want;
+    short_before   = mic_short_pulses;
+    short_want     = 0;
     errors_before  = event_count[DMA_EV_RX_DATA_ERR];
     pulses_before  = rx_write_err_pulses;
     written_before = event_count[DMA_EV_RX_CPL];
@@ -1200,6 +1228,18 @@ module tb_clm_dma
     entries.push_back(make_entry(90, 1'b0, 1'b1, 105));
     entries[13].hdr_ecc = 1'b1;
     entries.push_back(make_entry(48, 1'b0, 1'b0, 18));
+    // Protected MPDUs too short for the security header, one octet and the MIC
+    if (with_short) begin
+      for (int i = 0; i < 4; i++) begin
+        stage_entry_t e;
+        e = make_entry(26 + 4 * i, 1'b0, i == 1, i == 1 ? 106 : 19 + i);
+        e.info.security.data_frame = 1'b1;
+        e.info.security.decrypt = 1'b1;
+        e.info.security.key_found = (i != 2);
+        e.info.security.header_octets = 6'd26;
+        entries.push_back(e);
+      end
+    end
     for (int i = 0; i < 3; i++) begin
       rx_cpl_t r;
       r = '0;
@@ -1233,6 +1273,12 @@ module tb_clm_dma
       status = RXS_OK;
       if (entries[i].data.size() > RX_BUF_SIZE) begin
         status = RXS_TOO_LONG;
+      end else if (entries[i].info.security.decrypt && !entries[i].info.security.key_found) begin
+        status = RXS_NO_KEY;
+      end else if (entries[i].info.security.decrypt &&
+                   (entries[i].data.size() <= int'(entries[i].info.security.header_octets) + 12)) begin
+        status = RXS_MIC;
+        short_want++;
       end else if (entries[i].hdr_ecc) begin
         status = RXS_ECC;
       end else if (region_resp(b.addr) != AXI_RESP_OKAY) begin
@@ -1294,6 +1340,8 @@ module tb_clm_dma
       ror_n++;
     end
     check(ror_seen.size() == 0, "extra reorder results");
+    check(mic_short_pulses - short_before == short_want, $sformatf(
+          "%0d short MIC failures counted, expected %0d", mic_short_pulses - short_before, short_want));
     check(rx_write_err_pulses - pulses_before == write_errors, $sformatf(
           "%0d receive write error pulses", rx_write_err_pulses - pulses_before));
     check(event_count[DMA_EV_RX_DATA_ERR] - errors_before == write_errors, $sformatf(

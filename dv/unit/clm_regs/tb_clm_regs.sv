@@ -108,6 +108,7 @@ module tb_clm_regs
   cnt_tx_event_t                     cnt_tx = '0;
   logic                              cnt_rx_valid = 1'b0;
   cnt_rx_event_t                     cnt_rx = '0;
+  logic                              cnt_rx_ready;
   cnt_ac_event_t                     cnt_ac = '0;
   cnt_err_event_t                    cnt_err = '0;
   logic           [            15:0] scrub_interval;
@@ -196,8 +197,9 @@ module tb_clm_regs
       .rsp_reg_event(rsp_event),
       .tba_reg_cnt_tx_valid(cnt_tx_valid),
       .tba_reg_cnt_tx(cnt_tx),
-      .dma_reg_cnt_rx_valid(cnt_rx_valid),
+      .dma_reg_cnt_rx_valid(cnt_rx_valid && cnt_rx_ready),
       .dma_reg_cnt_rx(cnt_rx),
+      .reg_dma_cnt_rx_ready(cnt_rx_ready),
       .ca_reg_cnt_ac(cnt_ac),
       .top_reg_cnt_err(cnt_err),
       .reg_stg_scrub_interval(scrub_interval),
@@ -997,9 +999,17 @@ module tb_clm_regs
   int unsigned sta_want          [int] [STA_COUNTERS];
   int          sess_station      [int];
   int unsigned merged_cycles = 0;
+  int unsigned rx_held_cycles = 0;
+  int unsigned rx_last_station = 0;
+  int unsigned rx_taken_count = 0;
+  logic        rx_taken_q = 1'b0;
 
+  // Note receive completions taken, as the DMA holds one until the counters take it
   always @(posedge clk) begin
     if (rst_n && u_dut.u_count.rx_merge) merged_cycles++;
+    rx_taken_q <= cnt_rx_valid && cnt_rx_ready;
+    if (cnt_rx_valid && cnt_rx_ready) rx_taken_count++;
+    if (cnt_rx_valid && !cnt_rx_ready) rx_held_cycles++;
   end
 
   function automatic logic [15:0] sta_addr(input int unsigned station, input int unsigned index);
@@ -1027,14 +1037,17 @@ module tb_clm_regs
   task automatic drive_station_events(input int unsigned sessions_used, input int unsigned tx_gap,
                                       input int unsigned rx_gap, ref int unsigned tx_wait,
                                       ref int unsigned rx_wait, input int rx_station = -1,
-                                      input int unsigned rx_percent = 60);
+                                      input int unsigned rx_percent = 60,
+                                      input int unsigned tx_percent = 60);
+    bit rx_busy;
     @(negedge clk);
+    rx_busy = cnt_rx_valid && !rx_taken_q;
     cnt_tx_valid = 1'b0;
-    cnt_rx_valid = 1'b0;
+    if (!rx_busy) cnt_rx_valid = 1'b0;
     cnt_ac = '0;
     if (tx_wait != 0) tx_wait--;
     if (rx_wait != 0) rx_wait--;
-    if (tx_wait == 0 && $urandom_range(99) < 60) begin
+    if (tx_wait == 0 && $urandom_range(99) < tx_percent) begin
       int unsigned session;
       session = $urandom_range(sessions_used - 1);
       cnt_tx_valid = 1'b1;
@@ -1044,14 +1057,18 @@ module tb_clm_regs
       cnt_tx.status = tx_status_e'($urandom_range(99) < 70 ? 0 : $urandom_range(1, 7));
       cnt_tx.retries = 4'($urandom_range(15));
       cnt_tx.octets = MPDU_LEN_W'($urandom_range(11454, 30));
-      // A category ring completion counts for the station it names, if any
+      // A category ring completion counts for the station it names, if
+      // any, and a session completion for the station its MPDU was sent to
       if (!cnt_tx.txq.is_session) begin
         cnt_tx.station_known = ($urandom_range(1) != 0);
         cnt_tx.station = STA_W'($urandom_range(STATIONS - 1));
+      end else begin
+        cnt_tx.station = STA_W'(sess_station.exists(session) ? sess_station[session] :
+                                                                 $urandom_range(STATIONS - 1));
       end
-      if (cnt_tx.txq.is_session ? sess_station.exists(session) : cnt_tx.station_known) begin
+      if (cnt_tx.txq.is_session || cnt_tx.station_known) begin
         int unsigned sta;
-        sta = cnt_tx.txq.is_session ? sess_station[session] : int'(cnt_tx.station);
+        sta = int'(cnt_tx.station);
         if (cnt_tx.status == TXS_OK) begin
           sta_want[sta][0]++;
           sta_want[sta][1] += cnt_tx.octets;
@@ -1062,10 +1079,16 @@ module tb_clm_regs
       end
       tx_wait = tx_gap;
     end
-    if (rx_wait == 0 && $urandom_range(99) < rx_percent) begin
+    if (!rx_busy && rx_wait == 0 && $urandom_range(99) < rx_percent) begin
       cnt_rx_valid = 1'b1;
       cnt_rx = '0;
-      cnt_rx.station = STA_W'(rx_station < 0 ? $urandom_range(STATIONS - 1) : rx_station);
+      // Station -2 changes the station with every completion
+      if (rx_station == -2) begin
+        rx_last_station = (rx_last_station + 1 + $urandom_range(STATIONS - 2)) % STATIONS;
+        cnt_rx.station = STA_W'(rx_last_station);
+      end else begin
+        cnt_rx.station = STA_W'(rx_station < 0 ? $urandom_range(STATIONS - 1) : rx_station);
+      end
       cnt_rx.status = rx_status_e'($urandom_range(99) < 80 ? 0 : $urandom_range(1, 7));
       cnt_rx.octets = MPDU_LEN_W'($urandom_range(11450, 24));
       if (cnt_rx.status == RXS_OK) begin
@@ -1087,6 +1110,7 @@ module tb_clm_regs
   task automatic end_station_events();
     @(negedge clk);
     cnt_tx_valid = 1'b0;
+    while (cnt_rx_valid && !rx_taken_q) @(negedge clk);
     cnt_rx_valid = 1'b0;
     cnt_ac = '0;
     repeat (16) @(negedge clk);
@@ -1162,6 +1186,7 @@ module tb_clm_regs
         cnt_tx = '0;
         cnt_tx.txq.is_session = 1'b1;
         cnt_tx.txq.session = SESS_W'(1);
+        cnt_tx.station = STA_W'(2);
         cnt_tx.status = TXS_OK;
         cnt_tx.octets = MPDU_LEN_W'(100);
         @(negedge clk);
@@ -1183,6 +1208,86 @@ module tb_clm_regs
     $display("tb_clm_regs: station counter reads and clears against events checked");
   endtask
 
+  // Worst load: a receive completion of another station every cycle, a
+  // transmit completion every fourth cycle, session timeouts and host reads
+  task automatic test_counter_worst_load();
+    int unsigned tx_wait = 0;
+    int unsigned rx_wait = 0;
+    int unsigned held_before;
+    int unsigned taken_before;
+    int unsigned cycles;
+    $display("tb_clm_regs: worst counter load");
+    held_before = rx_held_cycles;
+    taken_before = rx_taken_count;
+    cycles = 4000;
+    fork
+      begin
+        for (int n = 0; n < cycles; n++) begin
+          drive_station_events(6, 3, 0, tx_wait, rx_wait, -2, 100, 100);
+        end
+        end_station_events();
+      end
+      begin
+        for (int n = 0; n < 150; n++) begin
+          logic [31:0] got;
+          read(sta_addr($urandom_range(STATIONS - 1), $urandom_range(STA_COUNTERS - 1)), got);
+        end
+      end
+    join
+    check_station_counts("after the worst load");
+    if (rx_held_cycles == held_before) begin
+      $display("error: the worst load never held a receive completion back");
+      errors++;
+    end
+    $display("tb_clm_regs: worst load kept every event, %0d receive completions in %0d cycles, %0d cycles held",
+             rx_taken_count - taken_before, cycles, rx_held_cycles - held_before);
+  endtask
+
+  // Completions of the earlier use of a session still arrive while its entry
+  // is written for another station, and count for the station they were sent to
+  task automatic test_session_rewrite();
+    int unsigned old_station;
+    int unsigned new_station;
+    int unsigned sent;
+    bit writing;
+    old_station = 1;
+    new_station = 4;
+    set_session_station(0, old_station);
+    sent = 0;
+    writing = 1'b1;
+    fork
+      begin
+        set_session_station(0, new_station);
+        writing = 1'b0;
+      end
+      while (writing || sent < 8) begin
+        repeat (3) @(negedge clk);
+        @(negedge clk);
+        cnt_tx_valid = 1'b1;
+        cnt_tx = '0;
+        cnt_tx.txq.is_session = 1'b1;
+        cnt_tx.txq.session = SESS_W'(0);
+        cnt_tx.station = STA_W'(writing ? old_station : new_station);
+        cnt_tx.status = (sent % 3 == 0) ? TXS_RETRY_LIMIT : TXS_OK;
+        cnt_tx.retries = 4'(sent % 5);
+        cnt_tx.octets = MPDU_LEN_W'(200 + sent);
+        if (cnt_tx.status == TXS_OK) begin
+          sta_want[int'(cnt_tx.station)][0]++;
+          sta_want[int'(cnt_tx.station)][1] += cnt_tx.octets;
+        end else begin
+          sta_want[int'(cnt_tx.station)][3]++;
+        end
+        sta_want[int'(cnt_tx.station)][2] += cnt_tx.retries;
+        sent++;
+        @(negedge clk);
+        cnt_tx_valid = 1'b0;
+      end
+    join
+    end_station_events();
+    check_station_counts("after a session rewrite in traffic");
+    $display("tb_clm_regs: %0d completions across a session rewrite counted for their stations", sent);
+  endtask
+
   // Per-category and error counters in flops
   task automatic test_flat_counters();
     int unsigned want[FLAT_COUNTERS];
@@ -1199,10 +1304,11 @@ module tb_clm_regs
       cnt_err.ecc_uncorr = 2'($urandom);
       cnt_err.replay = 1'($urandom);
       cnt_err.mic_fail = 1'($urandom);
+      cnt_err.mic_short = 1'($urandom);
       cnt_err.dma_error = CNT_DMA_ERR_W'($urandom);
       want[0] += $countones(cnt_err.ecc_uncorr);
       want[1] += cnt_err.replay;
-      want[2] += cnt_err.mic_fail;
+      want[2] += cnt_err.mic_fail + cnt_err.mic_short;
       want[3] += $countones(cnt_err.dma_error);
       for (int ac = 0; ac < AC_NUM; ac++) begin
         want[4+ac] += cnt_ac.txop_won[ac];
@@ -1521,6 +1627,8 @@ module tb_clm_regs
     test_counters();
     test_response_counters();
     test_station_counters();
+    test_counter_worst_load();
+    test_session_rewrite();
     test_flat_counters();
     test_ecc();
     test_back_to_back();
