@@ -435,7 +435,8 @@ completion ring can stall the drain of every MPDU behind it.
 The MPDUs of the earlier setup whose drain result has already come are kept
 at the setup. They are completed in SN order, with the status of their drain
 result, before any MPDU of the present setup is released. Their station and
-TID fields are also those of the present entry. Until such an MPDU is
+TID fields are those of the MPDU, so they name the earlier setup's peer even
+when the present entry names another station or TID. Until such an MPDU is
 completed, an MPDU of the present setup that falls on its slot (the same SN
 modulo 64) is refused and is not acknowledged, so its originator sends it
 again.
@@ -470,7 +471,7 @@ any other reason leaves the counter as it was.
 case                                                        status               counted
 ==========================================================  ===================  =======================
 MIC does not match                                          ``RXS_MIC``          ``CNT_MIC_FAIL``, IRQ
-too short for the security header, one octet and the MIC    ``RXS_MIC``          not counted
+too short for the security header, one octet and the MIC    ``RXS_MIC``          ``CNT_MIC_FAIL``
 no slot for the key ID, or the slot is not valid            ``RXS_NO_KEY``       not counted
 PN not above the counter of its slot and TID                ``RXS_REPLAY``       ``CNT_REPLAY``
 slot written again between decryption and the check         ``RXS_KEY_OLD``      not counted
@@ -882,6 +883,7 @@ BlockAckReq and MPDUs of one session in one PPDU             applied in the orde
 host buffer ring empty at a delimiter                        a data or management MPDU is dropped, not acknowledged, counted
 buffer ring table write with buffers fetched or in flight    those buffers are never written, reserved MPDUs use the new ring
 completion ring full                                         the block waits for the host, receive buffers run out first
+receive completion while the station counters are busy       the completion waits, as `Counters`_ describes
 key slot write and PN take in one cycle                      the write first, the take gets the new PN and generation
 key slot write and replay check waiting                      the write first, checks wait 18 cycles while the counters clear
 key slot write while a frame of that slot is in an engine    the frame keeps the key it read at its start and reports its generation

@@ -367,10 +367,15 @@ early receive end. CNT_NO_BUFFER counts a data or management MPDU that
 found no staging space or no free host buffer at its delimiter, once its
 frame type is known at its end. Control frames use no host buffer, so an ACK,
 block ack or BlockAckReq that arrives while no buffer is free is processed as
-usual and not counted. CNT_ECC_UNCORR counts the uncorrectable staging words
+usual and not counted. The type is known once the first four octets of the
+MPDU have arrived. An MPDU cut by a PHY error or receive end before that has
+no type, so it counts in CNT_PHY_ERR alone, whether or not it found space. CNT_ECC_UNCORR counts the uncorrectable staging words
 that port reads and the scrub find, in both buffers, so one planted double-bit
 error counts once per read of that word. CNT_REPLAY and CNT_MIC_FAIL count
 received MPDUs that fail the replay and MIC checks of the crypto unit.
+CNT_MIC_FAIL also counts a protected MPDU that the drain completes with
+``RXS_MIC`` because it is too short for its security header, one octet and
+the MIC.
 CNT_DMA_ERR counts host memory requests answered SLVERR or DECERR, one per
 descriptor read, buffer read, buffer ring read, receive data write or
 completion write that failed. Several of these can end in one cycle, and each
@@ -409,8 +414,11 @@ offset      counter             counts
 ==========  ==================  ===========================================================
 
 The transmit counters count the completions of transmit sessions and of the
-category rings. A session completion counts for the station last written to
-its transmit session entry. A category ring completion counts for the station
+category rings. A session completion counts for the station that its session
+entry named when the MPDU was acknowledged or dropped. Completions of an
+earlier use of an entry that are still on their way when you write the entry
+again therefore count for the station they were sent to. BA_MISSED counts for
+the station last written to the transmit session entry. A category ring completion counts for the station
 named in the first descriptor of its MPDU, for data and management frames
 alike, and TX_OCTETS takes the MPDU as sent, MAC header to FCS. A frame that
 solicits no response (``group`` or ``no_ack`` set in its first descriptor)
@@ -428,14 +436,22 @@ receive completion and a session timeout can arrive in the same cycle and
 each is counted. Host reads and clears go first, then transmit completions,
 then session timeouts, then receive completions. Each event waits one
 cycle in a holding register before its queue. While the queue of transmit or
-receive completions is full, a new event of the same session or station is
+receive completions is full, a new event of the same session and station is
 added to the held update, up to 255 events in one update. A block ack that
 completes a whole window, or a release of a whole window, therefore costs one
-or two updates. The scoreboard completes
-at most one MPDU every four cycles, and receive completions can come every
-cycle, so the only load that the pipeline cannot take is receive
-completions that change station every cycle for more than a few cycles
-while transmit completions also arrive. No unit of the block produces it.
+or two updates.
+
+The worst load is a receive completion every cycle, each of another station,
+while the scoreboard completes one MPDU every four cycles (its highest rate),
+sessions time out and the host reads and clears station counters. The
+pipeline cannot take all of it, so a receive completion that can neither be
+queued nor added to the held update waits before it is written to the
+receive completion ring. No event is lost under any load. Under the worst
+load the receive completion ring is written at about three completions in
+four cycles, and only completions with ``RXS_OK`` of a station in the build
+ever wait. The transmit and timeout queues never fill, because each host
+request occupies the pipeline for one cycle and the host port has at most
+one read and one clear waiting.
 
 After reset the block clears every per-station counter before the register
 port opens. This takes one cycle per station, or per transmit session when
@@ -444,13 +460,12 @@ there are more sessions than stations.
 When a read meets an update
 """""""""""""""""""""""""""
 
-Within that load no event is lost. A counter in flops that is read in the cycle of an
-event returns the value before the event, and a clear in the cycle of an
-event leaves the counter at one. A per-station counter counts an event within
-20 cycles of its arrival at the block, while the sources stay within the load
-above. A read returns every event counted before the pipeline serves it, and
-an event still queued at that time is counted after the read, or after the
-clear. A read of a counter in flops answers two cycles after its address is
+A counter in flops that is read in the cycle of an event returns the value
+before the event, and a clear in the cycle of an event leaves the counter at
+one. A per-station counter counts an event within 20 cycles of its arrival at
+the counters. A read returns every event counted before the pipeline serves
+it, and an event still queued at that time is counted after the read, or
+after the clear. A read of a counter in flops answers two cycles after its address is
 taken, and a read of a station counter five or six cycles after. A write to a
 station counter waits, without taking the next write, while an earlier
 station clear has not been served.
