@@ -51,6 +51,17 @@ is busy, the rule that
 channel access starts nothing while the block transmits or owes a response,
 and the rule that RREADY is high whenever RVALID is.
 
+The register bench drives the counter block's worst load: a receive
+completion of another station every cycle, a transmit completion every fourth
+cycle, session timeouts and host reads of station counters. It holds each
+receive completion until the counters take it, as the DMA does, and compares
+every station counter with its own count of the events. The same bench
+rewrites a transmit session entry while completions of its earlier use still
+arrive. The DMA bench holds the counters' ready low at random while the drain
+completes protected MPDUs too short for their MIC, and the reorder bench sets
+up a session entry for another station and TID while MPDUs of the first setup
+wait behind a hole.
+
 The event counters are checked at the top level against ``dv/model/counters.py``,
 which counts from what the testbench sent: the peer's PSDUs, the responses the
 PHY model dropped, the MSDUs queued and the faults planted. The tests
