@@ -67,16 +67,20 @@ def main(out_dir, name="ring_burst_txop"):
         retry_want = k > 0 and cookies[k] == cookies[k - 1]
         if f.hdr.retry != retry_want:
             report.error(f"PSDU {f.psdu}: Retry {int(f.hdr.retry)}, model {int(retry_want)}")
-        if prev_ack is None:
-            if f.sifs_start:
+        if prev_ack is None or not f.sifs_start:
+            if prev_ack is not None:
+                report.error(f"PSDU {f.psdu}: starts a new TXOP "
+                             f"{f.preamble - prev_ack} cycles after the previous ACK, want a "
+                             f"continuation SIFS ({at.SIFS_CYC} cycles) after it")
+            elif f.sifs_start:
                 report.error(f"PSDU {f.psdu} starts a TXOP with sifs_start set")
             txops.append([f.preamble, f_ack or f.end])
         else:
             gap = f.preamble - prev_ack
             report.note(f"PSDU {f.psdu}: preamble {gap} cycles after the previous ACK ended")
-            if not f.sifs_start or gap != at.SIFS_CYC:
-                report.error(f"PSDU {f.psdu}: sifs_start {int(f.sifs_start)}, preamble {gap} cycles "
-                             f"after the previous ACK, want a continuation at {at.SIFS_CYC}")
+            if gap != at.SIFS_CYC:
+                report.error(f"PSDU {f.psdu}: continuation {gap} cycles after the previous ACK, "
+                             f"want {at.SIFS_CYC}")
             txops[-1][1] = f_ack or f.end
         prev_ack = f_ack
     want_txops = 2 if lost_ack else 1

@@ -24,8 +24,8 @@ def main(out_dir):
         first_end = int(ta.info_value(words, "first_end"))
         second_start = int(ta.info_value(words, "second_start"))
         second_end = int(ta.info_value(words, "second_end"))
-        count = int(ta.info_value(words, "late_start_count"))
-        resp = int(ta.info_value(words, "late_start_resp"))
+        count = int(ta.info_value(words, "late_start_count", -1))
+        resp = int(ta.info_value(words, "late_start_resp", -1))
         psdus = tf.tx_psdus(out_dir)
         requests = ta.events(out_dir, "TXREQ")
         records = tf.rx_records(out_dir)
@@ -91,7 +91,9 @@ def main(out_dir):
         report.error(f"{len(after)} block acks after the second PPDU began, the model sends 1")
 
     # Every withdrawn request is counted
-    if resp != 0:
+    if resp < 0:
+        report.error("the run logged no read of CNT_LATE_START")
+    elif resp != 0:
         report.error(f"CNT_LATE_START (0x052C) answered response {resp}")
     elif count != len(withdrawn):
         report.error(f"CNT_LATE_START reads {count}, {len(withdrawn)} requests withdrawn")
