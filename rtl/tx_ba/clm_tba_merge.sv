@@ -156,6 +156,12 @@ module clm_tba_merge
           ENTRY_UNSENT}) begin
         entries[event_index] = fail_entry(entries[event_index].retries, retry_limit);
         retry_mask[event_index] = 1'b1;
+
+        // Keep an MPDU that was never on air unsent, so that a new key gives it a fresh PN
+        if ((word_in.entries[event_index].state inside {ENTRY_QUEUED, ENTRY_UNSENT}) &&
+            (entries[event_index].state == ENTRY_FAILED)) begin
+          entries[event_index].state = ENTRY_UNSENT;
+        end
       end
     end
 
@@ -212,6 +218,10 @@ module clm_tba_merge
         if (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT}) begin
           entries[i] = fail_entry(entries[i].retries, short_limit);
           retry_mask[i] = 1'b1;
+          if ((entries_before[i].state inside {ENTRY_QUEUED, ENTRY_UNSENT}) &&
+              (entries[i].state == ENTRY_FAILED)) begin
+            entries[i].state = ENTRY_UNSENT;
+          end
         end
       end
     end

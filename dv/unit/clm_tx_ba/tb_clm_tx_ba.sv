@@ -204,9 +204,12 @@ module tb_clm_tx_ba;
 
   // Count one failure, dropping at the limit
   function automatic void model_fail(input int unsigned q, input int unsigned sn);
+    bit never_sent;
+    never_sent = m_state[q][sn] inside {M_QUEUED, M_UNSENT};
     if (m_retries[q][sn] < 15) m_retries[q][sn]++;
     m_retry_events++;
-    m_state[q][sn] = (m_retries[q][sn] >= limit_of(q)) ? M_DROPPED : M_FAILED;
+    m_state[q][sn] = (m_retries[q][sn] >= limit_of(q)) ? M_DROPPED :
+                     never_sent ? M_UNSENT : M_FAILED;
   endfunction
 
   // Report resolved MPDUs in SN order, then move the window
@@ -342,9 +345,12 @@ module tb_clm_tx_ba;
       int unsigned sn;
       sn = mod_sn(m_ssn[q] + k);
       if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT}) begin
+        bit never_sent;
+        never_sent = m_state[q][sn] inside {M_QUEUED, M_UNSENT};
         if (m_retries[q][sn] < 15) m_retries[q][sn]++;
         m_retry_events++;
-        m_state[q][sn] = (m_retries[q][sn] >= limit) ? M_DROPPED : M_FAILED;
+        m_state[q][sn] = (m_retries[q][sn] >= limit) ? M_DROPPED :
+                         never_sent ? M_UNSENT : M_FAILED;
       end
     end
     model_finish(q, prior, TXS_OK, TXS_RETRY_LIMIT, m_bar_due[q]);
