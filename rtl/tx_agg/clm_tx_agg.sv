@@ -191,6 +191,7 @@ module clm_tx_agg
   logic        [     PLAN_INDEX_W-1:0] bld_str_done_index;
   logic                                bld_str_done_ok;
   logic                                bld_str_done_key_lost;
+  logic                                bld_str_done_key_late;
   logic        [      STG_BLOCK_W-1:0] bld_str_done_block;
   logic                                bld_str_done_sealed;
   logic        [        KEY_GEN_W-1:0] bld_str_done_key_gen;
@@ -465,6 +466,7 @@ module clm_tx_agg
       .bld_str_done_index     (bld_str_done_index),
       .bld_str_done_ok        (bld_str_done_ok),
       .bld_str_done_key_lost  (bld_str_done_key_lost),
+      .bld_str_done_key_late  (bld_str_done_key_late),
       .bld_str_done_block     (bld_str_done_block),
       .bld_str_done_sealed    (bld_str_done_sealed),
       .bld_str_done_key_gen   (bld_str_done_key_gen),
@@ -516,6 +518,7 @@ module clm_tx_agg
       .bld_str_done_index    (bld_str_done_index),
       .bld_str_done_ok       (bld_str_done_ok),
       .bld_str_done_key_lost (bld_str_done_key_lost),
+      .bld_str_done_key_late (bld_str_done_key_late),
       .bld_str_done_block    (bld_str_done_block),
       .bld_str_done_sealed   (bld_str_done_sealed),
       .bld_str_done_key_gen  (bld_str_done_key_gen),

@@ -93,7 +93,9 @@ package clm_tx_agg_pkg;
     logic [STA_W-1:0]      station;
     logic [47:0]           ra;
     logic                  key_protect;  // the plan's key slot is valid
+    logic                  key_data;     // data frames, checked against their slot
     logic                  key_gcmp;
+    logic [KEY_GEN_W-1:0]  key_gen;      // slot generation when planned
     logic [KEY_SLOT_W-1:0] key_slot;
     logic [1:0]            key_id;
   } pln_hdr_t;

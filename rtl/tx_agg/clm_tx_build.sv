@@ -23,6 +23,7 @@ module clm_tx_build
     output logic     [PLAN_INDEX_W-1:0] bld_str_done_index,
     output logic                        bld_str_done_ok,
     output logic                        bld_str_done_key_lost,
+    output logic                        bld_str_done_key_late,
     output logic     [ STG_BLOCK_W-1:0] bld_str_done_block,
     output logic                        bld_str_done_sealed,
     output logic     [   KEY_GEN_W-1:0] bld_str_done_key_gen,
@@ -166,8 +167,12 @@ module clm_tx_build
   logic       [   MPDU_LEN_W-1:0]       current_sec;
   logic                                 current_protect;
   logic                                 key_reuse;
+  logic                                 key_moved;
   logic                                 key_lost;
+  logic                                 key_late;
   logic                                 key_lost_q;
+  logic                                 key_late_q;
+  logic                                 pn_current;
   logic                                 skip_q;
   logic                                 key_fresh;
   logic                                 key_wr_pending_q;
@@ -218,23 +223,26 @@ module clm_tx_build
   assign cur_desc = desc_q[desc_cur_q[DESC_W-1:0]];
   assign access_point = (reg_all_cfg.own_addr == reg_all_cfg.bssid);
 
-  // Check the slot against the MPDU's planned length and recorded PN. A retry reuses its PN
-  // while the slot keeps its generation. A changed key takes a fresh PN for an MPDU never on
-  // air, and drops one that was sent, as does a key whose protection length differs from the
-  // length planned.
+  // Check the slot against the plan and the MPDU's recorded PN. A retry reuses its PN while
+  // the slot keeps its generation. An MPDU sent under an older key is dropped, because its PN
+  // belongs to that key. A slot written since the plan was made leaves every other MPDU of the
+  // plan for retry, so that no later SN takes a new PN ahead of it.
   assign agg_cry_bld_slot = hdr_q.key_slot;
   assign current_protect = hdr_q.key_protect && key_state_q.valid;
   assign current_sec = !current_protect ? '0 :
                        key_state_q.gcmp ? MPDU_LEN_W'(SEC_HDR_LEN + MIC_LEN_GCMP) :
                                           MPDU_LEN_W'(SEC_HDR_LEN + MIC_LEN_CCMP);
   assign key_reuse = rec_q.key.pn_valid && (rec_q.key.key_slot == hdr_q.key_slot) &&
-                     (rec_q.key.key_gen == key_state_q.key_gen);
-  assign key_lost = (planned_sec_q != current_sec) ||
-                    (current_protect && rec_q.key.pn_valid && rec_q.on_air && !key_reuse);
+                     (rec_q.key.key_gen == key_state_q.key_gen) && key_state_q.valid;
+  assign key_moved = hdr_q.key_data && (key_state_q.key_gen != hdr_q.key_gen);
+  assign key_lost = rec_q.key.pn_valid && rec_q.on_air && !key_reuse;
 
   // An MPDU the framer passed before it was built only takes its PN, and has no length to check
-  assign key_fresh = current_protect && !key_reuse &&
-                     (skip_q ? !(rec_q.key.pn_valid && rec_q.on_air) : !key_lost);
+  assign key_late = !key_lost && (key_moved || (!skip_q && (planned_sec_q != current_sec)));
+  assign key_fresh = current_protect && !key_reuse && !key_lost && !key_late;
+
+  // Keep a PN only when it was taken under the generation the MPDU was checked against
+  assign pn_current = cry_agg_pn.valid && (cry_agg_pn.key_gen == key_state_q.key_gen);
 
   // Take a PN for a protected MPDU, once the last one is in its record
   assign agg_cry_pn_req_valid = (state_q == BD_PN_REQ) && !key_wr_pending_q;
@@ -251,7 +259,7 @@ module clm_tx_build
       if (agg_tba_key_valid && tba_agg_key_ready) begin
         key_wr_pending_q <= 1'b0;
       end
-      if ((state_q == BD_PN_WAIT) && cry_agg_pn_valid && cry_agg_pn.valid) begin
+      if ((state_q == BD_PN_WAIT) && cry_agg_pn_valid && pn_current) begin
         key_wr_pending_q <= 1'b1;
         key_wr_q.txq <= hdr_q.info.txq;
         key_wr_q.sn <= rec_q.sn;
@@ -598,6 +606,7 @@ module clm_tx_build
       pn_gen_q <= '0;
       frame_len_q <= '0;
       key_lost_q <= 1'b0;
+      key_late_q <= 1'b0;
       body_q <= '0;
       last_pad_q <= '0;
       key_state_q <= '0;
@@ -620,6 +629,7 @@ module clm_tx_build
         skip_q <= str_bld_job_skip;
         pn_ok_q <= 1'b0;
         key_lost_q <= 1'b0;
+        key_late_q <= 1'b0;
         body_q <= '0;
         last_pad_q <= '0;
         failed_q <= 1'b0;
@@ -651,12 +661,17 @@ module clm_tx_build
         planned_sec_q <= rec_q.mpdu_len - MPDU_LEN_W'(header_len) - MPDU_LEN_W'(FCS_LEN) - body_q;
       end
 
-      // Pick plain, the recorded PN, a fresh PN or a drop
+      // Pick plain, the recorded PN, a fresh PN, a retry or a drop
       if (state_q == BD_KEY_PICK) begin
         frame_len_q <= body_q;
+        pn_gen_q <= key_state_q.key_gen;
         if (key_lost) begin
           failed_q   <= 1'b1;
           key_lost_q <= 1'b1;
+          protect_q  <= 1'b0;
+        end else if (key_late) begin
+          failed_q   <= 1'b1;
+          key_late_q <= 1'b1;
           protect_q  <= 1'b0;
         end else if (!current_protect) begin
           protect_q <= 1'b0;
@@ -667,23 +682,27 @@ module clm_tx_build
         end
       end
 
-      // Take the PN; a slot emptied since the check drops the MPDU
+      // Take the PN. A slot written or emptied since the check leaves the MPDU for retry.
       if ((state_q == BD_PN_WAIT) && cry_agg_pn_valid) begin
-        pn_ok_q <= cry_agg_pn.valid;
+        pn_ok_q <= pn_current;
         pn_q <= cry_agg_pn.pn;
         pn_gen_q <= cry_agg_pn.key_gen;
-        if (!cry_agg_pn.valid) begin
+        if (!pn_current) begin
           failed_q   <= 1'b1;
-          key_lost_q <= 1'b1;
+          key_late_q <= 1'b1;
           protect_q  <= 1'b0;
         end
       end
 
-      // A key replaced once the PN was taken drops the MPDU
+      // Drop an MPDU whose key was replaced after the check only if it was on air with its PN
       if (cry_bld_tx_valid && bld_cry_tx_ready && cry_bld_tx.last &&
           (cry_bld_tx.status != clm_crypto_pkg::CRY_OK)) begin
-        failed_q   <= 1'b1;
-        key_lost_q <= 1'b1;
+        failed_q <= 1'b1;
+        if (rec_q.on_air && rec_q.key.pn_valid) begin
+          key_lost_q <= 1'b1;
+        end else begin
+          key_late_q <= 1'b1;
+        end
       end
 
       // Sum the body octets of the MPDU from its descriptors. The pad of an A-MSDU subframe
@@ -735,6 +754,7 @@ module clm_tx_build
   assign bld_str_done_index = index_q;
   assign bld_str_done_ok = !failed_q;
   assign bld_str_done_key_lost = key_lost_q;
+  assign bld_str_done_key_late = key_late_q && !key_lost_q;
   assign bld_str_done_block = first_block_q;
   assign bld_str_done_sealed = protect_on;
   assign bld_str_done_key_gen = pn_gen_q;

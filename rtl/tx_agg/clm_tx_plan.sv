@@ -169,6 +169,8 @@ module clm_tx_plan
   logic                                key_seen_q;
   logic                                key_protect_q;
   logic                                key_gcmp_q;
+  logic           [     KEY_GEN_W-1:0] key_gen_q;
+  logic                                key_data_q;
   logic           [               5:0] sec_len_q;
   logic           [               5:0] sec_len_new;
 
@@ -585,6 +587,8 @@ module clm_tx_plan
       .sta_pln_count_limit(count_limit_q),
       .sta_pln_key_protect(key_protect_q),
       .sta_pln_key_gcmp   (key_gcmp_q),
+      .sta_pln_key_gen    (key_gen_q),
+      .sta_pln_key_data   (key_data_q),
       .sta_pln_key_slot   (key_slot_q),
       .sta_pln_key_id     (key_id_q),
       .sta_pln_key_seen   (key_seen_q),
@@ -706,6 +710,8 @@ module clm_tx_plan
     pln_str_hdr.info.tid = sess_q.tid;
     pln_str_hdr.key_protect = key_protect_q;
     pln_str_hdr.key_gcmp = key_gcmp_q;
+    pln_str_hdr.key_gen = key_gen_q;
+    pln_str_hdr.key_data = key_data_q;
     pln_str_hdr.key_slot = key_slot_q;
     pln_str_hdr.key_id = key_id_q;
   end

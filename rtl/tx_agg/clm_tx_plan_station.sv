@@ -33,6 +33,8 @@ module clm_tx_plan_station
     output logic       [           6:0] sta_pln_count_limit,
     output logic                        sta_pln_key_protect,
     output logic                        sta_pln_key_gcmp,
+    output logic       [ KEY_GEN_W-1:0] sta_pln_key_gen,
+    output logic                        sta_pln_key_data,
     output logic       [KEY_SLOT_W-1:0] sta_pln_key_slot,
     output logic       [           1:0] sta_pln_key_id,
     output logic                        sta_pln_key_seen,
@@ -60,6 +62,7 @@ module clm_tx_plan_station
   logic                        key_seen_q;
   logic                        key_protect_q;
   logic                        key_gcmp_q;
+  logic       [ KEY_GEN_W-1:0] key_gen_q;
   logic       [           5:0] sec_len_q;
   logic       [           5:0] sec_len_new;
 
@@ -111,6 +114,7 @@ module clm_tx_plan_station
       key_seen_q <= 1'b0;
       key_protect_q <= 1'b0;
       key_gcmp_q <= 1'b0;
+      key_gen_q <= '0;
       sec_len_q <= '0;
     end else begin
       key_ask_q  <= pln_sta_read;
@@ -137,6 +141,7 @@ module clm_tx_plan_station
       if (key_ask_q) begin
         key_protect_q <= cry_agg_key_state.valid && !mgmt_q;
         key_gcmp_q <= cry_agg_key_state.gcmp;
+        key_gen_q <= cry_agg_key_state.key_gen;
       end
       if (key_seen_q) begin
         sec_len_q <= sec_len_new;
@@ -152,6 +157,8 @@ module clm_tx_plan_station
   assign sta_pln_count_limit = count_limit_q;
   assign sta_pln_key_protect = key_protect_q;
   assign sta_pln_key_gcmp = key_gcmp_q;
+  assign sta_pln_key_gen = key_gen_q;
+  assign sta_pln_key_data = !mgmt_q;
   assign sta_pln_key_slot = key_slot_q;
   assign sta_pln_key_id = key_id_q;
   assign sta_pln_key_seen = key_seen_q;

@@ -47,6 +47,7 @@ module clm_tx_plan_store
     input  logic     [PLAN_INDEX_W-1:0] bld_str_done_index,
     input  logic                        bld_str_done_ok,
     input  logic                        bld_str_done_key_lost,
+    input  logic                        bld_str_done_key_late,
     input  logic     [ STG_BLOCK_W-1:0] bld_str_done_block,
     input  logic                        bld_str_done_sealed,
     input  logic     [   KEY_GEN_W-1:0] bld_str_done_key_gen,
@@ -105,6 +106,7 @@ module clm_tx_plan_store
   logic           [      AC_NUM-1:0][           6:0]                  build_next_q;
   stage_state_e   [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  stage_q;
   logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  key_lost_q;
+  logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  key_late_q;
   logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0][STG_BLOCK_W-1:0] block_q;
   logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  sealed_q;
   logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0][  KEY_GEN_W-1:0] gen_q;
@@ -114,6 +116,7 @@ module clm_tx_plan_store
   logic                                                               feed_write_q;
   logic                                                               feed_write;
   logic                                                               feed_key_stale;
+  logic                                                               feed_key_sent;
   logic                                                               return_in_valid;
   logic                                                               return_in_ready;
   logic                                                               return_out_valid;
@@ -271,16 +274,20 @@ module clm_tx_plan_store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       key_lost_q <= '0;
+      key_late_q <= '0;
     end else if (bld_str_done_valid) begin
       key_lost_q[bld_str_done_ac][bld_str_done_index] <= bld_str_done_key_lost;
+      key_late_q[bld_str_done_ac][bld_str_done_index] <= bld_str_done_key_late;
     end
   end
   assign pln_frm_mpdu_valid = feed_rec_valid_q && (!feed_key_stale || return_in_ready);
   assign feed_take = pln_frm_mpdu_valid && frm_pln_mpdu_ready;
 
-  // Send a staged MPDU sealed under an older generation of its slot as zero-length delimiters.
-  // One never on air is left for retry and takes a fresh PN when built again, and one sent
-  // before is dropped, because its PN belongs to the old key.
+  // Send a staged MPDU built under an older generation of its slot as zero-length delimiters.
+  // One never on air with its PN is left for retry and is built again, and one sent before is
+  // dropped, because its PN belongs to the old key.
+  assign feed_key_sent = feed_rec_q.on_air && feed_rec_q.key.pn_valid;
+
   always_comb begin
     pln_frm_mpdu = '0;
     pln_frm_mpdu.sn = feed_rec_q.sn;
@@ -294,10 +301,12 @@ module clm_tx_plan_store
         if (!feed_key_stale) begin
           pln_frm_mpdu.state = MPDU_STAGED;
         end else begin
-          pln_frm_mpdu.state = feed_rec_q.on_air ? MPDU_FAILED : MPDU_LATE;
+          pln_frm_mpdu.state = feed_key_sent ? MPDU_FAILED : MPDU_LATE;
         end
       end
-      STAGE_FAILED: pln_frm_mpdu.state = MPDU_FAILED;
+      STAGE_FAILED: begin
+        pln_frm_mpdu.state = key_late_q[feed_ac_q][feed_index_q] ? MPDU_LATE : MPDU_FAILED;
+      end
       default: pln_frm_mpdu.state = MPDU_LATE;
     endcase
   end
@@ -317,8 +326,10 @@ module clm_tx_plan_store
     end
   end
 
-  assign feed_key_stale = (feed_stage == STAGE_DONE) && sealed_q[feed_ac_q][feed_index_q] &&
-                          (!feed_key_q.valid || feed_write || feed_write_q ||
+  // Check plain data MPDUs too, so that none goes out plain once its slot has a key
+  assign feed_key_stale = (feed_stage == STAGE_DONE) && hdr_q[feed_ac_q].key_data &&
+                          ((feed_key_q.valid != sealed_q[feed_ac_q][feed_index_q]) ||
+                           feed_write || feed_write_q ||
                            (feed_key_q.key_gen != gen_q[feed_ac_q][feed_index_q]));
 
   // Queue the blocks of each MPDU sent empty for its key, ahead of the discard walk
@@ -496,7 +507,7 @@ module clm_tx_plan_store
                      (hdr_q[a].info.txq == tba_agg_merge) &&
                      !(start_take && (ca_agg_start.ac == ac_e'(a)));
       key_hit[a] = cry_agg_key_write_valid && built_q[a] && !started_q[a] && !stale_q[a] &&
-                   hdr_q[a].info.txq.is_session && hdr_q[a].key_protect &&
+                   hdr_q[a].info.txq.is_session && hdr_q[a].key_data &&
                    (hdr_q[a].key_slot == cry_agg_key_write_slot) &&
                    !(start_take && (ca_agg_start.ac == ac_e'(a)));
       skip_mark[a] = merge_hit[a] || key_hit[a];
