@@ -50,6 +50,11 @@ port                                 dir    type                 meaning
 ``reg_cry_tbl_wr_valid``             in     1                    key table write
 ``reg_cry_tbl_wr``                   in     ``tbl_wr_t``         ``TBL_KEY`` or ``TBL_KEY_CTRL`` entry
 ``cry_reg_tbl_wr_ready``             out    1                    the write is taken
+``reg_cry_tbl_rd_valid``             in     1                    slot state read (``TBL_KEY_CTRL``)
+``reg_cry_tbl_rd_index``             in     10                   the slot
+``cry_reg_tbl_rd_ready``             out    1                    the read is taken
+``cry_reg_tbl_rd_valid``             out    1                    answer strobe, 2 cycles after the read
+``cry_reg_tbl_rd_data``              out    128                  ``key_read_t``: PN, cipher, flags, generation
 ``agg_cry_tx_valid``                 in     1                    transmit beat from the MPDU builder
 ``agg_cry_tx``                       in     ``cry_in_t``         the beat
 ``cry_agg_tx_ready``                 out    1                    the beat is taken
@@ -70,6 +75,7 @@ port                                 dir    type                 meaning
 ``cry_agg_frm_state``                out    ``key_state_t``      the same for the framer's check
 ``dma_cry_key_station``              in     7                    station looked up by the receive drain
 ``cry_dma_key_valid``                out    2                    valid bits of its slots for key IDs 0 and 1
+``cry_dma_group_key_valid``          out    1                    any group slot valid
 ``ror_cry_replay_valid``             in     1                    replay check
 ``ror_cry_replay``                   in     ``replay_req_t``     slot, TID, generation, PN
 ``cry_ror_replay_ready``             out    1                    the check is accepted
@@ -143,7 +149,7 @@ Key cache
 ---------
 
 The key cache holds the slots of the key table in three RAMs behind the RAM
-wrappers, with the valid bits, ciphers and generations in flops:
+wrappers, with the valid bits, ciphers, SPP flags and generations in flops:
 
 =========  =============================================  ======================
 RAM        contents                                       entries (large/small)
@@ -153,8 +159,11 @@ PN         next transmit PN                               260 / 20
 replay     last accepted PN, per slot and TID             4,160 / 320
 =========  =============================================  ======================
 
-A ``TBL_KEY_CTRL`` write and the PN takes share one read-then-write pipeline,
-so a take after a slot write always sees the new PN and generation. Replay
+A ``TBL_KEY_CTRL`` write, a slot state read and the PN takes share one
+read-then-write pipeline, in that order of priority, so a take after a slot
+write always sees the new PN and generation, and a state read sees every take
+before it. A state read passes the pipeline without a write and holds PN takes
+off for its one cycle. Replay
 checks have a pipeline of their own. Both forward the word written in the
 previous cycle, so back-to-back requests to one slot or counter are answered
 as if they came one at a time. The engines read the key RAM at the start of
@@ -188,6 +197,8 @@ key writes                           two slots rewritten between each of three b
                                      old key, in each direction)
 statuses                             a PN taken under an old generation, a slot without a key in
                                      each direction
+slot state reads                     valid bit, cipher, SPP flag, generation and next PN of every
+                                     slot in use, after a run of PN takes
 PN takes and replay checks           against the model's key cache, back to back on one slot and
                                      one counter among them
 reset                                in mid-traffic, then a table write in the first cycle after it

@@ -175,6 +175,8 @@ cycles before.
 signal                                     type                  meaning
 =========================================  ====================  ==============================================
 ``reg_cry_tbl_wr_valid/ready``             ``tbl_wr_t``          ``TBL_KEY`` and ``TBL_KEY_CTRL`` writes
+``reg_cry_tbl_rd_valid/ready``             key slot              ``TBL_KEY_CTRL`` read, ordered with PN takes
+``cry_reg_tbl_rd_valid``                   ``key_read_t``        slot state, 2 cycles after the read is taken
 ``agg_cry_pn_req_valid/ready``             key slot              take the next PN of a slot
 ``cry_agg_pn_valid``                       ``pn_rsp_t``          PN and generation, 2 cycles after the take
 ``agg_cry_tx_valid/ready``                 ``cry_in_t``          MPDU beats from the builder
@@ -191,6 +193,7 @@ signal                                     type                  meaning
 ``cry_dma_rx_valid/ready``                 ``cry_out_t``         decrypted MPDU beats with the MIC status
 ``dma_cry_key_station``                    station               station of the header the drain holds
 ``cry_dma_key_valid``                      2 bits                its pairwise slots valid, key IDs 0 and 1
+``cry_dma_group_key_valid``                level                 any group slot valid
 ``ror_cry_replay_valid/ready``             ``replay_req_t``      replay check of a released MPDU
 ``dma_cry_replay_valid/ready``             ``replay_req_t``      replay check of a drained MPDU outside sessions
 ``cry_ror_replay_answer_valid``            ``replay_answer_e``   pass, replay or old key, 2 cycles later

@@ -254,18 +254,27 @@ before it is built. Failed MPDUs lead every plan of a session in SN order, so
 PNs rise with SN within a session, also after a key write.
 
 A write of the slot (``TBL_KEY_CTRL``) steps its generation. Every session plan
-of that slot that has not started is then planned again, so no MPDU staged
-under the old key is sent. An MPDU built again after the write takes a fresh
-PN if it has never been on air, and is completed with ``TXS_KEY_REPLACED`` if
-it has. An MPDU whose slot has become invalid or changed its cipher since its
-plan was made is also completed with ``TXS_KEY_REPLACED``, because its length
-no longer holds. An MPDU completed this way is sent as zero-length delimiters
-in the PPDU of its plan. A PPDU that has started when its slot is written, and
-a category ring frame staged before the write, are not planned again. Each of
-their staged MPDUs is checked when the framer reaches it, and one whose slot
-generation has changed since it was built is sent as zero-length delimiters.
-If it has never been on air it is left for retry and takes a fresh PN when it
-is built again. If it has, it is completed with ``TXS_KEY_REPLACED``.
+of that slot that has not started is then planned again, plain plans of data
+included, so no MPDU staged under the old slot state is sent. A plan keeps the
+generation its slot had when the plan was made. An MPDU of a data plan whose
+slot generation has changed since then is not built in that plan. It is sent
+as zero-length delimiters in the PPDU of its plan and handled as follows:
+
+* An MPDU that has been on air with its PN is completed with
+  ``TXS_KEY_REPLACED``, because its PN belongs to the old key.
+* Any other MPDU is left for retry, counts a retry as a late MPDU does, and
+  takes a fresh PN when it is built in a later plan. This holds also when the
+  slot has become invalid or changed its cipher, in which case the later plan
+  gives the MPDU its new length, or sends it plain.
+
+A PPDU that has started when its slot is written, and a category ring frame
+staged before the write, are not planned again. Each of their staged data
+MPDUs, plain ones included, is checked against the slot's valid bit and
+generation when the framer reaches it. One built under another slot state is
+sent as zero-length delimiters and handled as above. Every later MPDU of that
+PPDU is not built in it either, so no MPDU of the session takes a PN under the
+new key before every never-sent MPDU with a lower SN has taken its own. A PN
+take that meets a slot write is discarded, and that PN value is never sent.
 
 PHY receive
 -----------
@@ -475,6 +484,7 @@ no slot for the key ID, or the slot is not valid            ``RXS_NO_KEY``      
 PN not above the counter of its slot and TID                ``RXS_REPLAY``       ``CNT_REPLAY``
 slot written again between decryption and the check         ``RXS_KEY_OLD``      not counted
 unprotected data from a station with a valid pairwise slot  ``RXS_UNPROTECTED``  not counted
+unprotected group data while any group slot is valid        ``RXS_UNPROTECTED``  not counted
 ==========================================================  ===================  =======================
 
 A frame shorter than its MAC header, security header, one data octet and the
@@ -824,9 +834,27 @@ field          bits      meaning
 
 Each ``TBL_KEY_CTRL`` write steps the slot's 4-bit key generation (modulo
 16) and sets the slot's 16 receive replay counters to zero. The window
-refuses a ``TBL_KEY_CTRL`` write to a slot outside the build. After reset every
-slot is invalid and its generation is zero. Key slots cannot be read back, and
-the window refuses a read of either key table.
+refuses a ``TBL_KEY_CTRL`` write or read of a slot outside the build. After
+reset every slot is invalid and its generation is zero.
+
+A ``TBL_KEY_CTRL`` read returns the slot's state in the layout of the write,
+with the generation added. The key itself cannot be read back, and the window
+refuses a ``TBL_KEY`` read. An access point reads ``tx_pn`` of a group slot to
+give its stations the group key's transmit sequence counter.
+
+=============  ========  ====================================================
+field          bits      read value
+=============  ========  ====================================================
+``tx_pn``      47:0      PN the slot gives its next transmitted MPDU
+``cipher``     48        as written
+``spp_amsdu``  49        as written
+``valid``      50        as written
+``key_gen``    54:51     the slot's generation
+=============  ========  ====================================================
+
+The read is ordered with the slot's PN takes, so it returns the PN after
+every take accepted before it. ``tx_pn``, ``cipher`` and ``spp_amsdu`` of a
+slot never written since reset are undefined.
 
 .. include:: registers.rst
 
@@ -887,6 +915,8 @@ key slot write and replay check waiting                      the write first, ch
 key slot write while a frame of that slot is in an engine    the frame keeps the key it read at its start and reports its generation
 key slot write while a session plan of the slot waits        the plan is planned again, its staged MPDUs are never sent
 key slot write as the framer reaches a staged MPDU of it     the write first, the MPDU goes out as zero-length delimiters
+key slot write as the builder takes a PN of that slot        the write first, the PN is discarded and the MPDU is left for retry
+key slot read and PN take in one cycle                       the read first, it returns the PN the take then gets
 ===========================================================  =========================================================================
 
 Reset

@@ -211,7 +211,7 @@ the same cycle, when every owning unit has taken the write, or when the read
 data has been placed in TBL_DATA0 to TBL_DATA3. The owning unit applies a
 write between two uses of the entry, never half-way through one. A command is
 refused when it is written while BUSY is set, when both WRITE and READ are
-set, when it reads a key table, or when the table or index does not exist in
+set, when it reads a key half, or when the table or index does not exist in
 this build. A refused
 command sets ERROR and starts nothing. A command already in progress goes on,
 and BUSY stays set until it ends. A TBL_CMD write with neither bit set does

@@ -149,6 +149,12 @@ class KeyCache:
         for tid in range(16):
             self.replay_counter[(slot, tid)] = 0
 
+    def state(self, slot):
+        """Slot state as the table window reads it back: (valid, cipher,
+        SPP A-MSDU flag, generation, next transmit PN). The key is never read."""
+        return (self.valid[slot], self.cipher[slot], self.spp[slot], self.gen[slot],
+                self.tx_pn[slot])
+
     def take_pn(self, slot):
         """(valid, generation, PN); the slot's PN steps when it is valid."""
         if slot >= self.slots or not self.valid[slot]:

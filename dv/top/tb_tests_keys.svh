@@ -38,22 +38,25 @@ task automatic keys_command(input table_e table_id, input int unsigned index,
   end while (status[0]);
 endtask
 
-// Compare the key cache with what the host wrote
-function automatic void keys_check_slot(input keys_slot_t entry, input string what);
-  logic [257:0] stored;
-  expect_equal($sformatf("%s: slot %0d valid", what, entry.slot),
-               64'(u_dut.u_crypto.u_keys.valid_q[entry.slot]), 64'(entry.valid));
-  expect_equal($sformatf("%s: slot %0d generation", what, entry.slot),
-               64'(u_dut.u_crypto.u_keys.gen_q[entry.slot]), 64'(entry.key_gen));
+// Read a slot's state back through the window and compare it with what the host wrote. The
+// key itself cannot be read, and a slot never written has no defined PN.
+task automatic keys_check_slot(input keys_slot_t entry, input string what);
+  logic [127:0] data;
+  table_read(TBL_KEY_CTRL, entry.slot, data);
+  expect_equal($sformatf("%s: slot %0d valid", what, entry.slot), 64'(data[50]),
+               64'(entry.valid));
+  expect_equal($sformatf("%s: slot %0d generation", what, entry.slot), 64'(data[54:51]),
+               64'(entry.key_gen));
+  expect_equal($sformatf("%s: slot %0d reserved bits", what, entry.slot), 64'(data[127:55]),
+               64'd0);
   if (entry.key_gen == 4'd0) return;
-  stored = u_dut.u_crypto.u_keys.u_key_ram.g_model.storage_q[entry.slot];
-  if (stored !== {entry.cipher, entry.spp_amsdu, entry.key})
-    fail($sformatf("%s: slot %0d key word %h, want %h", what, entry.slot, stored,
-                   {entry.cipher, entry.spp_amsdu, entry.key}));
-  expect_equal($sformatf("%s: slot %0d transmit PN", what, entry.slot),
-               64'(u_dut.u_crypto.u_keys.u_pn_ram.g_model.storage_q[entry.slot]),
+  expect_equal($sformatf("%s: slot %0d cipher", what, entry.slot), 64'(data[48]),
+               64'(entry.cipher));
+  expect_equal($sformatf("%s: slot %0d SPP A-MSDU", what, entry.slot), 64'(data[49]),
+               64'(entry.spp_amsdu));
+  expect_equal($sformatf("%s: slot %0d transmit PN", what, entry.slot), 64'(data[47:0]),
                64'(entry.tx_pn));
-endfunction
+endtask
 
 task automatic test_key_write();
   keys_slot_t slots[$];
@@ -110,10 +113,8 @@ task automatic test_key_write();
   end
   keys_check_slot(slots[3], "sixteen writes");
 
-  // Reads and slots outside the build are refused and change nothing
+  // Key half reads and slots outside the build are refused and change nothing
   progress("refused key table commands");
-  keys_command(TBL_KEY_CTRL, slots[1].slot, 32'h2, status);
-  expect_equal("key slot read status", 64'(status[2:0]), 64'(3'b100));
   keys_command(TBL_KEY, slots[1].slot, 32'h2, status);
   expect_equal("key half read status", 64'(status[2:0]), 64'(3'b100));
   keys_command(TBL_KEY_CTRL, KEYS_KEY_SLOTS, 32'h1, status);

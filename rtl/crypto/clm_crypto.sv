@@ -14,6 +14,13 @@ module clm_crypto
     input  tbl_wr_t reg_cry_tbl_wr,
     output logic    cry_reg_tbl_wr_ready,
 
+    // Slot state reads
+    input  logic                   reg_cry_tbl_rd_valid,
+    input  logic [TBL_INDEX_W-1:0] reg_cry_tbl_rd_index,
+    output logic                   cry_reg_tbl_rd_ready,
+    output logic                   cry_reg_tbl_rd_valid,
+    output logic [ TBL_DATA_W-1:0] cry_reg_tbl_rd_data,
+
     // Transmit engine, builder to staging
     input  logic     agg_cry_tx_valid,
     output logic     cry_agg_tx_ready,
@@ -50,6 +57,7 @@ module clm_crypto
     // Pairwise slots of one station, for the receive drain
     input  logic [STA_W-1:0] dma_cry_key_station,
     output logic [      1:0] cry_dma_key_valid,
+    output logic             cry_dma_group_key_valid,
 
     // Replay check
     input  logic           ror_cry_replay_valid,
@@ -91,6 +99,11 @@ module clm_crypto
       .reg_cry_tbl_wr_valid       (reg_cry_tbl_wr_valid),
       .reg_cry_tbl_wr             (reg_cry_tbl_wr),
       .cry_reg_tbl_wr_ready       (cry_reg_tbl_wr_ready),
+      .reg_cry_tbl_rd_valid       (reg_cry_tbl_rd_valid),
+      .reg_cry_tbl_rd_index       (reg_cry_tbl_rd_index),
+      .cry_reg_tbl_rd_ready       (cry_reg_tbl_rd_ready),
+      .cry_reg_tbl_rd_valid       (cry_reg_tbl_rd_valid),
+      .cry_reg_tbl_rd_data        (cry_reg_tbl_rd_data),
       .key_req_valid              (key_req_valid),
       .key_req_ready              (key_req_ready),
       .key_req_slot               (key_req_slot),
@@ -111,6 +124,7 @@ module clm_crypto
       .cry_agg_key_write_slot     (cry_agg_key_write_slot),
       .dma_cry_key_station        (dma_cry_key_station),
       .cry_dma_key_valid          (cry_dma_key_valid),
+      .cry_dma_group_key_valid    (cry_dma_group_key_valid),
       .ror_cry_replay_valid       (ror_cry_replay_valid),
       .cry_ror_replay_ready       (cry_ror_replay_ready),
       .ror_cry_replay             (ror_cry_replay),

@@ -14,6 +14,13 @@ module clm_crypto_keys
     input  tbl_wr_t reg_cry_tbl_wr,
     output logic    cry_reg_tbl_wr_ready,
 
+    // Slot state reads
+    input  logic                   reg_cry_tbl_rd_valid,
+    input  logic [TBL_INDEX_W-1:0] reg_cry_tbl_rd_index,
+    output logic                   cry_reg_tbl_rd_ready,
+    output logic                   cry_reg_tbl_rd_valid,
+    output logic [ TBL_DATA_W-1:0] cry_reg_tbl_rd_data,
+
     // Key reads of the transmit (0) and receive (1) engines
     input  logic     [1:0]                 key_req_valid,
     output logic     [1:0]                 key_req_ready,
@@ -41,6 +48,7 @@ module clm_crypto_keys
     // Pairwise slots of one station, for the receive drain
     input  logic [STA_W-1:0] dma_cry_key_station,
     output logic [      1:0] cry_dma_key_valid,
+    output logic             cry_dma_group_key_valid,
 
     // Replay check
     input  logic           ror_cry_replay_valid,
@@ -59,6 +67,7 @@ module clm_crypto_keys
   logic           [    SLOTS-1:0]                valid_q;
   logic           [    SLOTS-1:0][KEY_GEN_W-1:0] gen_q;
   logic           [    SLOTS-1:0]                gcmp_q;
+  logic           [    SLOTS-1:0]                spp_q;
   logic                                          state_in_range;
   logic                                          bld_in_range;
   logic                                          frm_in_range;
@@ -89,6 +98,11 @@ module clm_crypto_keys
   logic           [     PN_W-1:0]                pn_last_data_q;
   logic                                          pn_rsp_valid_q;
   pn_rsp_t                                       pn_rsp_q;
+  logic                                          state_read;
+  logic                                          state_read_q;
+  logic                                          state_rsp_valid_q;
+  key_read_t                                     state_rsp_q;
+  logic                                          unused_rd_index;
 
   // Key RAM
   logic                                          key_grant_rx;
@@ -151,25 +165,32 @@ module clm_crypto_keys
     end
   end
 
-  // PN pipeline: a slot write or a take enters, the slot write first
+  // PN pipeline: a slot write, a state read or a take enters, in that order. A state read
+  // passes the pipeline without a write, so that it sees every earlier take.
+  assign state_read = reg_cry_tbl_rd_valid && open_q && !ctrl_take;
+  assign cry_reg_tbl_rd_ready = state_read;
   assign take_pn = agg_cry_pn_req_valid && cry_agg_pn_req_ready;
-  assign cry_agg_pn_req_ready = open_q && !ctrl_take;
+  assign cry_agg_pn_req_ready = open_q && !ctrl_take && !state_read;
   assign take_in_range = (32'(agg_cry_pn_req_slot) < SLOTS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pn_valid_q  <= 1'b0;
-      pn_commit_q <= 1'b0;
-      pn_range_q  <= 1'b0;
-      pn_slot_q   <= '0;
-      pn_ctrl_q   <= '0;
+      pn_valid_q   <= 1'b0;
+      pn_commit_q  <= 1'b0;
+      pn_range_q   <= 1'b0;
+      pn_slot_q    <= '0;
+      pn_ctrl_q    <= '0;
+      state_read_q <= 1'b0;
     end else begin
-      pn_valid_q  <= (ctrl_take && ctrl_in_range) || take_pn;
-      pn_commit_q <= ctrl_take && ctrl_in_range;
-      pn_range_q  <= ctrl_take || take_in_range;
+      pn_valid_q   <= (ctrl_take && ctrl_in_range) || take_pn;
+      pn_commit_q  <= ctrl_take && ctrl_in_range;
+      pn_range_q   <= ctrl_take || take_in_range;
+      state_read_q <= state_read;
       if (ctrl_take) begin
         pn_slot_q <= SLOT_W'(reg_cry_tbl_wr.index);
         pn_ctrl_q <= ctrl;
+      end else if (state_read) begin
+        pn_slot_q <= SLOT_W'(reg_cry_tbl_rd_index);
       end else if (take_pn) begin
         pn_slot_q <= SLOT_W'(agg_cry_pn_req_slot);
       end
@@ -181,8 +202,8 @@ module clm_crypto_keys
       .DEPTH(SLOTS)
   ) u_pn_ram (
       .clk    (clk),
-      .rd_en  (take_pn && take_in_range),
-      .rd_addr(SLOT_W'(agg_cry_pn_req_slot)),
+      .rd_en  ((take_pn && take_in_range) || state_read),
+      .rd_addr(state_read ? SLOT_W'(reg_cry_tbl_rd_index) : SLOT_W'(agg_cry_pn_req_slot)),
       .rd_data(pn_rd_data),
       .wr_en  (pn_wr_en),
       .wr_addr(pn_slot_q),
@@ -221,16 +242,42 @@ module clm_crypto_keys
   assign cry_agg_pn_valid = pn_rsp_valid_q;
   assign cry_agg_pn = pn_rsp_q;
 
+  // Answer a state read with the next PN, cipher, valid bit and generation, never the key
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_rsp_valid_q <= 1'b0;
+      state_rsp_q <= '0;
+    end else begin
+      state_rsp_valid_q <= state_read_q;
+      if (state_read_q) begin
+        state_rsp_q <= '0;
+        state_rsp_q.tx_pn <= pn_current;
+        state_rsp_q.cipher <= gcmp_q[pn_slot_q] ? CIPHER_GCMP_256 : CIPHER_CCMP_128;
+        state_rsp_q.valid <= valid_q[pn_slot_q];
+        state_rsp_q.spp_amsdu <= spp_q[pn_slot_q];
+        state_rsp_q.key_gen <= gen_q[pn_slot_q];
+      end
+    end
+  end
+
+  // The window reads only slots of the build
+  assign unused_rd_index = ^reg_cry_tbl_rd_index[TBL_INDEX_W-1:SLOT_W];
+
+  assign cry_reg_tbl_rd_valid = state_rsp_valid_q;
+  assign cry_reg_tbl_rd_data = TBL_DATA_W'(state_rsp_q);
+
   // Valid bits and generations step with each slot write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
       gen_q   <= '0;
       gcmp_q  <= '0;
+      spp_q   <= '0;
     end else if (pn_valid_q && pn_commit_q) begin
       valid_q[pn_slot_q] <= pn_ctrl_q.valid;
       gen_q[pn_slot_q]   <= gen_q[pn_slot_q] + 1'b1;
       gcmp_q[pn_slot_q]  <= (pn_ctrl_q.cipher == CIPHER_GCMP_256);
+      spp_q[pn_slot_q]   <= pn_ctrl_q.spp_amsdu;
     end
   end
 
@@ -259,6 +306,9 @@ module clm_crypto_keys
   assign cry_dma_key_valid = drain_in_range ?
       {valid_q[SLOT_W'({dma_cry_key_station, 1'b1})], valid_q[SLOT_W'({dma_cry_key_station, 1'b0})]} :
       2'b00;
+
+  // Any group key installed, for the receive drain
+  assign cry_dma_group_key_valid = (valid_q[SLOTS-1:SLOTS-GROUP_SLOTS] != '0);
 
   // Key reads, the engines in turn
   assign key_grant_rx = key_req_valid[1] && (!key_req_valid[0] || key_turn_q);

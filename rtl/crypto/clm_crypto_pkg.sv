@@ -86,6 +86,15 @@ package clm_crypto_pkg;
     logic [PN_W-1:0] tx_pn;
   } key_ctrl_t;
 
+  // Slot state read back through the table window, the control word and the generation
+  typedef struct packed {
+    logic [KEY_GEN_W-1:0] key_gen;
+    logic                 valid;
+    logic                 spp_amsdu;
+    cipher_e              cipher;
+    logic [PN_W-1:0]      tx_pn;
+  } key_read_t;
+
   // Take-PN answer
   typedef struct packed {
     logic                 valid;

@@ -78,6 +78,7 @@ module clm_dma
     input  clm_crypto_pkg::cry_out_t       cry_dma_rx,
     output logic                 [STA_W-1:0] dma_cry_key_station,
     input  logic                 [      1:0] cry_dma_key_valid,
+    input  logic                             cry_dma_group_key_valid,
     output logic                           dma_cry_replay_valid,
     input  logic                           cry_dma_replay_ready,
     output clm_crypto_pkg::replay_req_t    dma_cry_replay,
@@ -387,7 +388,9 @@ module clm_dma
   );
 
   // Receive drain
-  clm_dma_rx_drain u_drain (
+  clm_dma_rx_drain #(
+      .SMALL_BUILD(SMALL_BUILD)
+  ) u_drain (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_rx_buf_size(reg_all_cfg.rx_buf_size),
@@ -409,6 +412,7 @@ module clm_dma
       .cry_dma_rx(cry_dma_rx),
       .dma_cry_key_station(dma_cry_key_station),
       .cry_dma_key_valid(cry_dma_key_valid),
+      .cry_dma_group_key_valid(cry_dma_group_key_valid),
       .dma_cry_replay_valid(dma_cry_replay_valid),
       .cry_dma_replay_ready(cry_dma_replay_ready),
       .dma_cry_replay(dma_cry_replay),

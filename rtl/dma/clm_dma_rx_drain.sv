@@ -3,7 +3,9 @@
 module clm_dma_rx_drain
   import clm_pkg::*;
   import clm_crypto_pkg::*;
-(
+#(
+    parameter bit SMALL_BUILD = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -35,6 +37,7 @@ module clm_dma_rx_drain
     // Pairwise slot valid bits of the station in the header at hand
     output logic [STA_W-1:0] dma_cry_key_station,
     input  logic [      1:0] cry_dma_key_valid,
+    input  logic             cry_dma_group_key_valid,
 
     // Replay checks of MPDUs outside sessions
     output logic           dma_cry_replay_valid,
@@ -115,6 +118,7 @@ module clm_dma_rx_drain
   logic                           short_frame;
   logic                           no_key;
   logic                           plain_data;
+  logic                           group_frame;
   logic                           writes;
   logic          [MPDU_LEN_W-1:0] body_octets;
   logic          [   BURST_W-1:0] header_bursts;
@@ -212,8 +216,12 @@ module clm_dma_rx_drain
                        (32'(hdr.length) <= 32'(security.header_octets) + SEC_HDR_LEN + FCS_LEN);
   assign no_key = protected_data && !security.key_found;
   assign dma_cry_key_station = hdr.station;
-  assign plain_data = security.data_frame && !protected_data && hdr.station_known &&
-                      (cry_dma_key_valid != '0);
+  // Drop unprotected data while its key is installed: a pairwise key of the sending station,
+  // or any group key for a group-addressed frame, whose slot lies past the pairwise slots
+  assign group_frame = (32'(security.key_slot) >= 2 * build_stations(SMALL_BUILD));
+  assign plain_data = security.data_frame && !protected_data &&
+                      (group_frame ? cry_dma_group_key_valid :
+                                     (hdr.station_known && (cry_dma_key_valid != '0)));
   assign writes = !too_long && !stg_dma_rx_error && !short_frame && !no_key && !plain_data;
   assign pend_full = (wr_ptr_q[PTR_W] != rd_ptr_q[PTR_W]) && (wr_ptr_q[PTR_W-1:0] == rd_ptr_q[PTR_W-1:0]);
   assign header_bursts = !writes ? '0

@@ -70,6 +70,11 @@ module clm_regs
     input  logic                   dma_reg_tbl_rd_ready,
     input  logic                   dma_reg_tbl_rd_valid,
     input  logic [ TBL_DATA_W-1:0] dma_reg_tbl_rd_data,
+    output logic                   reg_cry_tbl_rd_valid,
+    output logic [TBL_INDEX_W-1:0] reg_cry_tbl_rd_index,
+    input  logic                   cry_reg_tbl_rd_ready,
+    input  logic                   cry_reg_tbl_rd_valid,
+    input  logic [ TBL_DATA_W-1:0] cry_reg_tbl_rd_data,
 
     // TSF
     output logic        reg_ca_tsf_wr_valid,
@@ -408,7 +413,12 @@ module clm_regs
       .reg_dma_tbl_rd_index(reg_dma_tbl_rd_index),
       .dma_reg_tbl_rd_ready(dma_reg_tbl_rd_ready),
       .dma_reg_tbl_rd_valid(dma_reg_tbl_rd_valid),
-      .dma_reg_tbl_rd_data(dma_reg_tbl_rd_data)
+      .dma_reg_tbl_rd_data(dma_reg_tbl_rd_data),
+      .reg_cry_tbl_rd_valid(reg_cry_tbl_rd_valid),
+      .reg_cry_tbl_rd_index(reg_cry_tbl_rd_index),
+      .cry_reg_tbl_rd_ready(cry_reg_tbl_rd_ready),
+      .cry_reg_tbl_rd_valid(cry_reg_tbl_rd_valid),
+      .cry_reg_tbl_rd_data(cry_reg_tbl_rd_data)
   );
 
   // -------------------------------------------------------------------

@@ -62,14 +62,20 @@ module clm_regs_tbl
     output logic [TBL_INDEX_W-1:0] reg_dma_tbl_rd_index,
     input  logic                   dma_reg_tbl_rd_ready,
     input  logic                   dma_reg_tbl_rd_valid,
-    input  logic [ TBL_DATA_W-1:0] dma_reg_tbl_rd_data
+    input  logic [ TBL_DATA_W-1:0] dma_reg_tbl_rd_data,
+    output logic                   reg_cry_tbl_rd_valid,
+    output logic [TBL_INDEX_W-1:0] reg_cry_tbl_rd_index,
+    input  logic                   cry_reg_tbl_rd_ready,
+    input  logic                   cry_reg_tbl_rd_valid,
+    input  logic [ TBL_DATA_W-1:0] cry_reg_tbl_rd_data
 );
 
-  typedef enum logic [1:0] {
-    OWNER_AGG = 2'd0,
-    OWNER_TBA = 2'd1,
-    OWNER_ROR = 2'd2,
-    OWNER_DMA = 2'd3
+  typedef enum logic [2:0] {
+    OWNER_AGG = 3'd0,
+    OWNER_TBA = 3'd1,
+    OWNER_ROR = 3'd2,
+    OWNER_DMA = 3'd3,
+    OWNER_CRY = 3'd4
   } owner_e;
 
   typedef struct packed {
@@ -119,6 +125,7 @@ module clm_regs_tbl
       end
       TBL_KEY, TBL_KEY_CTRL: begin
         write_start.cry = 1'b1;
+        start_owner = OWNER_CRY;
       end
       default: begin
         write_start.dma = 1'b1;
@@ -151,6 +158,11 @@ module clm_regs_tbl
         read_ready = ror_reg_tbl_rd_ready;
         read_valid = ror_reg_tbl_rd_valid;
         read_data  = ror_reg_tbl_rd_data;
+      end
+      OWNER_CRY: begin
+        read_ready = cry_reg_tbl_rd_ready;
+        read_valid = cry_reg_tbl_rd_valid;
+        read_data  = cry_reg_tbl_rd_data;
       end
       default: begin
         read_ready = dma_reg_tbl_rd_ready;
@@ -221,9 +233,11 @@ module clm_regs_tbl
   assign reg_tba_tbl_rd_valid = read_asked_q && (owner_q == OWNER_TBA);
   assign reg_ror_tbl_rd_valid = read_asked_q && (owner_q == OWNER_ROR);
   assign reg_dma_tbl_rd_valid = read_asked_q && (owner_q == OWNER_DMA);
+  assign reg_cry_tbl_rd_valid = read_asked_q && (owner_q == OWNER_CRY);
   assign reg_agg_tbl_rd_index = entry_q.index;
   assign reg_tba_tbl_rd_index = entry_q.index;
   assign reg_ror_tbl_rd_index = entry_q.index;
   assign reg_dma_tbl_rd_index = entry_q.index;
+  assign reg_cry_tbl_rd_index = entry_q.index;
 
 endmodule

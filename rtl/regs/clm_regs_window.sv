@@ -73,7 +73,12 @@ module clm_regs_window
     output logic [TBL_INDEX_W-1:0] reg_dma_tbl_rd_index,
     input  logic                   dma_reg_tbl_rd_ready,
     input  logic                   dma_reg_tbl_rd_valid,
-    input  logic [ TBL_DATA_W-1:0] dma_reg_tbl_rd_data
+    input  logic [ TBL_DATA_W-1:0] dma_reg_tbl_rd_data,
+    output logic                   reg_cry_tbl_rd_valid,
+    output logic [TBL_INDEX_W-1:0] reg_cry_tbl_rd_index,
+    input  logic                   cry_reg_tbl_rd_ready,
+    input  logic                   cry_reg_tbl_rd_valid,
+    input  logic [ TBL_DATA_W-1:0] cry_reg_tbl_rd_data
 );
 
   localparam int unsigned STATIONS = build_stations(SMALL_BUILD);
@@ -121,9 +126,8 @@ module clm_regs_window
   assign command = top_window_write_valid && (top_window_write_addr == ADDR_TBL_CMD)
       && (top_window_write_data[1:0] != 2'b00);
 
-  // Refuse reads of the key tables, which are write-only
-  assign key_read = top_window_write_data[1] && ((table_q == 3'(TBL_KEY)) ||
-                                                 (table_q == 3'(TBL_KEY_CTRL)));
+  // Refuse reads of the key halves, which are write-only. A slot reads back its state only.
+  assign key_read = top_window_write_data[1] && (table_q == 3'(TBL_KEY));
   assign command_ok = !busy && (top_window_write_data[1:0] != 2'b11) && !key_read
       && entry_exists(table_q, index_q);
 
@@ -182,7 +186,12 @@ module clm_regs_window
       .reg_dma_tbl_rd_index(reg_dma_tbl_rd_index),
       .dma_reg_tbl_rd_ready(dma_reg_tbl_rd_ready),
       .dma_reg_tbl_rd_valid(dma_reg_tbl_rd_valid),
-      .dma_reg_tbl_rd_data(dma_reg_tbl_rd_data)
+      .dma_reg_tbl_rd_data(dma_reg_tbl_rd_data),
+      .reg_cry_tbl_rd_valid(reg_cry_tbl_rd_valid),
+      .reg_cry_tbl_rd_index(reg_cry_tbl_rd_index),
+      .cry_reg_tbl_rd_ready(cry_reg_tbl_rd_ready),
+      .cry_reg_tbl_rd_valid(cry_reg_tbl_rd_valid),
+      .cry_reg_tbl_rd_data(cry_reg_tbl_rd_data)
   );
 
   // Keep the window state

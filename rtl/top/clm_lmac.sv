@@ -140,6 +140,11 @@ module clm_lmac
   logic                             dma_reg_tbl_rd_ready;
   logic                             dma_reg_tbl_rd_valid;
   logic          [  TBL_DATA_W-1:0] dma_reg_tbl_rd_data;
+  logic                             reg_cry_tbl_rd_valid;
+  logic          [ TBL_INDEX_W-1:0] reg_cry_tbl_rd_index;
+  logic                             cry_reg_tbl_rd_ready;
+  logic                             cry_reg_tbl_rd_valid;
+  logic          [  TBL_DATA_W-1:0] cry_reg_tbl_rd_data;
   logic                             reg_dma_doorbell_valid;
   logic          [      RING_W-1:0] reg_dma_doorbell_ring;
   logic          [RING_INDEX_W-1:0] reg_dma_doorbell_index;
@@ -313,6 +318,7 @@ module clm_lmac
   clm_crypto_pkg::cry_out_t         cry_dma_rx;
   logic          [       STA_W-1:0] dma_cry_key_station;
   logic          [             1:0] cry_dma_key_valid;
+  logic                             cry_dma_group_key_valid;
   logic                             ror_mux_replay_valid;
   logic                             mux_ror_replay_ready;
   clm_crypto_pkg::replay_req_t      ror_mux_replay;
@@ -441,6 +447,11 @@ module clm_lmac
       .dma_reg_tbl_rd_ready       (dma_reg_tbl_rd_ready),
       .dma_reg_tbl_rd_valid       (dma_reg_tbl_rd_valid),
       .dma_reg_tbl_rd_data        (dma_reg_tbl_rd_data),
+      .reg_cry_tbl_rd_valid       (reg_cry_tbl_rd_valid),
+      .reg_cry_tbl_rd_index       (reg_cry_tbl_rd_index),
+      .cry_reg_tbl_rd_ready       (cry_reg_tbl_rd_ready),
+      .cry_reg_tbl_rd_valid       (cry_reg_tbl_rd_valid),
+      .cry_reg_tbl_rd_data        (cry_reg_tbl_rd_data),
       .reg_ca_tsf_wr_valid        (reg_ca_tsf_wr_valid),
       .reg_ca_tsf_wr              (reg_ca_tsf_wr),
       .ca_all_tsf                 (ca_all_tsf),
@@ -940,6 +951,7 @@ module clm_lmac
       .cry_dma_rx                 (cry_dma_rx),
       .dma_cry_key_station        (dma_cry_key_station),
       .cry_dma_key_valid          (cry_dma_key_valid),
+      .cry_dma_group_key_valid    (cry_dma_group_key_valid),
       .dma_cry_replay_valid       (dma_mux_replay_valid),
       .cry_dma_replay_ready       (mux_dma_replay_ready),
       .dma_cry_replay             (dma_mux_replay),
@@ -1055,6 +1067,11 @@ module clm_lmac
       .reg_cry_tbl_wr_valid       (reg_cry_tbl_wr_valid),
       .reg_cry_tbl_wr             (reg_cry_tbl_wr),
       .cry_reg_tbl_wr_ready       (cry_reg_tbl_wr_ready),
+      .reg_cry_tbl_rd_valid       (reg_cry_tbl_rd_valid),
+      .reg_cry_tbl_rd_index       (reg_cry_tbl_rd_index),
+      .cry_reg_tbl_rd_ready       (cry_reg_tbl_rd_ready),
+      .cry_reg_tbl_rd_valid       (cry_reg_tbl_rd_valid),
+      .cry_reg_tbl_rd_data        (cry_reg_tbl_rd_data),
       .agg_cry_tx_valid           (agg_cry_tx_valid),
       .cry_agg_tx_ready           (cry_agg_tx_ready),
       .agg_cry_tx                 (agg_cry_tx),
@@ -1082,6 +1099,7 @@ module clm_lmac
       .cry_agg_key_write_slot     (cry_agg_key_write_slot),
       .dma_cry_key_station        (dma_cry_key_station),
       .cry_dma_key_valid          (cry_dma_key_valid),
+      .cry_dma_group_key_valid    (cry_dma_group_key_valid),
       .ror_cry_replay_valid       (ror_cry_replay_valid),
       .cry_ror_replay_ready       (cry_ror_replay_ready),
       .ror_cry_replay             (ror_cry_replay),

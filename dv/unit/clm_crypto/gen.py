@@ -54,6 +54,10 @@ class Writer:
         self.emit("KEY", slot, CIPHER_CODE[cipher], int(spp), int(valid), f"{tx_pn:012x}",
                   f"{int.from_bytes(key.ljust(32, bytes(1)), 'little'):064x}")
 
+    def state(self, slot):
+        valid, cipher, spp, gen, tx_pn = self.keys.state(slot)
+        self.emit("STATE", slot, int(valid), CIPHER_CODE[cipher], int(spp), gen, f"{tx_pn:012x}")
+
     def frame(self, direction, slot, gen, key_id, pn, length, header, body_in, body_out,
               status, out_gen, compare=True):
         hdr_beats = beats(header)
@@ -245,6 +249,11 @@ def main(small=False):
     for _ in range(4):
         valid, gen, pn = w.keys.take_pn(1)
         w.emit("TAKE", 1, int(valid), gen, f"{pn or 0:012x}")
+
+    # Slot state read back after the takes, the key itself never
+    w.emit("SYNC")
+    for slot in sorted(set(slots) | {7, spare}):
+        w.state(slot)
 
     # Back-to-back checks of one counter: a replay leaves it alone
     gen = w.keys.gen[1]

@@ -39,6 +39,12 @@ module tb_clm_crypto #(
   logic                              reg_cry_tbl_wr_valid;
   tbl_wr_t                           reg_cry_tbl_wr;
   logic                              cry_reg_tbl_wr_ready;
+  logic                              state_rd_valid = 1'b0;
+  logic           [ TBL_INDEX_W-1:0] state_rd_index = '0;
+  logic                              state_rd_ready;
+  logic                              state_rsp_valid;
+  logic           [  TBL_DATA_W-1:0] state_rsp_data;
+  int unsigned                       states_checked = 0;
   logic                              in_valid                    [2];
   logic                              in_ready                    [2];
   cry_in_t                           in_data                     [2];
@@ -66,6 +72,11 @@ module tb_clm_crypto #(
       .reg_cry_tbl_wr_valid       (reg_cry_tbl_wr_valid),
       .reg_cry_tbl_wr             (reg_cry_tbl_wr),
       .cry_reg_tbl_wr_ready       (cry_reg_tbl_wr_ready),
+      .reg_cry_tbl_rd_valid       (state_rd_valid),
+      .reg_cry_tbl_rd_index       (state_rd_index),
+      .cry_reg_tbl_rd_ready       (state_rd_ready),
+      .cry_reg_tbl_rd_valid       (state_rsp_valid),
+      .cry_reg_tbl_rd_data        (state_rsp_data),
       .agg_cry_tx_valid           (in_valid[TX]),
       .cry_agg_tx_ready           (in_ready[TX]),
       .agg_cry_tx                 (in_data[TX]),
@@ -93,6 +104,7 @@ module tb_clm_crypto #(
       .cry_agg_key_write_slot     (),
       .dma_cry_key_station        ('0),
       .cry_dma_key_valid          (),
+      .cry_dma_group_key_valid    (),
       .ror_cry_replay_valid       (ror_cry_replay_valid),
       .cry_ror_replay_ready       (cry_ror_replay_ready),
       .ror_cry_replay             (ror_cry_replay),
@@ -583,6 +595,35 @@ module tb_clm_crypto #(
           end
         end
         frame_octets[dir].push_back((dir == RX) ? data_octets : length);
+      end else if (word == "STATE") begin
+        int slot;
+        int valid;
+        int cipher;
+        int spp;
+        int gen;
+        logic [PN_W-1:0] pn;
+        key_read_t got;
+        code = $fscanf(fd, "%d %d %d %d %d %h", slot, valid, cipher, spp, gen, pn);
+        wait_idle();
+        @(negedge clk);
+        state_rd_valid = 1'b1;
+        state_rd_index = TBL_INDEX_W'(slot);
+        #1;
+        while (!state_rd_ready) begin
+          @(negedge clk);
+          #1;
+        end
+        @(negedge clk);
+        state_rd_valid = 1'b0;
+        while (!state_rsp_valid) @(negedge clk);
+        got = key_read_t'(state_rsp_data[$bits(key_read_t)-1:0]);
+        if ((got.valid != valid[0]) || (got.cipher != cipher_e'(cipher[0])) ||
+            (got.spp_amsdu != spp[0]) || (32'(got.key_gen) != gen) || (got.tx_pn != pn) ||
+            (state_rsp_data[TBL_DATA_W-1:$bits(key_read_t)] != '0)) begin
+          fail($sformatf("slot %0d state %h, model valid %0d cipher %0d spp %0d gen %0d PN %h",
+                         slot, state_rsp_data, valid, cipher, spp, gen, pn));
+        end
+        states_checked++;
       end else if (word == "SYNC") begin
         wait_idle();
         if (measure_name != "") begin
@@ -638,6 +679,8 @@ module tb_clm_crypto #(
     end
     wait_idle();
     $display("frames checked: %0d transmit, %0d receive", frames_checked[TX], frames_checked[RX]);
+    $display("slot states read back: %0d", states_checked);
+    if (states_checked == 0) fail("no slot state was read back");
     for (int d = 0; d < 2; d++) begin
       $display("%s statuses: %0d ok, %0d MIC failure, %0d no key, %0d key changed",
                (d == TX) ? "transmit" : "receive", status_count[d][0], status_count[d][1],

@@ -185,6 +185,7 @@ module tb_clm_dma
       .cry_dma_rx('0),
       .dma_cry_key_station(),
       .cry_dma_key_valid(2'b00),
+      .cry_dma_group_key_valid(1'b0),
       .dma_cry_replay_valid(dma_cry_replay_valid),
       .cry_dma_replay_ready(1'b0),
       .dma_cry_replay(dma_cry_replay),

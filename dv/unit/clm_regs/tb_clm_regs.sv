@@ -87,6 +87,11 @@ module tb_clm_regs
   int unsigned                       key_writes = 0;
   logic           [       UNITS-1:0] wr_ready = '0;
   logic           [             3:0] rd_valid;
+  logic                              key_rd_valid;
+  logic           [ TBL_INDEX_W-1:0] key_rd_index;
+  logic                              key_rsp_valid = 1'b0;
+  logic           [  TBL_DATA_W-1:0] key_rsp_data = '0;
+  int unsigned                       key_reads = 0;
   logic           [ TBL_INDEX_W-1:0] rd_index                      [    4];
   logic           [             3:0] rd_ready = '0;
   logic           [             3:0] rd_data_valid = '0;
@@ -181,6 +186,11 @@ module tb_clm_regs
       .dma_reg_tbl_rd_ready(rd_ready[3]),
       .dma_reg_tbl_rd_valid(rd_data_valid[3]),
       .dma_reg_tbl_rd_data(rd_data[3]),
+      .reg_cry_tbl_rd_valid(key_rd_valid),
+      .reg_cry_tbl_rd_index(key_rd_index),
+      .cry_reg_tbl_rd_ready(1'b1),
+      .cry_reg_tbl_rd_valid(key_rsp_valid),
+      .cry_reg_tbl_rd_data(key_rsp_data),
       .reg_ca_tsf_wr_valid(tsf_wr_valid),
       .reg_ca_tsf_wr(tsf_wr),
       .ca_all_tsf(tsf),
@@ -315,6 +325,15 @@ module tb_clm_regs
       if (rst_n && rd_valid[i] && rd_ready[i]) begin
         read_delay[i] = 1 + $urandom_range(4);
       end
+    end
+  end
+
+  // Answer a key slot state read in the cycle after it, with the index in every word
+  always @(posedge clk) begin
+    key_rsp_valid <= rst_n && key_rd_valid;
+    if (rst_n && key_rd_valid) begin
+      key_rsp_data <= {4{32'(key_rd_index) ^ 32'h5EC0_0000}};
+      key_reads++;
     end
   end
 
@@ -810,7 +829,7 @@ module tb_clm_regs
       errors++;
     end
 
-    // Key tables take writes only, and the control word a slot of the build
+    // Key halves take writes only, and a slot control word takes writes and reads of the build
     table_command(int'(TBL_KEY), 512, 32'h1, status);
     if (status[2:0] != 3'b010 || key_writes != 1 || key_wr.table_id != TBL_KEY) begin
       $display("error: key half write status %h, %0d key writes", status, key_writes);
@@ -826,9 +845,17 @@ module tb_clm_regs
       $display("error: key slot %0d status %h", 2 * STATIONS + 4, status);
       errors++;
     end
-    table_command(int'(TBL_KEY_CTRL), 0, 32'h2, status);
-    if (status[2:0] != 3'b100 || key_writes != 2) begin
-      $display("error: key slot read status %h", status);
+    table_command(int'(TBL_KEY), 3, 32'h2, status);
+    if (status[2:0] != 3'b100 || key_reads != 0) begin
+      $display("error: key half read status %h, %0d key reads", status, key_reads);
+      errors++;
+    end
+    table_command(int'(TBL_KEY_CTRL), 2 * STATIONS + 2, 32'h2, status);
+    read(ADDR_TBL_DATA3, data[127:96]);
+    if (status[2:0] != 3'b010 || key_writes != 2 || key_reads != 1 ||
+        data[127:96] != (32'(2 * STATIONS + 2) ^ 32'h5EC0_0000)) begin
+      $display("error: key slot state read status %h data %h, %0d key reads", status,
+               data[127:96], key_reads);
       errors++;
     end
     table_command(3, 300, 32'h2, status);
