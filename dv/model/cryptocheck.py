@@ -598,3 +598,140 @@ def check_rx_group(out_dir, name, statuses):
                          f"{c['buf']} differs from the model")
     report.note(f"{len(cpls)} completions, statuses {[c['status'] for c in cpls]}")
     return report.finish()
+
+
+def fresh_pns(ssn, never_sent, first_pn):
+    """PN each never-sent SN takes under a new key: SN order from the key's
+    first PN, so no SN takes one before a lower never-sent SN has (R-3)."""
+    order = sorted(never_sent, key=sn_order(ssn))
+    return {sn: first_pn + k for k, sn in enumerate(order)}
+
+
+def check_fresh_order(report, ssn, sent, rekey, first_pn):
+    """First transmissions after a key write carry the model's fresh PNs, and
+    none goes out before a lower SN that was still owed a PN."""
+    first = {}
+    for s in sent:
+        if s.psdu.request_cycle >= rekey and s.opened is not None:
+            first.setdefault(s.hdr.sn, s)
+    want = fresh_pns(ssn, first.keys(), first_pn)
+    for sn, s in first.items():
+        if s.opened.pn != want[sn]:
+            report.error(f"{s.where}: PN {s.opened.pn}, model {want[sn]} (R-3 order from "
+                         f"PN {first_pn})")
+    in_send_order = sorted(first.values(), key=lambda s: (s.psdu.index, s.offset))
+    for k, s in enumerate(in_send_order):
+        lower = [t for t in in_send_order[k + 1:]
+                 if (t.hdr.sn - ssn) % 4096 < (s.hdr.sn - ssn) % 4096]
+        if lower:
+            report.error(f"{s.where}: sent under the new key ahead of lower SN {lower[0].hdr.sn}")
+    return want
+
+
+def check_key_plain(out_dir, name):
+    """A key written to an empty slot while a plain A-MPDU is on air: MPDUs sent
+    before the write are plain, every later one is protected under the new key
+    with PNs in SN order, and every MSDU completes once as acknowledged."""
+    report = Report(name)
+    words = info_words(out_dir)
+    station = int(info_value(words, "station"))
+    rekey = int(info_value(words, "rekey"))
+    info, msdus = tf.tx_msdus(out_dir)
+    ssn = int(info["ssn"])
+    peer = tf.addr_hex(info["peer"])
+    writes = key_writes(out_dir)
+    slot = crypto.pairwise_slot(station, TX_KEY_ID)
+    new = [w for w in writes if w.slot == slot][0]
+    bodies = {(ssn + i) % 4096: body for i, (_, _, _, body) in enumerate(msdus)}
+
+    # Open every data MPDU: plain before the write, protected after it
+    sent = []
+    plain = []
+    for psdu in tf.tx_psdus(out_dir):
+        for offset, mpdu in psdu_mpdus(psdu):
+            hdr = fr.parse_header(mpdu)
+            if hdr.ftype != 2 or hdr.ra != peer:
+                continue
+            where = f"PSDU {psdu.index} octet {offset} (SN {hdr.sn})"
+            if not hdr.flags & fr.FLAG_PROTECTED:
+                if psdu.request_cycle >= rekey:
+                    report.error(f"{where}: sent plain after the key write")
+                if bytes(mpdu[hdr.header_len:-fr.FCS_LEN]) != bodies.get(hdr.sn):
+                    report.error(f"{where}: plain body differs from MSDU {hdr.sn}")
+                plain.append(hdr.sn)
+                continue
+            opened = crypto.open_mpdu(writes, slot, mpdu, hdr.header_len, psdu.request_cycle)
+            if opened is None or psdu.request_cycle < rekey:
+                report.error(f"{where}: protected but no key of the slot opens it then")
+                continue
+            if opened.body != bodies.get(hdr.sn):
+                report.error(f"{where}: body differs from MSDU {hdr.sn}")
+            sent.append(Sent(psdu, offset, hdr, mpdu, opened))
+    if sent:
+        dissect(out_dir, report, sent)
+
+    # Fresh PNs in SN order, a retry on its first PN
+    want = check_fresh_order(report, ssn, sent, rekey, new.tx_pn)
+    for sn, sends in by_sn(sent).items():
+        check_same_pn(report, sends)
+    for sn in want:
+        if sn in plain:
+            report.error(f"SN {sn}: sent plain and then protected")
+    missing = sorted(set(bodies) - set(plain) - set(want), key=sn_order(ssn))
+    if missing:
+        report.error(f"SNs {missing} never reached the peer")
+    report.note(f"SNs {sorted(set(plain), key=sn_order(ssn))} sent plain before the write, SNs "
+                f"{sorted(want, key=sn_order(ssn))} protected with PNs "
+                f"{[want[sn] for sn in sorted(want, key=sn_order(ssn))]}")
+
+    # Completions
+    seen = {}
+    for c in tx_completions(out_dir):
+        seen.setdefault(c["sn"], []).append(c["status"])
+    for sn in bodies:
+        if seen.get(sn) != [TXS_OK]:
+            report.error(f"SN {sn}: completions {seen.get(sn)}, model {[TXS_OK]}")
+    return report.finish()
+
+
+# Octets past the PHY position at the end of a key write within which a
+# subframe may still start as sent; past them every subframe is zero-length
+REKEY_MARGIN = 64
+
+
+def check_rekey_psdu(out_dir, name):
+    """The A-MPDU on air at a key write: only MPDUs that had started by then
+    may go out whole, every later one goes out as zero-length delimiters and
+    the declared length holds."""
+    from . import trafficcheck as tc
+    report = Report(name + "_psdu")
+    words = info_words(out_dir)
+    index = int(info_value(words, "rekey_psdu"))
+    before = int(info_value(words, "rekey_octet_before"))
+    after = int(info_value(words, "rekey_octet_after"))
+    psdus = [p for p in tf.tx_psdus(out_dir) if p.index == index]
+    if not psdus:
+        report.error(f"no PSDU {index} recorded")
+        return report.finish()
+    psdu = psdus[0]
+    tc.check_psdu(psdu, report)
+    items, _ = tc.walk_vht(psdu, report)
+    sent = [i[1] for i in items if i[0] == "mpdu"]
+    late = [(i[1], i[2]) for i in items if i[0] == "late"]
+    for offset in sent:
+        if offset >= after + REKEY_MARGIN:
+            report.error(f"PSDU {index}: MPDU at octet {offset} started after the key write "
+                         f"(octets {before} to {after}) and went out whole")
+    for offset, count in late:
+        if offset + 4 * count <= before:
+            report.error(f"PSDU {index}: zero-length delimiters at octets {offset} to "
+                         f"{offset + 4 * count}, before the key write")
+        elif offset < before:
+            report.error(f"PSDU {index}: zero-length delimiters from octet {offset}, across the "
+                         f"key write at octet {before}")
+    if not [r for r in late if r[0] + 4 * r[1] > before]:
+        report.error(f"PSDU {index}: no zero-length delimiters after the key write at octets "
+                     f"{before} to {after}")
+    report.note(f"key written while PSDU {index} was at octets {before} to {after}; MPDUs sent "
+                f"at octets {sent}; zero-length runs at {late}")
+    return report.finish()

@@ -919,6 +919,8 @@ task automatic run_test(input string name);
     "crypto_tx_peak_64": test_crypto_tx_peak_64();
     "crypto_rx_peak_gcmp_64": test_crypto_rx_peak_gcmp_64();
     "crypto_key_on_air": test_crypto_key_on_air();
+    "crypto_key_plain": test_crypto_key_plain();
+    "crypto_rx_group_plain": test_crypto_rx_group_plain();
     "cnt_responses": test_cnt_responses();
     "cnt_drops": test_cnt_drops();
     "cnt_lifetime": test_cnt_lifetime();

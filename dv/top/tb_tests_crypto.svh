@@ -674,3 +674,106 @@ task automatic test_crypto_rx_group();
   repeat (2000) @(posedge clk);
   crypto_dump_rx(6);
 endtask
+
+// A key written to the session's empty slot while a plain A-MPDU is on air. The MPDUs reached
+// after the write go out empty and are sent again protected under the new key.
+task automatic test_crypto_key_plain();
+  localparam int unsigned MPDUS = 12;
+  localparam int unsigned PER_PPDU = 8;
+  localparam int unsigned LEN = 900;
+  localparam int unsigned SUBFRAME = LEN + 36;
+  localparam int unsigned REKEY_OCTET = 3 * SUBFRAME + 200;
+  phy_rate_t rate;
+  keys_slot_t fresh;
+  int unsigned slot;
+  int unsigned on_air;
+  int unsigned octet_before;
+  int unsigned octet_after;
+  longint start;
+  rate = vht_rate(3, 1, BW_20, 1'b0, 1'b0);
+  watchdog_cycles = 8000000;
+  crypto_tx_setup(rate, MAX_MPDU_3895, 1'b0, PER_PPDU, 12'd0, 4'd0);
+  slot = crypto_pairwise_slot(CRYPTO_STATION, 2'd0);
+  crypto_queue_msdus(4, 0, MPDUS, LEN, LEN, 1'b0, 4'd0);
+
+  // Stage the key halves ahead, so the control write alone lands on air
+  fresh.slot = slot;
+  fresh.key = {$urandom, $urandom, $urandom, $urandom, 128'd0};
+  fresh.tx_pn = 48'd700;
+  fresh.cipher = CRYPTO_CCMP;
+  fresh.spp_amsdu = 1'b0;
+  fresh.valid = 1'b1;
+  fresh.key_gen = 4'd1;
+  table_write(TBL_KEY, slot, {128'(fresh.key[127:0])});
+  table_write(TBL_KEY, KEYS_KEY_HALF + slot, {128'(fresh.key[255:128])});
+
+  progress($sformatf("queue %0d MPDUs of %0d octets to a peer without a key", MPDUS, LEN));
+  reg_write(ring_host_reg(4), 32'(MPDUS));
+  start = cycle;
+  while (!(u_phy.tx_active && u_phy.tx_beats_taken * 8 >= REKEY_OCTET &&
+           u_phy.tx_beats_taken < u_phy.tx_beats_total)) begin
+    @(posedge clk);
+    if (cycle - start > 4000000) begin
+      fail("the first A-MPDU never reached its fourth MPDU");
+      finish_test();
+    end
+  end
+
+  // Install the key with the plain A-MPDU on air
+  on_air = u_phy.psdus_sent;
+  octet_before = u_phy.tx_beats_taken * 8;
+  table_write(TBL_KEY_CTRL, slot, 128'({fresh.valid, fresh.spp_amsdu, fresh.cipher, fresh.tx_pn}));
+  octet_after = u_phy.tx_beats_taken * 8;
+  crypto_log("crypto_keys.txt", $sformatf("KEY %0d %0d %0d %s %0d %0d %0d", cycle, slot,
+                                          fresh.cipher, crypto_key_hex(fresh.key), fresh.tx_pn,
+                                          fresh.spp_amsdu, fresh.valid));
+  write_info($sformatf("rekey %0d rekey_psdu %0d rekey_octet_before %0d rekey_octet_after %0d",
+                       cycle, on_air, octet_before, octet_after));
+  if (u_phy.psdus_sent != on_air || !u_phy.tx_active)
+    fail("the A-MPDU left the air during the key write");
+  progress($sformatf("key slot %0d written in PSDU %0d between octets %0d and %0d, first PN %0d",
+                     slot, on_air, octet_before, octet_after, fresh.tx_pn));
+  crypto_wait_tx_msdus(MPDUS, 4000000, 2000000);
+  keys_check_slot(fresh, "after the traffic");
+  progress($sformatf("%0d PSDUs sent, %0d MPDUs good at the peer", u_phy.psdus_sent,
+                     u_phy.peer_mpdus_good));
+endtask
+
+// Unprotected group data is accepted only while no group key is installed
+task automatic test_crypto_rx_group_plain();
+  localparam logic [1:0] GROUP_KEY_ID = 2'd2;
+  phy_rate_t rate;
+  keys_slot_t entry;
+  keys_slot_t pairwise;
+  int unsigned flags[6];
+  longint pns[6];
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  crypto_rx_setup(12'd0, CRYPTO_CCMP, 2'd0, rate, pairwise);
+  reg_write(REG_CTRL, CTRL_RX_ENABLE | CTRL_TX_ENABLE | RX_CTRL_ACCEPT_GROUP);
+  entry = pairwise;
+
+  // Plain, then protected and plain frames once the group key is in
+  flags = '{CRYPTO_SEAL_PLAIN, 0, CRYPTO_SEAL_PLAIN, 0, CRYPTO_SEAL_PLAIN, 0};
+  pns = '{0, 30, 0, 31, 0, 32};
+  for (int i = 0; i < 6; i++) begin
+    crypto_peer_mpdu_t frames[$];
+    crypto_peer_mpdu_t mpdu;
+    octets_t psdu;
+    if (i == 1) begin
+      crypto_key_write(crypto_group_slot(GROUP_KEY_ID), CRYPTO_GCMP, 48'd1, 1'b1, entry);
+      write_info($sformatf("group_key_sn %0d", 300 + i));
+    end
+    mpdu = crypto_mpdu(300 + i, pns[i], 150 + 30 * i, flags[i], GROUP_KEY_ID);
+    mpdu.tid = 4'(i % 3);
+    mpdu.group = 1'b1;
+    frames.push_back(mpdu);
+    crypto_peer_psdu(entry, rate, frames, psdu);
+    progress($sformatf("group frame SN %0d %s", 300 + i,
+                       (flags[i] != 0) ? "unprotected" : "protected"));
+    rx_exchange(rate, psdu, 1'b0);
+  end
+  expect_equal("no response to group data", u_phy.psdus_sent, 0);
+  wait_completions(RX_CPL_BASE, 6, 400000, "receive completions");
+  repeat (2000) @(posedge clk);
+  crypto_dump_rx(6);
+endtask
