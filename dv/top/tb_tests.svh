@@ -921,6 +921,7 @@ task automatic run_test(input string name);
     "crypto_key_on_air": test_crypto_key_on_air();
     "crypto_key_plain": test_crypto_key_plain();
     "crypto_rx_group_plain": test_crypto_rx_group_plain();
+    "crypto_key_gen_wrap": test_crypto_key_gen_wrap();
     "cnt_responses": test_cnt_responses();
     "cnt_drops": test_cnt_drops();
     "cnt_lifetime": test_cnt_lifetime();

@@ -777,3 +777,41 @@ task automatic test_crypto_rx_group_plain();
   repeat (2000) @(posedge clk);
   crypto_dump_rx(6);
 endtask
+
+// MPDUs decrypted under a key and held for reorder while the slot is written exactly 16 times,
+// so its generation comes back to the value they carry
+task automatic test_crypto_key_gen_wrap();
+  localparam int unsigned WRITES = 16;
+  phy_rate_t rate;
+  keys_slot_t entry;
+  keys_slot_t fresh;
+  crypto_peer_mpdu_t mpdus[$];
+  octets_t psdu;
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  crypto_rx_setup(12'd0, CRYPTO_CCMP, 2'd0, rate, entry);
+
+  // SN 1 is lost, so SNs 2 to 5 are decrypted and wait for their replay check
+  for (int i = 0; i < 6; i++) begin
+    mpdus.push_back(crypto_mpdu(i, 10 + i, 200 + 30 * i, i == 1 ? CRYPTO_BAD_FCS : 0));
+  end
+  crypto_peer_psdu(entry, rate, mpdus, psdu);
+  progress("SNs 0 to 5 under the first key, SN 1 lost");
+  rx_exchange(rate, psdu, 1'b1);
+  wait_completions(RX_CPL_BASE, 1, 200000, "completion of SN 0");
+  repeat (5000) @(posedge clk);
+
+  // Rewrite the slot until its generation has made a full lap
+  progress($sformatf("key slot written %0d times while SNs 2 to 5 are held", WRITES));
+  for (int i = 0; i < WRITES; i++) begin
+    crypto_key_write(crypto_pairwise_slot(CRYPTO_STATION, 2'd0), CRYPTO_CCMP, 48'd1, 1'b1, fresh);
+  end
+  write_info($sformatf("key_writes %0d", WRITES + 1));
+  mpdus.delete();
+  mpdus.push_back(crypto_mpdu(1, 5, 230));
+  crypto_peer_psdu(fresh, rate, mpdus, psdu);
+  progress("retry of SN 1 under the last key");
+  rx_exchange(rate, psdu, 1'b1);
+  wait_completions(RX_CPL_BASE, 6, 400000, "receive completions");
+  repeat (5000) @(posedge clk);
+  crypto_dump_rx(6);
+endtask
