@@ -183,8 +183,9 @@ or run that covers the case, and says so where that test does not exist yet.
      - serious
      - After a key write no MPDU of a session takes a new PN until every
        never-sent MPDU with a lower SN has taken its PN under the new key.
-     - ``tx_agg`` unit case ``protected_gcmp`` and the top-level test
-       ``crypto_key_replace`` (SNs 8 to 15 take new PNs in SN order)
+     - ``tx_agg`` unit case ``protected_gcmp`` and the top-level tests
+       ``crypto_key_replace`` (SNs 8 to 15 take new PNs in SN order) and
+       ``crypto_key_on_air`` (a key written under a started PPDU)
    * - R-4
      - Group frames under one key built in one category order but sent in
        another arrive with PNs out of order, and the receiver drops the older.

@@ -102,12 +102,11 @@ ring, and checks the status, cookie, descriptor count and SN of every
 completion and both consumer indices.
 
 ``key_write`` writes pairwise and group key slots through the table window in
-both builds and compares the crypto unit's key cache (valid bit, generation,
-key word and transmit PN) with what it wrote. No port shows the key cache, so
-the testbench reads it by hierarchical reference. The test rekeys a slot,
-writes it invalid, steps a generation past 15, and checks that reads of either
-key table and a slot outside the build are refused and change nothing, and
-that a reset clears every slot.
+both builds and reads each slot's state back through the window (valid bit,
+cipher, SPP flag, generation and transmit PN), comparing it with what it
+wrote. The test rekeys a slot, writes it invalid, steps a generation past 15,
+and checks that a read of a key half and a write of a slot outside the build
+are refused and change nothing, and that a reset clears every slot.
 
 The aggregator tests ``tx_retry_cont``, ``tx_retry_next`` and ``tx_peak`` run
 in both builds. ``tx_retry_cont`` arms a two-bit staging error with ECC_INJECT
@@ -218,8 +217,17 @@ test                          case
                               TXSTART bound 640 cycles
 ``crypto_key_on_air``         the pairwise key written while an A-MPDU of that key is on air;
                               MPDUs not yet sent go out as zero-length delimiters, never-sent
-                              ones are delivered later under the new key with fresh PNs, and
-                              MPDUs on air before complete with ``TXS_KEY_REPLACED``
+                              ones are delivered later under the new key with the model's fresh
+                              PNs in SN order, the ones the started PPDU sent empty first
+                              (R-3), and MPDUs on air before complete with ``TXS_KEY_REPLACED``
+``crypto_key_plain``          a key written to the empty pairwise slot while a plain A-MPDU is
+                              on air; no MPDU goes out plain after the write, the rest are sent
+                              under the new key with PNs in SN order, every MSDU acknowledged
+``crypto_rx_group_plain``     unprotected group data from the peer, accepted before a group
+                              key is installed and dropped with ``RXS_UNPROTECTED`` after it
+``crypto_key_gen_wrap``       session MPDUs decrypted under a key are held for reorder while
+                              the slot is written 16 times; they must complete as
+                              ``RXS_KEY_OLD``
 ============================  ==================================================================
 
 Transmit under host latency
