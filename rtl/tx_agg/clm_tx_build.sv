@@ -212,7 +212,6 @@ module clm_tx_build
   // Header octets
   logic       [            255:0]       header;
   logic       [              5:0]       header_len;
-  logic                                 access_point;
   tx_desc_t                             lead;
   tx_desc_t                             cur_desc;
 
@@ -221,7 +220,6 @@ module clm_tx_build
   // Pad each A-MSDU subframe but the last to 4 octets
   assign subframe_pad = 2'd0 - (msdu_len_q[msdu_first_q][1:0] + 2'd2);
   assign cur_desc = desc_q[desc_cur_q[DESC_W-1:0]];
-  assign access_point = (reg_all_cfg.own_addr == reg_all_cfg.bssid);
 
   // Check the slot against the plan and the MPDU's recorded PN. A retry reuses its PN while
   // the slot keeps its generation. An MPDU sent under an older key is dropped, because its PN
@@ -297,38 +295,16 @@ module clm_tx_build
   end
 
   // Build the MAC header
-  always_comb begin
-    header = '0;
-    header_len = 6'd24;
-    unique case (lead.kind)
-      KIND_QOS_DATA: begin
-        header[7:0] = 8'h88;
-        header_len  = lead.ht_control ? 6'd30 : 6'd26;
-      end
-      KIND_DATA: header[7:0] = 8'h08;
-      default:   header[7:0] = {lead.mgmt_subtype, 4'h0};
-    endcase
-    if (lead.kind != KIND_MGMT) begin
-      header[9:8] = access_point ? 2'b10 : 2'b01;
-      header[15] = (lead.kind == KIND_QOS_DATA) && lead.ht_control;
-      header[79:32] = lead.group ? lead.da : hdr_q.ra;
-      if (rec_q.amsdu) begin
-        header[175:128] = reg_all_cfg.bssid;
-      end else begin
-        header[175:128] = access_point ? lead.sa : lead.da;
-      end
-    end else begin
-      header[79:32]   = lead.da;
-      header[175:128] = reg_all_cfg.bssid;
-    end
-    header[127:80]  = reg_all_cfg.own_addr;
-    header[191:176] = {rec_q.sn, 4'h0};
-    if (lead.kind == KIND_QOS_DATA) begin
-      header[195:192] = lead.tid;
-      header[198:197] = {1'b0, lead.no_ack};
-      header[199] = rec_q.amsdu;
-    end
-  end
+  clm_tx_build_hdr u_hdr (
+      .cfg_own_addr  (reg_all_cfg.own_addr),
+      .cfg_bssid     (reg_all_cfg.bssid),
+      .bld_hdr_lead  (lead),
+      .bld_hdr_ra    (hdr_q.ra),
+      .bld_hdr_sn    (rec_q.sn),
+      .bld_hdr_amsdu (rec_q.amsdu),
+      .hdr_bld_header(header),
+      .hdr_bld_length(header_len)
+  );
 
   // Feed the packer
   always_comb begin
