@@ -133,6 +133,7 @@ class KeyCache:
         self.key = [bytes(32)] * slots
         self.spp = [False] * slots
         self.tx_pn = [0] * slots
+        self.written = [False] * slots
         self.replay_counter = {}
 
     def write(self, slot, cipher, key, tx_pn, spp=False, valid=True):
@@ -146,14 +147,17 @@ class KeyCache:
         self.key[slot] = key
         self.spp[slot] = spp
         self.tx_pn[slot] = tx_pn
+        self.written[slot] = True
         for tid in range(16):
             self.replay_counter[(slot, tid)] = 0
 
     def state(self, slot):
-        """Slot state as the table window reads it back: (valid, cipher,
-        SPP A-MSDU flag, generation, next transmit PN). The key is never read."""
-        return (self.valid[slot], self.cipher[slot], self.spp[slot], self.gen[slot],
-                self.tx_pn[slot])
+        """Slot state as the table window reads it back: (written since
+        reset, valid, cipher, SPP A-MSDU flag, generation, next transmit PN).
+        PN, cipher and flag of a slot never written are undefined, and the key
+        is never read."""
+        return (self.written[slot], self.valid[slot], self.cipher[slot], self.spp[slot],
+                self.gen[slot], self.tx_pn[slot])
 
     def take_pn(self, slot):
         """(valid, generation, PN); the slot's PN steps when it is valid."""

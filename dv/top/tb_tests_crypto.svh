@@ -733,8 +733,10 @@ task automatic test_crypto_key_plain();
     fail("the A-MPDU left the air during the key write");
   progress($sformatf("key slot %0d written in PSDU %0d between octets %0d and %0d, first PN %0d",
                      slot, on_air, octet_before, octet_after, fresh.tx_pn));
+
+  // No MPDU of the started PPDU takes a PN under the new key
+  keys_check_slot(fresh, "on air after the write");
   crypto_wait_tx_msdus(MPDUS, 4000000, 2000000);
-  keys_check_slot(fresh, "after the traffic");
   progress($sformatf("%0d PSDUs sent, %0d MPDUs good at the peer", u_phy.psdus_sent,
                      u_phy.peer_mpdus_good));
 endtask

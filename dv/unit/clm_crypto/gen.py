@@ -55,8 +55,9 @@ class Writer:
                   f"{int.from_bytes(key.ljust(32, bytes(1)), 'little'):064x}")
 
     def state(self, slot):
-        valid, cipher, spp, gen, tx_pn = self.keys.state(slot)
-        self.emit("STATE", slot, int(valid), CIPHER_CODE[cipher], int(spp), gen, f"{tx_pn:012x}")
+        written, valid, cipher, spp, gen, tx_pn = self.keys.state(slot)
+        self.emit("STATE", slot, int(written), int(valid), CIPHER_CODE[cipher], int(spp), gen,
+                  f"{tx_pn:012x}")
 
     def frame(self, direction, slot, gen, key_id, pn, length, header, body_in, body_out,
               status, out_gen, compare=True):

@@ -597,13 +597,14 @@ module tb_clm_crypto #(
         frame_octets[dir].push_back((dir == RX) ? data_octets : length);
       end else if (word == "STATE") begin
         int slot;
+        int written;
         int valid;
         int cipher;
         int spp;
         int gen;
         logic [PN_W-1:0] pn;
         key_read_t got;
-        code = $fscanf(fd, "%d %d %d %d %d %h", slot, valid, cipher, spp, gen, pn);
+        code = $fscanf(fd, "%d %d %d %d %d %d %h", slot, written, valid, cipher, spp, gen, pn);
         wait_idle();
         @(negedge clk);
         state_rd_valid = 1'b1;
@@ -617,9 +618,10 @@ module tb_clm_crypto #(
         state_rd_valid = 1'b0;
         while (!state_rsp_valid) @(negedge clk);
         got = key_read_t'(state_rsp_data[$bits(key_read_t)-1:0]);
-        if ((got.valid != valid[0]) || (got.cipher != cipher_e'(cipher[0])) ||
-            (got.spp_amsdu != spp[0]) || (32'(got.key_gen) != gen) || (got.tx_pn != pn) ||
-            (state_rsp_data[TBL_DATA_W-1:$bits(key_read_t)] != '0)) begin
+        if ((got.valid != valid[0]) || (32'(got.key_gen) != gen) ||
+            (state_rsp_data[TBL_DATA_W-1:$bits(key_read_t)] != '0) ||
+            (written[0] && ((got.cipher != cipher_e'(cipher[0])) || (got.spp_amsdu != spp[0]) ||
+                            (got.tx_pn != pn)))) begin
           fail($sformatf("slot %0d state %h, model valid %0d cipher %0d spp %0d gen %0d PN %h",
                          slot, state_rsp_data, valid, cipher, spp, gen, pn));
         end

@@ -851,7 +851,7 @@ module tb_clm_regs
       errors++;
     end
     table_command(int'(TBL_KEY_CTRL), 2 * STATIONS + 2, 32'h2, status);
-    read(ADDR_TBL_DATA3, data[127:96]);
+    read(ADDR_TBL_DATA0 + 16'd12, data[127:96]);
     if (status[2:0] != 3'b010 || key_writes != 2 || key_reads != 1 ||
         data[127:96] != (32'(2 * STATIONS + 2) ^ 32'h5EC0_0000)) begin
       $display("error: key slot state read status %h data %h, %0d key reads", status,
