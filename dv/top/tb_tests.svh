@@ -929,6 +929,9 @@ task automatic run_test(input string name);
     "crypto_tx_peak_64": fork test_crypto_tx_peak_64(); join
     "crypto_rx_peak_gcmp_64": fork test_crypto_rx_peak_gcmp_64(); join
     "crypto_key_on_air": fork test_crypto_key_on_air(); join
+    "crypto_key_plain": fork test_crypto_key_plain(); join
+    "crypto_rx_group_plain": fork test_crypto_rx_group_plain(); join
+    "crypto_key_gen_wrap": fork test_crypto_key_gen_wrap(); join
     "cnt_responses": fork test_cnt_responses(); join
     "cnt_drops": fork test_cnt_drops(); join
     "cnt_lifetime": fork test_cnt_lifetime(); join
