@@ -19,17 +19,19 @@ module clm_resp_prf
     input logic        response_start
 );
 
-  // Neighbour latencies taken as given
+  // Neighbour latencies taken as given. The bitmap answer may come in any cycle after its
+  // request, before or after the air-time request is taken.
+  localparam int unsigned AT_READY_MAX = 16;
   localparam int unsigned AT_ANSWER_MAX = 40;
-  localparam int unsigned BA_ANSWER_MIN = 3;
   localparam int unsigned BA_ANSWER_MAX = 8;
   localparam int unsigned CTRL_READY_MAX = 64;
-  localparam int unsigned RESPONSE_BOUND = AT_ANSWER_MAX + CTRL_READY_MAX + 3;
+  localparam int unsigned RESPONSE_BOUND = AT_READY_MAX + AT_ANSWER_MAX + CTRL_READY_MAX + 3;
   localparam int unsigned WAIT_W = 8;
 
   logic              started_q;
   logic              at_open_q;
   logic [WAIT_W-1:0] at_answer_wait_q;
+  logic [WAIT_W-1:0] at_ready_wait_q;
   logic              ba_open_q;
   logic [WAIT_W-1:0] ba_wait_q;
   logic [WAIT_W-1:0] ctrl_wait_q;
@@ -71,6 +73,15 @@ module clm_resp_prf
     end
   end
 
+  // Count cycles of an air-time request not yet taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      at_ready_wait_q <= '0;
+    end else begin
+      at_ready_wait_q <= (rsp_at_req_valid && !at_rsp_req_ready) ? at_ready_wait_q + 1'b1 : '0;
+    end
+  end
+
   // Track the bitmap read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -100,7 +111,9 @@ module clm_resp_prf
   // Constrain the neighbours to their stated latencies
   always_comb begin
     if (rst_n) begin
-      assume (at_rsp_req_ready);
+      if (at_ready_wait_q >= WAIT_W'(AT_READY_MAX - 1)) begin
+        assume (!rsp_at_req_valid || at_rsp_req_ready);
+      end
       if (at_answer) begin
         assume (at_open_q);
       end
@@ -108,7 +121,7 @@ module clm_resp_prf
         assume (at_answer);
       end
       if (ror_rsp_ba_valid) begin
-        assume (ba_open_q && (ba_wait_q >= WAIT_W'(BA_ANSWER_MIN - 1)) && !rsp_ror_ba_req_valid);
+        assume (ba_open_q && !rsp_ror_ba_req_valid);
       end
       if (ba_open_q && (ba_wait_q >= WAIT_W'(BA_ANSWER_MAX - 1))) begin
         assume (ror_rsp_ba_valid);

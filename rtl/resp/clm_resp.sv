@@ -95,6 +95,7 @@ module clm_resp
   logic                          ba_req_q;
   logic                          cts_drop;
   logic                          send_take;
+  logic                          ba_answer;
   logic         [  RSP_EV_W-1:0] event_q;
 
   assign info = dag_rsp_rxend;
@@ -155,6 +156,9 @@ module clm_resp
   assign duration_less_sifs = (info.duration > 16'(SIFS_US)) ? info.duration - 16'(SIFS_US) : '0;
   assign extra_cycles = (CYC_W'(duration_less_sifs) << 8) + (CYC_W'(duration_less_sifs) << 6);
 
+  // Take the bitmap answer as soon as it comes, also before the air-time request is taken
+  assign ba_answer = ror_rsp_ba_valid && ((state_q == RESP_TIME) || (state_q == RESP_WAIT));
+
   // Step the response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,6 +177,9 @@ module clm_resp
           end
         end
         RESP_TIME: begin
+          if (ba_answer) begin
+            bitmap_done_q <= 1'b1;
+          end
           if (at_rsp_req_ready) begin
             state_q <= RESP_WAIT;
           end
@@ -181,7 +188,7 @@ module clm_resp
           if (at_rsp_rsp_valid && (at_rsp_rsp.tag == RESP_TAG)) begin
             time_done_q <= 1'b1;
           end
-          if (ror_rsp_ba_valid) begin
+          if (ba_answer) begin
             bitmap_done_q <= 1'b1;
           end
           if (time_done_q && bitmap_done_q) begin
@@ -217,7 +224,7 @@ module clm_resp
     if ((state_q == RESP_WAIT) && at_rsp_rsp_valid && (at_rsp_rsp.tag == RESP_TAG)) begin
       frame_q.duration_us <= at_rsp_rsp_error ? '0 : at_rsp_rsp.duration_us;
     end
-    if ((state_q == RESP_WAIT) && ror_rsp_ba_valid) begin
+    if (ba_answer) begin
       frame_q.ssn <= ror_rsp_ba_ssn;
       frame_q.bitmap <= ror_rsp_ba_bitmap;
     end
