@@ -5,6 +5,8 @@ from . import frames as fr
 from . import tbfiles as tf
 
 AIFSN = 2
+CW = 15
+SLOT_TOLERANCE_CYC = 32
 MSDU_LEN = 1500
 MIN_BACKOFFS = 30
 SLIDE_PSDU = {1: 76200, 3: 15400}
@@ -31,18 +33,30 @@ def check(out_dir, example):
         print(f"FAIL check_goodput_ex{example}")
         return 1
 
-    # Response end after each data PPDU
+    # Response end after each data PPDU. Only the last PPDU may lack one, when the run
+    # stops before its block ack.
     ends = []
     for psdu in data:
         later = [c for c in rxends if c > psdu.end_cycle]
         ends.append(later[0] if later else None)
+    failed = [k for k in range(len(data) - 1) if ends[k] is None]
+    if failed:
+        print(f"goodput: ERROR no block ack after data PPDUs {failed}, the run is not failure free")
+        print(f"FAIL check_goodput_ex{example}")
+        return 1
+
+    # Split every gap into AIFS, whole slots and the start tolerance
     aifs = at.SIFS_CYC + AIFSN * at.SLOT_CYC
     backoffs = []
+    bad_gaps = 0
     for k in range(1, len(data)):
-        if ends[k - 1] is None:
-            continue
         gap = data[k].preamble_cycle - ends[k - 1]
-        backoffs.append((gap - aifs) / at.SLOT_CYC)
+        slots, rest = divmod(gap - aifs, at.SLOT_CYC)
+        if gap < aifs or rest > SLOT_TOLERANCE_CYC or slots > CW:
+            bad_gaps += 1
+            print(f"goodput: gap {k} of {gap} cycles is not AIFS plus 0 to {CW} slots "
+                  f"({slots} slots and {rest} cycles)")
+        backoffs.append(slots)
     if len(backoffs) < MIN_BACKOFFS:
         print(f"goodput: ERROR backoff measured after {len(backoffs)} data PPDUs, "
               f"at least {MIN_BACKOFFS} needed")
@@ -63,10 +77,17 @@ def check(out_dir, example):
     s_max = at.s_max_mbps(MSDU_LEN, msdus_per_mpdu, 10, t_data, t_back, mean_backoff, AIFSN)
     slide = at.s_max_mbps(MSDU_LEN, msdus_per_mpdu, 10, t_data, t_back, 7.5, AIFSN)
     error = abs(measured - s_max) / s_max
+
+    # Compare the mean draw with CW/2, using the spread of a uniform draw over 0 to CW
+    spread = (((CW + 1) ** 2 - 1) / 12) ** 0.5
+    standard_error = spread / len(backoffs) ** 0.5
+    mean_ok = abs(mean_backoff - CW / 2) <= 3 * standard_error
     print(f"goodput: {len(data)} PPDUs, mean backoff {mean_backoff:.2f} slots over {len(backoffs)} gaps")
+    print(f"goodput: {bad_gaps} gaps outside AIFS plus 0 to {CW} slots, mean backoff "
+          f"{'within' if mean_ok else 'outside'} {CW / 2} +- {3 * standard_error:.2f}")
     print(f"goodput: measured {measured:.2f} Mb/s, S_max {s_max:.2f} Mb/s at the measured backoff, "
           f"{slide:.2f} at 7.5 (slides {SLIDE_S_MAX[example]})")
     print(f"goodput: difference {100 * error:.2f}%, limit 1%")
-    ok = error <= 0.01
+    ok = error <= 0.01 and bad_gaps == 0 and mean_ok
     print(f"{'PASS' if ok else 'FAIL'} check_goodput_ex{example}")
     return 0 if ok else 1
