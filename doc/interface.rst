@@ -107,6 +107,25 @@ needs such a request at least 4,480 cycles before the preamble, so the block
 issues every response within 640 cycles of the receive end. A request with
 ``sifs_start`` set that arrives later is an error of the block.
 
+A control frame (ACK, CTS, block ack, RTS or BlockAckReq) whose moment passes
+before the PHY takes its request is withdrawn. The block lowers
+``mac_phy_txstart_valid`` without a transfer, sends no octet of the frame and
+counts the request in ``CNT_LATE_START``. The moment has passed:
+
+* for a request with ``sifs_start`` set, when the PHY has not taken it 632
+  cycles after the last ``phy_mac_rxend``, so no such request is taken later
+  than 640 cycles after the receive end it answers;
+* for a request with ``sifs_start`` clear, in any cycle in which
+  ``phy_mac_cca_busy`` is high, the NAV is not zero or a reception is in
+  progress.
+
+A response is therefore sent SIFS after the frame it answers, or not at all.
+When the peer starts a new PPDU inside that SIFS, the owed response is
+withdrawn and the new PPDU is answered as usual, within 640 cycles of its own
+receive end. A withdrawn RTS or BlockAckReq contends again with its contention
+window and retry counts unchanged. A data PPDU is not withdrawn once its
+request is raised.
+
 The block never raises a request with ``sifs_start`` clear while
 ``phy_mac_cca_busy`` is high or its NAV is not zero, except that a transmit
 start inside its own TXOP, SIFS after the response that ends the previous

@@ -98,6 +98,7 @@ offset      name                   access  reset         description
 0x0520      CNT_CTS_SENT           RC      0x00000000    CTS responses started
 0x0524      CNT_BA_SENT            RC      0x00000000    block-ack responses started
 0x0528      CNT_CTS_NAV            RC      0x00000000    CTS responses withheld because the NAV was busy
+0x052C      CNT_LATE_START         RC      0x00000000    transmit starts withdrawn because their moment had passed
 0x0540      ECC_COUNTS             RO      0x00000000    corrected and uncorrectable staging words
 0x0544      ECC_LOST               RO      0x00000000    staging error records lost to a full log
 0x0548      CNT_ECC_UNCORR         RC      0x00000000    uncorrectable staging words found
@@ -347,7 +348,7 @@ clears it, whatever the data. The counters come in four groups.
 ==============================  ================  ==========================================
 group                           registers         kept in
 ==============================  ================  ==========================================
-receive, transmit and response  0x0500 to 0x0528  flops, one counter each
+receive, transmit and response  0x0500 to 0x052C  flops, one counter each
 errors                          0x0548 to 0x0554  flops, one counter each
 per category                    0x0600 to 0x064C  flops, one counter each
 per station                     0x2000 onward     one RAM word of seven counters per station
@@ -356,6 +357,11 @@ per station                     0x2000 onward     one RAM word of seven counters
 CNT_ACK_SENT, CNT_CTS_SENT and CNT_BA_SENT count the responses that the
 response generator starts, one per response. CNT_CTS_NAV counts RTS frames
 addressed to this block that got no CTS because the NAV was set.
+CNT_LATE_START counts the transmit start requests that the block withdrew
+before the PHY took them, one per request, by the rules of the interface
+specification (PHY transmit, Start handshake). A withdrawn response is also
+counted in CNT_ACK_SENT, CNT_CTS_SENT or CNT_BA_SENT, because those count the
+responses that the response generator starts.
 
 Error counters
 """"""""""""""

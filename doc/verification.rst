@@ -301,11 +301,15 @@ Goodput
 
 The goodput tests saturate AC_BE with 32 A-MPDUs of 10 MPDUs. The testbench
 rings the doorbell 20 MPDUs at a time, so that two to four PPDUs are always
-queued ahead of the completions. The checker takes the mean backoff from the
-gaps between each block ack and the next data PPDU, less AIFS, over at least
-30 gaps, and compares the goodput over whole exchanges with S_max recomputed
-at that backoff. A test whose completions stop for 2,000,000 cycles fails
-there rather than at its watchdog.
+queued ahead of the completions. The checker takes the backoff from the gaps
+between each block ack and the next data PPDU, over at least 30 gaps, and
+compares the goodput over whole exchanges with S_max recomputed at the mean
+backoff. Because that comparison alone would pass at any backoff, the checker
+also bounds the gaps. A run with no failed exchange must show every gap as
+AIFS plus k whole slots and at most 32 cycles, with k from 0 to CW (15 for
+AC_BE), and the mean of k within three standard errors of CW/2, the standard
+error being that of a uniform draw over 0 to CW. A test whose completions stop
+for 2,000,000 cycles fails there rather than at its watchdog.
 
 Run time
 --------

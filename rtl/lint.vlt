@@ -110,3 +110,6 @@ lint_off -rule UNUSEDSIGNAL -file "*clm_lmac.sv" -match "*: 'cry_*"
 // reserved before each completion enters, which its bound checker watches.
 lint_off -rule UNUSEDSIGNAL -file "*clm_rx_deagg_parse.sv" -match "*sec_header*"
 lint_off -rule UNUSEDSIGNAL -file "*clm_rx_replay_lane.sv" -match "*out_in_ready*"
+// The per-category counters take the channel-access events whole, and the
+// late-start event among them is counted with the response counters.
+lint_off -rule UNUSEDSIGNAL -file "*clm_regs_count.sv" -match "*ca_reg_cnt_ac*"

@@ -230,6 +230,7 @@
 #define CLM_REG_CNT_CTS_SENT          0x0520u
 #define CLM_REG_CNT_BA_SENT           0x0524u
 #define CLM_REG_CNT_CTS_NAV           0x0528u
+#define CLM_REG_CNT_LATE_START        0x052Cu
 #define CLM_REG_CNT_ECC_UNCORR        0x0548u
 #define CLM_REG_CNT_REPLAY            0x054Cu
 #define CLM_REG_CNT_MIC_FAIL          0x0550u

@@ -20,7 +20,9 @@ module clm_tx_framer_chk
     input logic                       frm_pln_start_ready,
     input logic                       seq_token_taken,
     input logic      [           1:0] seq_token_dwords,
-    input logic      [PSDU_LEN_W-2:0] seq_dwords_left
+    input logic      [PSDU_LEN_W-2:0] seq_dwords_left,
+    input logic                       seq_withdraw,
+    input logic                       seq_launch_late
 );
 
   logic                  in_ppdu_q;
@@ -82,11 +84,16 @@ module clm_tx_framer_chk
   else $error("transmit data changed while held");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   mac_phy_txstart_valid && !phy_mac_txstart_ready |=>
+                   mac_phy_txstart_valid && !phy_mac_txstart_ready && !seq_withdraw |=>
                    mac_phy_txstart_valid && $stable(
       mac_phy_txvector
   ))
   else $error("TXVECTOR changed while held");
+
+  // Only a start whose moment passed is withdrawn
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_withdraw && mac_phy_txstart_valid |-> seq_launch_late)
+  else $error("transmit start withdrawn in time");
 
   // The landing FIFO has room for every read
   assert property (@(posedge clk) disable iff (!rst_n) stg_agg_rd_valid |-> data_fifo_in_ready)
@@ -127,5 +134,7 @@ bind clm_tx_framer clm_tx_framer_chk u_tx_framer_chk (
     .frm_pln_start_ready  (frm_pln_start_ready),
     .seq_token_taken      (u_seq.token_taken),
     .seq_token_dwords     (u_seq.token_dwords),
-    .seq_dwords_left      (u_seq.dwords_left_q)
+    .seq_dwords_left      (u_seq.dwords_left_q),
+    .seq_withdraw         (u_seq.withdraw),
+    .seq_launch_late      (u_seq.launch_late)
 );

@@ -80,7 +80,7 @@ task automatic test_reg_smoke();
       16'h0208,
       16'h0320,
       16'h0420,
-      16'h052C,
+      16'h0530,
       16'h1838,
       16'hFFFC
   };

@@ -19,6 +19,7 @@ module clm_chan_access
     input logic     mac_phy_txstart_valid,
     input logic     phy_mac_txstart_ready,
     input logic     phy_mac_txend,
+    input logic     phy_mac_rxend,
     input logic     rsp_ca_nav_busy,
     input logic     rsp_ca_resp_busy,
     input logic     dag_ca_rx_busy,
@@ -50,6 +51,8 @@ module clm_chan_access
     output logic                     ca_agg_ctrl_valid,
     output ctrl_frame_t              ca_agg_ctrl,
     input  logic                     agg_ca_ctrl_ready,
+    output logic                     ca_agg_sifs_late,
+    output logic                     ca_agg_slot_late,
     input  logic                     agg_ca_txend_valid,
     input  tx_end_t                  agg_ca_txend,
     input  logic                     agg_tba_event_valid,
@@ -77,6 +80,7 @@ module clm_chan_access
   localparam int unsigned SIFS_US = SIFS_CYC / CYC_PER_US;
   localparam int unsigned RXEND_W = 10;
   localparam logic [RXEND_W-1:0] NEXT_WAIT_CYC = RXEND_W'(576);
+  localparam logic [RXEND_W-1:0] SIFS_LATE_CYC = RXEND_W'(632);
 
   // Compressed block-ack times in microseconds per non-HT rate
   localparam logic [7:0] BA_US[8] = '{68, 52, 44, 36, 32, 28, 28, 28};
@@ -203,6 +207,8 @@ module clm_chan_access
   logic                                       unused_fields;
   logic                                       running_q;
   logic          [ RXEND_W-1:0]               since_rxend_q;
+  logic          [ RXEND_W-1:0]               since_phy_rxend_q;
+  logic                                       withdrawn;
 
   // Keep the TSF
   clm_ca_tsf u_tsf (
@@ -406,13 +412,18 @@ module clm_chan_access
         end
       end
 
+      // Contend again for a frame withdrawn before the PHY took it
       ST_RTS_TX, ST_BAR_TX: begin
         if (agg_ca_txend_valid && agg_ca_txend.ctrl &&
             (agg_ca_txend.ctrl_kind == ((state_q == ST_RTS_TX) ? CTRL_RTS : CTRL_BAR))) begin
-          timer_load = 1'b1;
-          timer_load_us = (state_q == ST_RTS_TX) ? reg_all_cfg.ack_timeout_us :
-              reg_all_cfg.ba_timeout_us;
-          state_next = (state_q == ST_RTS_TX) ? ST_WAIT_CTS : ST_WAIT_BAR;
+          if (agg_ca_txend.withdrawn) begin
+            state_next = ST_CONTEND;
+          end else begin
+            timer_load = 1'b1;
+            timer_load_us = (state_q == ST_RTS_TX) ? reg_all_cfg.ack_timeout_us :
+                reg_all_cfg.ba_timeout_us;
+            state_next = (state_q == ST_RTS_TX) ? ST_WAIT_CTS : ST_WAIT_BAR;
+          end
         end
       end
 
@@ -603,6 +614,22 @@ module clm_chan_access
       end
     end
   end
+
+  // Tell the framer when a waiting start has missed its moment. A SIFS start must be taken
+  // 4,480 cycles before its preamble, and the margin covers the framer's register stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_phy_rxend_q <= '1;
+    end else if (phy_mac_rxend) begin
+      since_phy_rxend_q <= '0;
+    end else if (since_phy_rxend_q != '1) begin
+      since_phy_rxend_q <= since_phy_rxend_q + 1'b1;
+    end
+  end
+
+  assign ca_agg_sifs_late = (since_phy_rxend_q >= SIFS_LATE_CYC);
+  assign ca_agg_slot_late = phy_mac_cca_busy || rsp_ca_nav_busy || dag_ca_rx_busy;
+  assign withdrawn = agg_ca_txend_valid && agg_ca_txend.withdrawn;
 
   // Count cycles from the last receive end
   always_ff @(posedge clk or negedge rst_n) begin
@@ -858,6 +885,7 @@ module clm_chan_access
     count_next.session_timeout = event_valid && ((event_next.kind == TBA_EV_TIMEOUT) ||
         (event_next.kind == TBA_EV_RTS_FAIL));
     count_next.session_timeout_txq = event_next.txq;
+    count_next.late_start = withdrawn;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -652,6 +652,7 @@ package clm_pkg;
     logic       ctrl;       // control frame, not a plan
     ctrl_kind_e ctrl_kind;
     logic       aborted;    // the PHY ended the PPDU early
+    logic       withdrawn;  // start request withdrawn before the PHY took it
   } tx_end_t;
 
   // Descriptor fetch
@@ -1004,6 +1005,7 @@ package clm_pkg;
     logic [AC_NUM-1:0] foreign_ignored;      // ACK or block ack not from the exchange's peer
     logic              session_timeout;      // no block ack, ACK or CTS for a session
     queue_t            session_timeout_txq;
+    logic              late_start;           // transmit start withdrawn, its moment passed
   } cnt_ac_event_t;
 
   localparam int unsigned CNT_DMA_ERR_W = 6;

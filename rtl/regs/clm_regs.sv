@@ -120,7 +120,7 @@ module clm_regs
   localparam logic [31:0] BUILD_VALUE = {
     16'(SESSIONS), 8'(STATIONS), 2'b00, build_has_160(SMALL_BUILD), SMALL_BUILD, 4'(STREAMS)
   };
-  localparam int unsigned COUNTERS = 11;
+  localparam int unsigned COUNTERS = 12;
   localparam int unsigned COUNTER_W = 32;
 
   typedef struct packed {
@@ -267,7 +267,7 @@ module clm_regs
           ADDR_IRQ_COAL_TX, ADDR_IRQ_COAL_RX, ADDR_ECC_LOG, ADDR_ECC_LOG_SYNDROME,
           ADDR_CNT_BAD_FCS, ADDR_CNT_BAD_DELIM, ADDR_CNT_PHY_ERR, ADDR_CNT_NO_BUFFER,
           ADDR_CNT_DUPLICATE, ADDR_CNT_RETRY, ADDR_CNT_DROP, ADDR_CNT_ACK_SENT, ADDR_CNT_CTS_SENT,
-          ADDR_CNT_BA_SENT, ADDR_CNT_CTS_NAV, ADDR_ECC_COUNTS, ADDR_ECC_LOST:
+          ADDR_CNT_BA_SENT, ADDR_CNT_CTS_NAV, ADDR_CNT_LATE_START, ADDR_ECC_COUNTS, ADDR_ECC_LOST:
       write_known = 1'b1;
       default: write_known = (write_ring_space && ring_exists(write_ring, SESSIONS)) || write_count_sel.known;
     endcase
@@ -484,6 +484,7 @@ module clm_regs
   logic [COUNTER_W-1:0] counter_q[COUNTERS];
 
   assign count_event = {
+    ca_reg_cnt_ac.late_start,
     rsp_reg_event[RSP_EV_CTS_NAV],
     rsp_reg_event[RSP_EV_BA],
     rsp_reg_event[RSP_EV_CTS],
@@ -633,6 +634,7 @@ module clm_regs
       ADDR_CNT_CTS_SENT: read_data = counter_q[8];
       ADDR_CNT_BA_SENT: read_data = counter_q[9];
       ADDR_CNT_CTS_NAV: read_data = counter_q[10];
+      ADDR_CNT_LATE_START: read_data = counter_q[11];
       ADDR_ECC_COUNTS: read_data = {stg_reg_uncorrectable_count, stg_reg_corrected_count};
       ADDR_ECC_LOST: read_data = 32'(stg_reg_lost_count);
       default: read_known = read_count_sel.known;

@@ -57,6 +57,7 @@ package clm_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] ADDR_CNT_CTS_SENT = 16'h0520;
   localparam logic [REG_ADDR_W-1:0] ADDR_CNT_BA_SENT = 16'h0524;
   localparam logic [REG_ADDR_W-1:0] ADDR_CNT_CTS_NAV = 16'h0528;
+  localparam logic [REG_ADDR_W-1:0] ADDR_CNT_LATE_START = 16'h052C;
   localparam logic [REG_ADDR_W-1:0] ADDR_ECC_COUNTS = 16'h0540;
   localparam logic [REG_ADDR_W-1:0] ADDR_ECC_LOST = 16'h0544;
   localparam logic [REG_ADDR_W-1:0] ADDR_CNT_ECC_UNCORR = 16'h0548;

@@ -196,6 +196,8 @@ module clm_lmac
   logic                             ca_agg_ctrl_valid;
   ctrl_frame_t                      ca_agg_ctrl;
   logic                             agg_ca_ctrl_ready;
+  logic                             ca_agg_sifs_late;
+  logic                             ca_agg_slot_late;
   logic                             agg_ca_txend_valid;
   tx_end_t                          agg_ca_txend;
   logic                             ca_tba_event_valid;
@@ -519,6 +521,7 @@ module clm_lmac
       .mac_phy_txstart_valid  (mac_phy_txstart_valid),
       .phy_mac_txstart_ready  (phy_mac_txstart_ready),
       .phy_mac_txend          (phy_mac_txend),
+      .phy_mac_rxend          (phy_mac_rxend),
       .rsp_ca_nav_busy        (rsp_ca_nav_busy),
       .rsp_ca_resp_busy       (rsp_ca_resp_busy),
       .dag_ca_rx_busy         (dag_ca_rx_busy),
@@ -546,6 +549,8 @@ module clm_lmac
       .ca_agg_ctrl_valid      (ca_agg_ctrl_valid),
       .ca_agg_ctrl            (ca_agg_ctrl),
       .agg_ca_ctrl_ready      (agg_ca_ctrl_ready),
+      .ca_agg_sifs_late       (ca_agg_sifs_late),
+      .ca_agg_slot_late       (ca_agg_slot_late),
       .agg_ca_txend_valid     (agg_ca_txend_valid),
       .agg_ca_txend           (agg_ca_txend),
       .agg_tba_event_valid    (agg_tba_event_valid),
@@ -615,6 +620,8 @@ module clm_lmac
       .ca_agg_ctrl_valid       (ca_agg_ctrl_valid),
       .agg_ca_ctrl_ready       (agg_ca_ctrl_ready),
       .ca_agg_ctrl             (ca_agg_ctrl),
+      .ca_agg_sifs_late        (ca_agg_sifs_late),
+      .ca_agg_slot_late        (ca_agg_slot_late),
       .agg_ca_txend_valid      (agg_ca_txend_valid),
       .agg_ca_txend            (agg_ca_txend),
       .rsp_agg_ctrl_valid      (rsp_agg_ctrl_valid),

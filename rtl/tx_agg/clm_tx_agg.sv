@@ -34,6 +34,8 @@ module clm_tx_agg
     input  logic                     ca_agg_ctrl_valid,
     output logic                     agg_ca_ctrl_ready,
     input  ctrl_frame_t              ca_agg_ctrl,
+    input  logic                     ca_agg_sifs_late,
+    input  logic                     ca_agg_slot_late,
     output logic                     agg_ca_txend_valid,
     output tx_end_t                  agg_ca_txend,
 
@@ -585,6 +587,8 @@ module clm_tx_agg
       .ca_agg_ctrl_valid    (ca_ctrl_valid),
       .agg_ca_ctrl_ready    (ca_ctrl_ready),
       .ca_agg_ctrl          (ca_ctrl_frame),
+      .ca_agg_sifs_late     (ca_agg_sifs_late),
+      .ca_agg_slot_late     (ca_agg_slot_late),
       .agg_stg_rd_valid     (agg_stg_rd_valid),
       .agg_stg_rd_addr      (agg_stg_rd_addr),
       .stg_agg_rd_valid     (stg_agg_rd_valid),

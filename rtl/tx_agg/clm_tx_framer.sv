@@ -27,6 +27,8 @@ module clm_tx_framer
     input  logic        ca_agg_ctrl_valid,
     output logic        agg_ca_ctrl_ready,
     input  ctrl_frame_t ca_agg_ctrl,
+    input  logic        ca_agg_sifs_late,
+    input  logic        ca_agg_slot_late,
 
     // Transmit staging
     output logic                           agg_stg_rd_valid,
@@ -93,6 +95,8 @@ module clm_tx_framer
       .ca_agg_ctrl_valid    (ca_agg_ctrl_valid),
       .agg_ca_ctrl_ready    (agg_ca_ctrl_ready),
       .ca_agg_ctrl          (ca_agg_ctrl),
+      .ca_agg_sifs_late     (ca_agg_sifs_late),
+      .ca_agg_slot_late     (ca_agg_slot_late),
       .agg_stg_rd_valid     (agg_stg_rd_valid),
       .agg_stg_rd_addr      (agg_stg_rd_addr),
       .asm_seq_credit_return(asm_seq_credit_return),

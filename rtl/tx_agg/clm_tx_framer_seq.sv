@@ -25,6 +25,8 @@ module clm_tx_framer_seq
     input  logic        ca_agg_ctrl_valid,
     output logic        agg_ca_ctrl_ready,
     input  ctrl_frame_t ca_agg_ctrl,
+    input  logic        ca_agg_sifs_late,
+    input  logic        ca_agg_slot_late,
 
     // Staging reads and block links
     output logic                           agg_stg_rd_valid,
@@ -60,15 +62,16 @@ module clm_tx_framer_seq
   localparam int unsigned FCS_BYTES = 4;
   localparam int unsigned DWORD_BYTES = 4;
 
-  typedef enum logic [2:0] {
-    SEQ_IDLE  = 3'd0,
-    SEQ_NEXT  = 3'd1,
-    SEQ_DELIM = 3'd2,
-    SEQ_WORDS = 3'd3,
-    SEQ_SPILL = 3'd4,
-    SEQ_ZERO  = 3'd5,
-    SEQ_EOF   = 3'd6,
-    SEQ_END   = 3'd7
+  typedef enum logic [3:0] {
+    SEQ_IDLE   = 4'd0,
+    SEQ_NEXT   = 4'd1,
+    SEQ_DELIM  = 4'd2,
+    SEQ_WORDS  = 4'd3,
+    SEQ_SPILL  = 4'd4,
+    SEQ_ZERO   = 4'd5,
+    SEQ_EOF    = 4'd6,
+    SEQ_END    = 4'd7,
+    SEQ_LAUNCH = 4'd8
   } seq_state_e;
 
   seq_state_e                           state_q;
@@ -120,6 +123,10 @@ module clm_tx_framer_seq
   logic                                 start_ctrl_rsp;
   logic                                 start_ctrl_ca;
   logic                                 start_plan;
+  logic                                 start_late;
+  logic                                 launch_late;
+  logic                                 launch_take;
+  logic                                 withdraw;
   ctrl_frame_t                          ctrl_sel;
   logic                                 record_take;
   logic                                 token_push;
@@ -167,6 +174,14 @@ module clm_tx_framer_seq
   assign agg_ca_ctrl_ready = start_ctrl_ca;
   assign frm_pln_start_ready = start_plan;
   assign ctrl_sel = rsp_agg_ctrl_valid ? rsp_agg_ctrl : ca_agg_ctrl;
+
+  // Withdraw a control frame whose moment passed before the PHY took it. A SIFS start must be
+  // taken early enough for its preamble, and a TXOP start needs the medium idle until taken.
+  // Its words wait for the take, so nothing of it reaches the assembler.
+  assign start_late = ctrl_sel.txvector.sifs_start ? ca_agg_sifs_late : ca_agg_slot_late;
+  assign launch_late = txvector_q.sifs_start ? ca_agg_sifs_late : ca_agg_slot_late;
+  assign launch_take = txstart_pending_q && phy_mac_txstart_ready;
+  assign withdraw = (state_q == SEQ_LAUNCH) && !launch_take && (!txstart_pending_q || launch_late);
 
   // Look up control frame lengths
   always_comb begin
@@ -306,9 +321,16 @@ module clm_tx_framer_seq
     unique case (state_q)
       SEQ_IDLE: begin
         if (start_ctrl_rsp || start_ctrl_ca) begin
-          state_next = SEQ_WORDS;
+          state_next = SEQ_LAUNCH;
         end else if (start_plan) begin
           state_next = SEQ_NEXT;
+        end
+      end
+      SEQ_LAUNCH: begin
+        if (launch_take) begin
+          state_next = SEQ_WORDS;
+        end else if (withdraw) begin
+          state_next = SEQ_IDLE;
         end
       end
       SEQ_NEXT: begin
@@ -498,9 +520,11 @@ module clm_tx_framer_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txstart_pending_q <= 1'b0;
-    end else if (start_ctrl_rsp || start_ctrl_ca || start_plan) begin
+    end else if (start_ctrl_rsp || start_ctrl_ca) begin
+      txstart_pending_q <= !start_late;
+    end else if (start_plan) begin
       txstart_pending_q <= 1'b1;
-    end else if (phy_mac_txstart_ready) begin
+    end else if (phy_mac_txstart_ready || withdraw) begin
       txstart_pending_q <= 1'b0;
     end
   end
@@ -575,13 +599,14 @@ module clm_tx_framer_seq
           end
         endcase
       end
-      agg_ca_txend_valid <= (state_q == SEQ_END) && txend_seen_q;
+      agg_ca_txend_valid <= ((state_q == SEQ_END) && txend_seen_q) || withdraw;
       frm_pln_done_valid <= (state_q == SEQ_END) && txend_seen_q && !ppdu_ctrl_q;
-      if ((state_q == SEQ_END) && txend_seen_q) begin
+      if (((state_q == SEQ_END) && txend_seen_q) || withdraw) begin
         agg_ca_txend.ac <= ppdu_ac_q;
         agg_ca_txend.ctrl <= ppdu_ctrl_q;
         agg_ca_txend.ctrl_kind <= ppdu_ctrl_kind_q;
         agg_ca_txend.aborted <= 1'b0;
+        agg_ca_txend.withdrawn <= withdraw;
       end
     end
   end

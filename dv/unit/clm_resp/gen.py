@@ -69,6 +69,13 @@ def main():
         for mcs in range(10):
             w.rx(at.Rate(fmt=at.FMT_VHT, mcs=mcs), 300, ba=1, expect=CTRL_BA, ssn=100, bitmap=0)
 
+    # Bitmap answered in the cycle after its read, while the air-time request waits
+    w.emit("SCORE", 200, 5)
+    w.emit("ATHOLD", 30, 1)
+    w.rx(at.Rate(fmt=at.FMT_VHT, mcs=4), 300, ba=1, expect=CTRL_BA, ssn=200, bitmap=5)
+    w.emit("ATHOLD", 0, 3)
+    w.emit("SCORE", 100, 0)
+
     # No basic rate set answers at 6 Mb/s
     w.basic_rates(0)
     w.rx(at.Rate(fmt=at.FMT_NON_HT, mcs=7), 100, ack=1, expect=CTRL_ACK)

@@ -20,6 +20,9 @@ module tb_clm_resp;
   logic                        rsp_at_req_valid;
   at_req_t                     rsp_at_req;
   logic                        at_rsp_req_ready;
+  logic                        airtime_rsp_ready;
+  int                          at_hold_left = 0;
+  int                          ror_latency = ROR_LATENCY;
   logic                        at_rsp_rsp_valid;
   at_rsp_t                     at_rsp_rsp;
   logic                        at_rsp_rsp_error;
@@ -76,9 +79,9 @@ module tb_clm_resp;
   clm_airtime u_airtime (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rsp_at_req_valid(rsp_at_req_valid),
+      .rsp_at_req_valid(rsp_at_req_valid && (at_hold_left == 0)),
       .rsp_at_req      (rsp_at_req),
-      .at_rsp_req_ready(at_rsp_req_ready),
+      .at_rsp_req_ready(airtime_rsp_ready),
       .at_rsp_rsp_valid(at_rsp_rsp_valid),
       .at_rsp_rsp      (at_rsp_rsp),
       .at_rsp_rsp_error(at_rsp_rsp_error),
@@ -95,6 +98,15 @@ module tb_clm_resp;
       .at_agg_rsp      (at_agg_rsp),
       .at_agg_rsp_error(at_agg_rsp_error)
   );
+
+  // Hold off the air-time unit when asked
+  always @(posedge clk) begin
+    if (rsp_at_req_valid && (at_hold_left > 0)) begin
+      at_hold_left--;
+    end
+  end
+
+  assign at_rsp_req_ready = airtime_rsp_ready && (at_hold_left == 0);
 
   // Reorder scoreboard event, applied in arrival order
   typedef struct packed {
@@ -133,7 +145,7 @@ module tb_clm_resp;
   always @(posedge clk) begin
     ror_rsp_ba_valid <= 1'b0;
     if (rst_n && rsp_ror_ba_req_valid) begin
-      ror_events.push_back({1'b1, 6'd0, 32'(cycle + ROR_LATENCY - 1)});
+      ror_events.push_back({1'b1, 6'd0, 32'(cycle + ror_latency - 1)});
     end
     while (ror_events.size() != 0 && ror_events[0].due <= 32'(cycle)) begin
       if (ror_events[0].read) begin
@@ -275,6 +287,11 @@ module tb_clm_resp;
         "CCA": begin
           void'($fscanf(fd, "%d", a));
           phy_mac_cca_busy = a[0];
+        end
+        "ATHOLD": begin
+          void'($fscanf(fd, "%d %d", a, b));
+          at_hold_left = a;
+          ror_latency = b;
         end
         "STALL": begin
           void'($fscanf(fd, "%d", a));

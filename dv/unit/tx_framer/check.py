@@ -141,7 +141,10 @@ def main():
             rank = {("ctrl", 1): 0, ("ctrl", 0): 1, ("plan", None): 2}
             items = sorted(items, key=lambda it: rank[(it["type"], it.get("src"))])
         order.extend(items)
-    print(f"check: {len(order)} PPDUs expected, {len(ppdus)} captured")
+    ends_order = order
+    order = [it for it in order if not it.get("withdrawn")]
+    print(f"check: {len(order)} PPDUs expected, {len(ends_order) - len(order)} withdrawn, "
+          f"{len(ppdus)} captured")
     if len(order) != len(ppdus):
         errors.append(f"PPDU count {len(ppdus)} != {len(order)}")
 
@@ -197,12 +200,14 @@ def main():
                       f"want {expected_events[bad:bad + 2]}")
     if frees != expected_frees:
         errors.append(f"block returns differ: {len(frees)} got, {len(expected_frees)} expected")
-    if len(txends) != len(order):
-        errors.append(f"{len(txends)} transmit ends for {len(order)} PPDUs")
-    for case, end in zip(order, txends):
+    if len(txends) != len(ends_order):
+        errors.append(f"{len(txends)} transmit ends for {len(ends_order)} PPDUs")
+    for case, end in zip(ends_order, txends):
         is_ctrl = case["type"] == "ctrl"
         if end[0] != int(is_ctrl) or (is_ctrl and end[1] != CTRL_KIND_CODES[case["kind"]]):
             errors.append(f"{case['name']}: transmit end report {end}")
+        if end[3] != int(bool(case.get("withdrawn"))):
+            errors.append(f"{case['name']}: withdrawn flag {end[3]} in the transmit end report")
 
     print(f"check: {checked_octets} octets, {len(events)} events, {len(frees)} block returns")
     for e in errors[:20]:

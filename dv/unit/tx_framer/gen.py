@@ -120,7 +120,11 @@ def ctrl_case(w, kind, src, name):
             "ra": PEER, "ta": OWN, "tid": tid, "ssn": ssn, "bitmap": bitmap}
 
 
-def group(w, items, simultaneous=False):
+def group(w, items, simultaneous=False, late=False):
+    if late:
+        w.lines.append("LATE")
+        for item in items:
+            item["withdrawn"] = True
     w.lines.append(f"GO {len(items)} {int(simultaneous)}")
     w.cases.append({"simultaneous": simultaneous, "items": items})
     w.release_all()
@@ -161,6 +165,11 @@ def main():
     for kind in ["ack", "cts", "rts", "bar", "ba"]:
         src = CTRL_SRC_RSP if kind in ("ack", "cts", "ba") else CTRL_SRC_CA
         group(w, [ctrl_case(w, kind, src, f"ctrl_{kind}")])
+
+    print("gen: control frames withdrawn while the PHY holds off")
+    group(w, [ctrl_case(w, "ba", CTRL_SRC_RSP, "late_ba")], late=True)
+    group(w, [ctrl_case(w, "rts", CTRL_SRC_CA, "late_rts")], late=True)
+    group(w, [ctrl_case(w, "ack", CTRL_SRC_RSP, "after_late_ack")])
 
     print("gen: response ahead of a waiting start")
     items = [plan_case(w, FMT_VHT, [mpdu(400, 120), mpdu(401, 64)], 4, "prio_plan"),

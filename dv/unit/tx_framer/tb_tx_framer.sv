@@ -28,6 +28,9 @@ module tb_tx_framer;
   logic                           ca_agg_ctrl_valid;
   logic                           agg_ca_ctrl_ready;
   ctrl_frame_t                    ca_agg_ctrl;
+  logic                           ca_agg_sifs_late;
+  logic                           ca_agg_slot_late;
+  logic                           phy_hold;
   logic                           agg_stg_rd_valid;
   stg_tx_addr_t                   agg_stg_rd_addr;
   logic                           stg_agg_rd_valid;
@@ -66,6 +69,8 @@ module tb_tx_framer;
       .ca_agg_ctrl_valid    (ca_agg_ctrl_valid),
       .agg_ca_ctrl_ready    (agg_ca_ctrl_ready),
       .ca_agg_ctrl          (ca_agg_ctrl),
+      .ca_agg_sifs_late     (ca_agg_sifs_late),
+      .ca_agg_slot_late     (ca_agg_slot_late),
       .agg_stg_rd_valid     (agg_stg_rd_valid),
       .agg_stg_rd_addr      (agg_stg_rd_addr),
       .stg_agg_rd_valid     (stg_agg_rd_valid),
@@ -168,7 +173,7 @@ module tb_tx_framer;
       end_wait <= 0;
     end else begin
       phy_mac_txstart_ready <= 1'b0;
-      if (mac_phy_txstart_valid && !phy_mac_txstart_ready) begin
+      if (mac_phy_txstart_valid && !phy_mac_txstart_ready && !phy_hold) begin
         if (start_wait == 0) begin
           phy_mac_txstart_ready <= 1'b1;
           start_wait <= $urandom_range(0, 6);
@@ -217,8 +222,8 @@ module tb_tx_framer;
         $fdisplay(fout, "FREE %0d", frm_bld_free_block);
       end
       if (agg_ca_txend_valid) begin
-        $fdisplay(fout, "TXEND %0d %0d %0d", agg_ca_txend.ctrl, agg_ca_txend.ctrl_kind,
-                  agg_ca_txend.ac);
+        $fdisplay(fout, "TXEND %0d %0d %0d %0d", agg_ca_txend.ctrl, agg_ca_txend.ctrl_kind,
+                  agg_ca_txend.ac, agg_ca_txend.withdrawn);
         ppdus_done <= ppdus_done + 1;
       end
     end
@@ -251,6 +256,7 @@ module tb_tx_framer;
     frm_start_t start;
     frm_mpdu_t record;
     ctrl_frame_t ctrl;
+    bit late_group;
 
     if (!$value$plusargs("out=%s", outdir)) begin
       outdir = ".";
@@ -272,6 +278,10 @@ module tb_tx_framer;
     pln_frm_start = '0;
     rsp_agg_ctrl = '0;
     ca_agg_ctrl = '0;
+    ca_agg_sifs_late = 1'b0;
+    ca_agg_slot_late = 1'b0;
+    phy_hold = 1'b0;
+    late_group = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -316,6 +326,7 @@ module tb_tx_framer;
         ctrl.kind = ctrl_kind_e'(b);
         ctrl.txvector.rate.format = FMT_NON_HT;
         ctrl.txvector.rate.mcs = 4'(RATE_24);
+        ctrl.txvector.sifs_start = (a == 1);
         ctrl.duration_us = 16'(c);
         ctrl.ra = ra[47:0];
         ctrl.ta = ta[47:0];
@@ -327,12 +338,15 @@ module tb_tx_framer;
         end else begin
           ca_agg_ctrl = ctrl;
         end
+      end else if (cmd == "LATE") begin
+        late_group = 1'b1;
       end else if (cmd == "GO") begin
         n = $sscanf(line, "GO %d %d", items, simultaneous);
         target = ppdus_done + items;
         group_start = cycle;
         // Present every item of the group in one cycle
         @(negedge clk);
+        phy_hold = late_group;
         if (start.mpdus != 0) begin
           pln_frm_start = start;
           pln_frm_start_valid = 1'b1;
@@ -342,6 +356,23 @@ module tb_tx_framer;
         end
         if (ca_agg_ctrl.ra != 0) begin
           ca_agg_ctrl_valid = 1'b1;
+        end
+        // Hold the PHY, raise the other late flag, then the one that applies
+        if (late_group) begin
+          bit response;
+          response = rsp_agg_ctrl_valid;
+          repeat (16) @(posedge clk);
+          @(negedge clk);
+          ca_agg_sifs_late = !response;
+          ca_agg_slot_late = response;
+          repeat (16) @(posedge clk);
+          if (ppdus_done != target - items || !mac_phy_txstart_valid) begin
+            $display("FAIL tb_tx_framer: group %0d withdrawn by the wrong late flag", group_count);
+            $fatal(1);
+          end
+          @(negedge clk);
+          ca_agg_sifs_late = response;
+          ca_agg_slot_late = !response;
         end
         while (ppdus_done < target) begin
           @(posedge clk);
@@ -354,6 +385,11 @@ module tb_tx_framer;
           $display("FAIL tb_tx_framer: group %0d left %0d records", group_count, mpdu_queue.size());
           $fatal(1);
         end
+        @(negedge clk);
+        ca_agg_sifs_late = 1'b0;
+        ca_agg_slot_late = 1'b0;
+        phy_hold = 1'b0;
+        late_group = 1'b0;
         start = '0;
         rsp_agg_ctrl = '0;
         ca_agg_ctrl = '0;
