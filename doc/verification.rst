@@ -530,21 +530,20 @@ response generator offers a CTS only while the NAV is zero. ACK and block-ack
 responses are exempt. All inputs are free in both proofs.
 
 ``response_bound`` proves that the response generator hands its frame to the
-framer, or drops a CTS because the NAV was set, within 107 cycles of the
-receive-end summary. The proof assumes the latencies of its neighbours:
+framer, or drops a CTS because the NAV was set, within 123 cycles of the
+receive-end summary. The proof assumes only these bounds on its neighbours:
 
 =============================  ===========================================
 assumption                     value
 =============================  ===========================================
-air-time request taken         in the cycle it is made, because the air-time
-                               unit serves the response generator first
+air-time request taken         within 16 cycles
 air-time answer                within 40 cycles, the air-time unit's budget
-block-ack bitmap               3 to 8 cycles after the request, the reorder
-                               engine's pipeline
+block-ack bitmap               1 to 8 cycles after the request, before or
+                               after the air-time request is taken
 framer ready                   within 64 cycles of a valid frame
 =============================  ===========================================
 
-The bound is exact. With a bound of 106 the proof fails.
+The bound is exact. With a bound of 122 the proof fails.
 
 Planted faults
 ^^^^^^^^^^^^^^
@@ -568,6 +567,8 @@ proof                   fault                                                   
 ``medium_chan_access``  a start after the win flagged ``sifs_start``            ``sifs_start_in_txop``
 ``medium_cts``          CTS drop tests the ACK kind                             ``cts_nav_idle``
 ``response_bound``      bitmap answer taken only after the air-time answer      ``response_bound``
+``response_bound``      bitmap answer dropped while the air-time request        ``response_bound``
+                        waits (the RTL before its fix)
 ======================  ======================================================  ===========================
 
 Simulation

@@ -101,13 +101,6 @@ module clm_chan_access
     ST_END
   } state_e;
 
-  // What the RTS Duration of a plan depends on
-  typedef struct packed {
-    logic [CYC_W-1:0] ppdu_cycles;
-    phy_bw_e          bw;
-    nonht_rate_e      rate;
-  } rts_key_t;
-
   state_e                                     state_q;
   ac_e                                        xac_q;
   logic          [TIME_W-1:0]                 txop_left_q;
@@ -130,9 +123,6 @@ module clm_chan_access
   logic          [AC_NUM-1:0]                 bar_pending_q;
   bar_req_t      [AC_NUM-1:0]                 bar_q;
   logic          [AC_NUM-1:0]                 hold_q;
-  logic          [AC_NUM-1:0]                 charge_want_q;
-  phy_rate_t     [AC_NUM-1:0]                 charge_rate_q;
-  logic          [AC_NUM-1:0][PSDU_LEN_W-1:0] charge_length_q;
   logic          [AC_NUM-1:0][    TIME_W-1:0] plan_need_q;
   logic          [AC_NUM-1:0]                 plan_valid_q;
   logic          [AC_NUM-1:0][    TIME_W-1:0] txop_cycles_q;
@@ -141,22 +131,8 @@ module clm_chan_access
   logic          [AC_NUM-1:0]                 budget_continuation;
 
   // RTS Duration per category, asked before the win
-  logic          [AC_NUM-1:0]                 cat_use_rts;
-  rts_key_t      [AC_NUM-1:0]                 rts_key;
-  rts_key_t      [AC_NUM-1:0]                 rts_key_q;
-  logic          [AC_NUM-1:0][    US_W-1:0]   rts_duration_q;
-  logic          [AC_NUM-1:0]                 rts_busy_q;
-  logic          [AC_NUM-1:0]                 rts_done_q;
   logic          [AC_NUM-1:0]                 rts_match;
-  logic          [AC_NUM-1:0]                 rts_want;
-  logic                                       rts_any;
-  ac_e                                        rts_pick;
-  ac_e                                        rts_rsp_ac;
-
-  // Air-time requests
-  logic                                       at_valid_q;
-  at_req_t                                    at_req_q;
-  logic                                       at_load;
+  logic          [AC_NUM-1:0][    US_W-1:0]   rts_duration;
 
   // Exchange decode
   logic                                       medium_free;
@@ -198,10 +174,9 @@ module clm_chan_access
   logic                                       event_valid_q;
   tba_event_t                                 event_q;
   nonht_rate_e                                control_rate;
-  logic                                       rts_duration_valid;
   logic                                       charge_valid;
   ac_e                                        charge_ac;
-  ac_e                                        charge_pick;
+  logic          [ CYC_W-1:0]                 charge_cycles;
   logic          [       1:0]                 append_overflow;
   state_e                                     state_next;
   logic                                       unused_fields;
@@ -328,7 +303,7 @@ module clm_chan_access
       .hold                   (hold_q),
       .charge_valid           (charge_valid),
       .charge_ac              (charge_ac),
-      .charge_cycles          (at_ca_rsp.ppdu_cycles),
+      .charge_cycles          (charge_cycles),
       .append_overflow        (append_overflow)
   );
 
@@ -696,8 +671,6 @@ module clm_chan_access
   end
 
   // Build RTS and BlockAckReq frames
-  assign rts_duration_valid = at_ca_rsp_valid && !at_ca_rsp.tag[AT_TAG_W-1];
-
   always_ff @(posedge clk) begin
     if ((state_q == ST_WIN) && bar_pending_q[xac_q]) begin
       ctrl_q <= '0;
@@ -721,140 +694,38 @@ module clm_chan_access
       ctrl_q.txvector.psdu_length <= PSDU_LEN_W'(RTS_LEN);
       ctrl_q.txvector.tx_power <= xplan.txvector.tx_power;
       ctrl_q.ta <= reg_all_cfg.own_addr;
-      ctrl_q.duration_us <= rts_duration_q[xac_q] + xplan.duration_us;
+      ctrl_q.duration_us <= rts_duration[xac_q] + xplan.duration_us;
     end else if ((state_q == ST_RTS_DURATION) && rts_match[xac_q]) begin
-      ctrl_q.duration_us <= rts_duration_q[xac_q] + xplan.duration_us;
-    end
-  end
-
-  // Ask the RTS Duration of each head plan while it counts down, so that the RTS leaves on the
-  // slot boundary. An answer counts only while the plan still has the time and rates it was
-  // asked for, because a rebuilt plan can change them before the win.
-  always_comb begin
-    for (int c = 0; c < AC_NUM; c++) begin
-      cat_use_rts[c] = agg_ca_plan_info[c].needs_rts ||
-          (agg_ca_plan_info[c].txvector.psdu_length > PSDU_LEN_W'(reg_all_cfg.rts_threshold));
-      rts_key[c].ppdu_cycles = agg_ca_plan_info[c].ppdu_cycles;
-      rts_key[c].bw = agg_ca_plan_info[c].txvector.rate.bw;
-      rts_key[c].rate = control_rate;
-      rts_match[c] = rts_done_q[c] && (rts_key_q[c] == rts_key[c]);
-      rts_want[c] = agg_ca_plan_valid[c] && cat_use_rts[c] && !rts_busy_q[c] && !rts_match[c];
-    end
-  end
-
-  // Ask for the highest category first
-  always_comb begin
-    rts_any  = |rts_want;
-    rts_pick = AC_BK;
-    for (int c = 0; c < AC_NUM; c++) begin
-      if (rts_want[c]) begin
-        rts_pick = ac_e'(c);
-      end
-    end
-  end
-
-  assign rts_rsp_ac = ac_e'(at_ca_rsp.tag[1:0]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rts_busy_q <= '0;
-      rts_done_q <= '0;
-    end else begin
-      for (int c = 0; c < AC_NUM; c++) begin
-        if (at_load && rts_any && (rts_pick == ac_e'(c))) begin
-          rts_busy_q[c] <= 1'b1;
-          rts_done_q[c] <= 1'b0;
-        end else if (rts_duration_valid && (rts_rsp_ac == ac_e'(c))) begin
-          rts_busy_q[c] <= 1'b0;
-          rts_done_q[c] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < AC_NUM; c++) begin
-      if (at_load && rts_any && (rts_pick == ac_e'(c))) begin
-        rts_key_q[c] <= rts_key[c];
-      end
-      if (rts_duration_valid && (rts_rsp_ac == ac_e'(c))) begin
-        rts_duration_q[c] <= at_ca_rsp.duration_us;
-      end
+      ctrl_q.duration_us <= rts_duration[xac_q] + xplan.duration_us;
     end
   end
 
   assign ca_agg_ctrl = ctrl_q;
 
-  // Queue air-time requests, the RTS Durations first
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      charge_want_q <= '0;
-      hold_q        <= '0;
-    end else begin
-      for (int c = 0; c < AC_NUM; c++) begin
-        if (start_now && (xac_q == ac_e'(c))) begin
-          charge_want_q[c] <= 1'b1;
-          hold_q[c]        <= 1'b1;
-        end else begin
-          if (at_load && !rts_any && (charge_pick == ac_e'(c))) begin
-            charge_want_q[c] <= 1'b0;
-          end
-          if (charge_valid && (charge_ac == ac_e'(c))) begin
-            hold_q[c] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_now) begin
-      charge_rate_q[xac_q]   <= xplan.txvector.rate;
-      charge_length_q[xac_q] <= xplan.txvector.psdu_length;
-    end
-  end
-
-  // Charge the highest category first
-  always_comb begin
-    charge_pick = AC_BK;
-    for (int c = 0; c < AC_NUM; c++) begin
-      if (charge_want_q[c]) begin
-        charge_pick = ac_e'(c);
-      end
-    end
-  end
-
-  assign charge_valid = at_ca_rsp_valid && at_ca_rsp.tag[AT_TAG_W-1];
-  assign charge_ac = ac_e'(at_ca_rsp.tag[1:0]);
-  assign at_load = (!at_valid_q || at_ca_req_ready) && (rts_any || (charge_want_q != '0));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      at_valid_q <= 1'b0;
-      at_req_q   <= '0;
-    end else if (!at_valid_q || at_ca_req_ready) begin
-      at_valid_q <= rts_any || (charge_want_q != '0);
-      if (rts_any) begin
-        at_req_q.op <= AT_OP_DUR_ADD;
-        at_req_q.tag <= {1'b0, (AT_TAG_W - 3)'(0), rts_pick};
-        at_req_q.rate <= '0;
-        at_req_q.rate.format <= FMT_NON_HT;
-        at_req_q.rate.mcs <= 4'(control_rate);
-        at_req_q.rate.bw <= rts_key[rts_pick].bw;
-        at_req_q.length <= PSDU_LEN_W'(CTS_LEN);
-        at_req_q.cycles <= rts_key[rts_pick].ppdu_cycles + CYC_W'(2 * SIFS_CYC);
-      end else begin
-        at_req_q.op <= AT_OP_TIME;
-        at_req_q.tag <= {1'b1, (AT_TAG_W - 3)'(0), charge_pick};
-        at_req_q.rate <= charge_rate_q[charge_pick];
-        at_req_q.length <= charge_length_q[charge_pick];
-        at_req_q.cycles <= '0;
-      end
-    end
-  end
-
-  assign ca_at_req_valid = at_valid_q;
-  assign ca_at_req = at_req_q;
+  // Ask the RTS Durations and the PPDU charges
+  clm_ca_airtime u_airtime (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rts_threshold      (reg_all_cfg.rts_threshold),
+      .control_rate       (control_rate),
+      .agg_ca_plan_valid  (agg_ca_plan_valid),
+      .agg_ca_plan_info   (agg_ca_plan_info),
+      .charge_start       (start_now),
+      .charge_start_ac    (xac_q),
+      .charge_start_rate  (xplan.txvector.rate),
+      .charge_start_length(xplan.txvector.psdu_length),
+      .rts_match          (rts_match),
+      .rts_duration       (rts_duration),
+      .charge_hold        (hold_q),
+      .charge_valid       (charge_valid),
+      .charge_ac          (charge_ac),
+      .charge_cycles      (charge_cycles),
+      .ca_at_req_valid    (ca_at_req_valid),
+      .ca_at_req          (ca_at_req),
+      .at_ca_req_ready    (at_ca_req_ready),
+      .at_ca_rsp_valid    (at_ca_rsp_valid),
+      .at_ca_rsp          (at_ca_rsp)
+  );
 
   // Report merges and timeouts to the scoreboard
   always_ff @(posedge clk or negedge rst_n) begin
@@ -900,8 +771,7 @@ module clm_chan_access
 
   // Leave the fields used elsewhere, and the checker's taps
   assign unused_fields = ^{reg_all_cfg, dag_ca_ctrl.ta, agg_ca_txend.ac, agg_tba_event.bitmap,
-      agg_tba_event.status, at_ca_rsp.tag[AT_TAG_W-2:2], at_ca_rsp.nsym, at_ca_rsp.psdu_padded,
-      at_ca_rsp.fit_length, append_overflow, xplan.ppdu_cycles};
+      agg_tba_event.status, append_overflow, xplan.ppdu_cycles};
 
   assign ca_tba_event_valid = event_valid_q;
   assign ca_tba_event = event_q;
