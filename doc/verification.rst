@@ -530,7 +530,7 @@ response generator offers a CTS only while the NAV is zero. ACK and block-ack
 responses are exempt. All inputs are free in both proofs.
 
 ``response_bound`` proves that the response generator hands its frame to the
-framer, or drops a CTS because the NAV was set, within 123 cycles of the
+framer, or drops a CTS because the NAV was set, within 122 cycles of the
 receive-end summary. The proof assumes only these bounds on its neighbours:
 
 =============================  ===========================================
@@ -543,7 +543,7 @@ block-ack bitmap               1 to 8 cycles after the request, before or
 framer ready                   within 64 cycles of a valid frame
 =============================  ===========================================
 
-The bound is exact. With a bound of 122 the proof fails.
+The bound is exact. With a bound of 121 the proof fails.
 
 Planted faults
 ^^^^^^^^^^^^^^

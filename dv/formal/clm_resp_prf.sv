@@ -25,7 +25,7 @@ module clm_resp_prf
   localparam int unsigned AT_ANSWER_MAX = 40;
   localparam int unsigned BA_ANSWER_MAX = 8;
   localparam int unsigned CTRL_READY_MAX = 64;
-  localparam int unsigned RESPONSE_BOUND = AT_READY_MAX + AT_ANSWER_MAX + CTRL_READY_MAX + 3;
+  localparam int unsigned RESPONSE_BOUND = AT_READY_MAX + AT_ANSWER_MAX + CTRL_READY_MAX + 2;
   localparam int unsigned WAIT_W = 8;
 
   logic              started_q;

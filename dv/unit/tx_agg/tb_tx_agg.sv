@@ -42,6 +42,8 @@ module tb_tx_agg;
   logic                              ca_agg_ctrl_valid;
   logic                              agg_ca_ctrl_ready;
   ctrl_frame_t                       ca_agg_ctrl;
+  logic                              ca_agg_sifs_late = 1'b0;
+  logic                              ca_agg_slot_late = 1'b0;
   logic                              agg_ca_txend_valid;
   tx_end_t                           agg_ca_txend;
   logic                              rsp_agg_ctrl_valid;
@@ -248,6 +250,8 @@ module tb_tx_agg;
       .ca_agg_ctrl_valid('0),
       .agg_ca_ctrl_ready(small_agg_ca_ctrl_ready),
       .ca_agg_ctrl('0),
+      .ca_agg_sifs_late(1'b0),
+      .ca_agg_slot_late(1'b0),
       .agg_ca_txend_valid(small_agg_ca_txend_valid),
       .agg_ca_txend(small_agg_ca_txend),
       .rsp_agg_ctrl_valid('0),
