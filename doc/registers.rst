@@ -54,7 +54,7 @@ offset      name                   access  reset         description
 0x010C      BSSID_HI               RW      0x00000000    BSSID, octets 4 and 5
 0x0110      CTRL                   RW      0x00000000    transmit, receive and group enables
 0x0114      BASIC_RATES            RW      0x00000015    basic rate set, one bit per non-HT rate
-0x0118      RTS_THRESHOLD          RW      0x0000FFFF    PSDU length in octets above which RTS is sent
+0x0118      RTS_THRESHOLD          RW      0x0000FFFF    PSDU length in octets above which RTS is sent, 0xFFFF for never
 0x011C      RETRY_LIMIT            RW      0x00000407    short and long retry limits
 0x0120      MAX_MPDUS              RW      0x00000040    most MPDUs in one A-MPDU, 1 to 64
 0x0124      ACK_TIMEOUT            RW      0x0000002D    ACK and CTS timeout in microseconds
@@ -166,7 +166,11 @@ EDCA      31:16   TXOP_LIMIT      TXOP limit in microseconds, 0 for one PPDU
 ========  ======  ==============  ==============================================
 
 RTS_THRESHOLD, ACK_TIMEOUT, BA_TIMEOUT, BAR_TIMEOUT, EIFS, RX_BUF_SIZE and
-DRR_QUANTUM hold a 16-bit value in bits 15:0. Unused bits of every
+DRR_QUANTUM hold a 16-bit value in bits 15:0. An RTS goes ahead of a PPDU whose
+PSDU is longer than RTS_THRESHOLD, and such a PPDU counts against the long
+retry limit. The value 0xFFFF, the reset value, turns RTS off, so an A-MPDU of
+more than 65,535 octets is sent without RTS and counts against the short
+retry limit. Unused bits of every
 configuration register read zero and are ignored on write. The EDCA reset
 values are the standard's defaults for a station.
 

@@ -67,7 +67,7 @@ module clm_ca_airtime
   always_comb begin
     for (int c = 0; c < AC_NUM; c++) begin
       cat_use_rts[c] = agg_ca_plan_info[c].needs_rts ||
-          (agg_ca_plan_info[c].txvector.psdu_length > PSDU_LEN_W'(rts_threshold));
+          rts_length_above(agg_ca_plan_info[c].txvector.psdu_length, rts_threshold);
       rts_key[c].ppdu_cycles = agg_ca_plan_info[c].ppdu_cycles;
       rts_key[c].bw = agg_ca_plan_info[c].txvector.rate.bw;
       rts_key[c].rate = control_rate;

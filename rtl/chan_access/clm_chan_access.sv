@@ -311,7 +311,7 @@ module clm_chan_access
   assign xplan = agg_ca_plan_info[xac_q];
   assign xplan_valid = agg_ca_plan_valid[xac_q];
   assign use_rts = xplan.needs_rts ||
-      (xplan.txvector.psdu_length > PSDU_LEN_W'(reg_all_cfg.rts_threshold));
+      rts_length_above(xplan.txvector.psdu_length, reg_all_cfg.rts_threshold);
 
   // Match received control frames. A block ack must come from the exchange's peer and name its
   // TID, because another station's block ack would otherwise merge into this session. The peer
@@ -571,7 +571,7 @@ module clm_chan_access
         x_needs_ba_q <= xplan.needs_ba;
         x_single_q    <= xplan.needs_ba && (xplan.mpdus == 7'd1) &&
             (xplan.txvector.rate.format == FMT_VHT);
-        x_long_q <= (xplan.txvector.psdu_length > PSDU_LEN_W'(reg_all_cfg.rts_threshold));
+        x_long_q <= rts_length_above(xplan.txvector.psdu_length, reg_all_cfg.rts_threshold);
         x_station_q <= xplan.station;
         x_tid_q <= xplan.tid;
         if (txop_left_q > plan_need_q[xac_q] + TIME_W'(CYC_MAX)) begin

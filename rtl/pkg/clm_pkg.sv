@@ -69,6 +69,15 @@ package clm_pkg;
   localparam int unsigned PPDU_MAX_US = 5484;
 
   localparam int unsigned PSDU_LEN_W = 23;
+
+  // Decide RTS from a PSDU length. The register's largest value turns RTS off, because a
+  // 16-bit threshold could otherwise not keep RTS away from A-MPDUs of more than 65,535 octets.
+  localparam logic [15:0] RTS_THRESHOLD_OFF = 16'hFFFF;
+
+  function automatic logic rts_length_above(input logic [PSDU_LEN_W-1:0] length,
+                                            input logic [15:0] threshold);
+    return (threshold != RTS_THRESHOLD_OFF) && (length > PSDU_LEN_W'(threshold));
+  endfunction
   localparam int unsigned MPDU_LEN_W = 14;
   localparam int unsigned CYC_W = 24;
   localparam int unsigned US_W = 16;

@@ -632,8 +632,8 @@ module clm_tx_plan
           new_count_q <= new_count_q + 1'b1;
         end
         if ((count_q == '0) && req_q.txq.is_session &&
-            (commit_sub > ((commit_sub > LEN_W'(reg_all_cfg.rts_threshold)) ? fit_rts :
-                                                                            fit_plain))) begin
+            (commit_sub > (rts_length_above(commit_sub, reg_all_cfg.rts_threshold) ?
+                           fit_rts : fit_plain))) begin
           alone_q <= 1'b1;
         end
       end
@@ -698,7 +698,7 @@ module clm_tx_plan
     pln_str_hdr.info.txvector.sifs_start = req_q.continuation;
     pln_str_hdr.info.duration_us = unanswered_q ? '0 : resp_dur;
     pln_str_hdr.info.ppdu_cycles = ppdu_cyc;
-    pln_str_hdr.info.needs_rts = (ampdu_len_q > LEN_W'(reg_all_cfg.rts_threshold));
+    pln_str_hdr.info.needs_rts = rts_length_above(ampdu_len_q, reg_all_cfg.rts_threshold);
     pln_str_hdr.info.needs_ba = req_q.txq.is_session;
     pln_str_hdr.info.needs_ack = !req_q.txq.is_session && !unanswered_q;
     pln_str_hdr.info.mpdus = count_q;

@@ -55,7 +55,7 @@ module clm_tx_plan_fit
       time_ok = (total <= pln_fit_max);
     end else if (pln_fit_alone) begin
       time_ok = 1'b0;
-    end else if (total > PSDU_LEN_W'(pln_fit_rts_threshold)) begin
+    end else if (rts_length_above(total, pln_fit_rts_threshold)) begin
       time_ok = (total <= pln_fit_rts);
     end else begin
       time_ok = (total <= pln_fit_plain);

@@ -48,6 +48,11 @@ def crc8_delimiter(bits16):
     return int(f"{~reg & 0xFF:08b}"[::-1], 2)
 
 
+def rts_above(length, threshold):
+    """RTS is sent above the threshold, and never when the threshold is 0xFFFF."""
+    return threshold != 0xFFFF and length > threshold
+
+
 def pad4(n):
     return -n % 4
 
@@ -200,7 +205,7 @@ def expected_plan(c, ring_sn):
             time_ok = total <= fit_max
         elif state["alone"]:
             time_ok = False
-        elif total > c["rts_threshold"]:
+        elif rts_above(total, c["rts_threshold"]):
             time_ok = total <= fit_rts
         else:
             time_ok = total <= fit_plain
@@ -213,7 +218,7 @@ def expected_plan(c, ring_sn):
         nonlocal total
         if not plan and session:
             sub = subframe(m["len"])
-            state["alone"] = sub > (fit_rts if sub > c["rts_threshold"] else fit_plain)
+            state["alone"] = sub > (fit_rts if rts_above(sub, c["rts_threshold"]) else fit_plain)
         plan.append(m)
         total += subframe(m["len"])
 
