@@ -39,6 +39,9 @@ module tb_clm_chan_access;
   logic                       phy_txstart_valid;
   logic                       phy_txstart_ready;
   logic                       phy_txend;
+  logic                       phy_rxend;
+  logic                       sifs_late;
+  logic                       slot_late;
   logic                       nav_busy;
   logic                       resp_busy;
   logic                       rx_busy;
@@ -92,6 +95,7 @@ module tb_clm_chan_access;
       .mac_phy_txstart_valid  (phy_txstart_valid),
       .phy_mac_txstart_ready  (phy_txstart_ready),
       .phy_mac_txend          (phy_txend),
+      .phy_mac_rxend          (phy_rxend),
       .rsp_ca_nav_busy        (nav_busy),
       .rsp_ca_resp_busy       (resp_busy),
       .dag_ca_rx_busy         (rx_busy),
@@ -119,6 +123,8 @@ module tb_clm_chan_access;
       .ca_agg_ctrl_valid      (ca_ctrl_valid),
       .ca_agg_ctrl            (ca_ctrl),
       .agg_ca_ctrl_ready      (ca_ctrl_ready),
+      .ca_agg_sifs_late       (sifs_late),
+      .ca_agg_slot_late       (slot_late),
       .agg_ca_txend_valid     (txend_valid),
       .agg_ca_txend           (txend),
       .agg_tba_event_valid    (sent_valid),
@@ -305,6 +311,8 @@ module tb_clm_chan_access;
   plan_req_t       reqs               [     $];
   longint unsigned req_cycles         [     $];
   bit              cts_respond = 1'b1;
+  bit              withdraw_next_ctrl = 1'b0;
+  int unsigned     ctrl_withdrawn = 0;
   int unsigned     ctrl_sent = 0;
   ctrl_frame_t     last_ctrl;
   longint unsigned last_ctrl_cycle = 0;
@@ -425,6 +433,7 @@ module tb_clm_chan_access;
     txend.ac <= ac;
     txend.ctrl <= 1'b0;
     txend.aborted <= 1'b0;
+    txend.withdrawn <= 1'b0;
     starts[starts.size()-1].done = cycle + 1;
     tick();
     txend_valid <= 1'b0;
@@ -461,6 +470,28 @@ module tb_clm_chan_access;
     frame = ca_ctrl;
     last_ctrl = frame;
     last_ctrl_cycle = cycle;
+    answered = 1'b0;
+
+    // Withdraw the frame as the framer does when the medium turns busy first
+    if (withdraw_next_ctrl) begin
+      withdraw_next_ctrl = 1'b0;
+      ctrl_withdrawn++;
+      cca_busy <= 1'b1;
+      wait_cycles(3);
+      txend_valid <= 1'b1;
+      txend.ctrl <= 1'b1;
+      txend.ctrl_kind <= frame.kind;
+      txend.aborted <= 1'b0;
+      txend.withdrawn <= 1'b1;
+      tick();
+      txend_valid <= 1'b0;
+      wait_cycles(100 * CYC_PER_US);
+      cca_busy <= 1'b0;
+      idle_since = cycle + 1;
+      tick();
+      return;
+    end
+
     ctrl_sent++;
     tick();
     wait_cycles(((frame.kind == CTRL_RTS) ? RTS_US : BAR_US) * CYC_PER_US - 1);
@@ -468,9 +499,9 @@ module tb_clm_chan_access;
     txend.ctrl <= 1'b1;
     txend.ctrl_kind <= frame.kind;
     txend.aborted <= 1'b0;
+    txend.withdrawn <= 1'b0;
     tick();
     txend_valid <= 1'b0;
-    answered = 1'b0;
     if (frame.kind == CTRL_RTS && cts_respond) begin
       peer_reply(RXF_CTS, CTS_US, '0, '0);
       answered = 1'b1;
@@ -533,6 +564,7 @@ module tb_clm_chan_access;
   int unsigned count_timeout     [AC_NUM];
   int unsigned count_foreign     [AC_NUM];
   int unsigned count_session = 0;
+  int unsigned count_late = 0;
 
   function automatic void counts_clear();
     count_txop = '{default: 0};
@@ -541,6 +573,7 @@ module tb_clm_chan_access;
     count_timeout = '{default: 0};
     count_foreign = '{default: 0};
     count_session = 0;
+    count_late = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -553,6 +586,7 @@ module tb_clm_chan_access;
         count_foreign[c] += int'(cnt_ac.foreign_ignored[c]);
       end
       count_session += int'(cnt_ac.session_timeout);
+      count_late += int'(cnt_ac.late_start);
     end
   end
 
@@ -598,6 +632,7 @@ module tb_clm_chan_access;
     phy_txstart_valid <= 1'b0;
     phy_txstart_ready <= 1'b1;
     phy_txend <= 1'b0;
+    phy_rxend <= 1'b0;
     nav_busy <= 1'b0;
     resp_busy <= 1'b0;
     rx_busy <= 1'b0;
@@ -633,6 +668,8 @@ module tb_clm_chan_access;
     req_cycles.delete();
     respond_period = 0;
     ctrl_sent = 0;
+    ctrl_withdrawn = 0;
+    withdraw_next_ctrl = 1'b0;
     respond = 1'b1;
     cts_respond = 1'b1;
     quiet_after = 1'b1;
@@ -968,6 +1005,55 @@ module tb_clm_chan_access;
     check(count_rts[AC_BE] == 2, $sformatf("%0d RTS failures counted", count_rts[AC_BE]));
     check(count_txop[AC_BE] == ctrl_sent + 1, $sformatf(
           "%0d TXOPs counted for %0d RTS and one plain start", count_txop[AC_BE], ctrl_sent));
+  endtask
+
+  task automatic test_late_start();
+    $display("test late start: SIFS deadline, medium flags, a withdrawn RTS contends again");
+    cfg = base_cfg();
+    cfg.rts_threshold = 16'd4000;
+    reset_all();
+
+    // Follow the receive end and the medium
+    check(sifs_late, "SIFS start late before any receive end");
+    check(slot_late, "slot start late while CCA is busy");
+    phy_rxend <= 1'b1;
+    tick();
+    phy_rxend <= 1'b0;
+    wait_cycles(600);
+    check(!sifs_late, "SIFS start late 600 cycles after the receive end");
+    wait_cycles(40);
+    check(sifs_late, "SIFS start in time 640 cycles after the receive end");
+    cca_busy <= 1'b0;
+    tick();
+    tick();
+    check(!slot_late, "slot start late on an idle medium");
+    nav_busy <= 1'b1;
+    tick();
+    tick();
+    check(slot_late, "slot start in time while the NAV is set");
+    nav_busy <= 1'b0;
+    rx_busy <= 1'b1;
+    tick();
+    tick();
+    check(slot_late, "slot start in time during a reception");
+    rx_busy <= 1'b0;
+
+    // Withdraw the first RTS. The TXOP opens later with a second RTS, and nothing fails.
+    plan_length[1] = 6000;
+    withdraw_next_ctrl = 1'b1;
+    add_work(1, AC_BE, 1);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(1, 2_000_000);
+    wait_phy_idle();
+    check(ctrl_withdrawn == 1 && ctrl_sent == 1, $sformatf(
+          "%0d RTS withdrawn and %0d sent", ctrl_withdrawn, ctrl_sent));
+    check(starts[0].rts && starts[0].sifs, "plan starts after the second RTS");
+    check(count_late == 1, $sformatf("%0d late starts counted", count_late));
+    check(count_rts[AC_BE] == 0, $sformatf("%0d RTS failures counted", count_rts[AC_BE]));
+    foreach (events[i]) begin
+      check(events[i].kind != TBA_EV_RTS_FAIL, "a withdrawn RTS reported as failed");
+    end
   endtask
 
   // RTS Duration of a plan of length bytes, with the block ack after it
@@ -1733,6 +1819,7 @@ module tb_clm_chan_access;
     test_txop();
     test_next_hold();
     test_rts();
+    test_late_start();
     test_rts_grid();
     test_ack_bar();
     test_drr();
