@@ -54,7 +54,7 @@ offset      name                   access  reset         description
 0x010C      BSSID_HI               RW      0x00000000    BSSID, octets 4 and 5
 0x0110      CTRL                   RW      0x00000000    transmit, receive and group enables
 0x0114      BASIC_RATES            RW      0x00000015    basic rate set, one bit per non-HT rate
-0x0118      RTS_THRESHOLD          RW      0x0000FFFF    PSDU length in octets above which RTS is sent
+0x0118      RTS_THRESHOLD          RW      0x0000FFFF    PSDU length in octets above which RTS is sent, 0xFFFF for never
 0x011C      RETRY_LIMIT            RW      0x00000407    short and long retry limits
 0x0120      MAX_MPDUS              RW      0x00000040    most MPDUs in one A-MPDU, 1 to 64
 0x0124      ACK_TIMEOUT            RW      0x0000002D    ACK and CTS timeout in microseconds
@@ -98,6 +98,7 @@ offset      name                   access  reset         description
 0x0520      CNT_CTS_SENT           RC      0x00000000    CTS responses started
 0x0524      CNT_BA_SENT            RC      0x00000000    block-ack responses started
 0x0528      CNT_CTS_NAV            RC      0x00000000    CTS responses withheld because the NAV was busy
+0x052C      CNT_LATE_START         RC      0x00000000    transmit starts withdrawn because their moment had passed
 0x0540      ECC_COUNTS             RO      0x00000000    corrected and uncorrectable staging words
 0x0544      ECC_LOST               RO      0x00000000    staging error records lost to a full log
 0x0548      CNT_ECC_UNCORR         RC      0x00000000    uncorrectable staging words found
@@ -165,7 +166,11 @@ EDCA      31:16   TXOP_LIMIT      TXOP limit in microseconds, 0 for one PPDU
 ========  ======  ==============  ==============================================
 
 RTS_THRESHOLD, ACK_TIMEOUT, BA_TIMEOUT, BAR_TIMEOUT, EIFS, RX_BUF_SIZE and
-DRR_QUANTUM hold a 16-bit value in bits 15:0. Unused bits of every
+DRR_QUANTUM hold a 16-bit value in bits 15:0. An RTS goes ahead of a PPDU whose
+PSDU is longer than RTS_THRESHOLD, and such a PPDU counts against the long
+retry limit. The value 0xFFFF, the reset value, turns RTS off, so an A-MPDU of
+more than 65,535 octets is sent without RTS and counts against the short
+retry limit. Unused bits of every
 configuration register read zero and are ignored on write. The EDCA reset
 values are the standard's defaults for a station.
 
@@ -347,7 +352,7 @@ clears it, whatever the data. The counters come in four groups.
 ==============================  ================  ==========================================
 group                           registers         kept in
 ==============================  ================  ==========================================
-receive, transmit and response  0x0500 to 0x0528  flops, one counter each
+receive, transmit and response  0x0500 to 0x052C  flops, one counter each
 errors                          0x0548 to 0x0554  flops, one counter each
 per category                    0x0600 to 0x064C  flops, one counter each
 per station                     0x2000 onward     one RAM word of seven counters per station
@@ -356,6 +361,11 @@ per station                     0x2000 onward     one RAM word of seven counters
 CNT_ACK_SENT, CNT_CTS_SENT and CNT_BA_SENT count the responses that the
 response generator starts, one per response. CNT_CTS_NAV counts RTS frames
 addressed to this block that got no CTS because the NAV was set.
+CNT_LATE_START counts the transmit start requests that the block withdrew
+before the PHY took them, one per request, by the rules of the interface
+specification (PHY transmit, Start handshake). A withdrawn response is also
+counted in CNT_ACK_SENT, CNT_CTS_SENT or CNT_BA_SENT, because those count the
+responses that the response generator starts.
 
 Error counters
 """"""""""""""

@@ -368,11 +368,15 @@ Goodput
 
 The goodput tests saturate AC_BE with 32 A-MPDUs of 10 MPDUs. The testbench
 rings the doorbell 20 MPDUs at a time, so that two to four PPDUs are always
-queued ahead of the completions. The checker takes the mean backoff from the
-gaps between each block ack and the next data PPDU, less AIFS, over at least
-30 gaps, and compares the goodput over whole exchanges with S_max recomputed
-at that backoff. A test whose completions stop for 2,000,000 cycles fails
-there rather than at its watchdog.
+queued ahead of the completions. The checker takes the backoff from the gaps
+between each block ack and the next data PPDU, over at least 30 gaps, and
+compares the goodput over whole exchanges with S_max recomputed at the mean
+backoff. Because that comparison alone would pass at any backoff, the checker
+also bounds the gaps. A run with no failed exchange must show every gap as
+AIFS plus k whole slots and at most 32 cycles, with k from 0 to CW (15 for
+AC_BE), and the mean of k within three standard errors of CW/2, the standard
+error being that of a uniform draw over 0 to CW. A test whose completions stop
+for 2,000,000 cycles fails there rather than at its watchdog.
 
 Run time
 --------
@@ -593,21 +597,20 @@ response generator offers a CTS only while the NAV is zero. ACK and block-ack
 responses are exempt. All inputs are free in both proofs.
 
 ``response_bound`` proves that the response generator hands its frame to the
-framer, or drops a CTS because the NAV was set, within 107 cycles of the
-receive-end summary. The proof assumes the latencies of its neighbours:
+framer, or drops a CTS because the NAV was set, within 122 cycles of the
+receive-end summary. The proof assumes only these bounds on its neighbours:
 
 =============================  ===========================================
 assumption                     value
 =============================  ===========================================
-air-time request taken         in the cycle it is made, because the air-time
-                               unit serves the response generator first
+air-time request taken         within 16 cycles
 air-time answer                within 40 cycles, the air-time unit's budget
-block-ack bitmap               3 to 8 cycles after the request, the reorder
-                               engine's pipeline
+block-ack bitmap               1 to 8 cycles after the request, before or
+                               after the air-time request is taken
 framer ready                   within 64 cycles of a valid frame
 =============================  ===========================================
 
-The bound is exact. With a bound of 106 the proof fails.
+The bound is exact. With a bound of 121 the proof fails.
 
 Planted faults
 ^^^^^^^^^^^^^^
@@ -631,6 +634,8 @@ proof                   fault                                                   
 ``medium_chan_access``  a start after the win flagged ``sifs_start``            ``sifs_start_in_txop``
 ``medium_cts``          CTS drop tests the ACK kind                             ``cts_nav_idle``
 ``response_bound``      bitmap answer taken only after the air-time answer      ``response_bound``
+``response_bound``      bitmap answer dropped while the air-time request        ``response_bound``
+                        waits (the RTL before its fix)
 ======================  ======================================================  ===========================
 
 Simulation

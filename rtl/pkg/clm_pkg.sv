@@ -69,6 +69,15 @@ package clm_pkg;
   localparam int unsigned PPDU_MAX_US = 5484;
 
   localparam int unsigned PSDU_LEN_W = 23;
+
+  // Decide RTS from a PSDU length. The register's largest value turns RTS off, because a
+  // 16-bit threshold could otherwise not keep RTS away from A-MPDUs of more than 65,535 octets.
+  localparam logic [15:0] RTS_THRESHOLD_OFF = 16'hFFFF;
+
+  function automatic logic rts_length_above(input logic [PSDU_LEN_W-1:0] length,
+                                            input logic [15:0] threshold);
+    return (threshold != RTS_THRESHOLD_OFF) && (length > PSDU_LEN_W'(threshold));
+  endfunction
   localparam int unsigned MPDU_LEN_W = 14;
   localparam int unsigned CYC_W = 24;
   localparam int unsigned US_W = 16;
@@ -652,6 +661,7 @@ package clm_pkg;
     logic       ctrl;       // control frame, not a plan
     ctrl_kind_e ctrl_kind;
     logic       aborted;    // the PHY ended the PPDU early
+    logic       withdrawn;  // start request withdrawn before the PHY took it
   } tx_end_t;
 
   // Descriptor fetch
@@ -1006,6 +1016,7 @@ package clm_pkg;
     logic [AC_NUM-1:0] foreign_ignored;      // ACK or block ack not from the exchange's peer
     logic              session_timeout;      // no block ack, ACK or CTS for a session
     queue_t            session_timeout_txq;
+    logic              late_start;           // transmit start withdrawn, its moment passed
   } cnt_ac_event_t;
 
   localparam int unsigned CNT_DMA_ERR_W = 6;
