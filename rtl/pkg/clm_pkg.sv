@@ -864,9 +864,11 @@ package clm_pkg;
   } tba_room_t;
 
   typedef struct packed {
-    queue_t          txq;
-    logic [SN_W-1:0] sn;
-    mpdu_rec_t       rec;
+    queue_t           txq;
+    logic [SN_W-1:0]  sn;
+    mpdu_rec_t        rec;
+    logic             station_known;  // category ring frame counted for station
+    logic [STA_W-1:0] station;
   } tba_new_t;
 
   // PN taken by the builder, written into the MPDU's record

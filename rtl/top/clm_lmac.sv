@@ -217,6 +217,7 @@ module clm_lmac
   logic                             tba_agg_merge_failed;
   queue_t                           tba_agg_merge;
   logic                             tba_agg_event_ready;
+  logic                             tba_agg_event_idle;
   logic                             tba_dma_cpl_valid;
   tx_cpl_req_t                      tba_dma_cpl;
   logic                             dma_tba_cpl_ready;
@@ -632,6 +633,7 @@ module clm_lmac
       .agg_tba_event_valid     (agg_tba_event_valid),
       .agg_tba_event           (agg_tba_event),
       .tba_agg_event_ready     (tba_agg_event_ready),
+      .tba_agg_event_idle      (tba_agg_event_idle),
       .tba_agg_merge_valid     (tba_agg_merge_valid),
       .tba_agg_merge_failed    (tba_agg_merge_failed),
       .tba_agg_merge           (tba_agg_merge),
@@ -723,6 +725,8 @@ module clm_lmac
       .agg_tba_new_txq       (agg_tba_new.txq),
       .agg_tba_new_sn        (agg_tba_new.sn),
       .agg_tba_new_rec       (agg_tba_new.rec),
+      .agg_tba_new_station_known(agg_tba_new.station_known),
+      .agg_tba_new_station   (agg_tba_new.station),
       .agg_tba_key_valid     (agg_tba_key_valid),
       .tba_agg_key_ready     (tba_agg_key_ready),
       .agg_tba_key           (agg_tba_key),
@@ -742,6 +746,7 @@ module clm_lmac
       .agg_tba_event_valid   (agg_tba_event_valid),
       .agg_tba_event         (agg_tba_event),
       .tba_agg_event_ready   (tba_agg_event_ready),
+      .tba_agg_event_idle    (tba_agg_event_idle),
       .ca_tba_event_valid    (ca_tba_event_valid),
       .ca_tba_event          (ca_tba_event),
       .tba_ca_qevent_valid   (tba_ca_qevent_valid),

@@ -114,6 +114,7 @@ package clm_tx_agg_pkg;
     logic [PSDU_LEN_W-1:0] single_sub;  // its subframe
     logic [MPDU_LEN_W-1:0] grow_add;    // added to an open A-MSDU
     logic                  oversize;    // past any MPDU length
+    logic                  first_seen;  // its first descriptor was read
   } pln_msdu_t;
 
   // Staging state of a planned MPDU

@@ -47,6 +47,7 @@ module clm_tx_plan
     output tba_new_t   agg_tba_new,
     output logic       pln_tba_event_valid,
     input  logic       tba_pln_event_ready,
+    input  logic       tba_pln_event_idle,
     output tba_event_t pln_tba_event,
 
     // Descriptors
@@ -118,6 +119,11 @@ module clm_tx_plan
   logic                                again_q;
   logic                                again_set;
   logic                                drop_wait_q;
+  logic                                ring_dropped_q;
+  logic                                ring_drop_wait;
+  logic                                ring_first_now;
+  logic                                rec_station_known;
+  logic           [         STA_W-1:0] rec_station;
   logic           [$clog2(QUEUES)-1:0] queue_index_q;
   tx_sess_entry_t                      sess_q;
   sta_entry_t                          sta_q;
@@ -350,7 +356,7 @@ module clm_tx_plan
       .reg_all_rts_threshold   (reg_all_cfg.rts_threshold),
       .pln_mpd_start           (sess_rd_en),
       .pln_mpd_retry_phase     (state_q == PL_RETRY),
-      .pln_mpd_close           (state_q == PL_CLOSE),
+      .pln_mpd_close           ((state_q == PL_CLOSE) && !ring_drop_wait),
       .pln_mpd_session         (req_q.txq.is_session),
       .pln_mpd_amsdu           (amsdu_mode_q),
       .pln_mpd_alone           (alone_q),
@@ -398,6 +404,12 @@ module clm_tx_plan
   assign pln_str_rec_wr_index = PLAN_INDEX_W'(count_q);
   assign pln_str_rec_wr = commit_rec;
 
+  // Name the station of a ring record. A one-descriptor MSDU dropped as it is taken has not
+  // reached the registered station and flags yet.
+  assign ring_first_now = desc_take && desc.first;
+  assign rec_station = ring_first_now ? desc.station : station_q;
+  assign rec_station_known = ring_first_now ? !(desc.group || desc.no_ack) : !unanswered_q;
+
   // Record new MPDUs and too-long drops with the scoreboard
   assign sn_lookup = !req_q.txq.is_session && !ring_retry_q && desc_take && desc.first &&
                      !station_known_q;
@@ -421,6 +433,9 @@ module clm_tx_plan
       .pln_rec_commit_valid     (commit_valid),
       .pln_rec_commit           (commit_rec),
       .pln_rec_commit_cookie    (open_cookie_q),
+      .pln_rec_station_known    (rec_station_known),
+      .pln_rec_station          (rec_station),
+      .pln_rec_drop_first_seen  (msdu_q.first_seen),
       .pln_rec_drop_valid       (too_long || fault_drop),
       .pln_rec_drop_fault       (fault_drop),
       .pln_rec_drop_index       (msdu_q.index),
@@ -499,7 +514,9 @@ module clm_tx_plan
         end
       end
       PL_CLOSE: begin
-        if (ring_retry_q && !station_known_q) begin
+        if (ring_drop_wait) begin
+          state_next = PL_CLOSE;
+        end else if (ring_retry_q && !station_known_q) begin
           state_next = ring_lost ? PL_DONE : PL_CLOSE;
         end else begin
           state_next = ((count_q == '0) && !open_valid_q) ? PL_DONE : PL_AT_PSDU;
@@ -607,10 +624,12 @@ module clm_tx_plan
       ring_retry_sn_q <= '0;
       ring_lost_q <= 1'b0;
       drop_wait_q <= 1'b0;
+      ring_dropped_q <= 1'b0;
       first_len_q <= '0;
     end else begin
       if (sess_rd_en) begin
         drop_wait_q <= 1'b0;
+        ring_dropped_q <= 1'b0;
         count_q <= '0;
         ampdu_len_q <= '0;
         new_count_q <= '0;
@@ -636,6 +655,11 @@ module clm_tx_plan
                                                                             fit_plain))) begin
           alone_q <= 1'b1;
         end
+      end
+
+      // Note a ring drop, which the frame behind it must wait for
+      if ((too_long || fault_drop) && !req_q.txq.is_session) begin
+        ring_dropped_q <= 1'b1;
       end
 
       // Spend an SN on a dropped MSDU
@@ -672,6 +696,12 @@ module clm_tx_plan
       end
     end
   end
+
+  // Hold a ring frame planned behind a drop until the scoreboard has merged the drop and taken
+  // its completion. The ring's single entry is busy until then, and the scoreboard would
+  // ignore the frame's record, which the drop's report can trail when completions are short.
+  assign ring_drop_wait = !req_q.txq.is_session && ring_dropped_q && open_valid_q &&
+                          (drop_pending || !tba_pln_event_idle);
 
   // Save the descriptors left for the next plan of this queue
   assign queue_wr_en = (state_q == PL_DONE);

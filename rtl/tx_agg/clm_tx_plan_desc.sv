@@ -59,6 +59,7 @@ module clm_tx_plan_desc
   logic       [           3:0] msdu_descs_now;
   logic       [          15:0] msdu_index_now;
   logic       [          31:0] msdu_cookie_now;
+  logic                        msdu_first_now;
   logic       [           5:0] msdu_hdr_now;
   logic                        msdu_orphan_now;
   logic                        beat_in_error;
@@ -131,6 +132,7 @@ module clm_tx_plan_desc
     if (dma_pln_desc.error) begin
       msdu_index_now = msdu_open_q ? msdu_index_q : dma_pln_desc.index;
       msdu_cookie_now = msdu_open_q ? msdu_cookie_q : '0;
+      msdu_first_now = msdu_open_q && !msdu_orphan_q;
       msdu_len_now = '0;
       msdu_descs_now = msdu_open_q ? msdu_descs_q + 4'd1 : 4'd1;
       msdu_hdr_now = msdu_hdr_q;
@@ -138,6 +140,7 @@ module clm_tx_plan_desc
       msdu_orphan_now = !desc_in.first;
       msdu_index_now = dma_pln_desc.index;
       msdu_cookie_now = desc_in.first ? desc_in.cookie : '0;
+      msdu_first_now = desc_in.first;
       msdu_len_now = desc_in.buf_len;
       msdu_descs_now = 4'd1;
       unique case (desc_in.kind)
@@ -148,6 +151,7 @@ module clm_tx_plan_desc
       msdu_orphan_now = msdu_orphan_q;
       msdu_index_now = msdu_index_q;
       msdu_cookie_now = msdu_cookie_q;
+      msdu_first_now = !msdu_orphan_q;
       msdu_len_now = msdu_len_q + desc_in.buf_len;
       msdu_descs_now = msdu_descs_q + 4'd1;
       msdu_hdr_now = msdu_hdr_q;
@@ -197,6 +201,7 @@ module clm_tx_plan_desc
         msdu_q.descs <= msdu_descs_now;
         msdu_q.index <= msdu_index_now;
         msdu_q.cookie <= msdu_cookie_now;
+        msdu_q.first_seen <= msdu_first_now;
         msdu_q.single_len <= single_len_in;
         msdu_q.single_sub <= subframe_len(single_len_in);
         msdu_q.grow_add <= MPDU_LEN_W'(14) + MPDU_LEN_W'(msdu_len_now);
@@ -233,7 +238,7 @@ module clm_tx_plan_desc
       end
       if (desc_take) begin
         desc_seen_q <= 1'b1;
-        if (!desc_seen_q && !pln_desc_txq.is_session) begin
+        if (desc.first && !pln_desc_txq.is_session) begin
           unanswered_q <= desc.group || desc.no_ack;
         end
         if (!desc_seen_q && !pln_desc_ring_retry) begin

@@ -25,12 +25,15 @@ module clm_tx_plan_record
     input  logic                      pln_rec_commit_valid,
     input  pln_rec_t                  pln_rec_commit,
     input  logic     [          31:0] pln_rec_commit_cookie,
+    input  logic                      pln_rec_station_known,
+    input  logic     [     STA_W-1:0] pln_rec_station,
     input  logic                      pln_rec_drop_valid,
     input  logic     [          15:0] pln_rec_drop_index,
     input  logic     [          31:0] pln_rec_drop_cookie,
     input  logic     [           3:0] pln_rec_drop_descs,
     input  logic     [MPDU_LEN_W-1:0] pln_rec_drop_len,
     input  logic                      pln_rec_drop_fault,
+    input  logic                      pln_rec_drop_first_seen,
     output logic                      rec_pln_drop_pending,
 
     // Ring retries whose refetch failed
@@ -105,6 +108,8 @@ module clm_tx_plan_record
         new_q.rec.mpdu_len <= pln_rec_drop_len;
         new_q.rec.pad <= 2'd0 - pln_rec_drop_len[1:0];
         new_q.rec.no_expiry <= 1'b1;
+        new_q.station_known <= pln_rec_station_known && pln_rec_drop_first_seen;
+        new_q.station <= pln_rec_station;
       end else if (pln_rec_commit_valid && !pln_rec_commit.retry) begin
         new_q.txq <= pln_rec_txq;
         new_q.sn <= pln_rec_commit.sn;
@@ -115,6 +120,8 @@ module clm_tx_plan_record
         new_q.rec.mpdu_len <= pln_rec_commit.mpdu_len;
         new_q.rec.pad <= 2'd0 - pln_rec_commit.mpdu_len[1:0];
         new_q.rec.no_expiry <= 1'b1;
+        new_q.station_known <= pln_rec_station_known;
+        new_q.station <= pln_rec_station;
       end
     end
   end

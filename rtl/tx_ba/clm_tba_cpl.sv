@@ -28,6 +28,10 @@ module clm_tba_cpl
     input  logic                             rec_rd_grant,
     input  mpdu_rec_t                        rec_rd_data,
 
+    // Station of each category ring's frame
+    input logic [AC_NUM-1:0]            ring_station_known,
+    input logic [AC_NUM-1:0][STA_W-1:0] ring_station,
+
     // Completions toward the DMA
     output logic        tba_dma_cpl_valid,
     output tx_cpl_req_t tba_dma_cpl,
@@ -173,6 +177,10 @@ module clm_tba_cpl
       tba_dma_cpl.cpl.retries <= job.retries[index_q];
       tba_dma_cpl.cpl.status <= job.ok_mask[index_q] ? job.ok_status : job.drop_status;
       tba_dma_cpl.cpl.sn <= sn_q;
+      if (job.session < QUEUE_ID_W'(AC_NUM)) begin
+        tba_dma_cpl.station_known <= ring_station_known[job.session[1:0]];
+        tba_dma_cpl.station <= ring_station[job.session[1:0]];
+      end
     end
   end
 

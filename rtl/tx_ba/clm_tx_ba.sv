@@ -27,6 +27,8 @@ module clm_tx_ba
     input  queue_t               agg_tba_new_txq,
     input  logic      [SN_W-1:0] agg_tba_new_sn,
     input  mpdu_rec_t            agg_tba_new_rec,
+    input  logic                 agg_tba_new_station_known,
+    input  logic     [STA_W-1:0] agg_tba_new_station,
     input  logic                 agg_tba_key_valid,
     output logic                 tba_agg_key_ready,
     input  tba_key_t             agg_tba_key,
@@ -48,6 +50,7 @@ module clm_tx_ba
     input  logic       agg_tba_event_valid,
     input  tba_event_t agg_tba_event,
     output logic       tba_agg_event_ready,
+    output logic       tba_agg_event_idle,
     input  logic       ca_tba_event_valid,
     input  tba_event_t ca_tba_event,
 
@@ -122,6 +125,8 @@ module clm_tx_ba
   logic                                        agg_pop;
   logic                                        agg_no_cpl;
   logic           [           AC_NUM-1:0]      ring_ecc_q;
+  logic           [           AC_NUM-1:0]      ring_station_known_q;
+  logic           [           AC_NUM-1:0][STA_W-1:0] ring_station_q;
   logic                                        ring_ecc_hit;
   logic                                        agg_in_ready;
   logic                                        new_out_valid;
@@ -276,6 +281,11 @@ module clm_tx_ba
   // Keep room for the framer's events, which cannot wait, and hold the aggregator's others
   assign tba_agg_event_ready = running_q && ((32'(agg_count) + FRAMER_RESERVE) < EVENT_DEPTH);
 
+  // Tell the planner when every report has merged and left as a completion. A ring frame
+  // planned behind a drop is recorded only then, because the drop holds the ring's entry and
+  // record until its completion has been taken.
+  assign tba_agg_event_idle = running_q && (agg_count == '0) && pipe_empty && cpl_idle;
+
   clm_fifo #(
       .WIDTH($bits(tba_event_t)),
       .DEPTH(EVENT_DEPTH)
@@ -425,6 +435,18 @@ module clm_tx_ba
       ring_ecc_q <= '0;
     end else if (agg_pop && !agg_out.txq.is_session && (agg_out.kind == TBA_EV_SENT)) begin
       ring_ecc_q[agg_out.txq.session[1:0]] <= (agg_out.status == TXS_ECC);
+    end
+  end
+
+  // Keep the station of each ring's frame for its completion. A ring holds one frame at a time,
+  // and its next frame is recorded only after the completion of the one before has been taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_station_known_q <= '0;
+      ring_station_q <= '0;
+    end else if (agg_tba_new_valid && !agg_tba_new_txq.is_session) begin
+      ring_station_known_q[agg_tba_new_txq.session[1:0]] <= agg_tba_new_station_known;
+      ring_station_q[agg_tba_new_txq.session[1:0]] <= agg_tba_new_station;
     end
   end
 
@@ -763,6 +785,8 @@ module clm_tx_ba
       .rec_rd_addr      (cpl_rd_addr),
       .rec_rd_grant     (1'b1),
       .rec_rd_data      (rec_rd_data),
+      .ring_station_known(ring_station_known_q),
+      .ring_station     (ring_station_q),
       .tba_dma_cpl_valid(tba_dma_cpl_valid),
       .tba_dma_cpl      (tba_dma_cpl),
       .dma_tba_cpl_ready(dma_tba_cpl_ready)
