@@ -866,6 +866,7 @@ task automatic run_test(input string name);
     "tx_slverr": test_tx_slverr();
     "tx_mgmt": test_tx_mgmt();
     "tx_ring_burst": test_tx_ring_burst();
+    "tx_ring_drop_full": test_tx_ring_drop_full();
     "reset_mid": test_reset_mid();
     "rready_heavy": test_rready_heavy();
     "ba_latency": test_ba_latency();

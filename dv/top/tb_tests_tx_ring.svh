@@ -72,3 +72,110 @@ task automatic test_tx_ring_burst();
   end
   dump_region("tx_cpl.txt", TX_CPL_BASE, 2 * RING_BURST_FRAMES * 16);
 endtask
+
+localparam int unsigned DROP_FULL_CPL_EXP = 3;
+localparam int unsigned DROP_FULL_CPL_SLOTS = 1 << DROP_FULL_CPL_EXP;
+localparam int unsigned DROP_FULL_RING_EXP = 4;
+localparam logic [3:0] DROP_FULL_TID = 4'd5;
+
+function automatic logic [AXI_ADDR_W-1:0] drop_full_ring_base(input int unsigned ring);
+  return TX_RING_BASE + AXI_ADDR_W'(ring) * 'h1000;
+endfunction
+
+function automatic logic [AXI_ADDR_W-1:0] drop_full_buffer(input int unsigned ring,
+                                                           input int unsigned slot);
+  return TX_BUF_BASE + AXI_ADDR_W'(ring * 16 + slot) * 'h1000;
+endfunction
+
+// A ring frame planned behind a too-long drop while completions wait for a full ring
+task automatic test_tx_ring_drop_full();
+  phy_rate_t rate;
+  tx_desc_t desc;
+  int unsigned sent;
+  int unsigned seen;
+  longint deadline;
+  tx_cpl_t cpl;
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  watchdog_cycles = 4000000;
+  apply_reset($urandom_range(40, 8));
+  basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
+  station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_3895, 1'b0);
+  for (int r = 0; r < AC_NUM; r++) ring_setup(r, drop_full_ring_base(r), DROP_FULL_RING_EXP);
+  ring_setup(4, drop_full_ring_base(4), DROP_FULL_RING_EXP);
+  tx_session_setup(0, 1, DROP_FULL_TID, 12'd0);
+  u_phy.peer_open_session(DROP_FULL_TID, 12'd0);
+  ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, DROP_FULL_CPL_EXP);
+
+  // Fill the completion ring from AC_VO and leave it unconsumed
+  progress($sformatf("fill the %0d-entry completion ring from AC_VO", DROP_FULL_CPL_SLOTS));
+  for (int i = 0; i < DROP_FULL_CPL_SLOTS; i++) begin
+    desc = make_desc(1, 4'd6, drop_full_buffer(AC_VO, i), 200 + 8 * i, 32'hD300_0000 + 32'(i),
+                     1'b0);
+    write_desc(drop_full_ring_base(AC_VO), DROP_FULL_RING_EXP, i, desc);
+  end
+  reg_write(ring_host_reg(AC_VO), 32'(DROP_FULL_CPL_SLOTS));
+  wait_completions(TX_CPL_BASE, DROP_FULL_CPL_SLOTS, 2000000, "completions filling the ring");
+
+  // Leave four completions waiting in the block: one frame on each other category and one
+  // session MPDU, so a new report finds no completion room
+  progress("one frame each on AC_BK, AC_BE, AC_VI and session 0, completions held");
+  sent = u_phy.psdus_sent;
+  for (int r = 0; r < AC_NUM - 1; r++) begin
+    desc = make_desc(1, 4'd0, drop_full_buffer(r, 0), 300 + 20 * r, 32'hD000_0000 + (32'(r) << 16),
+                     1'b0);
+    write_desc(drop_full_ring_base(r), DROP_FULL_RING_EXP, 0, desc);
+    reg_write(ring_host_reg(r), 32'd1);
+  end
+  desc = make_desc(1, DROP_FULL_TID, drop_full_buffer(4, 0), 500, 32'hD400_0000, 1'b0);
+  write_desc(drop_full_ring_base(4), DROP_FULL_RING_EXP, 0, desc);
+  reg_write(ring_host_reg(4), 32'd1);
+  wait_psdus(sent + AC_NUM, 2000000, "frames whose completions wait");
+  repeat (200 * CYC_PER_US) @(posedge clk);
+
+  // A two-descriptor MSDU past the peer's 3,895-octet limit, then a frame, behind one doorbell
+  progress("AC_VO: a chain too long for the peer, then a frame, one doorbell");
+  desc = make_desc(1, 4'd6, drop_full_buffer(AC_VO, 8), 2000, 32'hD300_0008, 1'b0);
+  desc.last = 1'b0;
+  write_desc(drop_full_ring_base(AC_VO), DROP_FULL_RING_EXP, 8, desc);
+  desc = make_desc(1, 4'd6, drop_full_buffer(AC_VO, 9), 2000, 32'hD300_0008, 1'b0);
+  desc.first = 1'b0;
+  write_desc(drop_full_ring_base(AC_VO), DROP_FULL_RING_EXP, 9, desc);
+  desc = make_desc(1, 4'd6, drop_full_buffer(AC_VO, 10), 300, 32'hD300_000A, 1'b0);
+  write_desc(drop_full_ring_base(AC_VO), DROP_FULL_RING_EXP, 10, desc);
+  sent = u_phy.psdus_sent;
+  reg_write(ring_host_reg(AC_VO), 32'd11);
+  repeat (400 * CYC_PER_US) @(posedge clk);
+  expect_equal("PSDUs sent while the completion ring is full", u_phy.psdus_sent, sent);
+
+  // Consume the ring. The six waiting completions land from slot 0 with phase 0.
+  progress("host consumes the completion ring");
+  reg_write(ring_host_reg(TABLE_RING_TX_CPL), 32'(DROP_FULL_CPL_SLOTS));
+  seen = 0;
+  deadline = cycle + 2000000;
+  while (seen < 6 && cycle < deadline) begin
+    cpl = peek128(TX_CPL_BASE + 16 * seen);
+    if (!cpl.phase) seen++;
+    else repeat (64) @(posedge clk);
+  end
+  expect_equal("completions after the ring was consumed", seen, 6);
+  dump_region("tx_cpl.txt", TX_CPL_BASE, DROP_FULL_CPL_SLOTS * 16);
+
+  // The drop and the frame behind it complete in ring order, the frame acknowledged
+  seen = 0;
+  for (int i = 0; i < 6; i++) begin
+    cpl = peek128(TX_CPL_BASE + 16 * i);
+    if (cpl.ring != 9'(AC_VO)) continue;
+    if (seen == 0) begin
+      expect_equal("drop cookie", cpl.cookie, 32'hD300_0008);
+      expect_equal("drop status", cpl.status, TXS_TOO_LONG);
+      expect_equal("drop descriptors", cpl.msdus, 16'd2);
+    end else begin
+      expect_equal("frame cookie", cpl.cookie, 32'hD300_000A);
+      expect_equal("frame status", cpl.status, TXS_OK);
+    end
+    seen++;
+  end
+  expect_equal("AC_VO completions after the ring was consumed", seen, 2);
+  if (u_phy.psdus_sent != sent + 1)
+    fail($sformatf("%0d PSDUs after the drop, want 1", u_phy.psdus_sent - sent));
+endtask

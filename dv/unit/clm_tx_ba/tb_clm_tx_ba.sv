@@ -53,6 +53,8 @@ module tb_clm_tx_ba;
   queue_t                          new_txq;
   logic         [        SN_W-1:0] new_sn;
   mpdu_rec_t                       new_rec;
+  logic                            new_station_known;
+  logic            [    STA_W-1:0] new_station;
   logic                            plan_valid;
   queue_t                          plan_txq;
   logic                            plan_ready;
@@ -66,6 +68,7 @@ module tb_clm_tx_ba;
   logic                            merge_valid;
   logic                            merge_failed;
   logic                            agg_ready;
+  logic                            agg_idle;
   queue_t                          merge;
   logic                            agg_valid;
   tba_event_t                      agg_event;
@@ -105,6 +108,8 @@ module tb_clm_tx_ba;
       .agg_tba_new_txq       (new_txq),
       .agg_tba_new_sn        (new_sn),
       .agg_tba_new_rec       (new_rec),
+      .agg_tba_new_station_known(new_station_known),
+      .agg_tba_new_station   (new_station),
       .agg_tba_key_valid     (1'b0),
       .tba_agg_key_ready     (),
       .agg_tba_key           ('0),
@@ -124,6 +129,7 @@ module tb_clm_tx_ba;
       .agg_tba_event_valid   (agg_valid),
       .agg_tba_event         (agg_event),
       .tba_agg_event_ready   (agg_ready),
+      .tba_agg_event_idle    (agg_idle),
       .ca_tba_event_valid    (ca_valid),
       .ca_tba_event          (ca_event),
       .tba_ca_qevent_valid   (qevent_valid),
@@ -147,6 +153,8 @@ module tb_clm_tx_ba;
   int unsigned  m_next             [QUEUES];
   bit           m_bar_due          [QUEUES];
   bit           m_ring_ecc         [QUEUES];
+  bit           m_ring_known       [QUEUES];
+  int unsigned  m_ring_station     [QUEUES];
   model_state_e m_state            [QUEUES] [SN_MOD];
   int unsigned  m_retries          [QUEUES] [SN_MOD];
   int unsigned  m_expiry           [QUEUES] [SN_MOD];
@@ -441,6 +449,12 @@ module tb_clm_tx_ba;
     new_txq = qof(q);
     new_sn = SN_W'(sn);
     new_rec = r;
+    new_station_known = is_ring(q) && (sn % 5 != 0);
+    new_station = STA_W'(q * 11 + sn);
+    if (is_ring(q)) begin
+      m_ring_known[q] = new_station_known;
+      m_ring_station[q] = int'(new_station);
+    end
     model_new(q, sn);
   endtask
 
@@ -561,6 +575,10 @@ module tb_clm_tx_ba;
             e.status,
             e.retries
             ));
+        check(cpl.station_known == (is_ring(q) && m_ring_known[q]) &&
+                (!cpl.station_known || int'(cpl.station) == m_ring_station[q]), $sformatf(
+              "completion q %0d sn %0d: station %0d known %0d", q, cpl.cpl.sn, cpl.station,
+              cpl.station_known));
       end
     end
     cpl_ready <= random_ready ? ($urandom % 10 < 7) : 1'b1;
@@ -751,6 +769,8 @@ module tb_clm_tx_ba;
     new_txq = '0;
     new_sn = '0;
     new_rec = '0;
+    new_station_known = 1'b0;
+    new_station = '0;
     plan_valid = 1'b0;
     plan_txq = '0;
     agg_valid = 1'b0;
@@ -1284,6 +1304,33 @@ module tb_clm_tx_ba;
   endtask
 
   // Stall completions, then report a long run of late MPDUs through the held port
+  // Drop a ring frame while completions wait, then record the frame behind it only once the
+  // scoreboard reports idle, as the planner does
+  task automatic test_ring_drop_held();
+    int unsigned room;
+    int unsigned next_sn;
+    longint unsigned deadline;
+    $display("test ring drop held: the frame behind a drop waits for the drop's completion");
+    plan(0, room, next_sn);
+    check(room == 1, "ring has room for one frame");
+    force cpl_ready = 1'b0;
+    send_new(0, 300, -1);
+    send_agg(0, TBA_EV_ERROR, 300, TXS_TOO_LONG);
+    release_inputs();
+    repeat (200) tick();
+    check(!agg_idle, "scoreboard idle while the drop's completion waits");
+    release cpl_ready;
+    deadline = cycle + 2000;
+    while (!agg_idle && cycle < deadline) tick();
+    check(agg_idle, "scoreboard never idle after the completion ring opened");
+    send_new(0, 301, -1);
+    send_agg(0, TBA_EV_SENT, 301, TXS_OK);
+    send_bitmap(0, 301, 64'h1, TXS_OK);
+    settle();
+    plan(0, room, next_sn);
+    check(room == 1, "ring free after the frame behind the drop");
+  endtask
+
   task automatic test_event_ready();
     int unsigned q;
     int unsigned room;
@@ -1596,6 +1643,7 @@ module tb_clm_tx_ba;
     test_bar_full();
     test_life_replace();
     test_event_ready();
+    test_ring_drop_held();
     test_reset_read();
     test_random(1, 1000, 500);
     test_random(2, 1000, -1);

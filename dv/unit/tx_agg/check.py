@@ -328,6 +328,8 @@ def parse_capture(path):
             cases[-1]["info_at"] = len(cases[-1]["events"])
         elif p[0] == "MERGE":
             cases[-1]["merge_at"] = len(cases[-1]["events"])
+        elif p[0] == "NEWSTA":
+            cases[-1].setdefault("newsta", []).append((int(p[2]), int(p[3])))
         elif p[0] == "KEYREC":
             cases[-1].setdefault("keyrec", []).append(tuple(int(x) for x in p[1:]))
     return cases, new_by_queue, reads
@@ -500,6 +502,18 @@ def main():
         if c["ring"] is not None:
             ring_sn[flow] = ring_sn.get(flow, 0) + len(plan) + len(dropped)
             print(f"check: {name}: ring SN {[m['sn'] for m in plan]} from flow {flow}")
+        # Ring records name the station of their first descriptor, unless no response is due
+        # or the first descriptor was never read
+        if c["ring"] is not None:
+            for known, station in r.get("newsta", []):
+                if known and (station != c["station"] or c["group"]):
+                    errors.append(f"{name}: record counted for station {station}, "
+                                  f"want {'none' if c['group'] else c['station']}")
+                if not known and not c["group"] and not any(m.get("fault") for m in dropped):
+                    errors.append(f"{name}: record counted for no station")
+            if r.get("newsta"):
+                print(f"check: {name}: records name station "
+                      f"{[s if k else None for k, s in r['newsta']]}")
         too_long = [sn for kind, sn, status in r["events"] if kind == EV_ERROR and status == 6]
         want_long = [m["sn"] for m in dropped if not m.get("fault")]
         if too_long != want_long:

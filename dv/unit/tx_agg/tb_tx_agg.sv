@@ -62,6 +62,7 @@ module tb_tx_agg;
   logic                              tba_agg_merge_failed;
   queue_t                            tba_agg_merge;
   logic                              tba_agg_event_ready;
+  logic                              tba_agg_event_idle;
   logic            [     AC_NUM-1:0] agg_ca_plan_hold;
   logic                              agg_dma_desc_req_valid;
   logic                              dma_agg_desc_req_ready;
@@ -265,6 +266,7 @@ module tb_tx_agg;
       .agg_tba_event_valid(small_agg_tba_event_valid),
       .agg_tba_event(small_agg_tba_event),
       .tba_agg_event_ready(1'b1),
+      .tba_agg_event_idle(1'b1),
       .tba_agg_merge_valid(1'b0),
       .tba_agg_merge_failed(1'b0),
       .tba_agg_merge('0),
@@ -340,6 +342,32 @@ module tb_tx_agg;
 
   // Scoreboard queue short of room one cycle in four, which only the framer may ignore
   assign tba_agg_event_ready = (cycle % 4) != 1;
+
+  // Hold every ring drop unmerged for a while, as a scoreboard does whose completion ring is
+  // full, and fail a ring record that arrives before the drop has merged
+  localparam int unsigned DROP_HOLD_CYCLES = 3000;
+  int unsigned drop_hold_left;
+
+  assign tba_agg_event_idle = (drop_hold_left == 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_hold_left <= 0;
+    end else if (agg_tba_event_valid && tba_agg_event_ready && !agg_tba_event.txq.is_session &&
+                 (agg_tba_event.kind == TBA_EV_ERROR) &&
+                 (agg_tba_event.status inside {TXS_TOO_LONG, TXS_FETCH_ERROR})) begin
+      drop_hold_left <= DROP_HOLD_CYCLES;
+      $display("tb: ring drop at SN %0d held unmerged for %0d cycles", agg_tba_event.ssn,
+               DROP_HOLD_CYCLES);
+    end else if (drop_hold_left != 0) begin
+      drop_hold_left <= drop_hold_left - 1;
+    end
+    if (rst_n && agg_tba_new_valid && !agg_tba_new.txq.is_session && (drop_hold_left != 0)) begin
+      $display("FAIL tb_tx_agg: ring record SN %0d taken before the drop ahead of it merged",
+               agg_tba_new.sn);
+      $fatal(1);
+    end
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -459,7 +487,8 @@ module tb_tx_agg;
   bit         merged_of  [int unsigned];
   int unsigned counted_of [int unsigned];
 
-  assign tba_agg_plan_req_ready = rst_n;
+  // Take plan requests only when idle, as the scoreboard does
+  assign tba_agg_plan_req_ready = rst_n && tba_agg_event_idle;
   assign tba_agg_room = room;
 
   always @(posedge clk) begin
@@ -512,6 +541,10 @@ module tb_tx_agg;
     if (rst_n && agg_tba_new_valid) begin
       $fdisplay(fout, "NEW %0d %0d %0d %0d %0d", queue_number(agg_tba_new.txq), agg_tba_new.sn,
                 agg_tba_new.rec.desc_index, agg_tba_new.rec.msdus, agg_tba_new.rec.mpdu_len);
+    end
+    if (rst_n && agg_tba_new_valid && !agg_tba_new.txq.is_session) begin
+      $fdisplay(fout, "NEWSTA %0d %0d %0d", agg_tba_new.sn, agg_tba_new.station_known,
+                agg_tba_new.station);
     end
     // Keep each PN the builder records, as the scoreboard does
     if (rst_n && agg_tba_key_valid && tba_agg_key_ready) begin
