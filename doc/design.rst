@@ -100,11 +100,12 @@ signal                                     type                meaning
 ``agg_tba_plan_req_valid/ready``           ``queue_t``         retries and window room of a queue
 ``tba_agg_retry_valid/ready``              SN, ``mpdu_rec_t``  failed MPDUs in SN order, then a last beat
 ``tba_agg_room``                           next SN, count      window room after the retries
-``agg_tba_new_valid``                      SN, ``mpdu_rec_t``  record of a newly planned MPDU
+``agg_tba_new_valid``                      SN, ``mpdu_rec_t``  record of a newly planned MPDU, with the station of a ring frame
 ``agg_tba_event_valid``                    ``tba_event_t``     MPDU sent, late, unsent or failed to fetch
 ``ca_tba_event_valid``                     ``tba_event_t``     ACK or block ack merged, response timeout or RTS failure
 ``agg_tba_event_valid`` (also to ``ca``)   ``tba_event_t``     channel access takes the SN of a sent MPDU for its ACK
 ``tba_agg_event_ready``                    level               room for planner and plan-store events
+``tba_agg_event_idle``                     level               every event merged and every completion taken
 ``tba_agg_merge_valid``                    session             a merge for the session
 ``tba_agg_merge_failed``                   level               the merge failed an MPDU, rebuild the waiting plan
 ``tba_dma_cpl_valid/ready``                ``tx_cpl_req_t``    acked or dropped MPDU to complete
@@ -235,6 +236,18 @@ when fewer than three places are free, and the aggregator then holds its
 planner and plan-store events. The framer's events never wait and use the
 places kept free. Sent and unsent events are taken even while the completion
 queue is full, because they complete nothing.
+
+``tba_agg_event_idle`` is high while the aggregator's event queue and the
+pipeline are empty and the completion sequencer has handed its last
+completion to the DMA. The planner waits for it before it records a ring frame
+planned behind a drop of the same plan. The drop holds the ring's single entry
+until it merges, and a drop report can wait behind a full completion queue
+while the new record, which never waits, would be ignored.
+
+A category ring's frame carries its station with its record (``station`` and
+``station_known``). The scoreboard keeps them per ring, since a ring has one
+frame at a time, and puts them in the completion request, where the station
+counters take them.
 
 When the framer reads an uncorrectable staging word in a category-ring frame,
 it reports the frame as sent a second time, with status ``TXS_ECC``, at the end

@@ -219,3 +219,98 @@ or run that covers the case, and says so where that test does not exist yet.
      - A hole is not flushed while a PPDU is received and for 4 cycles after,
        so the block-ack read of that reception comes first.
      - ``clm_rx_reorder`` unit test, hole timeout shorter than a reception
+
+Category rings in bursts
+------------------------
+
+Sending a category ring's frames as TXOP continuations, with the next frames
+fetched and staged while one waits for its ACK, changes the architecture, so
+its plan was reviewed in the same way before it was built. The fix of the
+drop race and the station of ring completions were reviewed with it. The
+burst itself is not built yet, so a category ring still sends one frame at a
+time, and the rows below that need it say so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - RB-1
+     - An AC_BE ring frame is planned behind a too-long drop while session
+       merges and the lifetime sweep keep the scoreboard busy, and the
+       completion ring is full. The planner waits for the whole scoreboard to
+       be idle, and no other category is planned meanwhile.
+     - serious
+     - None needed. The wait uses the condition on which the scoreboard
+       serves every plan request (event queue and pipeline empty, completion
+       sequencer idle), so it adds no stall that the next plan request of any
+       queue would not have. The sweep leaves three idle cycles between
+       visits, so the pipeline drains. Waiting on the drop alone would let the
+       frame's record overwrite the drop's record slot and station before the
+       drop's completion is read, when both map to one slot (a fetch error at
+       SN 0 ahead of a frame at SN 0).
+     - ``tx_agg`` unit test, every ring drop held for 3,000 cycles. The
+       ``clm_tx_ba`` unit test, a drop with completions held. The top-level
+       test ``tx_ring_drop_full``
+   * - RB-2
+     - A protected non-HT ring frame is staged under key generation g and
+       the host rewrites the slot before its turn. A non-HT PPDU has no
+       delimiters to send in its place.
+     - serious
+     - Not part of this change. The framer's generation check must act
+       before TXSTART for a non-HT PPDU. It belongs to the key checks of the
+       builder and framer.
+     - none yet
+   * - RB-3
+     - A group frame is sent as zero-length delimiters (late, failed read or
+       replaced key) and still completes with ``TXS_GROUP_SENT``.
+     - serious
+     - Not part of this change, since it holds for a single group frame
+       today. A group frame that went out empty must be sent again or
+       completed with an error status.
+     - none yet
+   * - RB-4
+     - Frames k+1 to k+3 are read ahead when the ACK of k is lost. The plan
+       did not say how k is read again with the read pointer past it.
+     - serious
+     - A ring retry reads its first descriptor again by the record's
+       descriptor index and takes no new descriptor, so the descriptors
+       carried for later frames keep their order. This is the rule for a
+       single frame today, and the burst keeps it.
+     - ``tx_agg`` unit test, ring retry cases. The burst cases are not
+       written yet
+   * - RB-5
+     - The completion ring halts on a write error while resolved ring frames
+       wait in the window for their completions, and the host restarts it.
+     - serious
+     - The waiting completions stay queued and are written from slot 0 after
+       the restart, in ring order, as the specification gives for every
+       transmit completion. The burst adds no other state that the halt
+       touches.
+     - none yet for a category ring
+   * - RB-6
+     - The host rewrites a category ring's table entry while one of its
+       frames is in flight.
+     - minor
+     - Open. The outcome is to be specified with the burst, together with
+       clearing the ring's scoreboard entries and carried descriptors.
+     - none yet
+   * - RB-7
+     - A unicast QoS frame with the no-ack policy to station 3 counts for no
+       station.
+     - minor
+     - None needed. The register guide counts a frame that solicits no
+       response for no station, since no completion of it reflects delivery.
+     - the top-level test ``cnt_category``
+   * - RB-8
+     - A VHT ring frame whose data ran late goes out as zero-length
+       delimiters. The late report charges a retry, and the ACK timeout
+       charges a second one and doubles CW.
+     - minor
+     - Open. It holds for a single ring frame today. One charge per exchange
+       is to be specified with the burst.
+     - none yet

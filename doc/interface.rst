@@ -531,7 +531,10 @@ earlier slot of that ring are written.
 A category ring has one MPDU in flight at a time. Its next MPDU is planned
 from the consumer index, after the completion of the MPDU before it is
 written, so you can post several frames behind one producer index write and
-they are sent and completed in ring order. A category ring contends for the
+they are sent and completed in ring order. This holds behind a frame that is
+completed without being sent (``TXS_TOO_LONG`` or ``TXS_FETCH_ERROR``) too.
+While the transmit completion ring is full, the next frame of that ring is not
+sent until you consume an entry and the drop's completion is written. A category ring contends for the
 medium while any slot from its consumer index up to its producer index is not
 completed. A session ring contends while it holds descriptors that the block
 has not yet read.

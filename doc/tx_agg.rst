@@ -48,7 +48,10 @@ which follow a failed descriptor). The planner drops a fault when no new MPDU of
 the plan is open, the window has room and no earlier drop waits to be reported.
 It records the fault with the scoreboard like a too-long MSDU and reports it as
 ``TBA_EV_ERROR`` with status ``TXS_FETCH_ERROR``, and planning goes on with the
-rest of the burst. The record of a failed descriptor that continues an MSDU
+rest of the burst. A ring frame planned after a drop of the same plan is
+committed only once the drop's report has been taken and the scoreboard shows
+``tba_agg_event_idle``. Until then the planner waits at the close of the plan,
+for as long as the drop's completion waits for room in the completion ring. The record of a failed descriptor that continues an MSDU
 covers that MSDU from its first descriptor and carries its cookie, and the
 record of a lone failed descriptor or of an orphan MSDU carries cookie 0. A
 session fault takes the next SN, and a ring fault takes SN 0 and spends no
@@ -73,6 +76,11 @@ scoreboard counts a retry and drops it with that status at its limit. The plan
 is not reported empty. Once the report is taken, the planner plans the
 category again with the same request, so the frame is tried again while
 channel access still waits for its plan.
+
+Each ring record carries the station of the frame's first descriptor for the
+station counters. It is marked unknown for a frame that solicits no response
+(``group`` or ``no_ack``) and for a failed descriptor whose MSDU's first
+descriptor was never read.
 
 A category ring frame takes its SN from a counter of its own flow. QoS data
 counts per station and TID, and every other frame (data and management)
@@ -296,6 +304,7 @@ port                             dir    type               meaning
 ``tba_agg_merge``                in     ``queue_t``        the queue of ``tba_agg_merge_valid``
 ``tba_agg_merge_failed``         in     1                  the merge failed or dropped an MPDU
 ``tba_agg_event_ready``          in     1                  room for planner and discard reports
+``tba_agg_event_idle``           in     1                  every report merged and every completion taken
 ``agg_ca_plan_hold``             out    ``AC_NUM``         a plan of the category is on its way
 ``agg_stg_alloc_ac``             out    ``ac_e``           category of the block asked for
 ``agg_stg_wr_addr``              out    ``stg_tx_addr_t``  builder write address
@@ -351,7 +360,11 @@ a full case, two categories planned together, and category ring frames in VHT an
 non-HT. Further ring frames check the SN counters of two stations, two TIDs
 and the shared counter, a ring retry whose descriptor refetch fails, an SN spent by a ring frame dropped as too long (alone, and followed in
 the same plan by a frame of the same flow), and
-a station whose counters restart when its entry turns valid again. Station
+a station whose counters restart when its entry turns valid again. The
+bench holds the scoreboard busy for 3,000 cycles after every ring drop, as a
+full completion ring does, and fails a ring record that arrives in that time.
+The checker compares the station of every ring record with the case's
+descriptors. Station
 reads are compared with a Python model of the table in both builds (a second,
 idle instance is built small): reads back to back, a read meeting a write to
 the same entry, indices outside the build, and reads after the mid-PPDU
