@@ -844,6 +844,10 @@ endtask
 `include "tb_tests_stress.svh"
 `include "tb_tests_counters.svh"
 `include "tb_tests_read_err.svh"
+`include "tb_tests_tx_life.svh"
+`include "tb_tests_tx_silent.svh"
+`include "tb_tests_ring_burst.svh"
+`include "tb_tests_late_start.svh"
 
 task automatic run_test(input string name);
   // Run each test in a process of its own. Verilator then emits each one as a separate
@@ -930,6 +934,15 @@ task automatic run_test(input string name);
     "rx_key_old": fork test_rx_key_old(); join
     "rx_ring_restart": fork test_rx_ring_restart(); join
     "cnt_category": fork test_cnt_category(); join
+    "tx_lifetime_loss": fork test_tx_lifetime_loss(); join
+    "tx_silent_peers": fork test_tx_silent_peers(); join
+    "ring_burst_txop": fork test_ring_burst_txop(); join
+    "ring_burst_lost_ack": fork test_ring_burst_lost_ack(); join
+    "ring_drop_cpl_full": fork test_ring_drop_cpl_full(); join
+    "ring_refetch_err": fork test_ring_refetch_err(); join
+    "rx_late_start": fork test_rx_late_start(); join
+    "tx_retry_bit": fork test_tx_retry_bit(); join
+    "tx_retries_field": fork test_tx_retries_field(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
