@@ -77,6 +77,7 @@ localparam int unsigned DROP_FULL_CPL_EXP = 3;
 localparam int unsigned DROP_FULL_CPL_SLOTS = 1 << DROP_FULL_CPL_EXP;
 localparam int unsigned DROP_FULL_RING_EXP = 4;
 localparam logic [3:0] DROP_FULL_TID = 4'd5;
+localparam int unsigned DROP_FULL_CHAIN = 6;
 
 function automatic logic [AXI_ADDR_W-1:0] drop_full_ring_base(input int unsigned ring);
   return TX_RING_BASE + AXI_ADDR_W'(ring) * 'h1000;
@@ -99,7 +100,7 @@ task automatic test_tx_ring_drop_full();
   watchdog_cycles = 4000000;
   apply_reset($urandom_range(40, 8));
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
-  station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_3895, 1'b0);
+  station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
   for (int r = 0; r < AC_NUM; r++) ring_setup(r, drop_full_ring_base(r), DROP_FULL_RING_EXP);
   ring_setup(4, drop_full_ring_base(4), DROP_FULL_RING_EXP);
   tx_session_setup(0, 1, DROP_FULL_TID, 12'd0);
@@ -117,33 +118,33 @@ task automatic test_tx_ring_drop_full();
   wait_completions(TX_CPL_BASE, DROP_FULL_CPL_SLOTS, 2000000, "completions filling the ring");
 
   // Leave four completions waiting in the block: one frame on each other category and one
-  // session MPDU, so a new report finds no completion room
+  // session MPDU, each sent alone, so a new report finds no completion room
   progress("one frame each on AC_BK, AC_BE, AC_VI and session 0, completions held");
-  sent = u_phy.psdus_sent;
-  for (int r = 0; r < AC_NUM - 1; r++) begin
-    desc = make_desc(1, 4'd0, drop_full_buffer(r, 0), 300 + 20 * r, 32'hD000_0000 + (32'(r) << 16),
-                     1'b0);
-    write_desc(drop_full_ring_base(r), DROP_FULL_RING_EXP, 0, desc);
-    reg_write(ring_host_reg(r), 32'd1);
+  for (int r = 0; r < AC_NUM; r++) begin
+    int unsigned ring;
+    ring = (r < AC_NUM - 1) ? r : 4;
+    desc = make_desc(1, (ring == 4) ? DROP_FULL_TID : 4'd0, drop_full_buffer(ring, 0),
+                     300 + 20 * r, 32'hD000_0000 + (32'(ring) << 16), 1'b0);
+    write_desc(drop_full_ring_base(ring), DROP_FULL_RING_EXP, 0, desc);
+    sent = u_phy.psdus_sent;
+    reg_write(ring_host_reg(ring), 32'd1);
+    wait_psdus(sent + 1, 1000000, $sformatf("frame of ring %0d", ring));
+    repeat (200 * CYC_PER_US) @(posedge clk);
   end
-  desc = make_desc(1, DROP_FULL_TID, drop_full_buffer(4, 0), 500, 32'hD400_0000, 1'b0);
-  write_desc(drop_full_ring_base(4), DROP_FULL_RING_EXP, 0, desc);
-  reg_write(ring_host_reg(4), 32'd1);
-  wait_psdus(sent + AC_NUM, 2000000, "frames whose completions wait");
-  repeat (200 * CYC_PER_US) @(posedge clk);
 
-  // A two-descriptor MSDU past the peer's 3,895-octet limit, then a frame, behind one doorbell
-  progress("AC_VO: a chain too long for the peer, then a frame, one doorbell");
-  desc = make_desc(1, 4'd6, drop_full_buffer(AC_VO, 8), 2000, 32'hD300_0008, 1'b0);
-  desc.last = 1'b0;
-  write_desc(drop_full_ring_base(AC_VO), DROP_FULL_RING_EXP, 8, desc);
-  desc = make_desc(1, 4'd6, drop_full_buffer(AC_VO, 9), 2000, 32'hD300_0008, 1'b0);
-  desc.first = 1'b0;
-  write_desc(drop_full_ring_base(AC_VO), DROP_FULL_RING_EXP, 9, desc);
-  desc = make_desc(1, 4'd6, drop_full_buffer(AC_VO, 10), 300, 32'hD300_000A, 1'b0);
-  write_desc(drop_full_ring_base(AC_VO), DROP_FULL_RING_EXP, 10, desc);
+  // A six-descriptor MSDU past the 11,454-octet ring limit, then a frame, behind one doorbell
+  progress("AC_VO: a chain too long for any MPDU, then a frame, one doorbell");
+  for (int k = 0; k < DROP_FULL_CHAIN; k++) begin
+    desc = make_desc(1, 4'd6, drop_full_buffer(AC_VO, 8 + k), 2000, 32'hD300_0008, 1'b0);
+    desc.first = (k == 0);
+    desc.last = (k == DROP_FULL_CHAIN - 1);
+    write_desc(drop_full_ring_base(AC_VO), DROP_FULL_RING_EXP, 8 + k, desc);
+  end
+  desc = make_desc(1, 4'd6, drop_full_buffer(AC_VO, 8 + DROP_FULL_CHAIN), 300, 32'hD300_000E,
+                   1'b0);
+  write_desc(drop_full_ring_base(AC_VO), DROP_FULL_RING_EXP, 8 + DROP_FULL_CHAIN, desc);
   sent = u_phy.psdus_sent;
-  reg_write(ring_host_reg(AC_VO), 32'd11);
+  reg_write(ring_host_reg(AC_VO), 32'(9 + DROP_FULL_CHAIN));
   repeat (400 * CYC_PER_US) @(posedge clk);
   expect_equal("PSDUs sent while the completion ring is full", u_phy.psdus_sent, sent);
 
@@ -168,9 +169,9 @@ task automatic test_tx_ring_drop_full();
     if (seen == 0) begin
       expect_equal("drop cookie", cpl.cookie, 32'hD300_0008);
       expect_equal("drop status", cpl.status, TXS_TOO_LONG);
-      expect_equal("drop descriptors", cpl.msdus, 16'd2);
+      expect_equal("drop descriptors", cpl.msdus, 16'(DROP_FULL_CHAIN));
     end else begin
-      expect_equal("frame cookie", cpl.cookie, 32'hD300_000A);
+      expect_equal("frame cookie", cpl.cookie, 32'hD300_000E);
       expect_equal("frame status", cpl.status, TXS_OK);
     end
     seen++;
