@@ -876,6 +876,7 @@ task automatic run_test(input string name);
     "tx_slverr": fork test_tx_slverr(); join
     "tx_mgmt": fork test_tx_mgmt(); join
     "tx_ring_burst": fork test_tx_ring_burst(); join
+    "tx_ring_drop_full": fork test_tx_ring_drop_full(); join
     "reset_mid": fork test_reset_mid(); join
     "rready_heavy": fork test_rready_heavy(); join
     "ba_latency": fork test_ba_latency(); join

@@ -26,12 +26,15 @@ module clm_tx_plan_record
     input  logic                      pln_rec_commit_valid,
     input  pln_rec_t                  pln_rec_commit,
     input  logic     [          31:0] pln_rec_commit_cookie,
+    input  logic                      pln_rec_station_known,
+    input  logic     [     STA_W-1:0] pln_rec_station,
     input  logic                      pln_rec_drop_valid,
     input  logic     [          15:0] pln_rec_drop_index,
     input  logic     [          31:0] pln_rec_drop_cookie,
     input  logic     [           3:0] pln_rec_drop_descs,
     input  logic     [MPDU_LEN_W-1:0] pln_rec_drop_len,
     input  logic                      pln_rec_drop_fault,
+    input  logic                      pln_rec_drop_first_seen,
     output logic                      rec_pln_drop_pending,
 
     // Ring retries whose refetch failed
@@ -112,6 +115,8 @@ module clm_tx_plan_record
         new_q.rec.pad <= 2'd0 - pln_rec_drop_len[1:0];
         new_q.rec.expiry_us <= lifetime_us;
         new_q.rec.no_expiry <= !pln_rec_txq.is_session || (lifetime_us == '0);
+        new_q.station_known <= pln_rec_station_known && pln_rec_drop_first_seen;
+        new_q.station <= pln_rec_station;
       end else if (pln_rec_commit_valid && !pln_rec_commit.retry) begin
         new_q.txq <= pln_rec_txq;
         new_q.sn <= pln_rec_commit.sn;
@@ -123,6 +128,8 @@ module clm_tx_plan_record
         new_q.rec.pad <= 2'd0 - pln_rec_commit.mpdu_len[1:0];
         new_q.rec.expiry_us <= lifetime_us;
         new_q.rec.no_expiry <= !pln_rec_txq.is_session || (lifetime_us == '0);
+        new_q.station_known <= pln_rec_station_known;
+        new_q.station <= pln_rec_station;
       end
     end
   end

@@ -56,6 +56,8 @@ module tb_clm_tx_ba;
   logic                            key_valid;
   logic                            key_ready;
   tba_key_t                        key;
+  logic                            new_station_known;
+  logic            [    STA_W-1:0] new_station;
   logic                            plan_valid;
   queue_t                          plan_txq;
   logic                            plan_ready;
@@ -69,6 +71,7 @@ module tb_clm_tx_ba;
   logic                            merge_valid;
   logic                            merge_failed;
   logic                            agg_ready;
+  logic                            agg_idle;
   queue_t                          merge;
   logic                            agg_valid;
   tba_event_t                      agg_event;
@@ -111,6 +114,8 @@ module tb_clm_tx_ba;
       .agg_tba_key_valid     (key_valid),
       .tba_agg_key_ready     (key_ready),
       .agg_tba_key           (key),
+      .agg_tba_new_station_known(new_station_known),
+      .agg_tba_new_station   (new_station),
       .agg_tba_plan_req_valid(plan_valid),
       .agg_tba_plan_req      (plan_txq),
       .tba_agg_plan_req_ready(plan_ready),
@@ -127,6 +132,7 @@ module tb_clm_tx_ba;
       .agg_tba_event_valid   (agg_valid),
       .agg_tba_event         (agg_event),
       .tba_agg_event_ready   (agg_ready),
+      .tba_agg_event_idle    (agg_idle),
       .ca_tba_event_valid    (ca_valid),
       .ca_tba_event          (ca_event),
       .tba_ca_qevent_valid   (qevent_valid),
@@ -151,6 +157,8 @@ module tb_clm_tx_ba;
   bit           m_bar_due          [QUEUES];
   bit           m_bar_stale        [QUEUES];
   bit           m_ring_ecc         [QUEUES];
+  bit           m_ring_known       [QUEUES];
+  int unsigned  m_ring_station     [QUEUES];
   model_state_e m_state            [QUEUES] [SN_MOD];
   int unsigned  m_retries          [QUEUES] [SN_MOD];
   int unsigned  m_sent             [QUEUES] [SN_MOD];
@@ -496,6 +504,12 @@ module tb_clm_tx_ba;
     new_txq = qof(q);
     new_sn = SN_W'(sn);
     new_rec = r;
+    new_station_known = is_ring(q) && (sn % 5 != 0);
+    new_station = STA_W'(q * 11 + sn);
+    if (is_ring(q)) begin
+      m_ring_known[q] = new_station_known;
+      m_ring_station[q] = int'(new_station);
+    end
     model_new(q, sn);
   endtask
 
@@ -616,6 +630,10 @@ module tb_clm_tx_ba;
             e.status,
             e.retries
             ));
+        check(cpl.station_known == (is_ring(q) && m_ring_known[q]) &&
+                (!cpl.station_known || int'(cpl.station) == m_ring_station[q]), $sformatf(
+              "completion q %0d sn %0d: station %0d known %0d", q, cpl.cpl.sn, cpl.station,
+              cpl.station_known));
       end
     end
     cpl_ready <= random_ready ? ($urandom % 10 < 7) : 1'b1;
@@ -810,6 +828,8 @@ module tb_clm_tx_ba;
     new_txq = '0;
     new_sn = '0;
     new_rec = '0;
+    new_station_known = 1'b0;
+    new_station = '0;
     plan_valid = 1'b0;
     plan_txq = '0;
     agg_valid = 1'b0;
@@ -1345,6 +1365,33 @@ module tb_clm_tx_ba;
   endtask
 
   // Stall completions, then report a long run of late MPDUs through the held port
+  // Drop a ring frame while completions wait, then record the frame behind it only once the
+  // scoreboard reports idle, as the planner does
+  task automatic test_ring_drop_held();
+    int unsigned room;
+    int unsigned next_sn;
+    longint unsigned deadline;
+    $display("test ring drop held: the frame behind a drop waits for the drop's completion");
+    plan(0, room, next_sn);
+    check(room == 1, "ring has room for one frame");
+    force cpl_ready = 1'b0;
+    send_new(0, 300, -1);
+    send_agg(0, TBA_EV_ERROR, 300, TXS_TOO_LONG);
+    release_inputs();
+    repeat (200) tick();
+    check(!agg_idle, "scoreboard idle while the drop's completion waits");
+    release cpl_ready;
+    deadline = cycle + 2000;
+    while (!agg_idle && cycle < deadline) tick();
+    check(agg_idle, "scoreboard never idle after the completion ring opened");
+    send_new(0, 301, -1);
+    send_agg(0, TBA_EV_SENT, 301, TXS_OK);
+    send_bitmap(0, 301, 64'h1, TXS_OK);
+    settle();
+    plan(0, room, next_sn);
+    check(room == 1, "ring free after the frame behind the drop");
+  endtask
+
   task automatic test_event_ready();
     int unsigned q;
     int unsigned room;
@@ -1824,6 +1871,7 @@ module tb_clm_tx_ba;
     test_bar_stale();
     test_pn_reuse();
     test_event_ready();
+    test_ring_drop_held();
     test_reset_read();
     test_random(1, 1000, 500);
     test_random(2, 1000, -1);
