@@ -177,8 +177,9 @@ task automatic test_tx_rts_noanswer();
       dropped++;
       expect_equal($sformatf("silent station completion %0d status", i), cpl.status,
                    TXS_RETRY_LIMIT);
+      // Never on air: retries counts transmissions only, so 0
       expect_equal($sformatf("silent station completion %0d retries", i), cpl.retries,
-                   4'(SHORT_LIMIT));
+                   4'd0);
       expect_equal($sformatf("silent station completion %0d ring", i), cpl.ring, 9'd5);
     end else begin
       acked++;
