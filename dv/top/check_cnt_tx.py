@@ -41,6 +41,37 @@ def batches(out_dir, names):
     return out
 
 
+def retry_counts(batches):
+    """Station TX_RETRIES and CNT_RETRY of the batches by the retries rule of
+    doc/interface.rst: retries is transmissions less one, and CNT_RETRY counts
+    the attempts of failed PPDUs and of zero-length delimiters"""
+    retries = 0
+    attempts = 0
+    for batch in batches:
+        for index in range(len(batch["lengths"])):
+            if index == batch.get("fetch_error"):
+                # Every read fails: zero-length delimiters up to the long limit, never on air.
+                # Open point: the specification does not say whether a PPDU of zero-length
+                # delimiters alone, with no response, also charges its MPDU a waiting attempt
+                # that CNT_RETRY leaves out; this counts one attempt per zero-length send.
+                attempts += cm.LONG_RETRY_LIMIT
+                continue
+            # A lost response is recovered by the BlockAckReq, so no second transmission
+            attempts += batch.get("lost", 0)
+            if index in batch.get("bad", ()):
+                # A bad FCS fails the MPDU once, and it is sent again
+                attempts += 1
+                retries += 1
+    return retries, attempts
+
+
+def with_retry_rule(model, batches):
+    retries, attempts = retry_counts(batches)
+    model.values[cm.station_key(1, "TX_RETRIES")] = retries
+    model.values["CNT_RETRY"] = attempts
+    return model
+
+
 def main(out_dir):
     errors = []
 
@@ -50,8 +81,8 @@ def main(out_dir):
     errors += [f"after batch a: {e}" for e in cm.compare(got, want, set(got) - NOT_DRIVEN)]
 
     # After the lost block ack and the fetch error
-    model = cm.predict_tx(cm.Counters(), 1, batches(out_dir, "abc"))
-    model.add("CNT_RETRY", model.values.get(cm.station_key(1, "TX_RETRIES"), 0))
+    run = batches(out_dir, "abc")
+    model = with_retry_rule(cm.predict_tx(cm.Counters(), 1, run), run)
     want = model.values
     got = cm.read_dump(os.path.join(out_dir, "counters.txt"))
     names = set(got) - UNCHECKED_B
