@@ -7,6 +7,7 @@ from collections import defaultdict
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 
+from dv.model import crypto  # noqa: E402
 from dv.model import frames as fr  # noqa: E402
 
 HOSTS = {"ap": 0, "client": 1}
@@ -20,6 +21,8 @@ TXS = {0: "ok", 1: "retry limit", 2: "lifetime", 3: "fetch error", 4: "key repla
        5: "ecc", 6: "too long", 7: "group sent"}
 RXS_OK = 0
 RXS_FLUSHED = 5
+CIPHERS = {0: crypto.CCMP_128, 1: crypto.GCMP_256}
+CIPHER_NAMES = {crypto.CCMP_128: "CCMP-128", crypto.GCMP_256: "GCMP-256"}
 
 
 def body_octet(host, session, index, k):
@@ -50,6 +53,7 @@ class Run:
         self.rx_cpls = {h: [] for h in HOSTS}
         self.slverr = {h: [] for h in HOSTS}
         self.counters = {}
+        self.keys = {h: {} for h in HOSTS}
         self.tb_errors = []
         self.end = None
         with open(path) as f:
@@ -87,6 +91,10 @@ class Run:
         elif kind == "SLVERR":
             host = p[1].replace("_mem", "")
             self.slverr[host].append((int(p[2]), int(p[3], 16)))
+        elif kind == "KEY":
+            cipher = CIPHERS[int(p[4])]
+            key = int(p[5], 16).to_bytes(32, "little")[:crypto.KEY_LEN[cipher]]
+            self.keys[p[1]][int(p[3])] = (cipher, key)
         elif kind == "COUNTERS":
             self.counters[p[1]] = [int(v) for v in p[2:]]
         elif kind == "ERROR":
@@ -121,9 +129,38 @@ def find_response(run, link, ppdu):
     return None
 
 
+def check_protected(run, link, ppdu, mpdu, air):
+    """Decrypt one protected MPDU as sent with the sender's key of its key ID, and
+    compare the plaintext with the MSDU queued. Returns an error text or None."""
+    sender = LINK_SENDER[link]
+    where = f"{link} PPDU {ppdu['id']}: MPDU at {mpdu.offset}"
+    frame = mpdu.data[:-4]
+    hdr = fr.parse_header(frame)
+    pn, key_id = crypto.parse_security_header(frame[hdr.header_len:hdr.header_len + 8])
+    if key_id not in run.keys[sender]:
+        return f"{where}: key ID {key_id} has no key at {sender}"
+    cipher, key = run.keys[sender][key_id]
+    try:
+        _, _, body = crypto.unprotect(cipher, key, frame, hdr.header_len)
+    except crypto.InvalidTag:
+        return f"{where}: {CIPHER_NAMES[cipher]} MIC does not match"
+    key_msdu = (body[1], body[2] << 8 | body[3]) if len(body) >= 4 else None
+    queued = run.msdus[sender]
+    if key_msdu not in queued or body != expected_body(HOSTS[sender], key_msdu[0], key_msdu[1],
+                                                       queued[key_msdu]):
+        return f"{where}: plaintext does not match a queued MSDU"
+    first = air.setdefault((link, hdr.tid, hdr.sn), (pn, key_id))
+    if first != (pn, key_id):
+        return f"{where}: TID {hdr.tid} SN {hdr.sn} sent again with PN {pn}, first PN {first[0]}"
+    air["count", CIPHER_NAMES[cipher]] = air.get(("count", CIPHER_NAMES[cipher]), 0) + 1
+    return None
+
+
 def check_psdus(run, errors):
-    """Sent PSDUs are well formed; resync after each corrupted delimiter."""
+    """Sent PSDUs are well formed, protected payloads decrypt to their MSDUs,
+    and resync is judged after each corrupted delimiter."""
     cases = []
+    air = {}
     for link, ppdus in run.ppdus.items():
         for ppdu in ppdus:
             if not is_vht(ppdu["rate"]):
@@ -134,6 +171,10 @@ def check_psdus(run, errors):
             for m in parsed.mpdus:
                 if not m.fcs_ok:
                     errors.append(f"{link} PPDU {ppdu['id']}: MPDU at {m.offset} sent with a bad FCS")
+                elif m.data[0] == fr.FC_QOS_DATA and m.data[1] & fr.FLAG_PROTECTED:
+                    problem = check_protected(run, link, ppdu, m, air)
+                    if problem:
+                        errors.append(problem)
             for kind, offset, _ in run.corrupt.get((link, ppdu["id"]), []):
                 if kind != "DELIM":
                     continue
@@ -177,6 +218,8 @@ def check_psdus(run, errors):
                         case["result"] = "miss"
                         case["cause"] = f"bit {offset_sn} clear in the block ack at SSN {ssn}"
                 cases.append(case)
+    for (tag, name), count in sorted((k, v) for k, v in air.items() if k[0] == "count"):
+        print(f"check: {count} {name} MPDUs on air decrypted by the reference and matched")
     return cases
 
 
@@ -204,6 +247,7 @@ def check_delivery(run, errors, notes):
 
         delivered = {}
         last_index = {}
+        tally = defaultdict(int)
         for cpl in run.rx_cpls[receiver]:
             if cpl["status"] == RXS_FLUSHED:
                 continue
@@ -214,32 +258,47 @@ def check_delivery(run, errors, notes):
             where = f"{receiver}: delivery of TID {cpl['tid']} SN {cpl['sn']} at cycle {cpl['cycle']}"
             if frame is None or len(frame) != cpl["length"] + 4:
                 errors.append(f"{where}: buffer length does not match the completion")
+                tally["corrupted"] += 1
                 continue
-            if not fr.fcs_ok(frame):
+            # A decrypted MPDU is written as its header and plaintext, without the FCS
+            protected = bool(frame[1] & fr.FLAG_PROTECTED)
+            if protected:
+                frame = frame[:cpl["length"]]
+            elif not fr.fcs_ok(frame):
                 errors.append(f"{where}: FCS of the delivered MPDU is bad")
+                tally["corrupted"] += 1
                 continue
             hdr = fr.parse_header(frame)
             if frame[0] != fr.FC_QOS_DATA or hdr.tid != cpl["tid"] or hdr.sn != cpl["sn"]:
                 errors.append(f"{where}: header does not match the completion")
+                tally["corrupted"] += 1
                 continue
-            body = frame[hdr.header_len:-4]
+            body = frame[hdr.header_len:] if protected else frame[hdr.header_len:-4]
+            tally["protected" if protected else "plain"] += 1
             if len(body) < 4 or body[0] != host_id:
                 errors.append(f"{where}: body does not come from {sender}")
                 continue
             key = (body[1], body[2] << 8 | body[3])
             if key not in queued:
                 errors.append(f"{where}: MSDU {key} was never queued")
+                tally["corrupted"] += 1
                 continue
-            if body != expected_body(host_id, key[0], key[1], queued[key]):
+            want = expected_body(host_id, key[0], key[1], queued[key])
+            if body != want:
                 errors.append(f"{where}: MSDU {key} corrupted")
+                tally["corrupted"] += 1
+                tally["corrupted octets"] += abs(len(body) - len(want)) + sum(
+                    1 for a, b in zip(body, want) if a != b)
                 continue
             if key[0] != hdr.tid:
                 errors.append(f"{where}: MSDU {key} delivered on TID {hdr.tid}")
             if key in delivered:
                 errors.append(f"{where}: MSDU {key} delivered twice")
+                tally["duplicates"] += 1
                 continue
             if key[0] in last_index and key[1] <= last_index[key[0]]:
                 errors.append(f"{where}: MSDU {key} out of order after index {last_index[key[0]]}")
+                tally["out of order"] += 1
             last_index[key[0]] = key[1]
             delivered[key] = cpl["cycle"]
             if key in cpl_sn and cpl_sn[key] != hdr.sn:
@@ -249,10 +308,12 @@ def check_delivery(run, errors, notes):
         for key in queued:
             if key not in status:
                 errors.append(f"{sender}: MSDU {key} never completed")
+                tally["unaccounted"] += 1
                 continue
             counts[TXS.get(status[key], str(status[key]))] += 1
             if status[key] == 0 and key not in delivered:
                 errors.append(f"{sender}: MSDU {key} acknowledged (SN {cpl_sn[key]}) but never delivered")
+                tally["unaccounted"] += 1
             elif status[key] != 0 and key in delivered:
                 text = (f"{sender}: MSDU {key} (SN {cpl_sn[key]}) reported {TXS.get(status[key])} "
                         f"at cycle {cpl_cycle[key]} and delivered at cycle {delivered[key]}")
@@ -270,6 +331,13 @@ def check_delivery(run, errors, notes):
             key = (slot // 512, slot % 512)
             if key in status and status[key] != 3:
                 notes.append(f"{sender}: buffer read of MSDU {key} answered SLVERR, completed {TXS.get(status[key])}")
+        dropped = {name: n for name, n in counts.items() if name != "ok"}
+        in_order = len(delivered) - tally["out of order"]
+        print(f"check: {sender} to {receiver}: {len(queued)} MSDUs queued, {in_order} delivered once "
+              f"and in order ({tally['protected']} decrypted, {tally['plain']} plaintext), "
+              f"{sum(dropped.values())} reported dropped {dropped}, {tally['unaccounted']} unaccounted, "
+              f"{tally['duplicates']} duplicates, {tally['out of order']} out of order, "
+              f"{tally['corrupted']} corrupted ({tally['corrupted octets']} octets)")
         summary[sender] = (len(queued), len(delivered), dict(counts))
     return summary
 

@@ -70,6 +70,7 @@ module tb_loop_host
   localparam logic [15:0] REG_TBL_STATUS = 16'h030C;
   localparam logic [15:0] REG_TBL_DATA0 = 16'h0310;
   localparam logic [15:0] REG_CNT_BASE = 16'h0500;
+  localparam int unsigned KEY_HALF = 512;
 
   // Identity and traffic, set by the testbench before start
   string name = "host";
@@ -85,6 +86,12 @@ module tb_loop_host
   int unsigned len_max = 400;
   logic [15:0] hole_timeout_us = 16'd3000;
   int log_fd = 0;
+
+  // Pairwise keys of the peer station, by key ID, and the key ID this host sends with
+  bit keys_on = 1'b0;
+  logic tx_key_id = 1'b0;
+  logic key_cipher[2];
+  logic [255:0] key_value[2];
 
   // Host record
   int unsigned errors = 0;
@@ -221,6 +228,20 @@ module tb_loop_host
       fail($sformatf("table %0d entry %0d write ended with status %h", table_id, index, status));
   endtask
 
+  // Write the pairwise slot of one key ID whole: two key halves, then the control word
+  task automatic key_install(input int unsigned key_id);
+    int unsigned slot;
+    slot = 2 * peer_station + key_id;
+    table_write(TBL_KEY, slot, key_value[key_id][127:0]);
+    table_write(TBL_KEY, KEY_HALF + slot, key_value[key_id][255:128]);
+    table_write(TBL_KEY_CTRL, slot, 128'({1'b1, 1'b0, key_cipher[key_id], 48'd1}));
+    if (log_fd != 0)
+      $fwrite(log_fd, "KEY %s %0d %0d %0d %h\n", name, slot, key_id, key_cipher[key_id],
+              key_value[key_id]);
+    $display("[%0d] %s: key ID %0d in slot %0d, %s%s", cycle, name, key_id, slot,
+             key_cipher[key_id] ? "GCMP-256" : "CCMP-128", key_id == tx_key_id ? ", sent with" : "");
+  endtask
+
   task automatic ring_setup(input int unsigned ring, input logic [AXI_ADDR_W-1:0] base,
                             input int unsigned size_exp);
     ring_entry_t entry;
@@ -242,7 +263,9 @@ module tb_loop_host
     station.amsdu_ok = 1'b0;
     station.rate = peer_rate;
     station.qos = 1'b1;
+    station.tx_key_id = tx_key_id;
     table_write(TBL_STATION, peer_station, 128'(station));
+    if (keys_on) for (int id = 0; id < 2; id++) key_install(id);
     for (int s = 0; s < SESSIONS; s++) begin
       tx_sess_entry_t tx_entry;
       rx_sess_entry_t rx_entry;

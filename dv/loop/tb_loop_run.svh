@@ -69,6 +69,24 @@ function automatic void set_error_mix();
   g_block[CLIENT].u_host.u_mem.error_reads_max = 1500;
 endfunction
 
+// Pairwise keys on both blocks: the downlink sends CCMP-128 with key ID 0 and the uplink
+// GCMP-256 with key ID 1. Keys belong to a station, and a station with a key refuses
+// plaintext data, so one peer pair carries at most these two ciphers at once.
+function automatic void set_keys();
+  logic [255:0] ccmp_key;
+  logic [255:0] gcmp_key;
+  ccmp_key = {128'd0, $urandom, $urandom, $urandom, $urandom};
+  gcmp_key = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+  g_block[AP].u_host.keys_on = 1'b1;
+  g_block[AP].u_host.key_cipher = '{1'b0, 1'b1};
+  g_block[AP].u_host.key_value = '{ccmp_key, gcmp_key};
+  g_block[CLIENT].u_host.keys_on = 1'b1;
+  g_block[CLIENT].u_host.key_cipher = '{1'b0, 1'b1};
+  g_block[CLIENT].u_host.key_value = '{ccmp_key, gcmp_key};
+  g_block[AP].u_host.tx_key_id = 1'b0;
+  g_block[CLIENT].u_host.tx_key_id = 1'b1;
+endfunction
+
 // Every MSDU completed at the sender, and every acknowledged one delivered
 function automatic bit all_done();
   return g_block[AP].u_host.tx_cpls == g_block[AP].u_host.queued_total &&
@@ -167,7 +185,10 @@ initial begin
   $fwrite(log_fd, "INFO mode %s msdus %0d sessions %0d traffic %s\n", mode, msdus_each_way,
           SESSIONS, traffic);
   configure();
-  if (mode != "smoke") set_error_mix();
+  if (mode != "smoke") begin
+    set_error_mix();
+    set_keys();
+  end
   $display("[0] loop_%s: %0d MSDUs each way on %0d sessions, traffic %s", mode, msdus_each_way,
            SESSIONS, traffic);
 
