@@ -5,16 +5,22 @@ build=$1
 jobs=${2:-2}
 mkdir -p "$build"
 
-# Proofs: name, sby file, task
+# Limits of one proof. The CPU limit applies to each solver process, so a proof
+# fails on its own work and not on the load of the machine. The wall-clock limit
+# only catches a process that hangs without using CPU.
+cpu_limit=${FORMAL_CPU_LIMIT:-1800}
+wall_limit=${FORMAL_WALL_LIMIT:-3600}
+
+# Proofs, longest first: name, sby file, task
 proofs="
+reorder_step rx_reorder_step step
+reorder_release rx_reorder release
+response_bound resp bound
+reorder_store rx_reorder store
+medium_chan_access chan_access medium
 deagg_delimiter rx_deagg delimiter
 deagg_units rx_deagg units
-medium_chan_access chan_access medium
 medium_cts resp cts
-response_bound resp bound
-reorder_step rx_reorder_step step
-reorder_store rx_reorder store
-reorder_release rx_reorder release
 "
 
 # Check the tools first
@@ -36,7 +42,7 @@ run_proof() {
     echo "formal: $name - - MISSING $cfg"
     return
   fi
-  timeout 540 sby -f -d "$dir" "$cfg" "$task" >"$dir.log" 2>&1
+  (ulimit -t "$cpu_limit" && timeout "$wall_limit" sby -f -d "$dir" "$cfg" "$task") >"$dir.log" 2>&1
   engine=$(awk -v t="$task" '
     /^\[/ { section = $0; next }
     section == "[engines]" && NF { sub("^" t ": *", ""); if ($0 !~ /^[a-z]+:/) { print; exit } }
@@ -56,7 +62,7 @@ run_proof() {
 }
 
 export -f run_proof
-export build
+export build cpu_limit wall_limit
 
 results=$build/results.txt
 echo "$proofs" | grep -v '^$' | xargs -P "$jobs" -L 1 bash -c 'run_proof "$0" "$1" "$2"' |
