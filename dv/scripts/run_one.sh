@@ -18,11 +18,19 @@ build_jobs=${BUILD_JOBS:-2}
 vflags=(--binary --timing --assert -j "$build_jobs" --output-groups 0 -Wno-fatal
   --x-initial unique --x-assign unique)
 
+# Compile unit benches at -O0. A unit bench runs for seconds, so gcc time
+# outweighs simulation speed, and the mutant builds hit the same cache entries.
+unit_opt=${UNIT_OPT:--O0}
+unit_make="OPT_FAST=$unit_opt OPT_SLOW=-O0 OPT_GLOBAL=$unit_opt"
+
 # Share compiled objects between builds when ccache is installed. The Verilator
 # runtime is the same in every build, and a mutant changes one unit's files only.
 if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$(realpath "$build")/ccache}
+  # Hash paths relative to the tree, so a copy of it hits the same entries
+  export CCACHE_BASEDIR=$PWD
+  export CCACHE_NOHASHDIR=1
 fi
 
 # Instrument for line, branch and cover-point data when COVERAGE=1
@@ -111,7 +119,7 @@ if [ -f "$dir/gen.py" ] && ! python3 "$dir/gen.py" "$out" >"$out/gen.log" 2>&1; 
   exit
 fi
 if ! verilator "${vflags[@]}" "${coverage[@]}" \
-    -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$out/obj" -o sim >"$out/build.log" 2>&1; then
+    -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$out/obj" -o sim -MAKEFLAGS "$unit_make" >"$out/build.log" 2>&1; then
   finish FAIL "build, see $out/build.log"
   exit
 fi
