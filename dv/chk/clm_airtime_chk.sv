@@ -66,14 +66,23 @@ module clm_airtime_chk
       rst_n
   ) |-> !at_rsp_req_ready && !at_ca_req_ready && !at_agg_req_ready);
 
-  // Track each client's requests in order, with their age
-  logic        [AT_TAG_W-1:0] shadow_tag_q  [AT_CLIENTS] [DEPTH];
-  int unsigned                shadow_age_q  [AT_CLIENTS] [DEPTH];
-  int unsigned                shadow_count_q[AT_CLIENTS];
-  int unsigned                oldest_age    [AT_CLIENTS];
+  // Track each client's requests in order, with the cycle each was taken
+  // Keep the cycle of each request rather than an age counter per entry, so that
+  // no entry is written on cycles without a request or an answer.
+  logic        [AT_TAG_W-1:0] shadow_tag_q   [AT_CLIENTS] [DEPTH];
+  longint unsigned            shadow_stamp_q [AT_CLIENTS] [DEPTH];
+  int unsigned                shadow_count_q [AT_CLIENTS];
+  int unsigned                oldest_age     [AT_CLIENTS];
+  longint unsigned            shadow_cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) shadow_cycle_q <= 0;
+    else shadow_cycle_q <= shadow_cycle_q + 1;
+  end
 
   for (genvar c = 0; c < AT_CLIENTS; c++) begin : g_client
-    assign oldest_age[c] = (shadow_count_q[c] != 0) ? shadow_age_q[c][0] : 0;
+    assign oldest_age[c] = (shadow_count_q[c] != 0) ?
+        int'(shadow_cycle_q - shadow_stamp_q[c][0]) : 0;
 
     // Answer within the bound
     a_latency :
@@ -93,19 +102,16 @@ module clm_airtime_chk
         shadow_count_q[c] <= 0;
       end else begin
         automatic int unsigned count = shadow_count_q[c];
-        for (int i = 0; i < DEPTH; i++) begin
-          shadow_age_q[c][i] <= shadow_age_q[c][i] + 1;
-        end
         if (answer[c] && count != 0) begin
           for (int i = 0; i < DEPTH - 1; i++) begin
             shadow_tag_q[c][i] <= shadow_tag_q[c][i+1];
-            shadow_age_q[c][i] <= shadow_age_q[c][i+1] + 1;
+            shadow_stamp_q[c][i] <= shadow_stamp_q[c][i+1];
           end
           count--;
         end
         if (take[c] && count < DEPTH) begin
           shadow_tag_q[c][count] <= take_tag[c];
-          shadow_age_q[c][count] <= 1;
+          shadow_stamp_q[c][count] <= shadow_cycle_q;
           count++;
         end
         shadow_count_q[c] <= count;
