@@ -256,9 +256,10 @@ time, and the rows below that need it say so.
        SN 0 ahead of a frame at SN 0).
      - ``tx_agg`` unit test, every ring drop held for 3,000 cycles. The
        ``clm_tx_ba`` unit test, a drop with completions held. The top-level
-       tests ``tx_ring_drop_full`` and ``ring_drop_cpl_full`` fail today,
-       because the builder's descriptor read of the held frame can come
-       before the drop's completion write moves the consumer index
+       tests ``tx_ring_drop_full`` and ``ring_drop_cpl_full``, which pass in
+       the small build since the builder's read of a planned frame is no
+       longer held before the drop's completion write moves the consumer
+       index
    * - RB-2
      - A protected non-HT ring frame is staged under key generation g and
        the host rewrites the slot before its turn. A non-HT PPDU has no

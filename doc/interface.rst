@@ -607,7 +607,11 @@ written, so you can post several frames behind one producer index write and
 they are sent and completed in ring order. This holds behind a frame that is
 completed without being sent (``TXS_TOO_LONG`` or ``TXS_FETCH_ERROR``) too.
 While the transmit completion ring is full, the next frame of that ring is not
-sent until you consume an entry and the drop's completion is written. A category ring contends for the
+sent until you consume an entry and the drop's completion is written. Only the
+read that plans a ring's next MPDU waits for the consumer index. The block
+reads the descriptors of an MPDU it has already planned again, to build or
+retry it, at any time until that MPDU's completion is written, even while the
+write of the completion before it is still awaiting its response. A category ring contends for the
 medium while any slot from its consumer index up to its producer index is not
 completed. A session ring contends while it holds descriptors that the block
 has not yet read.

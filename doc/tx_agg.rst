@@ -77,6 +77,12 @@ is not reported empty. Once the report is taken, the planner plans the
 category again with the same request, so the frame is tried again while
 channel access still waits for its plan.
 
+This read and the builder's read of a planned MPDU's descriptors are marked
+``planned``. The DMA answers them at any index of a category ring, while it
+answers carried and new descriptors of a category ring only from the ring's
+consumer index. So a frame planned behind a drop is built even when the drop's
+completion write has not yet moved the consumer index.
+
 Each ring record carries the station of the frame's first descriptor for the
 station counters. It is marked unknown for a frame that solicits no response
 (``group`` or ``no_ack``) and for a failed descriptor whose MSDU's first

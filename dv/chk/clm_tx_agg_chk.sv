@@ -84,6 +84,11 @@ module clm_tx_agg_chk
   ))
   else $error("descriptor request changed while held");
 
+  // A re-read of a planned MPDU names its slots
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   agg_dma_desc_req_valid && agg_dma_desc_req.planned |-> agg_dma_desc_req.refetch)
+  else $error("planned descriptor read without its index");
+
   assert property (@(posedge clk) disable iff (!rst_n)
                    agg_dma_data_req_valid && !dma_agg_data_req_ready |=>
                    agg_dma_data_req_valid && $stable(

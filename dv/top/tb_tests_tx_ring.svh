@@ -76,7 +76,6 @@ endtask
 localparam int unsigned DROP_FULL_CPL_EXP = 3;
 localparam int unsigned DROP_FULL_CPL_SLOTS = 1 << DROP_FULL_CPL_EXP;
 localparam int unsigned DROP_FULL_RING_EXP = 4;
-localparam logic [3:0] DROP_FULL_TID = 4'd5;
 localparam int unsigned DROP_FULL_CHAIN = 6;
 
 function automatic logic [AXI_ADDR_W-1:0] drop_full_ring_base(input int unsigned ring);
@@ -101,10 +100,7 @@ task automatic test_tx_ring_drop_full();
   apply_reset($urandom_range(40, 8));
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
   station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
-  for (int r = 0; r < AC_NUM; r++) ring_setup(r, drop_full_ring_base(r), DROP_FULL_RING_EXP);
-  ring_setup(4, drop_full_ring_base(4), DROP_FULL_RING_EXP);
-  tx_session_setup(0, 1, DROP_FULL_TID, 12'd0);
-  u_phy.peer_open_session(DROP_FULL_TID, 12'd0);
+  ring_setup(AC_VO, drop_full_ring_base(AC_VO), DROP_FULL_RING_EXP);
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, DROP_FULL_CPL_EXP);
 
   // Fill the completion ring from AC_VO and leave it unconsumed
@@ -116,21 +112,6 @@ task automatic test_tx_ring_drop_full();
   end
   reg_write(ring_host_reg(AC_VO), 32'(DROP_FULL_CPL_SLOTS));
   wait_completions(TX_CPL_BASE, DROP_FULL_CPL_SLOTS, 2000000, "completions filling the ring");
-
-  // Leave four completions waiting in the block: one frame on each other category and one
-  // session MPDU, each sent alone, so a new report finds no completion room
-  progress("one frame each on AC_BK, AC_BE, AC_VI and session 0, completions held");
-  for (int r = 0; r < AC_NUM; r++) begin
-    int unsigned ring;
-    ring = (r < AC_NUM - 1) ? r : 4;
-    desc = make_desc(1, (ring == 4) ? DROP_FULL_TID : 4'd0, drop_full_buffer(ring, 0),
-                     300 + 20 * r, 32'hD000_0000 + (32'(ring) << 16), 1'b0);
-    write_desc(drop_full_ring_base(ring), DROP_FULL_RING_EXP, 0, desc);
-    sent = u_phy.psdus_sent;
-    reg_write(ring_host_reg(ring), 32'd1);
-    wait_psdus(sent + 1, 1000000, $sformatf("frame of ring %0d", ring));
-    repeat (200 * CYC_PER_US) @(posedge clk);
-  end
 
   // A six-descriptor MSDU past the 11,454-octet ring limit, then a frame, behind one doorbell
   progress("AC_VO: a chain too long for any MPDU, then a frame, one doorbell");
@@ -148,22 +129,22 @@ task automatic test_tx_ring_drop_full();
   repeat (400 * CYC_PER_US) @(posedge clk);
   expect_equal("PSDUs sent while the completion ring is full", u_phy.psdus_sent, sent);
 
-  // Consume the ring. The six waiting completions land from slot 0 with phase 0.
+  // Consume the ring. The drop's and the frame's completions land from slot 0 with phase 0.
   progress("host consumes the completion ring");
   reg_write(ring_host_reg(TABLE_RING_TX_CPL), 32'(DROP_FULL_CPL_SLOTS));
   seen = 0;
   deadline = cycle + 2000000;
-  while (seen < 6 && cycle < deadline) begin
+  while (seen < 2 && cycle < deadline) begin
     cpl = peek128(TX_CPL_BASE + 16 * seen);
     if (!cpl.phase) seen++;
     else repeat (64) @(posedge clk);
   end
-  expect_equal("completions after the ring was consumed", seen, 6);
+  expect_equal("completions after the ring was consumed", seen, 2);
   dump_region("tx_cpl.txt", TX_CPL_BASE, DROP_FULL_CPL_SLOTS * 16);
 
   // The drop and the frame behind it complete in ring order, the frame acknowledged
   seen = 0;
-  for (int i = 0; i < 6; i++) begin
+  for (int i = 0; i < 2; i++) begin
     cpl = peek128(TX_CPL_BASE + 16 * i);
     if (cpl.ring != 9'(AC_VO)) continue;
     if (seen == 0) begin

@@ -270,9 +270,12 @@ module clm_dma_ring
 
   // Hold a category ring fetch that does not start at the consumer index. The transmit
   // scoreboard keeps one MPDU of a category ring at a time, so its next MPDU is planned only
-  // once the completion of the one before has been written.
+  // once the completion of the one before has been written. A re-read of a planned MPDU is
+  // never held: it may come after the completion before it is taken and before that write's
+  // response moves the consumer index, and nothing would ask for it again.
   assign fetch_start_s1 = fetch_s1.refetch ? fetch_s1.index : word_s1.fetch;
-  assign fetch_held_s1 = !session_ring_s1 && (fetch_start_s1 != word_s1.consumer);
+  assign fetch_held_s1 = !session_ring_s1 && !fetch_s1.planned &&
+                         (fetch_start_s1 != word_s1.consumer);
 
   // Clip a new fetch to the descriptors the host has posted
   always_comb begin

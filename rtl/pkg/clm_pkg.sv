@@ -670,6 +670,7 @@ package clm_pkg;
     logic [15:0] index;    // ring index of the first descriptor
     logic [3:0]  count;    // 1 to 8
     logic        refetch;  // index given, else next new descriptors
+    logic        planned;  // slots of an MPDU already planned, with refetch
   } desc_req_t;
 
   typedef struct packed {

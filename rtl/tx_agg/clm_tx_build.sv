@@ -282,6 +282,7 @@ module clm_tx_build
     bld_dma_desc_req.index = rec_q.desc_index;
     bld_dma_desc_req.count = rec_q.descs;
     bld_dma_desc_req.refetch = 1'b1;
+    bld_dma_desc_req.planned = 1'b1;
   end
 
   // Ask for each buffer as soon as its descriptor is in

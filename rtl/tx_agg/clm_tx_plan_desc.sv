@@ -89,6 +89,7 @@ module clm_tx_plan_desc
     pln_dma_desc_req.txq = pln_desc_txq;
     if (pln_desc_ring_retry) begin
       pln_dma_desc_req.refetch = 1'b1;
+      pln_dma_desc_req.planned = 1'b1;
       pln_dma_desc_req.index   = pln_desc_ring_index;
       pln_dma_desc_req.count   = 4'd1;
     end else if (carry_pending_q) begin

@@ -566,7 +566,8 @@ module tb_clm_dma
   endtask
 
   task automatic desc_request(input int unsigned ring, input int unsigned index,
-                              input int unsigned count, input bit refetch);
+                              input int unsigned count, input bit refetch,
+                              input bit planned = 1'b0);
     @(negedge clk);
     agg_dma_desc_req_valid = 1'b1;
     agg_dma_desc_req.txq.is_session = (ring >= AC_NUM);
@@ -574,6 +575,7 @@ module tb_clm_dma
     agg_dma_desc_req.index = 16'(index);
     agg_dma_desc_req.count = 4'(count);
     agg_dma_desc_req.refetch = refetch;
+    agg_dma_desc_req.planned = planned;
     do @(posedge clk); while (!dma_agg_desc_req_ready);
     agg_dma_desc_req_valid <= 1'b0;
   endtask
@@ -901,6 +903,8 @@ module tb_clm_dma
     expect_empty("ring 1 new fetch before a completion");
     desc_request(1, 3, 5, 1'b1);
     expect_empty("ring 1 refetch before a completion");
+    desc_request(1, 3, 5, 1'b1, 1'b1);
+    expect_descs(1, RING_BE_BASE, 6, 3, 5, "ring 1 re-read of a planned MPDU before a completion");
     desc_request(1, 0, 8, 1'b1);
     expect_descs(1, RING_BE_BASE, 6, 0, 8, "ring 1 refetch at the consumer index");
 
