@@ -11,12 +11,18 @@ small=0
 echo "synth: $build build into $out"
 export TMPDIR=/tmp
 make -C "$FLOW_HOME" DESIGN_CONFIG="$repo/syn/config.mk" REPO="$repo" SMALL=$small BUILD="$build" \
-  WORK_HOME="$out" synth 2>&1 | tee "$out/synth.log" | grep -E "^(Error|ERROR)|Chip area|Number of cells" || true
+  WORK_HOME="$out" NUM_CORES="${NUM_CORES:-$(nproc)}" synth 2>&1 | tee "$out/synth.log" | grep -E "^(Error|ERROR)|Chip area|Number of cells" || true
 
 odb=$(ls "$out"/results/asap7/clm_lmac_$build/base/1_synth.odb 2>/dev/null || true)
 if [ -z "$odb" ]; then
   echo "synth: FAIL, no netlist, see $out/synth.log"
   exit 1
+fi
+
+# Skip timing where only the netlist is wanted
+if [ "${SYNTH_TIMING:-1}" = 0 ]; then
+  echo "synth: netlist in $(dirname "$odb")/1_2_yosys.v, timing skipped"
+  exit 0
 fi
 
 echo "synth: buffering and timing at the slow corner"
