@@ -11,7 +11,7 @@ export TMPDIR ?= /tmp
 # One compiler cache for every build of the tree, mutant copies included
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: all lint test elab model synth pnr soak unit top pytest mutants clean
+.PHONY: all lint test elab model synth pnr gates soak unit top pytest mutants clean
 
 all: lint test elab
 
@@ -76,6 +76,10 @@ synth:
 PNR_UNITS ?= clm_resp clm_airtime clm_regs clm_chan_access
 pnr:
 	@for u in $(PNR_UNITS); do syn/pnr.sh $(BUILD_DIR)/pnr/$$u $$u small || exit 1; done
+
+# Small build's netlist from unknown state in Icarus, outside CI
+gates:
+	@dv/gates/run.sh $(BUILD_DIR)/gates
 
 # Planted one-line faults of the units whose own tests pass
 MUTANT_UNITS := lib airtime chan_access tx_ba rx_reorder dma tx_agg resp rx_deagg regs stage crypto
