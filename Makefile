@@ -76,6 +76,7 @@ synth:
 PNR_UNITS ?= clm_resp clm_airtime clm_regs clm_chan_access
 pnr:
 	@for u in $(PNR_UNITS); do syn/pnr.sh $(BUILD_DIR)/pnr/$$u $$u small || exit 1; done
+	@$(PYTHON) syn/pnr_report.py $(addprefix $(BUILD_DIR)/pnr/,$(PNR_UNITS))
 
 # Small build's netlist from unknown state in Icarus, outside CI
 gates:

@@ -36,3 +36,6 @@ export CORE_UTILIZATION  = 30
 export PLACE_DENSITY     = 0.60
 export MIN_ROUTING_LAYER = M2
 export MAX_ROUTING_LAYER = M7
+
+# Setup and hold slack per corner, read by pnr_report.py
+export POST_FINAL_REPORT_TCL = $(REPO)/syn/corners.tcl
