@@ -26,21 +26,21 @@ lint:
 	done
 	@echo "lint: clean"
 
-# Unit, model and top-level tests
+# Unit, model and top-level tests; COVERAGE=1 instruments the unit benches
+# and the small top build
+COVERAGE ?= 0
 test:
 	@mkdir -p $(BUILD_DIR)
-	@dv/scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
+	@COVERAGE=$(COVERAGE) dv/scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
 
 # One test by name, for example make test-one T=clm_fifo
 test-one:
 	@dv/scripts/run_one.sh $(BUILD_DIR) $(T)
 
-# Every test again with instrumented builds, then the merged data checked
+# Merge and check the data of the last make test COVERAGE=1
 .PHONY: coverage
 coverage:
-	@mkdir -p $(BUILD_DIR)/coverage
-	@COVERAGE=1 dv/scripts/run_tests.sh $(BUILD_DIR)/coverage $(JOBS); \
-	  $(PYTHON) dv/coverage/report.py $(BUILD_DIR)/coverage
+	@$(PYTHON) dv/coverage/report.py $(BUILD_DIR)
 
 # Yosys reads each build and checks for latches, loops and drivers
 elab:

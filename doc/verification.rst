@@ -613,17 +613,40 @@ R-3    key write with SNs 0 to 9 staged and 10 to 63 planned, every MPDU
 Coverage
 --------
 
-``make coverage`` runs every test again with instrumented builds, in
-``coverage/`` of the build directory. With ``COVERAGE=1``, ``run_one.sh`` and
-``run_loop.sh`` build each bench with Verilator's ``--coverage-line`` and
-``--coverage-user``, and each test writes ``coverage.dat`` in its own folder.
-``make test`` builds without the instrumentation, to keep CI short.
+The coverage figures come from the CI tests themselves. You run the tests
+once with the instrumentation on, then merge and check their data:
+
+.. code-block:: shell
+
+   make test COVERAGE=1
+   make coverage
+
+With ``COVERAGE=1``, ``run_one.sh`` builds with Verilator's
+``--coverage-line`` and ``--coverage-user``, and each measured test writes
+``coverage.dat`` in its own folder. ``make test`` without it builds nothing
+instrumented, which is how CI runs.
 ``dv/coverage/coverage.vlt`` turns off line and branch points in ``dv/``, so
 only the design is counted, while the cover statements of the checkers stay
 in.
 
-It then reads ``results.txt`` of that run, merges the data file of every
-unit bench, top-level test and loopback test with ``verilator_coverage``, and prints lines and branches per
+==================  ============  ============================================
+build               instrumented  measured tests
+==================  ============  ============================================
+unit benches        yes           every bench in ``dv/unit``
+small top level     yes           every ``top_small_*`` test
+large top level     no            none
+two-block loopback  no            none
+Python models       no            none
+==================  ============  ============================================
+
+The large top level and the loopback bench stay plain because an instrumented
+large build is the slowest step of the suite. Parameters that only the large
+build uses are measured by the unit benches that set them, such as
+``clm_rx_reorder_large``.
+
+``make coverage`` runs nothing. It reads ``results.txt`` of the last
+``make test`` in the same build folder, merges the data file of every
+measured test with ``verilator_coverage``, and prints lines and branches per
 folder of ``rtl/`` and in total, then every cover point with its hit count.
 Points are merged by source position over instances, builds and tests.
 
@@ -642,8 +665,8 @@ directory.
 
 The check fails when any of the following holds:
 
-* ``results.txt`` or the data file of a test is missing, unless that test is
-  a known failure;
+* ``results.txt`` or the data file of a measured test is missing, unless
+  that test is a known failure, so a plain ``make test`` fails the check;
 * a line of the merged data file cannot be parsed;
 * a line or branch figure, per folder or in total, is under 90%;
 * a cover point has no hit, or is not built into any bench.

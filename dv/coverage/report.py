@@ -27,28 +27,39 @@ def read_known():
     return {line.split()[0] for line in KNOWN.read_text().splitlines() if line.strip() and not line.startswith("#")}
 
 
+def measured(name):
+    """Unit benches and small top-level tests run instrumented builds."""
+    if name.startswith("top_small_"):
+        return True
+    return not name.startswith(("py_", "top_", "loop_"))
+
+
 def collect(build, known):
-    """Find the data file of every simulation test in the last results."""
+    """Find the data file of every measured test in the last results."""
     results = build / "results.txt"
     if not results.exists():
-        error(f"no {results}, run make test first")
+        error(f"no {results}, run make test COVERAGE=1 first")
         return []
     files = []
+    plain = 0
     for line in results.read_text().splitlines():
         words = line.split()
         if len(words) < 2 or words[0] not in ("PASS", "FAIL"):
             error(f"cannot parse result line: {line!r}")
             continue
         name = words[1]
-        if name.startswith(("py_", "top_build_")):
+        if not measured(name):
+            plain += 1
             continue
         data = build / name / "coverage.dat"
         if data.exists():
+            print(f"coverage: data from {name}")
             files.append(data)
         elif name in known:
             print(f"coverage: no data from {name} (known failure)")
         else:
-            error(f"no coverage data from {name} ({data})")
+            error(f"no coverage data from {name} ({data}), run make test COVERAGE=1")
+    print(f"coverage: {len(files)} measured tests with data, {plain} plain builds and tests not measured")
     return files
 
 

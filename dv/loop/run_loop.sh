@@ -20,22 +20,16 @@ if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
   export CCACHE_DIR=${CCACHE_DIR:-$(realpath "$build")/ccache}
 fi
 
-# Instrument for coverage when COVERAGE=1
-coverage=()
-if [ "${COVERAGE:-0}" = 1 ]; then
-  coverage=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
-fi
-rm -f "$out/coverage.dat"
-
 # Build under a lock so that loop tests started together share one build,
-# and again whenever an HDL source or file list is newer than the binary
+# and again whenever an HDL source or file list is newer than the binary.
+# The build stays plain because coverage leaves out the loopback tests.
 (
   flock 9
   if [ ! -x "$dir/obj/sim" ] || [ -n "$(find rtl dv/chk dv/coverage dv/loop dv/top/tb_air_pkg.sv dv/top/tb.f \
       \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \) -newer "$dir/obj/sim" -print -quit)" ]; then
     echo "loop: building the two-block testbench" >"$dir/build.log"
     verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" --output-groups 0 -Wno-fatal \
-      --x-initial unique --x-assign unique "${coverage[@]}" \
+      --x-initial unique --x-assign unique \
       -F rtl/clm_lmac.f $(grep '^dv/chk/' dv/top/tb.f) -f dv/loop/tb_loop.f \
       --top-module tb_loop_top -Mdir "$dir/obj" -o sim \
       -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" >>"$dir/build.log" 2>&1
@@ -55,7 +49,6 @@ msdus=$(awk -v m="$mode" '!/^#/ && $1 == m {print $3}' dv/loop/tests.list)
 msdus=${LOOP_MSDUS:-$msdus}
 start=$(date +%s)
 stdbuf -oL "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +mode="$mode" +out="$out" \
-  +verilator+coverage+file+"$out/coverage.dat" \
   ${msdus:++msdus=$msdus} >"$out/run.log" 2>&1
 rc=$?
 if [ $rc -eq 0 ]; then
