@@ -229,19 +229,24 @@ def cover_name(path, line, label):
 
 
 def cover_figures(points):
+    """Hits of each cover point by checker and label, since two checkers may share a label."""
     hits = defaultdict(int)
     for point in points:
         if point["t"] != "user":
             continue
         label = point.get("o", "")
         label = "" if label == "cover" else label
-        hits[cover_name(point["f"], int(point["l"]), label)] += point["count"]
+        path = relative(point["f"])
+        hits[path, cover_name(path, int(point["l"]), label)] += point["count"]
+    keys = [(path, cover_name(path, line, label)) for path, line, label in source_covers()]
+    keys += [key for key in hits if key not in keys]
+    shared = defaultdict(int)
+    for _, name in keys:
+        shared[name] += 1
     table = {}
-    for path, line, label in source_covers():
-        name = cover_name(path, line, label)
-        table[name] = hits.pop(name, None)
-    for name, count in hits.items():
-        table[name] = count
+    for path, name in keys:
+        shown = name if shared[name] == 1 else f"{pathlib.Path(path).stem}.{name}"
+        table[shown] = hits.get((path, name))
     return table
 
 
@@ -288,10 +293,10 @@ def main():
             error(f"exclusion {row['where']} ({row['file']}:{row['first']}) matches no point")
 
     # List the cover points
-    print(f"{'cover point':<40} {'hits':>10}")
+    print(f"{'cover point':<48} {'hits':>10}")
     covers = cover_figures(points)
     for name, count in sorted(covers.items()):
-        print(f"{name:<40} {'not built' if count is None else count:>10}")
+        print(f"{name:<48} {'not built' if count is None else count:>10}")
     missed = [name for name, figure in misses if figure < LIMIT]
     missed += [f"coverage_cover_{name}" for name, count in covers.items() if not count]
 
