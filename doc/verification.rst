@@ -644,6 +644,21 @@ large build is the slowest step of the suite. Parameters that only the large
 build uses are measured by the unit benches that set them, such as
 ``clm_rx_reorder_large``.
 
+The instrumentation costs CPU time in the build far more than in the run.
+These figures were taken on the shared machine with the compiler cache off:
+
+===============================  ============  ============
+step                             plain         instrumented
+===============================  ============  ============
+``clm_rx_reorder`` bench build   84 CPU-s      102 CPU-s
+``clm_rx_reorder`` bench run     0.74 CPU-s    0.78 CPU-s
+small top build                  not measured  1,483 CPU-s
+===============================  ============  ============
+
+The instrumented small top build took 35 minutes of wall time on two compile
+jobs, most of it in one 2.5 MB file of slow-path code. A plain small build
+started next to it was stopped to leave its core to the tests.
+
 ``make coverage`` runs nothing. It reads ``results.txt`` of the last
 ``make test`` in the same build folder, merges the data file of every
 measured test with ``verilator_coverage``, and prints lines and branches per

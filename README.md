@@ -66,8 +66,9 @@ per proof with its engine, method and depth. `make mutants` applies each
 planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its
 test. `make test-one T=<name>` runs one test.
 
-Outside CI, `make coverage` runs every test again with Verilator coverage and
-checks lines, branches and the test plan's cover points against 90%,
+Outside CI, `make test COVERAGE=1` instruments the unit benches and the small
+top build, and `make coverage` then checks their lines, branches and the test
+plan's cover points against 90%,
 `make model` runs the Murphi models (needs `rumur`), `make synth` synthesizes
 the large build with the OpenROAD flow on ASAP7, times the netlist after a
 coarse placement and buffering and prints a table per unit, `make pnr` places
