@@ -253,7 +253,7 @@ weakness, with its reason.
 | The Murphi reorder pipeline model leaves out the register stage added for timing | with it the model did not finish in five minutes here; the reorder unit test covers forwarding through the stage |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are 35% of the crypto unit's area | a tower-field S-box would be smaller but deeper |
 | Files over the 600-line guideline: `clm_tx_ba.sv` (906 lines), `clm_chan_access.sv` (881), `clm_tx_build.sv` (769), `clm_tx_plan.sv` (724), `clm_tx_plan_store.sv` (724), `clm_regs.sv` (687), `clm_rx_reorder.sv` (685, 564 of logic), `clm_tx_agg.sv` (667), `clm_regs_count.sv` (648), `clm_dma.sv` (615), `clm_dma_rx_drain.sv` (603) | not split yet; the package and the top are long by nature |
-| Coverage is below 90% and not in CI | the first figure covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 44 of the 49 cover points not hit; the instrumented small top build takes about 1,500 CPU-s, so the rest of the suite did not run in the time here |
+| Coverage is below 90% and not in CI | the first figure covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the instrumented small top build takes about 1,500 CPU-s, so the rest of the suite did not run in the time here |
 | The two-block soak in CI carries 500 MSDUs (250 each way), not the requirements' 5,000 | two full blocks simulate at about 5,000 cycles a second here, so 5,000 MSDUs take over an hour; `make soak` runs 2,500 each way outside CI and was not run to its end here |
 | `.ci/run` takes about 50 minutes on 8 cores, over the half-hour aim | the two-block soak, the goodput runs and the channel-access bench with its mutants dominate |
 | 320 MHz is met at synthesis with a coarse placement (worst slack +40 ps on an earlier tree, before the reorder slot records, staging returns and read-error handling changed, `make synth`), and after layout only for `clm_resp` and `clm_airtime` (`make pnr`) | `make synth` was not run on the current tree; the other units, several of them over 40,000 cells, have no reduced-size layout yet, so no placed-and-routed figure exists for them, and the gate-level checks of `make pnr` (one top-level test on the netlist, reset from X in Icarus) are not built |
