@@ -27,28 +27,39 @@ def read_known():
     return {line.split()[0] for line in KNOWN.read_text().splitlines() if line.strip() and not line.startswith("#")}
 
 
+def measured(name):
+    """Unit benches and small top-level tests run instrumented builds."""
+    if name.startswith("top_small_"):
+        return True
+    return not name.startswith(("py_", "top_", "loop_"))
+
+
 def collect(build, known):
-    """Find the data file of every simulation test in the last results."""
+    """Find the data file of every measured test in the last results."""
     results = build / "results.txt"
     if not results.exists():
-        error(f"no {results}, run make test first")
+        error(f"no {results}, run make test COVERAGE=1 first")
         return []
     files = []
+    plain = 0
     for line in results.read_text().splitlines():
         words = line.split()
         if len(words) < 2 or words[0] not in ("PASS", "FAIL"):
             error(f"cannot parse result line: {line!r}")
             continue
         name = words[1]
-        if name.startswith(("py_", "top_build_")):
+        if not measured(name):
+            plain += 1
             continue
         data = build / name / "coverage.dat"
         if data.exists():
+            print(f"coverage: data from {name}")
             files.append(data)
         elif name in known:
             print(f"coverage: no data from {name} (known failure)")
         else:
-            error(f"no coverage data from {name} ({data})")
+            error(f"no coverage data from {name} ({data}), run make test COVERAGE=1")
+    print(f"coverage: {len(files)} measured tests with data, {plain} plain builds and tests not measured")
     return files
 
 
@@ -218,19 +229,24 @@ def cover_name(path, line, label):
 
 
 def cover_figures(points):
+    """Hits of each cover point by checker and label, since two checkers may share a label."""
     hits = defaultdict(int)
     for point in points:
         if point["t"] != "user":
             continue
         label = point.get("o", "")
         label = "" if label == "cover" else label
-        hits[cover_name(point["f"], int(point["l"]), label)] += point["count"]
+        path = relative(point["f"])
+        hits[path, cover_name(path, int(point["l"]), label)] += point["count"]
+    keys = [(path, cover_name(path, line, label)) for path, line, label in source_covers()]
+    keys += [key for key in hits if key not in keys]
+    shared = defaultdict(int)
+    for _, name in keys:
+        shared[name] += 1
     table = {}
-    for path, line, label in source_covers():
-        name = cover_name(path, line, label)
-        table[name] = hits.pop(name, None)
-    for name, count in hits.items():
-        table[name] = count
+    for path, name in keys:
+        shown = name if shared[name] == 1 else f"{pathlib.Path(path).stem}.{name}"
+        table[shown] = hits.get((path, name))
     return table
 
 
@@ -277,10 +293,10 @@ def main():
             error(f"exclusion {row['where']} ({row['file']}:{row['first']}) matches no point")
 
     # List the cover points
-    print(f"{'cover point':<40} {'hits':>10}")
+    print(f"{'cover point':<48} {'hits':>10}")
     covers = cover_figures(points)
     for name, count in sorted(covers.items()):
-        print(f"{name:<40} {'not built' if count is None else count:>10}")
+        print(f"{name:<48} {'not built' if count is None else count:>10}")
     missed = [name for name, figure in misses if figure < LIMIT]
     missed += [f"coverage_cover_{name}" for name, count in covers.items() if not count]
 
