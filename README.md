@@ -67,23 +67,33 @@ planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its
 test. `make test-one T=<name>` runs one test.
 
 Outside CI, `make test COVERAGE=1` instruments the unit benches and the small
-top build, and `make coverage` then checks their lines, branches and the test
-plan's cover points against 90%,
-`make model` runs the Murphi models (needs `rumur`), `make synth` synthesizes
-the large build with the OpenROAD flow on ASAP7, times the netlist after a
-coarse placement and buffering and prints a table per unit, `make pnr` places
-and routes units of the small build one at a time from the same config and
-SDC (`PNR_UNITS` names them), and `make soak` runs the two-block soak at 2,500
-MSDUs each way.
+top build, and `make coverage` then merges that run's data and checks lines,
+branches and the test plan's cover points against 90%. `make model` runs the
+Murphi models (needs `rumur`), `make synth` synthesizes the large build with
+the OpenROAD flow on ASAP7, times the netlist after a coarse placement and
+buffering and prints a table per unit, `make pnr` places and routes units of
+the small build one at a time from the same config and SDC (`PNR_UNITS` names
+them) and prints their figures with `syn/pnr_report.py`, `make gates` synthesizes
+the small build and runs its netlist from unknown state in Icarus with the ASAP7
+cell models (every control output must be known after reset, then a register
+smoke test), and `make soak` runs the two-block soak at 2,500 MSDUs each way.
 
-In the last runs here, on 8 cores, `make test` ran 199 tests on the final
-RTL (29 unit benches, 7 model tests, the two top builds with 159 top-level
-runs, and the two loopback runs): 189 passed and the 10 known failures failed. The two
-checkers moved to the new read-error rule after that run (`tx_framer`,
-`top_*_cnt_tx`) were run again on its builds and pass. The test stage took
-34.5 minutes, and `make elab formal mutants` on a clean clone took 12.2 minutes
-more, so a whole `.ci/run` takes about 50 minutes. The longest runs are the
-two-block soak, the goodput runs and the channel-access bench.
+Each top-level test runs in a process of its own, so the C++ of a top build is
+split into about 60 files that compile in parallel (about 800 CPU seconds for
+the large build, against one 8.5 MB file compiled alone for over 25 minutes
+before). The scheduler in `dv/scripts/run_tests.sh` starts the builds first and
+then the longest ready job on every free core, ordered by the CPU times of the
+last run. Unit benches build at `-O0`, and ccache is used where it is
+installed.
+
+In the last run here, `.ci/run` ran on a clean clone with an empty HOME on 8
+cores shared with other jobs. Lint passed on both builds, and the test stage had
+run 246 of its 250 jobs when this README was written, 50 minutes after it
+started: 220 passed, and every failure is a test in `dv/known_failures.txt`.
+`make elab` and `make formal` ran in a second clean clone beside it (elab clean,
+8 proofs passed). `make mutants` was stopped there after 6 rows, all killed, to
+give the tests the cores; each changed unit's rows were run against its own
+bench.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
@@ -117,7 +127,15 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   read, compute and write pipeline with forwarding, modulo-4,096 windows of 64,
   retries, retry limit and a lifetime sweep, RTS failures charged to the plan,
   BlockAckReq, hole timeout held during a reception, setup count on drain
-  results, in-order release. Reorder slot records keep the rate, RSSI and TSF
+  results, in-order release. A transmit MPDU's lifetime runs from its first
+  descriptor read (session entry `lifetime_us`, 0 for none), and an expired
+  MPDU is dropped whether it waits for retry, is staged or sits in a plan not
+  yet started. An unanswered A-MPDU or BlockAckReq charges one attempt to every
+  unacknowledged MPDU of the window, so a session whose peer has left drains
+  at the retry limit, and a BlockAckReq answered meanwhile is withdrawn. The
+  completion's `retries` is the MPDU's transmissions less one, and Retry is set
+  only on an MPDU that was on air before. Receive completions of an earlier
+  setup carry their own station and TID. Reorder slot records keep the rate, RSSI and TSF
   of each MPDU until its completion, and the drain is held back rather than
   lose a result. The reorder engine takes window and session parameters, so
   the proofs run it at window 8 and two sessions.
@@ -125,7 +143,11 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   starts on slot boundaries, TXOP continuation, RTS/CTS, response timeouts with
   CW doubling, block acks matched by station and TID, 64-bit TSF and deficit
   round robin over each category's queues, with the RTS Duration asked while
-  counting down so that an RTS starts on the slot grid.
+  counting down so that an RTS starts on the slot grid. `RTS_THRESHOLD` at
+  0xFFFF, its reset value, turns RTS off. A control frame (ACK, CTS, block
+  ack, RTS, BlockAckReq) whose start moment passes before the PHY takes it is
+  withdrawn and counted in `CNT_LATE_START`, so a response goes out SIFS after
+  the frame it answers or not at all.
 - Crypto unit: CCMP-128 and GCMP-256 engines for each direction (two AES rounds
   a cycle, CBC-MAC and GHASH in 32-bit digits), key cache with two pairwise
   slots per station and four group slots written through the table window, PN
@@ -133,7 +155,9 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   between the MPDU builder and staging, the receive engine between the drain
   and the host data writes. Received MPDUs are decrypted and their MIC checked
   at drain, and replay-checked at release in SN order (outside sessions as they
-  drain).
+  drain). A key slot's state (next transmit PN, cipher, valid, generation)
+  reads back through the table window, while the key stays write-only, and
+  unprotected group data is dropped while a group key is valid.
 - Host DMA: AXI4 manager with one ID per client, at most 32 reads, reads issued
   only with landing space reserved, descriptor bursts of eight, completion
   rings with phase bits, a completion ring halted by a write error, descriptor
@@ -153,7 +177,10 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 - Registers: AXI4-Lite map with a C header, table window, completion
   interrupts coalesced by count and by time, and error, per-category and
   per-station counters, the per-station ones in a RAM behind a read-modify-write
-  pipeline that takes one update a cycle.
+  pipeline that takes one update a cycle. A receive completion waits while
+  the station counters cannot take its event, so no count is lost under any
+  load, and each completion counts for the station it was sent to or came
+  from, category-ring frames included.
 
 ## Measured results
 
@@ -171,102 +198,89 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | receive at the peak PHY rate with GCMP-256 | every MPDU stored and delivered | 64 MPDUs of the largest size delivered decrypted, the last completion 15,359 cycles after receive end | `make test` (`top_*_crypto_rx_peak_gcmp`) |
 | crypto engine throughput per direction, 1,500- and 64-octet MSDUs | 433 MB/s (large), 108 MB/s (small) | CCMP-128 985.6 and 553.5 MB/s, GCMP-256 721.8 and 538.9 MB/s, unit bench only | `make test` (`clm_crypto`) |
 | host read latency at peak rate, 64-octet MSDUs | stated | 1,280 cycles (4 µs), 55 to 58 cycles per MSDU against 59 needed | `make test` (`clm_dma`) |
-| saturated AC_BE goodput, worked example 3, 32 PPDUs | within 1% of S_max at the measured mean backoff (198.84 Mb/s at 7.5) | large 199.44 Mb/s at a mean backoff of 7.30 slots over 31 gaps, small 201.48 Mb/s at 6.62 slots, 0.00% from S_max in both | `make test` (`top_large_goodput_ex3`, `top_small_goodput_ex3`) |
-| saturated AC_BE goodput, worked example 1, 32 PPDUs | within 1% of S_max at the measured mean backoff (896.73 Mb/s at 7.5) | 744.93 Mb/s at a mean backoff of 22.65 slots over 31 gaps, 0.00% from S_max, every TXOP start on the slot grid | `make test` (`top_large_goodput_ex1`) |
-| two-block error soak, 16 sessions, both directions at once, 5% bad FCS, 1% bad delimiters, 2% lost block acks, 1 SLVERR per 1,000 reads | 5,000 MSDUs, each delivered once and in order or reported dropped | 500 MSDUs (250 each way): 481 delivered once and in order, 19 reported dropped (18 retry limit, 1 fetch error), no duplicate, no corrupted octet, none unaccounted | `make test` (`loop_soak`) |
-| resynchronization after a corrupted delimiter | 99% | 7 of 7 (100%) in `loop_soak`, with one further case not counted because the next MPDU was not heard, and 61 of 61 in two one-way soaks of 2,500 MSDUs on an earlier tree | `make test` (`loop_soak`) |
+| saturated AC_BE goodput, worked example 3, 32 PPDUs | within 1% of S_max at the measured mean backoff (198.84 Mb/s at 7.5) | large 193.56 Mb/s at a mean backoff of 9.32 slots, small 194.65 Mb/s at 8.94 slots, over 31 gaps, 0.01% from S_max in both; every gap is AIFS plus 0 to 15 slots and the mean lies within three standard errors of 7.5 | `make test` (`top_large_goodput_ex3`, `top_small_goodput_ex3`) |
+| saturated AC_BE goodput, worked example 1, 32 PPDUs | within 1% of S_max at the measured mean backoff (896.73 Mb/s at 7.5) | 912.67 Mb/s at a mean backoff of 6.19 slots over 31 gaps, 0.01% from S_max; every gap is AIFS plus 0 to 15 slots (RTS is off at the threshold's reset value, 0xFFFF) | `make test` (`top_large_goodput_ex1`) |
+| two-block error soak, 16 sessions, both directions at once, CCMP-128 downlink and GCMP-256 uplink, 5% bad FCS, 1% bad delimiters, 2% lost block acks, 1 SLVERR per 1,000 reads | 5,000 MSDUs, each delivered once and in order or reported dropped | 500 MSDUs (250 each way): 488 delivered once and in order and decrypted, 12 reported dropped at the retry limit, no duplicate, none out of order, no corrupted octet, none unaccounted | `make test` (`loop_soak`) |
+| resynchronization after a corrupted delimiter | 99% | 5 of 5 (100%) in `loop_soak` | `make test` (`loop_soak`) |
 | Murphi block-ack exchange | no error | 3,609,063 states, 22 s, no error | `make model` |
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 255 s on a loaded machine (70 s unloaded before), no error | `make model` |
-| SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 107 cycles of the air-time and bitmap answers | `make formal` |
+| SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, on a clean clone of the final tree | `make mutants` |
-| synthesis, large build | 320 MHz on ASAP7 | 856,888 cells, 106,680 flops, 789 macros, 417,023 µm²; at the slow corner after a coarse placement and buffering every path meets 3.125 ns, worst slack +40 ps in the transmit scoreboard's merge stage (table below), on an earlier tree before the reorder slot records grew | `make synth` |
+| synthesis, large build | 320 MHz on ASAP7 | 861,247 cells, 109,388 flops, 629 macros, 455,205 µm²; at the slow corner after a coarse placement and buffering, worst slack -25.7 ps (TNS -109 ps, 20 endpoints), every failing path from the forwarding select `same_s4_q` through the transmit scoreboard's merge to `drop_mask_s3_q`, on an earlier tree before the lifetime, retry-charge, key and receive-completion changes | `make synth` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 | layout of `clm_airtime`, small build | the same | 13,787 instances, 12,885 nets routed, 0 DRC violations, worst setup slack +970.6 ps and hold slack +36.6 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_airtime` |
 
 Figures per unit from `make synth` (large build, slow corner, timed after a coarse
-initial placement and buffering, not after the placed flow):
+initial placement and buffering, not after the placed flow), on an earlier tree
+before the lifetime, retry-charge, key and receive-completion changes of the
+features above:
 
 | unit | cells | flops | macros | area (um2) | worst slack (ps) |
 |---|---|---|---|---|---|
-| u_tx_ba | 122,605 | 10,709 | 414 | 128,120 | 40 |
-| u_stage | 104,452 | 16,708 | 24 | 94,264 | 982 |
-| u_rx_reorder | 54,196 | 5,336 | 204 | 79,834 | 642 |
-| u_crypto | 218,817 | 14,751 | 51 | 39,915 | 690 |
-| u_rx_deagg | 95,109 | 19,906 | 32 | 23,440 | above 1148 |
-| u_dma | 75,249 | 11,864 | 36 | 18,849 | 1041 |
-| u_tx_agg | 97,346 | 13,525 | 21 | 18,503 | 905 |
-| u_chan_access | 37,646 | 5,624 | 3 | 5,908 | above 1148 |
-| u_regs | 32,892 | 5,255 | 4 | 5,543 | 1100 |
-| u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 1148 |
-| top | 2,736 | 588 | 0 | 409 | above 1148 |
-| u_resp | 1,532 | 277 | 0 | 219 | above 1148 |
-| total | 856,888 | 106,680 | 789 | 417,023 | 40 |
+| u_tx_ba | 123,157 | 10,709 | 414 | 128,160 | -26 |
+| u_rx_reorder | 49,917 | 6,798 | 44 | 116,711 | 351 |
+| u_stage | 104,472 | 16,708 | 24 | 94,269 | 982 |
+| u_crypto | 221,390 | 14,751 | 51 | 40,169 | 705 |
+| u_rx_deagg | 93,709 | 19,906 | 32 | 23,406 | above 1129 |
+| u_tx_agg | 104,523 | 14,908 | 21 | 19,628 | 934 |
+| u_dma | 74,683 | 11,687 | 36 | 18,747 | 797 |
+| u_chan_access | 37,730 | 5,624 | 3 | 5,895 | above 1129 |
+| u_regs | 33,090 | 5,295 | 4 | 5,574 | 1100 |
+| u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 1129 |
+| top | 2,736 | 588 | 0 | 409 | above 1129 |
+| u_resp | 1,532 | 277 | 0 | 219 | above 1129 |
+| total | 861,247 | 109,388 | 629 | 455,205 | -26 |
 
 ## Known issues
 
 Each line is a missed target, an unbuilt feature, a failing test or a known
-weakness, with its reason.
+weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 
 | item | reason |
 |---|---|
-| Top-level test `host_read_err` fails in the large build (known failure) | AC_BE, whose ring has no read errors, does not finish within the test's wait (1.12 million cycles for its clean batch, because a category ring sends one frame at a time), while the ring with the errors completes every slot; the test passes in the small build |
-| A category-ring retry whose descriptor refetch fails is not tested at the top level | only the aggregator unit case `ring_retry_lost` covers it |
-| A category ring sends one frame at a time | the transmit scoreboard keeps one MPDU per category ring, so the ring's next descriptor is fetched only after the previous completion is written, and frames behind one doorbell do not share a TXOP |
-| Top-level test `tx_retry_cont` fails in the large build (known failure, a regression: it passed before the staging return walk) | the retry leads a new TXOP instead of continuing the first one; likely cause, not shown: a discard now ends only once the builder has left the category, and in the large build the builder can still be building the stale plan when the 576-cycle continuation wait ends. Every MPDU is still delivered once |
-| Staging eviction frees every staged copy of the stale plan, not only until the first MPDU fits | a rebuilt plan keeps no staged copies, so the evicted MPDUs are fetched from the host again |
-| Top-level test `crypto_key_on_air` fails in both builds (known failure): a key written under a running PPDU loses MPDUs and stalls the session | the MPDUs not yet sent do go out as zero-length delimiters keeping the PSDU length, but those never on air (SNs 4 to 7 in the test) complete `TXS_KEY_REPLACED` instead of being sent again with fresh PNs, and the later SNs 11 to 15 are never sent; cause not found |
-| An MPDU whose key slot became invalid or changed cipher since planning is completed with `TXS_KEY_REPLACED` even if it never went on air, and a key write in the same cycle as the builder's slot check can do the same to a never-sent MPDU | its planned length no longer holds; the same-cycle case was found by reasoning |
-| The builder's PN write into the scoreboard record is not checked against reuse of the record by SN + 64 | found by reasoning, no test |
-| Key tables are write-only and no register shows a slot's generation | `top_*_key_write` reads the key cache by hierarchical reference |
-| The crypto unit's 4-bit key generation wraps after 16 writes of one slot | an MPDU held across exactly 16 rewrites of its slot would pass the old-key check |
-| The GCM-256 standard vector is checked on the AES and GHASH units only | its AAD is not an MPDU header; GCMP-256 MPDUs are checked against Python `cryptography` |
-| The plaintext of a received MPDU that fails its MIC is written to its host buffer | the writes go out before the MIC is known; the completion says `RXS_MIC` and returns the buffer |
-| CNT_MIC_FAIL does not count a protected MPDU too short for its security header, one octet and the MIC | the drain completes it with `RXS_MIC` without passing it to the engine, whose failures the counter counts |
-| An unprotected MPDU waits in the drain until the engine has returned every earlier protected MPDU | host writes stay in order; the peak-rate tests pass with this |
-| `RXS_UNPROTECTED` checks unicast data only | an unprotected group data frame is not checked against the group keys |
-| The deaggregator bench does not check the parsed security fields | only the top-level crypto tests cover them |
-| Other testbench station addresses have the group bit set on air (the second round-robin peer 03:11:00:00:00:02, the foreign station of `tx_foreign_ba` and the station of `cnt_station`) | only the own address was changed to a unicast one |
-| Not tested at the top level: SPP A-MSDU, four-address frames, a category-ring frame staged before a key write, and the NAV reset by CF-End or by the RTS rule | no test written; the NAV reset is covered by the `clm_resp` unit bench only |
-| The receive slot-record RAM is 54 bits wider per record (about 108,000 µm² instead of 72,000 µm² in the large build, from the RAM wrapper's tiling table) | rate, RSSI and TSF are kept per slot until release, because an MPDU can wait in its slot without a time limit when the hole timeout is 0; not yet measured by `make synth` |
+| A key written under a running PPDU stalls the session: `crypto_key_on_air` fails in both builds (known failure) | the never-sent MPDUs of that PPDU (SNs 4 to 10 in the test) now keep their SNs and go out with fresh PNs 5,000 to 5,006 in SN order, but the later SNs 11 to 15 are never sent and never completed; cause not found |
+| A key written to an empty slot while plain MPDUs are staged drops them unsent: `tx_plain_then_key` fails in both builds (known failure) | the eight staged MPDUs go out twice as zero-length delimiters, and each unanswered PPDU charges them, so they complete `TXS_RETRY_LIMIT` without ever going on air; the charge of an exchange that carried no MPDU is the likely cause, not shown |
+| `tx_read_err_chain` fails in both builds (known failure, a regression of the merged retry changes) | a category-ring frame whose descriptor read failed is not retried (ring 1, slot 2 in the test); not investigated |
+| `crypto_key_plain` fails in both builds (known failure) | a key written to a slot with plain data MPDUs staged: SNs 4 to 7 never reach the peer and complete `TXS_RETRY_LIMIT`, the same fault as `tx_plain_then_key` |
+| `tx_retry_bit` stays in `dv/known_failures.txt` in both builds | it passed in the small build on the merged RTL before the last two merges, and the last run had not reached it when this list was written |
+| The 4-bit key generation wraps: `crypto_key_gen_wrap` fails in both builds (known failure) | an MPDU held across exactly 16 writes of its slot passes the old-key check (`RXS_OK` where `RXS_KEY_OLD` is due); a fix needs the generation of every held MPDU compared or swept, not built |
+| A category ring sends one frame at a time: `ring_burst_txop` and `ring_burst_lost_ack` fail in both builds, and `host_read_err` in the large build (known failures) | the scoreboard keeps one MPDU per category ring, so frames behind one doorbell each contend for their own TXOP; the burst design and its review cases (RB-1 to RB-8 in `doc/design_review.rst`) are written, RB-2, RB-3, RB-6 and RB-8 are open, and the RTL is not built |
+| Category-ring frames have no lifetime | the ring table has no lifetime field, so the specification gives rings none |
+| An expired MPDU in a PPDU that has already started is still sent | the lifetime sweep visits each record within 2,000 cycles (small) or 17,000 (large); a lifetime above 32,767 µs is taken as 32,767 because expiry is timed on 16 TSF bits |
+| `cnt_tx` fails in both builds (known failure): `CNT_RETRY` reads 11 where the model gives 12 | an MPDU whose buffer reads fail went out alone as zero-length delimiters and was charged both as late and by the unanswered exchange; the specification does not yet say whether an exchange that carried only zero-length delimiters is charged |
+| `tx_retry_cont` fails in the large build (known failure) | the retry leads a new TXOP instead of continuing the first; likely cause, not shown: a discard waits for the builder to finish its MPDU, and a plan request waits for completions to drain, either of which can pass the 576-cycle continuation wait |
 | A TXOP continuation carries a rebuilt plan only if it is staged within 576 cycles of the block ack's receive end | discard, replanning and refetch took 541 cycles in `top_large_tx_retry_cont`; with a slower host the TXOP ends and the retry leads the next one |
 | The merge wait that holds a plan after its PPDU ends at the session's first merge | a lifetime-sweep merge landing before the block ack ends it early (found by reasoning) |
-| An MPDU charged as late or by an RTS failure before it ever went on air is sent with Retry set | the session word marks only MPDUs of discarded plans as never on air |
+| A data PPDU's start is not withdrawn once handed to the transmitter | control frames are withdrawn when their moment passes; for a data PPDU the window is the few cycles between the win and the PHY taking the request |
+| An RTS that opens a TXOP starts 25 cycles after the slot boundary | the station lookup in the aggregator on the way from the win to the PHY; the PHY model allows 32 |
+| Staging eviction frees every staged copy of the stale plan, not only until the first MPDU fits | a rebuilt plan keeps no staged copies, so the evicted MPDUs are fetched from the host again |
+| A transmit plan is not served while a completion waits for room in the completion ring | the scoreboard takes no plan request while a completion is held, so a full completion ring stops every category until the host consumes it |
 | `tx_window_full` passes with the replan fix taken out | only the aggregator unit case `window_wake` catches that fault |
-| A TXOP start or response handed to the transmitter just before a reception begins cannot be withdrawn | a response whose SIFS start is missed because the peer starts another PPDU is sent after that reception and holds the next response past 640 cycles (seen in `host_rx_ecc` before its testbench was fixed) |
-| A peer that never answers keeps a BlockAckReq due, and a BlockAckReq already handed to channel access is sent even if a block ack has since cleared it | it is sent again every BAR_TIMEOUT until the session is torn down; channel access holds one BlockAckReq per category until sent |
-| An RTS that opens a TXOP starts 25 cycles after the slot boundary | the control-frame path from the win to the PHY; the PHY model allows 32, and a plan rebuilt at the win waits for its own Duration |
-| A queue whose ring and planner are empty costs one planner request before it leaves its deficit round-robin list | only the planner's empty report drops a queue, because descriptors the planner holds are not visible as ring work |
-| Example-1 goodput runs at a mean backoff of 22.65 slots against 7.5 | the goodput is within 0.00% of S_max at the measured backoff; the extra slots are likely contention waiting for the next 76 KB plan to be staged, not investigated |
-| Top-level tests `cnt_category` fail in both builds (known failures): transmit frames from the category rings are not counted per station | the counters take a station from the completion request, and the rule is in the register guide, but the planner and scoreboard do not fill it yet |
-| CNT_DROP of session MPDUs has no passing non-zero top-level check, and ECC_COUNTS and ECC_LOST are checked against fixed values in `host_scrub`, not against the counter model | `cnt_drops` expects retry-limit drops from a silent peer, which never come (line below) |
-| Rewriting a transmit session entry while completions of its earlier use are in flight counts them for the new station | the session-to-station map changes when the window command starts |
-| The receive counter queue can overflow (assertion `a_rx_kept`) if receive completions change station every cycle beside transmit completions | the pipeline takes one update a cycle and merges only same-station events; no unit produces this pattern |
-| An MPDU cut by receive end before any of its octets is scanned counts in CNT_NO_BUFFER by the frame type of the MPDU before it | it reaches the header parse without a first word (found by reasoning, no test) |
+| A queue whose ring and planner are empty costs one planner request before it leaves its deficit round-robin list | only the planner's empty report drops a queue |
+| The plaintext of a received MPDU that fails its MIC is written to its host buffer | the writes go out before the MIC is known; the completion says `RXS_MIC` and returns the buffer |
+| An unprotected MPDU waits in the drain until the engine has returned every earlier protected MPDU | host writes stay in order; the peak-rate tests pass with this |
 | A slow completion ring stalls the receive drain while flushed completions of an earlier setup wait | the drain holds back the next session MPDU so that no drain result is ever lost |
-| Completions of MPDUs of an earlier setup that are released ahead of the new setup carry the new entry's station and TID | the slot record keeps neither, and 11 more bits per record (180 kbit in the large build) were not spent |
 | The first MPDU of a VHT PPDU longer than its peer's maximum holds staging space and a host buffer until its FCS | its station is known only after the TA match, so it is dropped at the FCS |
 | Receive staging holds at most 64 MPDUs from delimiter to drain | entry headers are kept in a 64-entry flop queue so a bad header word loses no entry |
 | Table writes to the deaggregator wait for the end of a PPDU (up to 5,484 µs), and station-table reads wait while the planner builds a plan | tables are written and read between uses |
+| The GCM-256 standard vector is checked on the AES and GHASH units only | its AAD is not an MPDU header; GCMP-256 MPDUs are checked against Python `cryptography` |
+| The deaggregator bench does not check the parsed security fields | only the top-level crypto tests cover them |
+| Not tested at the top level: a category-ring frame staged before a key write | no test written |
+| The two-block soak runs CCMP-128 downlink and GCMP-256 uplink, not half the sessions on CCMP-128 and a quarter on GCMP-256 | keys belong to a station and a station with a key refuses plain data, so one peer pair cannot carry that mix; plain traffic runs in `loop_smoke` without the error mix |
+| The four-address data rule and the TID of a non-QoS receive completion are not stated in the specification | `rx_four_addr` tests delivery with the TID from the QoS Control field at octet 30 |
 | A planted fault that drops `!hold_replaced` from `life_expire_valid` (`clm_tba_life`) passes the scoreboard bench | the term looks redundant because a new record always issues after an expire offered in its own cycle (found by reasoning, not proved) |
 | That the framer's events never overflow the two places kept free in the scoreboard's event queue is asserted (`p_agg_room`), not proved | the bound relies on the framer sending at most one event per subframe |
-| The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back | they were run again unchanged on the tree before the reorder changes above and pass; the scoreboard and reorder unit benches cover these changes |
-| The Murphi reorder pipeline model leaves out the register stage added for timing | with it the model did not finish in five minutes here; the reorder unit test covers forwarding through the stage |
-| The AES S-box is a constant table of about 570 cells, and 160 of them are 35% of the crypto unit's area | a tower-field S-box would be smaller but deeper |
-| Files over the 600-line guideline: `clm_tx_ba.sv` (906 lines), `clm_chan_access.sv` (881), `clm_tx_build.sv` (769), `clm_tx_plan.sv` (724), `clm_tx_plan_store.sv` (724), `clm_regs.sv` (687), `clm_rx_reorder.sv` (685, 564 of logic), `clm_tx_agg.sv` (667), `clm_regs_count.sv` (648), `clm_dma.sv` (615), `clm_dma_rx_drain.sv` (603) | not split yet; the package and the top are long by nature |
-| Coverage is below 90% and not in CI | the first figure covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the instrumented small top build takes about 1,500 CPU-s, so the rest of the suite did not run in the time here |
-| The two-block soak in CI carries 500 MSDUs (250 each way), not the requirements' 5,000 | two full blocks simulate at about 5,000 cycles a second here, so 5,000 MSDUs take over an hour; `make soak` runs 2,500 each way outside CI and was not run to its end here |
-| `.ci/run` takes about 50 minutes on 8 cores, over the half-hour aim | the two-block soak, the goodput runs and the channel-access bench with its mutants dominate |
-| 320 MHz is met at synthesis with a coarse placement (worst slack +40 ps on an earlier tree, before the reorder slot records, staging returns and read-error handling changed, `make synth`), and after layout only for `clm_resp` and `clm_airtime` (`make pnr`) | `make synth` was not run on the current tree; the other units, several of them over 40,000 cells, have no reduced-size layout yet, so no placed-and-routed figure exists for them, and the gate-level checks of `make pnr` (one top-level test on the netlist, reset from X in Icarus) are not built |
-| Transmit MPDU lifetime is never applied, and top-level tests `cnt_lifetime` fail in both builds (known failures) | the planner records every MPDU with `no_expiry` set and no expiry time, so the lifetime sweep never drops one; the specification does not yet say when a lifetime starts |
-| Top-level tests `cnt_drops` fail in both builds (known failures) | the test expects retry-limit drops from a silent peer, but an unanswered BlockAckReq is only sent again, so the MPDUs are never retried; the test must make the peer drop the SNs instead |
-| A session MPDU sent to a peer that never answers is never dropped | the BlockAckReq is sent again every BAR_TIMEOUT and the data is not retried, so neither the retry limit nor the lifetime ends it |
-| `cnt_tx` does not compare response timeouts and missed block acks after its buffer read errors | the retries of the MPDU whose reads fail go out as zero-length delimiters alone or beside other MPDUs, which the stimulus does not fix |
-| The completion's `retries` field is given as transmissions less one, but an MPDU dropped at its limit reports its failures | `cnt_category` and `tx_rts_noanswer` see retries equal to the failures counted; the specification must say which |
-| A category-ring drop (too long, or a failed descriptor) followed by a frame in the same plan relies on the drop's report reaching the scoreboard before the frame's record | found by reasoning; when completion room is short the new record is served first and is ignored |
-| After a key write under a started PPDU, the MPDUs it sends empty take fresh PNs only in a later plan, after later SNs of that PPDU took theirs, so the receiver's in-order replay check can drop those later SNs (review case R-3) | found by reasoning, no test |
-| A plain MPDU staged under a plan whose slot was invalid when planned goes out plain if a key is written before its turn | only sealed MPDUs carry a generation to compare; found by reasoning |
-| `tx_late_sweep` counts late subframes but cannot name their SNs | consecutive late MPDUs run together as one stretch of zero-length delimiters, so retries are checked by the end result only (every MSDU once, or dropped at its retry limit) |
-| The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it | the first release comes at cycle 13 and each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step only |
-| The hole-timeout flush is proved on the reorder step only, and the reorder proofs assume one setup per session | the microsecond tick comes 320 cycles after reset, past every bounded run; releases left over from an earlier setup are covered by `rx_session_churn` in simulation only |
-| `clm_resp` drops a bitmap answer that arrives while it is still waiting for its air-time request to be taken | safe only because the air-time unit takes the response's request at once and the reorder engine answers 3 or more cycles later; `response_bound` assumes both |
+| The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back, and the reorder pipeline model leaves out the register stage added for timing | with the stage the model did not finish in five minutes; the unit benches cover these |
+| The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it; the hole-timeout flush is proved on the reorder step only, and the proofs assume one setup per session | each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step |
 | Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof |
+| The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
+| A session whose peer goes silent does not drain within the test's bound: `tx_silent_peers` fails in both builds (known failure) | 40 and 32 of the 64 MSDUs of the two silent sessions complete within the 12,205 µs bound the test computes from the retry limit and timeouts, and the rest have no completion when the test ends; MSDUs that enter the window after the first drops are likely not charged often enough, not shown |
+| `host_read_err` fails in the small build (known failure, a regression of the retry-charge change) | the session MPDU whose buffer reads answer SLVERR completes `TXS_RETRY_LIMIT` instead of `TXS_FETCH_ERROR`, because the unanswered exchanges that carried it as zero-length delimiters now charge it and reach the limit first; the MPDU is still reported dropped |
+| `cnt_station`, `cnt_category` and `tx_foreign_ba` fail in both builds (known failures, since the retry rule changed) | they still expect a completion's `retries` and `CNT_STA_TX_RETRIES` to count failed attempts, while the specification now gives transmissions less one, so an MPDU recovered by a BlockAckReq reports 0; the tests are not yet brought to the rule |
+| The synthesized small-build netlist leaves reset with `mac_mem_ar_valid` unknown in Icarus (`make gates` fails) | every other control output is known and the register smoke test on the netlist reads and writes correctly; either a read client's valid or the outstanding-read count in `clm_dma_axi` is not reset, or Icarus is pessimistic about X, not found |
+| 320 MHz is missed by 25.7 ps at synthesis (`make synth`, large build, coarse placement) | every failing path runs from the scoreboard's forwarding select through its bitmap merge; the unit alone gives -39.7 ps on the same tree; a fix that takes the forwarding select into the read stage passes the scoreboard bench and its mutants but has no timing result yet and is not in this tree |
+| Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | the other units were not laid out; a `clm_regs` layout was started and had not finished; units over 40,000 cells (the crypto unit, the aggregator, staging, the deaggregator and the DMA) have no reduced-size or sub-unit plan yet |
+| Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
+| The two-block soak at the requirements' 5,000 MSDUs has not run to its end | `make soak` (2,500 each way, CCMP-128 and GCMP-256) simulates at about 500 cycles a second on a shared machine and needs about 15 million cycles; CI runs `loop_soak` at 500 MSDUs |
+| `.ci/run` misses its time targets | the test stage alone took over 50 minutes on 8 cores shared with other jobs; from measured CPU times the whole run needs about 228 CPU-minutes, about 41 minutes at JOBS=8 and 122 at JOBS=2, against targets of 30 and 100, and the compiler cache is not kept between runs |
+| Files over about 600 lines of logic: `clm_tx_ba.sv` (812 lines of logic), `clm_chan_access.sv` (668), `clm_tx_build.sv` (666), `clm_tx_plan.sv` (649), `clm_tx_plan_store.sv` (617), `clm_tx_agg.sv` (604) | not split yet; `clm_chan_access.sv` lost its air-time requests to `clm_ca_airtime.sv` and the builder its MAC header to `clm_tx_build_hdr.sv` |
