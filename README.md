@@ -88,8 +88,8 @@ installed.
 
 In the last run here, `.ci/run` ran on a clean clone with an empty HOME on 8
 cores shared with other jobs. Lint passed on both builds, and the test stage had
-run 246 of its 250 jobs when this README was written, 50 minutes after it
-started: 220 passed, and every failure is a test in `dv/known_failures.txt`.
+run 249 of its 250 jobs when this README was written, 51 minutes after it
+started: 222 passed, and every failure is a test in `dv/known_failures.txt`.
 `make elab` and `make formal` ran in a second clean clone beside it (elab clean,
 8 proofs passed). `make mutants` was stopped there after 6 rows, all killed, to
 give the tests the cores; each changed unit's rows were run against its own
@@ -242,7 +242,6 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A key written to an empty slot while plain MPDUs are staged drops them unsent: `tx_plain_then_key` fails in both builds (known failure) | the eight staged MPDUs go out twice as zero-length delimiters, and each unanswered PPDU charges them, so they complete `TXS_RETRY_LIMIT` without ever going on air; the charge of an exchange that carried no MPDU is the likely cause, not shown |
 | `tx_read_err_chain` fails in both builds (known failure, a regression of the merged retry changes) | a category-ring frame whose descriptor read failed is not retried (ring 1, slot 2 in the test); not investigated |
 | `crypto_key_plain` fails in both builds (known failure) | a key written to a slot with plain data MPDUs staged: SNs 4 to 7 never reach the peer and complete `TXS_RETRY_LIMIT`, the same fault as `tx_plain_then_key` |
-| `tx_retry_bit` stays in `dv/known_failures.txt` in both builds | it passed in the small build on the merged RTL before the last two merges, and the last run had not reached it when this list was written |
 | The 4-bit key generation wraps: `crypto_key_gen_wrap` fails in both builds (known failure) | an MPDU held across exactly 16 writes of its slot passes the old-key check (`RXS_OK` where `RXS_KEY_OLD` is due); a fix needs the generation of every held MPDU compared or swept, not built |
 | A category ring sends one frame at a time: `ring_burst_txop` and `ring_burst_lost_ack` fail in both builds, and `host_read_err` in the large build (known failures) | the scoreboard keeps one MPDU per category ring, so frames behind one doorbell each contend for their own TXOP; the burst design and its review cases (RB-1 to RB-8 in `doc/design_review.rst`) are written, RB-2, RB-3, RB-6 and RB-8 are open, and the RTL is not built |
 | Category-ring frames have no lifetime | the ring table has no lifetime field, so the specification gives rings none |
