@@ -118,21 +118,23 @@ def predict_tx(counters, station, batches):
     """Transmit counters of a run made of batches. Each batch is a dict with
     the MSDU lengths sent in one A-MPDU ("lengths"), the index of an MSDU
     whose buffer reads all fail ("fetch_error"), the number of responses the PHY
-    model lost for it ("lost"), and MSDUs sent with a bad FCS once ("bad")."""
+    model lost for it ("lost"), and MSDUs sent with a bad FCS once ("bad").
+    The retries of a completion are its MPDU's transmissions less one. A lost
+    response is recovered by the BlockAckReq that follows, with no second
+    transmission, and zero-length delimiters are no transmission."""
     for batch in batches:
         tid = batch["tid"]
         for index, length in enumerate(batch["lengths"]):
             if index == batch.get("fetch_error"):
-                # Every transmission reads the buffer again, fails and counts a retry,
+                # Every plan reads the buffer again, fails and counts a retry,
                 # until the long retry limit drops the MPDU
                 counters.station(station, "TX_DROPS")
-                counters.station(station, "TX_RETRIES", LONG_RETRY_LIMIT)
                 counters.add("CNT_DMA_ERR", LONG_RETRY_LIMIT)
                 continue
             counters.station(station, "TX_MPDUS")
             counters.station(station, "TX_OCTETS", QOS_HEADER_LEN + length + FCS_LEN)
-            retries = batch.get("lost", 0) + (1 if index in batch.get("bad", ()) else 0)
-            counters.station(station, "TX_RETRIES", retries)
+            if index in batch.get("bad", ()):
+                counters.station(station, "TX_RETRIES")
         counters.station(station, "BA_MISSED", batch.get("lost", 0))
         counters.add(ac_key("RESP_TIMEOUT", tid_ac(tid)), batch.get("lost", 0))
         if batch.get("txops") is not None:
@@ -298,6 +300,20 @@ def predict_responses(out_dir, counters, station, mac, session_tid, ssn, buffers
     return counters
 
 
+def replay_responses(out_dir):
+    """Run the peer PPDUs of a response counter test through predict_responses
+    with the settings the test wrote to tb_info.txt. Returns the settings as
+    integers (mac as bytes), the model's counts and the counters read back."""
+    words = open(os.path.join(out_dir, "tb_info.txt")).read().split()
+    setup = {key: int(words[words.index(key) + 1]) for key in ("station", "tid", "ssn", "buffers")}
+    setup["mac"] = tf.addr_hex(words[words.index("mac") + 1])
+    print("check: replaying the peer's PPDUs through the counter model")
+    want = predict_responses(out_dir, Counters(), setup["station"], setup["mac"], setup["tid"],
+                             setup["ssn"], setup["buffers"]).values
+    got = read_dump(os.path.join(out_dir, "counters.txt"))
+    return setup, want, got
+
+
 def tx_air_frames(psdu):
     """(kind, tid, [(tid, sn)]) of one PSDU the block sent: kind is "data",
     "bar", "rts" or "other"."""
@@ -331,7 +347,9 @@ def predict_tx_air(out_dir, counters, station, batches):
     transmit request is a response timeout and a missed exchange, and every
     MPDU in such a data PSDU counts a retry. An answered PSDU is taken as
     acknowledged whole, because the peer model answers every good MPDU. The
-    retries of a completion are its MPDU's transmissions less one.
+    retries of a completion are its MPDU's transmissions less one, where only
+    an MPDU on air with its bits is a transmission and zero-length delimiters
+    standing in for it are not.
 
     batches lists the MSDUs queued per session in ring order, as dicts with
     "tid", "lengths" and "outcome" ("ok" or "drop"), and each MSDU takes the
@@ -345,9 +363,12 @@ def predict_tx_air(out_dir, counters, station, batches):
             answered[-1] = True
     if len(answered) < len(psdus):
         raise ValueError(f"{len(psdus)} PSDUs but {len(answered)} transmit ends")
-    failures = {}
+    sends = {}
     for index, psdu in enumerate(psdus):
         kind, tid, mpdus = tx_air_frames(psdu)
+        if kind == "data":
+            for key in mpdus:
+                sends[key] = sends.get(key, 0) + 1
         if not psdu.sifs_start:
             start_tid = tid
             if kind == "rts" and index + 1 < len(psdus):
@@ -358,18 +379,15 @@ def predict_tx_air(out_dir, counters, station, batches):
             continue
         counters.add(ac_key("RESP_TIMEOUT", tid_ac(tid)))
         counters.station(station, "BA_MISSED")
-        for key in mpdus:
-            failures[key] = failures.get(key, 0) + 1
-            counters.add("CNT_RETRY")
+        counters.add("CNT_RETRY", len(mpdus))
     next_sn = {}
     for batch in batches:
         tid = batch["tid"]
         for length in batch["lengths"]:
             sn = next_sn.get(tid, 0)
             next_sn[tid] = sn + 1
-            # retries is transmissions less one, and a dropped MPDU failed every transmission
-            failed = failures.get((tid, sn), 0)
-            retries = min(failed if batch["outcome"] == "ok" else max(failed - 1, 0), 15)
+            # Take retries from the transmissions on air
+            retries = min(max(sends.get((tid, sn), 0) - 1, 0), 15)
             counters.station(station, "TX_RETRIES", retries)
             if batch["outcome"] == "ok":
                 counters.station(station, "TX_MPDUS")
