@@ -54,12 +54,14 @@ def main(out_dir):
         elif kind == "RESPONSE" and answered:
             answered[-1] = True
     failures = [0] * len(sent)
+    sends = [0] * len(sent)
     for index, psdu in enumerate(tf.tx_psdus(out_dir)):
         mpdu = first_mpdu(psdu)
         if len(mpdu) not in by_length:
             errors.append(f"PSDU {index} carries an MPDU of {len(mpdu)} octets, sent by no frame")
             continue
         frame = sent[by_length[len(mpdu)]]
+        sends[by_length[len(mpdu)]] += 1
         if not psdu.sifs_start:
             model.add(cm.ac_key("TXOP_WON", AC_VO))
         if frame["group"] or frame["no_ack"] or answered[index]:
@@ -75,14 +77,15 @@ def main(out_dir):
     for i, frame in enumerate(sent):
         want = TXS_GROUP_SENT if frame["group"] else TXS_RETRY_LIMIT if i in DROPPED else TXS_OK
         got = status_of.get(frame["cookie"])
-        print(f"check: frame {i} status {got}, {failures[i]} unanswered transmissions")
+        print(f"check: frame {i} status {got}, {sends[i]} transmissions, "
+              f"{failures[i]} unanswered")
         if got is None:
             errors.append(f"frame {i}: no completion")
         elif got != want and not frame["no_ack"]:
             errors.append(f"frame {i}: status {got}, want {want}")
         if frame["group"] or frame["no_ack"]:
             continue
-        model.station(frame["station"], "TX_RETRIES", min(failures[i], 15))
+        model.station(frame["station"], "TX_RETRIES", min(max(sends[i] - 1, 0), 15))
         if i in DROPPED:
             model.station(frame["station"], "TX_DROPS")
             model.add("CNT_DROP")

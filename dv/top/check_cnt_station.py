@@ -15,24 +15,16 @@ def main(out_dir):
     mac = tf.addr_hex(info[info.index("mac") + 1])
     station = int(info[info.index("station") + 1])
     tid = int(info[info.index("tid") + 1])
-    lengths = []
-    with open(os.path.join(out_dir, "tx_batches.txt")) as f:
-        for line in f:
-            parts = line.split()
-            if parts and parts[0] == "BATCH":
-                lengths += [int(p) for p in parts[4:]]
-    print("check: predicting batch a and the single MPDUs with the counter model")
+    batches = cm.read_batches(out_dir, {"a": "ok"})
+    print("check: predicting batch a from the air and the single MPDUs with the counter model")
 
-    # The foreign block ack stands for a lost response, and the BlockAckReq that
-    # follows makes the number of TXOPs depend on the backoff draws
-    model = cm.predict_tx(cm.Counters(), station, [{"tid": tid, "lengths": lengths, "lost": 1}])
-    model.add("CNT_RETRY", model.values.get(cm.station_key(station, "TX_RETRIES"), 0))
+    # The foreign block ack is no response, so the exchange counts as unanswered
+    model = cm.predict_tx_air(out_dir, cm.Counters(), station, batches)
     model.add(cm.ac_key("FOREIGN", cm.tid_ac(tid)))
     model = cm.predict_rx_single(out_dir, model, station, mac)
     want = model.values
     got = cm.read_dump(os.path.join(out_dir, "counters.txt"))
-    names = set(got) - {cm.ac_key("TXOP_WON", ac) for ac in range(4)}
-    errors = cm.compare(got, want, names)
+    errors = cm.compare(got, want)
     for key in sorted(want):
         print(f"check: {key} model {want[key]} read {got.get(key)}")
     for e in errors:

@@ -1,12 +1,18 @@
 #!/usr/bin/env python3
 """Check the transmit counters of the cnt_tx test against the counter model"""
 
+from collections import Counter
 import os
 import sys
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import tx_air as ta  # noqa: E402
+from model import airtime as at  # noqa: E402
 from model import counters as cm  # noqa: E402
+from model import frames as fr  # noqa: E402
+from model import tbfiles as tf  # noqa: E402
+from model import trafficcheck as tc  # noqa: E402
 
 # What each batch of the test injects: a fetch error, a lost response, a bad word
 BATCH_FAULTS = {
@@ -41,35 +47,59 @@ def batches(out_dir, names):
     return out
 
 
-def retry_counts(batches):
-    """Station TX_RETRIES and CNT_RETRY of the batches by the retries rule of
-    doc/interface.rst: retries is transmissions less one, and CNT_RETRY counts
-    the attempts of failed PPDUs and of zero-length delimiters"""
-    retries = 0
+def subframe_octets(length):
+    """Delimiter, QoS data MPDU and padding of one MSDU of the test."""
+    return 4 + (cm.QOS_HEADER_LEN + length + cm.FCS_LEN + 3) // 4 * 4
+
+
+def air_retries(out_dir, run, until):
+    """Station TX_RETRIES and CNT_RETRY from what went on air before cycle until.
+
+    A completion's retries is its MPDU's transmissions less one, and only an
+    MPDU on air with its bits is a transmission. CNT_RETRY counts every MPDU on
+    air in a PSDU with no response or with a bad FCS, and every run of
+    zero-length delimiters that stands in for the MPDU whose reads fail."""
+    ends = [int(f[0]) for kind, f in tf.phy_events(out_dir) if kind == "TXEND"]
+    answered = []
+    for kind, _ in tf.phy_events(out_dir):
+        if kind == "TXEND":
+            answered.append(False)
+        elif kind == "RESPONSE" and answered:
+            answered[-1] = True
+    stand_in = {subframe_octets(b["lengths"][b["fetch_error"]])
+                for b in run if "fetch_error" in b}
+    report = ta.Report("cnt_tx")
+    sends = Counter()
     attempts = 0
-    for batch in batches:
-        for index in range(len(batch["lengths"])):
-            if index == batch.get("fetch_error"):
-                # Every read fails: zero-length delimiters up to the long limit, never on air.
-                # Open point: the specification does not say whether a PPDU of zero-length
-                # delimiters alone, with no response, also charges its MPDU a waiting attempt
-                # that CNT_RETRY leaves out; this counts one attempt per zero-length send.
-                attempts += cm.LONG_RETRY_LIMIT
+    stand_ins = 0
+    for psdu in tf.tx_psdus(out_dir):
+        if psdu.request_cycle >= until or psdu.rate.fmt == at.FMT_NON_HT:
+            continue
+        items, _ = tc.walk_vht(psdu, report)
+        failed = psdu.index >= len(answered) or not answered[psdu.index]
+        for item in items:
+            if item[0] == "late":
+                if 4 * item[2] in stand_in:
+                    stand_ins += 1
+                else:
+                    report.error(f"PSDU {psdu.index}: {4 * item[2]} octets of zero-length "
+                                 "delimiters stand for no MPDU whose reads fail")
                 continue
-            # A lost response is recovered by the BlockAckReq, so no second transmission
-            attempts += batch.get("lost", 0)
-            if index in batch.get("bad", ()):
-                # A bad FCS fails the MPDU once, and it is sent again
+            hdr = fr.parse_header(item[2])
+            if hdr.fc0 != fr.FC_QOS_DATA:
+                continue
+            sends[hdr.sn] += 1
+            if (failed or not fr.fcs_ok(item[2])) and ends[psdu.index] < until:
                 attempts += 1
-                retries += 1
-    return retries, attempts
-
-
-def with_retry_rule(model, batches):
-    retries, attempts = retry_counts(batches)
-    model.values[cm.station_key(1, "TX_RETRIES")] = retries
-    model.values["CNT_RETRY"] = attempts
-    return model
+    retries = 0
+    sn = 0
+    for batch in run:
+        for _ in batch["lengths"]:
+            retries += min(max(sends[sn] - 1, 0), 15)
+            sn += 1
+    print(f"check: before cycle {until}, {sum(sends.values())} MPDUs on air, {attempts} of them "
+          f"failed, {stand_ins} zero-length stand-ins")
+    return retries, attempts + stand_ins, report.errors
 
 
 def main(out_dir):
@@ -80,9 +110,16 @@ def main(out_dir):
     got = cm.read_dump(os.path.join(out_dir, "counters_a.txt"))
     errors += [f"after batch a: {e}" for e in cm.compare(got, want, set(got) - NOT_DRIVEN)]
 
-    # After the lost block ack and the fetch error
+    # After the lost block ack and the fetch error, up to the last of their completions
     run = batches(out_dir, "abc")
-    model = with_retry_rule(cm.predict_tx(cm.Counters(), 1, run), run)
+    model = cm.predict_tx(cm.Counters(), 1, run)
+    writes = ta.completion_writes(out_dir)
+    done = sum(len(b["lengths"]) for b in run)
+    until = max(max(writes[slot]) for slot in range(done))
+    retries, attempts, air_errors = air_retries(out_dir, run, until)
+    errors += [f"after batch b: {e}" for e in air_errors]
+    model.values[cm.station_key(1, "TX_RETRIES")] = retries
+    model.values["CNT_RETRY"] = attempts
     want = model.values
     got = cm.read_dump(os.path.join(out_dir, "counters.txt"))
     names = set(got) - UNCHECKED_B
