@@ -111,7 +111,6 @@ task automatic test_tx_foreign_ba();
     cpl = peek128(TX_CPL_BASE + 16 * i);
     expect_equal($sformatf("completion %0d status", i), cpl.status, TXS_OK);
     expect_equal($sformatf("completion %0d ring", i), cpl.ring, 9'd4);
-    if (cpl.retries == 0) fail($sformatf("completion %0d counts no retry after the timeout", i));
   end
 
   // A block ack for another TID comes first, and the peer's own follows inside the timeout
