@@ -50,7 +50,6 @@ module tb_phy_model
   int unsigned        peer_lose_sns                     [ $];
   int unsigned        peer_ignore_rts = 0;
   int unsigned        lost_response_psdus               [ $];
-  int unsigned        peer_drop_always                  [ $];
 
   // Peer recipient scoreboard per TID
   logic        [11:0] peer_win_start                    [16];
@@ -605,21 +604,11 @@ module tb_phy_model
                 break;
               end
             end
-            // Lose each SN of the second list on every transmission
-            foreach (peer_drop_always[k]) begin
-              if (good && peer_drop_always[k] == int'(sn)) begin
+            // Lose the SNs of the second list on every transmission
+            foreach (peer_lose_sns[k]) begin
+              if (good && peer_lose_sns[k] == int'(sn)) begin
                 good = 1'b0;
                 note($sformatf("PEER_DROP %0d %0d", psdus_sent, sn));
-              end
-            end
-          end
-          // Lose the listed SNs on every transmission
-          if (good && tx_psdu[pos+4] == 8'h88) begin
-            foreach (peer_lose_sns[k]) begin
-              if (peer_lose_sns[k] == int'(sn)) begin
-                good = 1'b0;
-                note($sformatf("PEER_LOSE %0d %0d", psdus_sent - 1, sn));
-                break;
               end
             end
           end

@@ -21,7 +21,7 @@ task automatic test_cnt_drop_session();
   watchdog_cycles = 6000000;
   count_drops_setup("cnt_drop_session", 16'd0);
   reg_write(REG_RETRY_LIMIT, 32'h0000_0303);
-  u_phy.peer_drop_always = '{2, 5};
+  u_phy.peer_lose_sns = '{2, 5};
   write_info("retry_limit 3 drop_always 2 5");
   progress("eight MSDUs on AC_BE, retry limit 3, the peer loses SNs 2 and 5 every time");
   count_queue(4, TX_RING_BASE, COUNT_LIMIT_TID, 0, 8, "drop");
@@ -30,7 +30,7 @@ task automatic test_cnt_drop_session();
 
   // Let the BlockAckReq that follows the drops be answered
   repeat (700 * CYC_PER_US) @(posedge clk);
-  u_phy.peer_drop_always.delete();
+  u_phy.peer_lose_sns.delete();
   dump_region("tx_cpl.txt", TX_CPL_BASE, 8 * 16);
   regs_dump_counters("counters.txt");
 endtask
