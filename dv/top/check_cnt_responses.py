@@ -14,15 +14,7 @@ RESPONSE_KINDS = {fr.FC_CTS: "CNT_CTS_SENT", fr.FC_ACK: "CNT_ACK_SENT", fr.FC_BA
 
 
 def main(out_dir):
-    info = open(os.path.join(out_dir, "tb_info.txt")).read().split()
-    mac = tf.addr_hex(info[info.index("mac") + 1])
-    station = int(info[info.index("station") + 1])
-    tid = int(info[info.index("tid") + 1])
-    ssn = int(info[info.index("ssn") + 1])
-    buffers = int(info[info.index("buffers") + 1])
-    print("check: replaying the peer's PPDUs through the counter model")
-    want = cm.predict_responses(out_dir, cm.Counters(), station, mac, tid, ssn, buffers).values
-    got = cm.read_dump(os.path.join(out_dir, "counters.txt"))
+    _, want, got = cm.replay_responses(out_dir)
     errors = cm.compare(got, want)
 
     # The responses on air must match the counts too

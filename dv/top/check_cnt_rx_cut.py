@@ -12,15 +12,9 @@ from model import tbfiles as tf  # noqa: E402
 
 
 def main(out_dir):
-    info = open(os.path.join(out_dir, "tb_info.txt")).read().split()
-    mac = tf.addr_hex(info[info.index("mac") + 1])
-    station = int(info[info.index("station") + 1])
-    tid = int(info[info.index("tid") + 1])
-    ssn = int(info[info.index("ssn") + 1])
-    buffers = int(info[info.index("buffers") + 1])
-    print("check: replaying the peer's PPDUs through the counter model")
-    want = cm.predict_responses(out_dir, cm.Counters(), station, mac, tid, ssn, buffers).values
-    got = cm.read_dump(os.path.join(out_dir, "counters.txt"))
+    setup, want, got = cm.replay_responses(out_dir)
+    station = setup["station"]
+    ssn = setup["ssn"]
     errors = cm.compare(got, want)
     for key in sorted(set(want) | {"CNT_NO_BUFFER", "CNT_PHY_ERR"}):
         print(f"check: {key} model {want.get(key, 0)} read {got.get(key)}")
