@@ -75,7 +75,12 @@ A second group of counter tests takes its expected counts from what the PHY
 model saw on air as well as from the stimulus. A PSDU the block sends with
 ``sifs_start`` clear starts a TXOP of its category, and a data PSDU or
 BlockAckReq that the peer did not answer is a response timeout, a missed
-exchange and a retry of every MPDU in it. ``cnt_responses`` replays the peer's
+exchange and a retry of every MPDU in it. The retries field of a completion is
+taken as its MPDU's transmissions on air less one, so an MPDU that a
+BlockAckReq recovers counts none, and zero-length delimiters standing in for
+an MPDU are not a transmission of it. ``cnt_station``, ``cnt_tx`` and
+``tx_foreign_ba`` take their retries from the air in the same way.
+``cnt_responses`` replays the peer's
 PPDUs through the response table and the NAV rule: an RTS with the NAV idle,
 an RTS under a NAV set by a frame to another station, A-MPDUs with a lost MPDU,
 with every FCS bad and cut by a PHY error, a BlockAckReq, a single MPDU outside
