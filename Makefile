@@ -31,7 +31,13 @@ lint:
 COVERAGE ?= 0
 test:
 	@mkdir -p $(BUILD_DIR)
-	@COVERAGE=$(COVERAGE) dv/scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
+	@COVERAGE=$(COVERAGE) SUITE=ci dv/scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
+
+# Every top-level test in each build it names, outside CI
+.PHONY: test-full
+test-full:
+	@mkdir -p $(BUILD_DIR)
+	@COVERAGE=$(COVERAGE) SUITE=full dv/scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
 
 # One test by name, for example make test-one T=clm_fifo
 test-one:

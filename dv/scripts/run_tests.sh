@@ -6,8 +6,8 @@ build=$1
 jobs=$2
 mkdir -p "$build/jobs"
 
-# Expected seconds of a job, longest first. A previous run's times.txt in the
-# build folder overrides the weights of the lists.
+# Expected CPU seconds of a job, longest first. A previous run's times.txt in
+# the build folder overrides the weights of the lists.
 declare -A weight
 declare -A needs
 declare -A cores
@@ -20,17 +20,28 @@ add_job() {
   order+=("$1")
 }
 
+# Pick the top-level runs of the suite. The full suite runs every test in each
+# build it names. The CI suite runs a test named for both builds in the small
+# build, and in the large build only when dv/top/ci_large.list names it.
+suite=${SUITE:-ci}
+ci_large=$(awk '!/^#/ && NF {print $1}' dv/top/ci_large.list 2>/dev/null)
+left=0
+
 # Give each top build half the cores, so both finish before their tests start
 build_cores=$((jobs > 1 ? jobs / 2 : 1))
 if [ -f dv/top/tests.list ]; then
   add_job top_build_large 100000 "" "$build_cores"
   add_job top_build_small 99000 "" "$build_cores"
-  while read -r w name cfg; do
+  while read -r w name cfg both; do
+    if [ "$suite" = ci ] && [ "$cfg" = large ] && [ "$both" = 1 ] && ! grep -qx "$name" <<<"$ci_large"; then
+      left=$((left + 1))
+      continue
+    fi
     add_job "top_${cfg}_$name" "$w" "top_build_$cfg"
   done < <(awk '!/^#/ && NF {
       for (i = 0; i < 2; i++) {
         c = i ? "small" : "large"
-        if ($3 == "" || $3 == c || $3 == "both") print ($4 == "" ? 10 : $4), $1, c
+        if ($3 == "" || $3 == c || $3 == "both") print ($4 == "" ? 10 : $4), $1, c, ($3 == "" || $3 == "both")
       }
     }' dv/top/tests.list)
 fi
@@ -53,7 +64,7 @@ for f in dv/model/test_*.py; do
 done
 
 if [ -f "$build/times.txt" ]; then
-  while read -r name seconds; do
+  while read -r name seconds _; do
     [ -n "${weight[$name]+x}" ] && [ "${cores[$name]}" = 1 ] && weight[$name]=$seconds
   done <"$build/times.txt"
 fi
@@ -74,7 +85,11 @@ used=0
 start_job() {
   local name=$1
   start_of[$name]=$(date +%s)
-  BUILD_JOBS=${cores[$name]} dv/scripts/run_one.sh "$build" "$name" >"$build/jobs/$name.out" 2>&1 &
+  # Time the job's CPU, user and system, so the weights do not depend on load
+  (
+    TIMEFORMAT='%U %S'
+    time BUILD_JOBS=${cores[$name]} dv/scripts/run_one.sh "$build" "$name" >"$build/jobs/$name.out" 2>&1
+  ) 2>"$build/jobs/$name.cpu" &
   pid_job[$!]=$name
   used=$((used + cores[$name]))
 }
@@ -84,10 +99,14 @@ finish_job() {
   used=$((used - cores[$name]))
   done_job[$name]=1
   cat "$build/jobs/$name.out" | tee -a "$results"
-  echo "$name $(($(date +%s) - start_of[$name]))" >>"$times"
+  local cpu
+  cpu=$(awk 'NF == 2 {printf "%d", $1 + $2 + 0.5}' "$build/jobs/$name.cpu")
+  echo "$name ${cpu:-0} $(($(date +%s) - start_of[$name]))" >>"$times"
 }
 
-echo "test: ${#queue[@]} jobs on $jobs cores"
+suite_start=$(date +%s)
+echo "test: ${#queue[@]} jobs on $jobs cores, $suite suite"
+[ "$left" -gt 0 ] && echo "test: $left large-build runs of tests that also run in the small build are left to make test-full"
 while :; do
   waiting=()
   for name in "${queue[@]}"; do
@@ -109,6 +128,7 @@ while :; do
   fi
 done
 mv "$times" "$build/times.txt"
+echo "test: $(awk '{cpu += $2} END {print cpu + 0}' "$build/times.txt") CPU-seconds in all jobs, $(($(date +%s) - suite_start)) s of wall time"
 
 # Summarize against the known-failure list
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk 'NF {print $1}')
