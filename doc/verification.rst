@@ -11,8 +11,16 @@ the design disagree, the specification decides which one is fixed.
 Running the tests
 -----------------
 
-``make test`` builds and runs every test in parallel and prints one line per
-test and a final ``N passed, N failed`` line. Tests named in
+``make test`` builds and runs the CI suite in parallel and prints one line per
+test and a final ``N passed, N failed`` line. The CI suite runs every unit
+bench, model self-test and two-block test, every top-level test in the small
+build, and in the large build the large-only tests and those named in
+``dv/top/ci_large.list``, which exercise what only the large build has (four
+streams, 160 MHz, 11,454-octet MPDUs, its table and staging sizes).
+``make test-full`` runs every top-level test in each build that
+``dv/top/tests.list`` names. It is kept out of CI because the large build runs
+at about 10,000 cycles a second against 16,000 for the small one, and CI must
+finish on two cores. Tests named in
 ``dv/known_failures.txt`` are counted apart and do not fail the run. Each is
 also listed in the README's known issues with its reason. ``make test-one
 T=<name>`` runs one test, where the name is a unit bench (for example
