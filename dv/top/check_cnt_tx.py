@@ -110,12 +110,17 @@ def main(out_dir):
     got = cm.read_dump(os.path.join(out_dir, "counters_a.txt"))
     errors += [f"after batch a: {e}" for e in cm.compare(got, want, set(got) - NOT_DRIVEN)]
 
-    # After the lost block ack and the fetch error, up to the last of their completions
+    # After the lost block ack and the fetch error. Every MPDU of these batches is
+    # completed by the last completion write, so every attempt charged to them
+    # comes before it, and the air is read up to that cycle.
     run = batches(out_dir, "abc")
     model = cm.predict_tx(cm.Counters(), 1, run)
     writes = ta.completion_writes(out_dir)
     done = sum(len(b["lengths"]) for b in run)
-    until = max(max(writes[slot]) for slot in range(done))
+    missing = [slot for slot in range(done) if slot not in writes]
+    if missing:
+        errors.append(f"after batch b: no completion written to slots {missing}")
+    until = max(max(writes.get(slot, [0])) for slot in range(done))
     retries, attempts, air_errors = air_retries(out_dir, run, until)
     errors += [f"after batch b: {e}" for e in air_errors]
     model.values[cm.station_key(1, "TX_RETRIES")] = retries
