@@ -142,4 +142,19 @@ package clm_tx_agg_pkg;
     TIME_PSDU    = 2'd3
   } time_phase_e;
 
+  typedef enum logic [3:0] {
+    PL_IDLE      = 4'd0,
+    PL_TABLES    = 4'd1,
+    PL_STATION   = 4'd2,
+    PL_AT_TIMES  = 4'd3,
+    PL_AT_FITS   = 4'd4,
+    PL_RETRY_REQ = 4'd5,
+    PL_RETRY     = 4'd6,
+    PL_NEW_REQ   = 4'd7,
+    PL_NEW       = 4'd8,
+    PL_CLOSE     = 4'd9,
+    PL_AT_PSDU   = 4'd10,
+    PL_DONE      = 4'd11
+  } pl_state_e;
+
 endpackage

@@ -80,23 +80,7 @@ module clm_tx_plan
 
   localparam int unsigned LEN_W = PSDU_LEN_W;
 
-  typedef enum logic [3:0] {
-    PL_IDLE      = 4'd0,
-    PL_TABLES    = 4'd1,
-    PL_STATION   = 4'd2,
-    PL_AT_TIMES  = 4'd3,
-    PL_AT_FITS   = 4'd4,
-    PL_RETRY_REQ = 4'd5,
-    PL_RETRY     = 4'd6,
-    PL_NEW_REQ   = 4'd7,
-    PL_NEW       = 4'd8,
-    PL_CLOSE     = 4'd9,
-    PL_AT_PSDU   = 4'd10,
-    PL_DONE      = 4'd11
-  } pl_state_e;
-
   pl_state_e                           state_q;
-  pl_state_e                           state_next;
 
   // Tables
   logic                                sess_rd_en;
@@ -456,93 +440,38 @@ module clm_tx_plan
   );
 
   // Step the planner
-  always_comb begin
-    state_next = state_q;
-    unique case (state_q)
-      PL_IDLE: begin
-        if (sess_rd_en) begin
-          state_next = PL_TABLES;
-        end
-      end
-      PL_TABLES: begin
-        if (req_q.txq.is_session && !sess_known) begin
-          state_next = PL_DONE;
-        end else begin
-          state_next = req_q.txq.is_session ? PL_STATION : PL_RETRY_REQ;
-        end
-      end
-      PL_STATION: begin
-        state_next = sta_known ? PL_AT_TIMES : PL_DONE;
-      end
-      PL_AT_TIMES: begin
-        if (time_done) begin
-          state_next = req_q.txq.is_session ? PL_AT_FITS : PL_CLOSE;
-        end
-      end
-      PL_AT_FITS: begin
-        if (time_done) begin
-          state_next = PL_RETRY_REQ;
-        end
-      end
-      PL_RETRY_REQ: begin
-        if (tba_agg_plan_req_ready) begin
-          state_next = PL_RETRY;
-        end
-      end
-      PL_RETRY: begin
-        if (retry_beat_valid_q && retry_beat_q.last) begin
-          if (req_q.txq.is_session) begin
-            state_next = ((room_q.count == '0) || stop_q) ? PL_CLOSE : PL_NEW_REQ;
-          end else begin
-            state_next = PL_NEW_REQ;
-          end
-        end
-      end
-      PL_NEW_REQ: begin
-        if (dma_pln_desc_req_ready) begin
-          state_next = PL_NEW;
-        end
-      end
-      PL_NEW: begin
-        if (beat_valid_q && beat_q.last) begin
-          if (trim_now || stop_q || (beat_q.error && !fault_drop) || (desc_fault && !fault_drop) ||
-              burst_short_q ||
-              burst_more ||
-              (!req_q.txq.is_session && (start_open || open_valid_q))) begin
-            state_next = (req_q.txq.is_session || !(station_known_q || sta_rd_en)) ? PL_CLOSE :
-                                                                                     PL_STATION;
-          end else begin
-            state_next = PL_NEW_REQ;
-          end
-        end
-      end
-      PL_CLOSE: begin
-        if (ring_drop_wait) begin
-          state_next = PL_CLOSE;
-        end else if (ring_retry_q && !station_known_q) begin
-          state_next = ring_lost ? PL_DONE : PL_CLOSE;
-        end else begin
-          state_next = ((count_q == '0) && !open_valid_q) ? PL_DONE : PL_AT_PSDU;
-        end
-      end
-      PL_AT_PSDU: begin
-        if (time_done) begin
-          state_next = PL_DONE;
-        end
-      end
-      default: begin
-        state_next = PL_IDLE;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= PL_IDLE;
-    end else begin
-      state_q <= state_next;
-    end
-  end
+  clm_tx_plan_seq u_seq (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pln_seq_start         (sess_rd_en),
+      .pln_seq_session       (req_q.txq.is_session),
+      .pln_seq_session_known (sess_known),
+      .pln_seq_station_valid (sta_known),
+      .pln_seq_time_done     (time_done),
+      .tba_agg_plan_req_ready(tba_agg_plan_req_ready),
+      .pln_seq_retry_valid   (retry_beat_valid_q),
+      .pln_seq_retry_last    (retry_beat_q.last),
+      .pln_seq_room_empty    (room_q.count == '0),
+      .pln_seq_stop          (stop_q),
+      .dma_pln_desc_req_ready(dma_pln_desc_req_ready),
+      .pln_seq_beat_valid    (beat_valid_q),
+      .pln_seq_beat_last     (beat_q.last),
+      .pln_seq_beat_error    (beat_q.error),
+      .pln_seq_trim          (trim_now),
+      .pln_seq_fault         (desc_fault),
+      .pln_seq_fault_drop    (fault_drop),
+      .pln_seq_burst_short   (burst_short_q),
+      .pln_seq_burst_more    (burst_more),
+      .pln_seq_open_start    (start_open),
+      .pln_seq_open_valid    (open_valid_q),
+      .pln_seq_station_known (station_known_q),
+      .pln_seq_station_read  (sta_rd_en),
+      .pln_seq_drop_wait     (ring_drop_wait),
+      .pln_seq_ring_retry    (ring_retry_q),
+      .pln_seq_ring_lost     (ring_lost),
+      .pln_seq_count         (count_q),
+      .seq_pln_state         (state_q)
+  );
 
   // Latch the request and its tables
   always_ff @(posedge clk or negedge rst_n) begin
