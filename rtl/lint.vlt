@@ -62,6 +62,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_mpdu.sv" -match "Bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_time.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_tables.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_store.sv" -match "Bits of signal are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_discard.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_build.sv" -match "Bits of signal are not used*"
 // The descriptor owner FIFO level is watched only by the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_agg.sv" -match "*owner_fifo_count*"

@@ -92,108 +92,94 @@ module clm_tx_plan_store
   localparam int unsigned RETURN_W = $bits(ac_e) + STG_BLOCK_W + MPDU_BLOCK_W;
   localparam int unsigned LEVEL_W = $clog2(RETURN_DEPTH + 1);
 
-  typedef enum logic [1:0] {
-    DS_IDLE = 2'd0,
-    DS_READ = 2'd1,
-    DS_WAIT = 2'd2,
-    DS_ACT  = 2'd3
-  } discard_state_e;
-
   // Plan headers and progress
-  pln_hdr_t       [      AC_NUM-1:0]                                  hdr_q;
-  logic           [      AC_NUM-1:0]                                  built_q;
-  logic           [      AC_NUM-1:0]                                  started_q;
-  logic           [      AC_NUM-1:0][           6:0]                  build_next_q;
-  stage_state_e   [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  stage_q;
-  logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  key_lost_q;
-  logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  key_late_q;
-  logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0][STG_BLOCK_W-1:0] block_q;
-  logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  sealed_q;
-  logic           [      AC_NUM-1:0][PLAN_MPDUS-1:0][  KEY_GEN_W-1:0] gen_q;
+  pln_hdr_t     [      AC_NUM-1:0]                                  hdr_q;
+  logic         [      AC_NUM-1:0]                                  built_q;
+  logic         [      AC_NUM-1:0]                                  started_q;
+  logic         [      AC_NUM-1:0][           6:0]                  build_next_q;
+  stage_state_e [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  stage_q;
+  logic         [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  key_lost_q;
+  logic         [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  key_late_q;
+  logic         [      AC_NUM-1:0][PLAN_MPDUS-1:0][STG_BLOCK_W-1:0] block_q;
+  logic         [      AC_NUM-1:0][PLAN_MPDUS-1:0]                  sealed_q;
+  logic         [      AC_NUM-1:0][PLAN_MPDUS-1:0][  KEY_GEN_W-1:0] gen_q;
 
   // Generation check as the framer takes an MPDU
-  key_state_t                                                         feed_key_q;
-  logic                                                               feed_write_q;
-  logic                                                               feed_write;
-  logic                                                               feed_key_stale;
-  logic                                                               feed_key_sent;
-  logic                                                               return_in_valid;
-  logic                                                               return_in_ready;
-  logic                                                               return_out_valid;
-  logic                                                               return_out_ready;
-  logic           [    RETURN_W-1:0]                                  return_in;
-  logic           [    RETURN_W-1:0]                                  return_out;
-  logic           [     LEVEL_W-1:0]                                  return_count;
-  ac_e                                                                return_ac;
-  logic           [ STG_BLOCK_W-1:0]                                  return_block;
-  logic           [MPDU_BLOCK_W-1:0]                                  return_blocks;
-  logic                                                               disc_free_valid;
-  logic                                                               disc_free_ready;
-  logic           [MPDU_BLOCK_W-1:0]                                  disc_free_count;
-  logic           [MPDU_BLOCK_W-1:0]                                  feed_free_count;
+  key_state_t                                                       feed_key_q;
+  logic                                                             feed_write_q;
+  logic                                                             feed_write;
+  logic                                                             feed_key_stale;
+  logic                                                             feed_key_sent;
+  logic                                                             return_in_valid;
+  logic                                                             return_in_ready;
+  logic                                                             return_out_valid;
+  logic                                                             return_out_ready;
+  logic         [    RETURN_W-1:0]                                  return_in;
+  logic         [    RETURN_W-1:0]                                  return_out;
+  logic         [     LEVEL_W-1:0]                                  return_count;
+  ac_e                                                              return_ac;
+  logic         [ STG_BLOCK_W-1:0]                                  return_block;
+  logic         [MPDU_BLOCK_W-1:0]                                  return_blocks;
+  logic                                                             disc_free_valid;
+  logic                                                             disc_free_ready;
+  logic         [MPDU_BLOCK_W-1:0]                                  disc_free_count;
+  logic         [MPDU_BLOCK_W-1:0]                                  feed_free_count;
 
   // Feed state
-  logic                                                               feed_active_q;
-  ac_e                                                                feed_ac_q;
-  logic                                                               feed_start_q;
-  logic           [             6:0]                                  feed_next_q;
-  logic                                                               feed_rec_valid_q;
-  logic                                                               feed_rd_pending_q;
-  pln_rec_t                                                           feed_rec_q;
-  logic           [PLAN_INDEX_W-1:0]                                  feed_index_q;
+  logic                                                             feed_active_q;
+  ac_e                                                              feed_ac_q;
+  logic                                                             feed_start_q;
+  logic         [             6:0]                                  feed_next_q;
+  logic                                                             feed_rec_valid_q;
+  logic                                                             feed_rd_pending_q;
+  pln_rec_t                                                         feed_rec_q;
+  logic         [PLAN_INDEX_W-1:0]                                  feed_index_q;
 
   // Builder job state
-  logic                                                               job_rd_pending_q;
-  ac_e                                                                job_ac_q;
-  logic                                                               job_valid_q;
-  pln_rec_t                                                           job_rec_q;
+  logic                                                             job_rd_pending_q;
+  ac_e                                                              job_ac_q;
+  logic                                                             job_valid_q;
+  pln_rec_t                                                         job_rec_q;
 
   // Record RAM port
-  logic                                                               rd_en;
-  logic           [  RAM_ADDR_W-1:0]                                  rd_addr;
-  logic           [       REC_W-1:0]                                  rd_data;
-  logic                                                               feed_rd;
-  logic                                                               job_rd;
-  logic                                                               job_pick_valid;
-  ac_e                                                                job_pick_ac;
-  stage_state_e                                                       feed_stage;
-  logic                                                               feed_take;
-  logic                                                               done_skipped;
-  logic                                                               start_take;
-  logic                                                               start_sifs_q;
+  logic                                                             rd_en;
+  logic         [  RAM_ADDR_W-1:0]                                  rd_addr;
+  logic         [       REC_W-1:0]                                  rd_data;
+  logic                                                             feed_rd;
+  logic                                                             job_rd;
+  logic                                                             job_pick_valid;
+  ac_e                                                              job_pick_ac;
+  stage_state_e                                                     feed_stage;
+  logic                                                             feed_take;
+  logic                                                             done_skipped;
+  logic                                                             start_take;
+  logic                                                             start_sifs_q;
 
   // Discard and rebuild
-  logic           [      AC_NUM-1:0]                                  stale_q;
-  logic           [      AC_NUM-1:0]                                  pending_q;
-  logic           [      AC_NUM-1:0]                                  pending_failed_q;
-  logic           [      AC_NUM-1:0]                                  rebuild_q;
-  logic           [      AC_NUM-1:0]                                  merge_hit;
-  logic           [      AC_NUM-1:0]                                  skip_mark;
-  logic           [      AC_NUM-1:0]                                  stale_set;
-  logic                                                               merge_busy_hit;
-  logic                                                               merge_busy_failed;
-  logic           [      AC_NUM-1:0]                                  key_hit;
-  logic           [      AC_NUM-1:0]                                  key_pending_q;
-  logic                                                               replan;
-  discard_state_e                                                     disc_state_q;
-  ac_e                                                                disc_ac_q;
-  logic           [             6:0]                                  disc_next_q;
-  logic           [PLAN_INDEX_W-1:0]                                  disc_index_q;
-  pln_rec_t                                                           disc_rec_q;
-  logic                                                               disc_event_due_q;
-  logic                                                               disc_free_due_q;
-  logic                                                               disc_pick_valid;
-  ac_e                                                                disc_pick_ac;
-  logic                                                               disc_rd;
-  logic                                                               disc_finish;
-  pln_rec_t                                                           disc_rd_rec;
+  logic         [      AC_NUM-1:0]                                  stale_q;
+  logic         [      AC_NUM-1:0]                                  pending_q;
+  logic         [      AC_NUM-1:0]                                  pending_failed_q;
+  logic         [      AC_NUM-1:0]                                  rebuild_q;
+  logic         [      AC_NUM-1:0]                                  merge_hit;
+  logic         [      AC_NUM-1:0]                                  skip_mark;
+  logic         [      AC_NUM-1:0]                                  stale_set;
+  logic                                                             merge_busy_hit;
+  logic                                                             merge_busy_failed;
+  logic         [      AC_NUM-1:0]                                  key_hit;
+  logic         [      AC_NUM-1:0]                                  key_pending_q;
+  logic                                                             replan;
+  ac_e                                                              disc_ac;
+  logic         [PLAN_INDEX_W-1:0]                                  disc_index;
+  logic         [PLAN_INDEX_W-1:0]                                  disc_rd_index;
+  logic                                                             disc_rd;
+  logic                                                             disc_finish;
 
   // Merge awaited after a session PPDU
-  logic                                                               await_q;
-  ac_e                                                                await_ac_q;
-  queue_t                                                             await_txq_q;
-  logic                                                               await_hit;
-  logic           [      AC_NUM-1:0]                                  offered_q;
+  logic                                                             await_q;
+  ac_e                                                              await_ac_q;
+  queue_t                                                           await_txq_q;
+  logic                                                             await_hit;
+  logic         [      AC_NUM-1:0]                                  offered_q;
 
   clm_ram_1r1w #(
       .WIDTH(REC_W),
@@ -240,8 +226,6 @@ module clm_tx_plan_store
   // Share the record RAM, the framer feed first, then the discard walk
   assign feed_rd = feed_active_q && !feed_rec_valid_q && !feed_rd_pending_q &&
                    (feed_next_q < hdr_q[feed_ac_q].info.mpdus);
-  assign disc_rd = !feed_rd && (disc_state_q == DS_READ) &&
-                   (disc_next_q < hdr_q[disc_ac_q].info.mpdus);
   assign job_rd = !feed_rd && !disc_rd && job_pick_valid && !job_valid_q && !job_rd_pending_q &&
                   !(pln_str_rec_wr_valid && (pln_str_rec_wr_ac == job_pick_ac));
   assign rd_en = feed_rd || disc_rd || job_rd;
@@ -249,7 +233,7 @@ module clm_tx_plan_store
     if (feed_rd) begin
       rd_addr = {feed_ac_q, feed_next_q[PLAN_INDEX_W-1:0]};
     end else if (disc_rd) begin
-      rd_addr = {disc_ac_q, disc_next_q[PLAN_INDEX_W-1:0]};
+      rd_addr = {disc_ac, disc_rd_index};
     end else begin
       rd_addr = {job_pick_ac, build_next_q[job_pick_ac][PLAN_INDEX_W-1:0]};
     end
@@ -491,7 +475,7 @@ module clm_tx_plan_store
         started_q[feed_ac_q] <= 1'b0;
       end
       if (disc_finish) begin
-        built_q[disc_ac_q] <= 1'b0;
+        built_q[disc_ac] <= 1'b0;
       end
     end
   end
@@ -574,8 +558,8 @@ module clm_tx_plan_store
         end
       end
       if (disc_finish) begin
-        stale_q[disc_ac_q]   <= 1'b0;
-        rebuild_q[disc_ac_q] <= 1'b1;
+        stale_q[disc_ac]   <= 1'b0;
+        rebuild_q[disc_ac] <= 1'b1;
       end
       if (replan) begin
         rebuild_q[pln_str_empty_ac] <= 1'b1;
@@ -631,96 +615,37 @@ module clm_tx_plan_store
     end
   end
 
-  // Pick a stale plan to discard
-  always_comb begin
-    disc_pick_valid = 1'b0;
-    disc_pick_ac = AC_BK;
-    for (int unsigned a = 0; a < AC_NUM; a++) begin
-      if (stale_q[a]) begin
-        disc_pick_valid = 1'b1;
-        disc_pick_ac = ac_e'(a);
-      end
-    end
-  end
-
-  // Walk the discarded plan: return new MPDUs to the scoreboard as unsent and free staged copies.
-  // Retries are still failed in the scoreboard and need no report.
-  // The discard ends only once the builder has left the category, so the plan stays held
-  // until it can be asked for again.
-  assign disc_rd_rec = pln_rec_t'(rd_data);
-  assign disc_finish = (disc_state_q == DS_READ) && (disc_next_q >= hdr_q[disc_ac_q].info.mpdus) &&
-                       !(bld_str_busy && (bld_str_busy_ac == disc_ac_q));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      disc_state_q <= DS_IDLE;
-      disc_ac_q <= AC_BK;
-      disc_next_q <= '0;
-      disc_index_q <= '0;
-      disc_rec_q <= '0;
-      disc_event_due_q <= 1'b0;
-      disc_free_due_q <= 1'b0;
-    end else begin
-      unique case (disc_state_q)
-        DS_IDLE: begin
-          if (disc_pick_valid) begin
-            disc_state_q <= DS_READ;
-            disc_ac_q <= disc_pick_ac;
-            disc_next_q <= '0;
-          end
-        end
-        DS_READ: begin
-          if (disc_finish) begin
-            disc_state_q <= DS_IDLE;
-          end else if (disc_rd) begin
-            disc_state_q <= DS_WAIT;
-            disc_index_q <= disc_next_q[PLAN_INDEX_W-1:0];
-            disc_next_q  <= disc_next_q + 7'd1;
-          end
-        end
-        DS_WAIT: begin
-          disc_state_q <= DS_ACT;
-          disc_rec_q <= disc_rd_rec;
-          disc_event_due_q <= !disc_rd_rec.retry;
-          disc_free_due_q <= (stage_q[disc_ac_q][disc_index_q] == STAGE_DONE);
-        end
-        default: begin
-          if (str_tba_event_valid && tba_str_event_ready) begin
-            disc_event_due_q <= 1'b0;
-          end
-          if (disc_free_valid && disc_free_ready) begin
-            disc_free_due_q <= 1'b0;
-          end
-          if ((!disc_event_due_q || tba_str_event_ready) &&
-              (!disc_free_due_q || disc_free_ready)) begin
-            disc_state_q <= DS_READ;
-          end
-        end
-      endcase
-    end
-  end
-
-  assign str_tba_event_valid = (disc_state_q == DS_ACT) && disc_event_due_q;
-
-  always_comb begin
-    str_tba_event = '0;
-    str_tba_event.kind = TBA_EV_UNSENT;
-    str_tba_event.txq = hdr_q[disc_ac_q].info.txq;
-    str_tba_event.ssn = disc_rec_q.sn;
-    str_tba_event.status = TXS_OK;
-  end
-
-  // A staged MPDU holds one block for every 256 octets before its FCS
-  assign disc_free_valid = (disc_state_q == DS_ACT) && disc_free_due_q;
-  assign disc_free_count = MPDU_BLOCK_W'((disc_rec_q.mpdu_len +
-                                          MPDU_LEN_W'(STG_BLOCK_BYTES - 1 - 4)) >> BLOCK_BYTES_W);
+  // Discard stale plans
+  clm_tx_plan_discard u_discard (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .str_dsc_stale      (stale_q),
+      .str_dsc_mpdus      (hdr_q[disc_ac].info.mpdus),
+      .str_dsc_txq        (hdr_q[disc_ac].info.txq),
+      .str_dsc_stage      (stage_q[disc_ac][disc_index]),
+      .str_dsc_feed_rd    (feed_rd),
+      .dsc_str_rd         (disc_rd),
+      .dsc_str_rd_index   (disc_rd_index),
+      .str_dsc_rd_rec     (pln_rec_t'(rd_data)),
+      .dsc_str_finish     (disc_finish),
+      .dsc_str_ac         (disc_ac),
+      .dsc_str_index      (disc_index),
+      .bld_str_busy       (bld_str_busy),
+      .bld_str_busy_ac    (bld_str_busy_ac),
+      .str_tba_event_valid(str_tba_event_valid),
+      .tba_str_event_ready(tba_str_event_ready),
+      .str_tba_event      (str_tba_event),
+      .dsc_str_free_valid (disc_free_valid),
+      .str_dsc_free_ready (disc_free_ready),
+      .dsc_str_free_count (disc_free_count)
+  );
 
   // Return chains, those of MPDUs sent empty first
   assign return_out_ready = bld_str_free_ready;
   assign disc_free_ready = bld_str_free_ready && !return_out_valid;
   assign str_bld_free_valid = return_out_valid || disc_free_valid;
-  assign str_bld_free_ac = return_out_valid ? return_ac : disc_ac_q;
-  assign str_bld_free_block = return_out_valid ? return_block : block_q[disc_ac_q][disc_index_q];
+  assign str_bld_free_ac = return_out_valid ? return_ac : disc_ac;
+  assign str_bld_free_block = return_out_valid ? return_block : block_q[disc_ac][disc_index];
   assign str_bld_free_count = return_out_valid ? return_blocks : disc_free_count;
 
   // Remember the first block and the key generation of each staged MPDU
