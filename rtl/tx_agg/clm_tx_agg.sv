@@ -136,7 +136,6 @@ module clm_tx_agg
 );
 
   localparam int unsigned OWNER_DEPTH = 4;
-  localparam int unsigned STA_ADDR_LSB = $bits(sta_entry_t) - 2 - 48;
 
   // Ports open one cycle after reset ends
   logic                                active_q;
@@ -255,15 +254,9 @@ module clm_tx_agg
 
   // Station address lookup for RTS and BlockAckReq
   ctrl_frame_t                         ca_ctrl_frame;
-  logic                                lookup_offered;
-  logic                                lookup_start;
-  logic                                lookup_issue;
+  logic                                lookup_valid;
   logic                                lookup_ready;
-  logic                                lookup_req_q;
-  logic                                lookup_wait_q;
-  logic                                lookup_done_q;
-  logic        [            STA_W-1:0] lookup_station_q;
-  logic        [                 47:0] lookup_ra_q;
+  logic        [            STA_W-1:0] lookup_station;
   logic                                lookup_hold;
   logic                                plan_tbl_rd_rsp_valid;
   logic        [       TBL_DATA_W-1:0] plan_tbl_rd_rsp_data;
@@ -318,60 +311,23 @@ module clm_tx_agg
     end
   end
 
-  // Address every control frame from channel access to the station it names. Channel access
-  // may withdraw the offer when the medium turns busy, so a withdrawn lookup is dropped and
-  // repeated when the frame is offered again. An unwritten station gives a zero RA.
-  always_comb begin
-    ca_ctrl_frame = ca_agg_ctrl;
-    ca_ctrl_frame.ra = lookup_ra_q;
-  end
-
-  assign lookup_offered = ca_agg_ctrl_valid && active_q;
-  assign lookup_hold = !lookup_done_q;
-  assign lookup_start = lookup_offered && !lookup_req_q && !lookup_wait_q && !lookup_done_q;
-  assign lookup_issue = lookup_req_q && lookup_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_req_q  <= 1'b0;
-      lookup_wait_q <= 1'b0;
-      lookup_done_q <= 1'b0;
-    end else begin
-      if (lookup_start) begin
-        lookup_req_q <= 1'b1;
-      end else if (lookup_issue) begin
-        lookup_req_q <= 1'b0;
-      end
-      lookup_wait_q <= lookup_issue;
-      if (lookup_wait_q) begin
-        lookup_done_q <= lookup_offered;
-      end else if (lookup_done_q && (!lookup_offered || ca_ctrl_ready)) begin
-        lookup_done_q <= 1'b0;
-      end
-    end
-  end
-
-  // Capture the station index
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_station_q <= '0;
-    end else if (lookup_start) begin
-      lookup_station_q <= ca_agg_ctrl.station;
-    end
-  end
-
-  // Capture the station address
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_ra_q <= '0;
-    end else if (lookup_wait_q) begin
-      lookup_ra_q <= plan_tbl_rd_rsp_data[STA_ADDR_LSB+:48];
-    end
-  end
-
-  // Separate register answers from lookups
-  assign agg_reg_tbl_rd_valid = plan_tbl_rd_rsp_valid && !lookup_wait_q;
-  assign agg_reg_tbl_rd_data  = plan_tbl_rd_rsp_data;
+  // Look up the RA of each control frame
+  clm_tx_agg_lookup u_lookup (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ca_agg_ctrl_valid     (ca_agg_ctrl_valid && active_q),
+      .ca_agg_ctrl           (ca_agg_ctrl),
+      .frm_lku_ctrl_ready    (ca_ctrl_ready),
+      .lku_agg_ctrl_hold     (lookup_hold),
+      .lku_frm_ctrl          (ca_ctrl_frame),
+      .agg_pln_lookup_valid  (lookup_valid),
+      .agg_pln_lookup_station(lookup_station),
+      .pln_agg_lookup_ready  (lookup_ready),
+      .pln_agg_tbl_rd_valid  (plan_tbl_rd_rsp_valid),
+      .pln_agg_tbl_rd_data   (plan_tbl_rd_rsp_data),
+      .agg_reg_tbl_rd_valid  (agg_reg_tbl_rd_valid),
+      .agg_reg_tbl_rd_data   (agg_reg_tbl_rd_data)
+  );
 
   clm_tx_plan #(
       .SMALL_BUILD(SMALL_BUILD)
@@ -387,8 +343,8 @@ module clm_tx_agg
       .agg_reg_tbl_rd_ready  (tbl_rd_ready),
       .agg_reg_tbl_rd_valid  (plan_tbl_rd_rsp_valid),
       .agg_reg_tbl_rd_data   (plan_tbl_rd_rsp_data),
-      .agg_pln_lookup_valid  (lookup_req_q),
-      .agg_pln_lookup_station(lookup_station_q),
+      .agg_pln_lookup_valid  (lookup_valid),
+      .agg_pln_lookup_station(lookup_station),
       .pln_agg_lookup_ready  (lookup_ready),
       .agg_cry_key_slot      (agg_cry_key_slot),
       .cry_agg_key_state     (cry_agg_key_state),

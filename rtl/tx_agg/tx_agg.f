@@ -18,4 +18,5 @@ clm_tx_build_pack.sv
 clm_tx_build_free.sv
 clm_tx_build_hdr.sv
 clm_tx_build.sv
+clm_tx_agg_lookup.sv
 clm_tx_agg.sv
