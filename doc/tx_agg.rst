@@ -3,14 +3,17 @@ Transmit aggregator
 
 ``clm_tx_agg`` turns host descriptors into A-MPDUs of A-MSDUs and sends them,
 together with control frames, on the PHY transmit port. It is built from five
-modules: the planner (``clm_tx_plan`` with its tables in ``clm_tx_plan_tables``,
+modules: the planner (``clm_tx_plan`` with its state machine in
+``clm_tx_plan_seq``, its tables in ``clm_tx_plan_tables``,
 its descriptor intake in ``clm_tx_plan_desc``, the station limits and key slot
 in ``clm_tx_plan_station``, the MPDU formation in ``clm_tx_plan_mpdu`` with its
 limit checks in ``clm_tx_plan_fit``, its scoreboard records and ring SN
 counters in ``clm_tx_plan_record`` and ``clm_tx_plan_sn``, and its air-time
-sequencer ``clm_tx_plan_time``), the plan buffers (``clm_tx_plan_store``), the
+sequencer ``clm_tx_plan_time``), the plan buffers (``clm_tx_plan_store``, with
+the discard of stale plans in ``clm_tx_plan_discard``), the
 MPDU builder (``clm_tx_build``) and the framer (``clm_tx_framer``, made of a
 sequencer, ``clm_tx_framer_seq``, and an assembler, ``clm_tx_framer_asm``).
+The RA lookup of control frames sits in ``clm_tx_agg_lookup``.
 Every port opens one cycle after ``rst_n`` rises and accepts nothing while it
 is low.
 
