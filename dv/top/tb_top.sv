@@ -255,14 +255,11 @@ module tb_top
   endtask
 
   // Watchdog
-  initial begin
-    #1;
-    forever begin
-      @(posedge clk);
-      if (cycle >= watchdog_cycles) begin
-        fail($sformatf("watchdog at %0d cycles", watchdog_cycles));
-        finish_test();
-      end
+  // A clocked block, not a waiting process, so no coroutine resumes on every edge
+  always @(posedge clk) begin
+    if (cycle >= watchdog_cycles) begin
+      fail($sformatf("watchdog at %0d cycles", watchdog_cycles));
+      finish_test();
     end
   end
 
