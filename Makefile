@@ -15,16 +15,20 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 all: lint test elab
 
-# Verilator -Wall and slang on each shipped build
+# Verilator -Wall and slang on each shipped build, the two builds side by side.
+# Each tool's messages print together when it ends, and any failing step fails lint.
 lint:
-	@for b in $(BUILDS); do \
-	  echo "lint: verilator $$b"; \
-	  verilator --lint-only -Wall rtl/lint.vlt -F rtl/clm_lmac.f --top-module clm_lmac \
-	    -GSMALL_BUILD=$$( [ $$b = small ] && echo 1 || echo 0 ) || exit 1; \
-	  echo "lint: slang $$b"; \
-	  slang -q -F rtl/clm_lmac.f --top clm_lmac -G SMALL_BUILD=$$( [ $$b = small ] && echo 1 || echo 0 ) || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -j2 --output-sync=line $(addprefix lint-,$(BUILDS))
 	@echo "lint: clean"
+
+.PHONY: $(addprefix lint-,$(BUILDS))
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: verilator $*"
+	@verilator --lint-only -Wall rtl/lint.vlt -F rtl/clm_lmac.f --top-module clm_lmac \
+	  -GSMALL_BUILD=$(SMALL_$*)
+	@echo "lint: slang $*"
+	@slang -q -F rtl/clm_lmac.f --top clm_lmac -G SMALL_BUILD=$(SMALL_$*)
+	@echo "lint: $* clean"
 
 # Unit, model and top-level tests; COVERAGE=1 instruments the unit benches
 # and the small top build
