@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run its test."""
+import os
 import pathlib
 import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
@@ -27,15 +29,23 @@ def run_mutant(build, row):
             return "invalid", f"mutant {ident}: line {path}:{number} no longer matches, row must leave the table"
         lines[int(number) - 1] = line.replace(old, new)
         target.write_text("".join(lines))
-        result = subprocess.run(
-            ["dv/scripts/run_one.sh", "build", test], cwd=work, capture_output=True, text=True
-        )
-        verdict = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else "FAIL (no output)"
+        # Time the build and run of the row, CPU summed over every process it waits for
+        start = time.monotonic()
+        log = work / "run_one.out"
+        with open(log, "w") as out:
+            # A bench stops at its first error here, because any error kills the mutant
+            child = subprocess.Popen(["dv/scripts/run_one.sh", "build", test], cwd=work, stdout=out,
+                                     stderr=subprocess.STDOUT, env=dict(os.environ, STOP_ON_ERROR="1"))
+            _, status, usage = os.wait4(child.pid, 0)
+            child.returncode = os.waitstatus_to_exitcode(status)
+        cost = f"{time.monotonic() - start:.0f} s, {usage.ru_utime + usage.ru_stime:.0f} CPU-s"
+        stdout = log.read_text()
+        verdict = stdout.strip().splitlines()[-1] if stdout.strip() else "FAIL (no output)"
         if "(build" in verdict or "vector generator" in verdict:
-            return "invalid", f"mutant {ident}: does not build, row must leave the table ({verdict})"
+            return "invalid", f"mutant {ident}: does not build, row must leave the table ({verdict}, {cost})"
         if verdict.startswith("FAIL"):
-            return "killed", f"mutant {ident}: killed by {test}"
-        return "survived", f"mutant {ident}: SURVIVED {test} ({kind}) {path}:{number}"
+            return "killed", f"mutant {ident}: killed by {test} ({cost})"
+        return "survived", f"mutant {ident}: SURVIVED {test} ({kind}) {path}:{number} ({cost})"
     finally:
         shutil.rmtree(work, ignore_errors=True)
 

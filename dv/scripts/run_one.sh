@@ -127,7 +127,10 @@ if ! verilator "${vflags[@]}" "${coverage[@]}" \
   finish FAIL "build, see $out/build.log"
   exit
 fi
-"$out/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 +out="$out" \
+# Stop a bench at its first error when STOP_ON_ERROR=1, as the mutant runs ask
+stop=()
+[ "${STOP_ON_ERROR:-0}" = 1 ] && stop=(+stop_on_error)
+"$out/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 +out="$out" "${stop[@]}" \
   +verilator+coverage+file+"$out/coverage.dat" >"$out/run.log" 2>&1
 rc=$?
 if [ -f "$dir/check.py" ] && [ $rc -eq 0 ]; then

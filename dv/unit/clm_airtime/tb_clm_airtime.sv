@@ -53,6 +53,12 @@ module tb_clm_airtime;
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && large_errors + small_errors != 0) $fatal(1, "stopped at the first error");
+  end
+
   // Reset at start and once in mid-traffic
   initial begin
     #1 rst_n = 1'b0;

@@ -30,6 +30,12 @@ module tb_clm_chan_access;
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && errors != 0) $fatal(1, "stopped at the first error");
+  end
+
   // Device ports
   cfg_t                       cfg;
   logic                       tsf_wr_valid;

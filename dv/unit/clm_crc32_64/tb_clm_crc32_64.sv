@@ -70,6 +70,12 @@ module tb_clm_crc32_64;
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && errors != 0) $fatal(1, "stopped at the first error");
+  end
+
   initial begin
     string out_dir;
     int fd;

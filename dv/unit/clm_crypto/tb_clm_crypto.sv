@@ -185,6 +185,12 @@ module tb_clm_crypto #(
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && errors != 0) $fatal(1, "stopped at the first error");
+  end
+
   // Frame drivers with random gaps; valid holds until taken
   for (genvar d = 0; d < 2; d++) begin : g_driver
     always @(posedge clk) begin

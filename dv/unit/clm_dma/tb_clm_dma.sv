@@ -49,6 +49,12 @@ module tb_clm_dma
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && errors != 0) $fatal(1, "stopped at the first error");
+  end
+
   function automatic void check(input bit ok, input string what);
     if (!ok) begin
       errors++;

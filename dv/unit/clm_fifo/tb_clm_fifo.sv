@@ -160,6 +160,12 @@ module tb_clm_fifo;
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && errors != 0) $fatal(1, "stopped at the first error");
+  end
+
   initial begin
     deep_in_valid = 1'b0;
     deep_out_ready = 1'b0;

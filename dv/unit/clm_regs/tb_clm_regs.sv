@@ -60,6 +60,12 @@ module tb_clm_regs
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && errors != 0) $fatal(1, "stopped at the first error");
+  end
+
   // -------------------------------------------------------------------
   // Design under test
   // -------------------------------------------------------------------

@@ -141,6 +141,12 @@ module tb_clm_resp;
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && errors != 0) $fatal(1, "stopped at the first error");
+  end
+
   // Model the reorder engine pipeline
   always @(posedge clk) begin
     ror_rsp_ba_valid <= 1'b0;

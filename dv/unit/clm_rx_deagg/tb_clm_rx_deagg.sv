@@ -138,6 +138,12 @@ module tb_clm_rx_deagg #(
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && errors != 0) $fatal(1, "stopped at the first error");
+  end
+
   // Drive the PHY from the step queue
   always @(posedge clk) begin
     phy_step_t step;

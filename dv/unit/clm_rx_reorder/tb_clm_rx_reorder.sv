@@ -169,6 +169,13 @@ module tb_clm_rx_reorder #(
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && (errors != 0 || (model != null && model.error_count != 0)))
+      $fatal(1, "stopped at the first error");
+  end
+
   function automatic void check(bit condition, string text);
     if (!condition) begin
       errors++;

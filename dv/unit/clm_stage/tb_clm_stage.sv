@@ -33,6 +33,12 @@ module tb_clm_stage;
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && errors != 0) $fatal(1, "stopped at the first error");
+  end
+
   // Report a mismatch
   function automatic void fail(input string text);
     errors++;

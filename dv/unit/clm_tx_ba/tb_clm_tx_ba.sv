@@ -39,6 +39,12 @@ module tb_clm_tx_ba;
     end
   end
 
+  // Stop at the first error when run as a mutant check
+  bit stop_on_error = $test$plusargs("stop_on_error");
+  always @(posedge clk) begin
+    if (stop_on_error && errors != 0) $fatal(1, "stopped at the first error");
+  end
+
   // Count microseconds of the TSF
   always @(posedge clk) begin
     if (cycle % CYC_PER_US == 0) tsf_us <= tsf_us + 1;
