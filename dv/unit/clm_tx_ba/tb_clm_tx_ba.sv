@@ -1845,6 +1845,9 @@ module tb_clm_tx_ba;
     settle();
   endtask
 
+  localparam int RANDOM_RUNS = 3;
+  localparam int RANDOM_RESET_AT[RANDOM_RUNS] = '{500, -1, 250};
+
   initial begin
     rd_valid = 1'b0;
     rd_index = '0;
@@ -1879,9 +1882,9 @@ module tb_clm_tx_ba;
     test_event_ready();
     test_ring_drop_held();
     test_reset_read();
-    test_random(1, 1000, 500);
-    test_random(2, 1000, -1);
-    test_random(3, 1000, 250);
+    // Call the random test from one place, because each call site gets its own
+    // inlined copy of the task, and three copies made a fifth of the C++
+    for (int k = 0; k < RANDOM_RUNS; k++) test_random(k + 1, 1000, RANDOM_RESET_AT[k]);
     if (errors != 0) begin
       $display("FAIL tb_clm_tx_ba: %0d errors", errors);
       $fatal(1);
