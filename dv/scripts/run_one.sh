@@ -23,6 +23,11 @@ vflags=(--binary --timing --assert -j "$build_jobs" --output-groups 0 -Wno-fatal
 unit_opt=${UNIT_OPT:--O0}
 unit_make="OPT_FAST=$unit_opt OPT_SLOW=-O0 OPT_GLOBAL=$unit_opt"
 
+# Build unit benches without the DFG pass. It numbers its temporaries across the
+# whole model, so a one-line mutant renames members of the root class and every
+# file misses the cache. Without it a mutant recompiles only the files it changes.
+unit_vflags=(-fno-dfg)
+
 # Share compiled objects between builds when ccache is installed. The Verilator
 # runtime is the same in every build, and a mutant changes one unit's files only.
 if [ -z "${OBJCACHE+x}" ] && command -v ccache >/dev/null; then
@@ -122,7 +127,7 @@ if [ -f "$dir/gen.py" ] && ! python3 "$dir/gen.py" "$out" >"$out/gen.log" 2>&1; 
   finish FAIL "vector generator, see $out/gen.log"
   exit
 fi
-if ! verilator "${vflags[@]}" "${coverage[@]}" \
+if ! verilator "${vflags[@]}" "${unit_vflags[@]}" "${coverage[@]}" \
     -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$out/obj" -o sim -MAKEFLAGS "$unit_make" >"$out/build.log" 2>&1; then
   finish FAIL "build, see $out/build.log"
   exit
