@@ -488,7 +488,10 @@ module tb_phy_model
     rx_request_q.push_back('{rate: rate, psdu: psdu, fast: fast, error_octet: error_octet,
                            error_code: error_code, rssi: rssi});
     rx_requests_posted++;
-    wait (rx_requests_done > ticket);
+    // Wait on the counter alone. A wait on an expression with the local ticket
+    // gives every inlined copy of this task its own trigger, and all of them
+    // are evaluated in every time step.
+    while (rx_requests_done <= ticket) @(rx_requests_done);
   endtask
 
   // Serve peer PPDUs in order
