@@ -121,11 +121,19 @@ module clm_tx_ba_chk
     end
   end
 
+  // Look up the offered record outside the property. A property that indexes the
+  // tables makes the simulator sample both whole tables on every clock.
+  logic            retry_pn_taken;
+  logic [SN_W-1:0] retry_pn_sn;
+
+  assign retry_pn_taken = pn_taken[retry_addr];
+  assign retry_pn_sn = pn_sn[retry_addr];
+
   // Offer a PN only to the SN it was taken for, also when the record was reused by SN + 64
   p_pn_own_sn :
   assert property (@(posedge clk) disable iff (!rst_n)
     tba_agg_retry_valid && !tba_agg_retry_last && tba_agg_retry_rec.key.pn_valid |->
-      pn_taken[retry_addr] && (pn_sn[retry_addr] == tba_agg_retry_sn));
+      retry_pn_taken && (retry_pn_sn == tba_agg_retry_sn));
 
   // Hold back only a due BlockAckReq that is not queued
   p_bar_wait :
