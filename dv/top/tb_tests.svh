@@ -780,6 +780,8 @@ task automatic test_goodput(input int unsigned example);
   int unsigned total;
   int unsigned queued;
   int fd;
+  // Run 32 exchanges of ten MPDUs. They give 31 backoff gaps, and the checker needs at
+  // least 30 to bound the mean backoff within three standard errors of 7.5 slots.
   ppdus = 32;
   if (example == 1) begin
     rate = vht_rate(9, 3, BW_80, 1'b1, 1'b1);
