@@ -67,13 +67,17 @@ module clm_airtime_chk
   ) |-> !at_rsp_req_ready && !at_ca_req_ready && !at_agg_req_ready);
 
   // Track each client's requests in order, with the cycle each was taken
-  // Keep the cycle of each request rather than an age counter per entry, so that
-  // no entry is written on cycles without a request or an answer.
-  logic        [AT_TAG_W-1:0] shadow_tag_q   [AT_CLIENTS] [DEPTH];
-  longint unsigned            shadow_stamp_q [AT_CLIENTS] [DEPTH];
-  int unsigned                shadow_count_q [AT_CLIENTS];
-  int unsigned                oldest_age     [AT_CLIENTS];
-  longint unsigned            shadow_cycle_q;
+  // Keep each queue as a ring with a head index, so that an answer moves one index
+  // instead of shifting every entry, and no entry is written without a request.
+  localparam int unsigned INDEX_W = $clog2(DEPTH);
+
+  logic            [AT_TAG_W-1:0] shadow_tag_q   [AT_CLIENTS] [DEPTH];
+  longint unsigned                shadow_stamp_q [AT_CLIENTS] [DEPTH];
+  logic            [ INDEX_W-1:0] shadow_head_q  [AT_CLIENTS];
+  int unsigned                    shadow_count_q [AT_CLIENTS];
+  logic            [AT_TAG_W-1:0] oldest_tag     [AT_CLIENTS];
+  int unsigned                    oldest_age     [AT_CLIENTS];
+  longint unsigned                shadow_cycle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) shadow_cycle_q <= 0;
@@ -81,8 +85,11 @@ module clm_airtime_chk
   end
 
   for (genvar c = 0; c < AT_CLIENTS; c++) begin : g_client
+    // Read the oldest entry outside the properties, so that they sample one entry
+    // rather than the whole queue
+    assign oldest_tag[c] = shadow_tag_q[c][shadow_head_q[c]];
     assign oldest_age[c] = (shadow_count_q[c] != 0) ?
-        int'(shadow_cycle_q - shadow_stamp_q[c][0]) : 0;
+        int'(shadow_cycle_q - shadow_stamp_q[c][shadow_head_q[c]]) : 0;
 
     // Answer within the bound
     a_latency :
@@ -95,25 +102,25 @@ module clm_airtime_chk
     // Answer in request order
     a_answer_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-      answer[c] && shadow_count_q[c] != 0 |-> answer_tag[c] == shadow_tag_q[c][0]);
+      answer[c] && shadow_count_q[c] != 0 |-> answer_tag[c] == oldest_tag[c]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        shadow_head_q[c]  <= '0;
         shadow_count_q[c] <= 0;
       end else begin
+        automatic logic [INDEX_W-1:0] head = shadow_head_q[c];
         automatic int unsigned count = shadow_count_q[c];
         if (answer[c] && count != 0) begin
-          for (int i = 0; i < DEPTH - 1; i++) begin
-            shadow_tag_q[c][i] <= shadow_tag_q[c][i+1];
-            shadow_stamp_q[c][i] <= shadow_stamp_q[c][i+1];
-          end
+          head = head + 1'b1;
           count--;
         end
         if (take[c] && count < DEPTH) begin
-          shadow_tag_q[c][count] <= take_tag[c];
-          shadow_stamp_q[c][count] <= shadow_cycle_q;
+          shadow_tag_q[c][head+INDEX_W'(count)] <= take_tag[c];
+          shadow_stamp_q[c][head+INDEX_W'(count)] <= shadow_cycle_q;
           count++;
         end
+        shadow_head_q[c]  <= head;
         shadow_count_q[c] <= count;
       end
     end
