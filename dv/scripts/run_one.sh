@@ -20,8 +20,11 @@ vflags=(--binary --timing --assert -j "$build_jobs" --output-groups 0 -Wno-fatal
 
 # Compile unit benches at -O0. A unit bench runs for seconds, so gcc time
 # outweighs simulation speed, and the mutant builds hit the same cache entries.
+# The slow half also gets -g0, which is gcc's default, so that its precompiled
+# header has a cache key of its own. With equal options the two headers share one
+# key, a cached build restores the slow header for both, and every fast file misses.
 unit_opt=${UNIT_OPT:--O0}
-unit_make="OPT_FAST=$unit_opt OPT_SLOW=-O0 OPT_GLOBAL=$unit_opt"
+unit_make="OPT_FAST=$unit_opt OPT_SLOW='-O0 -g0' OPT_GLOBAL=$unit_opt"
 
 # Build unit benches without the DFG pass. It numbers its temporaries across the
 # whole model, so a one-line mutant renames members of the root class and every
