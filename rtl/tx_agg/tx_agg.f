@@ -10,10 +10,13 @@ clm_tx_plan_fit.sv
 clm_tx_plan_desc.sv
 clm_tx_plan_station.sv
 clm_tx_plan_mpdu.sv
+clm_tx_plan_seq.sv
 clm_tx_plan.sv
+clm_tx_plan_discard.sv
 clm_tx_plan_store.sv
 clm_tx_build_pack.sv
 clm_tx_build_free.sv
 clm_tx_build_hdr.sv
 clm_tx_build.sv
+clm_tx_agg_lookup.sv
 clm_tx_agg.sv
