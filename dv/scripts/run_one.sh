@@ -20,8 +20,16 @@ vflags=(--binary --timing --assert -j "$build_jobs" --output-groups 0 -Wno-fatal
 
 # Compile unit benches at -O0. A unit bench runs for seconds, so gcc time
 # outweighs simulation speed, and the mutant builds hit the same cache entries.
+# The slow half also gets -g0, which is gcc's default, so that its precompiled
+# header has a cache key of its own. With equal options the two headers share one
+# key, a cached build restores the slow header for both, and every fast file misses.
 unit_opt=${UNIT_OPT:--O0}
-unit_make="OPT_FAST=$unit_opt OPT_SLOW=-O0 OPT_GLOBAL=$unit_opt"
+unit_make="OPT_FAST=$unit_opt OPT_SLOW='-O0 -g0' OPT_GLOBAL=$unit_opt"
+
+# Build unit benches without the DFG pass. It numbers its temporaries across the
+# whole model, so a one-line mutant renames members of the root class and every
+# file misses the cache. Without it a mutant recompiles only the files it changes.
+unit_vflags=(-fno-dfg)
 
 # Share compiled objects between builds when ccache is installed. The Verilator
 # runtime is the same in every build, and a mutant changes one unit's files only.
@@ -122,12 +130,15 @@ if [ -f "$dir/gen.py" ] && ! python3 "$dir/gen.py" "$out" >"$out/gen.log" 2>&1; 
   finish FAIL "vector generator, see $out/gen.log"
   exit
 fi
-if ! verilator "${vflags[@]}" "${coverage[@]}" \
+if ! verilator "${vflags[@]}" "${unit_vflags[@]}" "${coverage[@]}" \
     -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$out/obj" -o sim -MAKEFLAGS "$unit_make" >"$out/build.log" 2>&1; then
   finish FAIL "build, see $out/build.log"
   exit
 fi
-"$out/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 +out="$out" \
+# Stop a bench at its first error when STOP_ON_ERROR=1, as the mutant runs ask
+stop=()
+[ "${STOP_ON_ERROR:-0}" = 1 ] && stop=(+stop_on_error)
+"$out/obj/sim" +verilator+rand+reset+2 +verilator+seed+1 +out="$out" "${stop[@]}" \
   +verilator+coverage+file+"$out/coverage.dat" >"$out/run.log" 2>&1
 rc=$?
 if [ -f "$dir/check.py" ] && [ $rc -eq 0 ]; then
