@@ -637,6 +637,7 @@ package clm_pkg;
     logic                  on_air;      // sent at least once
     logic [15:0]           expiry_us;   // TSF bits 15:0 at which it expires
     logic                  no_expiry;
+    logic [1:0]            sec_words;   // security octets in mpdu_len, 8-octet units
     mpdu_key_t             key;
   } mpdu_rec_t;
 

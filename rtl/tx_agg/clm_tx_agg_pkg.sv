@@ -79,6 +79,7 @@ package clm_tx_agg_pkg;
     logic                  retry;
     logic                  on_air;      // sent before, so the Retry bit is set
     logic                  amsdu;
+    logic [1:0]            sec_words;   // security octets in mpdu_len, 8-octet units
     mpdu_key_t             key;         // PN of an earlier build
   } pln_rec_t;
 

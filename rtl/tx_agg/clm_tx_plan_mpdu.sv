@@ -71,6 +71,9 @@ module clm_tx_plan_mpdu
   tba_retry_t                  retry_beat_q;
   tba_room_t                   room_q;
   logic       [     LEN_W-1:0] retry_sub_q;
+  logic       [MPDU_LEN_W-1:0] retry_len;
+  logic       [MPDU_LEN_W-1:0] retry_len_q;
+  logic       [           1:0] sec_words_new;
   logic                        retry_take;
   logic                        retry_fits;
   logic                        retry_ok;
@@ -103,19 +106,29 @@ module clm_tx_plan_mpdu
   logic       [     LEN_W-1:0] ampdu_with_retry;
   logic       [     LEN_W-1:0] ampdu_with_open;
 
+  // Give a session retry the security octets of the slot as it is now. A slot written since
+  // the MPDU was first planned may have changed them, and a build with the old length would
+  // fail its key check in every later plan.
+  assign sec_words_new = 2'(pln_mpd_sec_len_new >> 3);
+  assign retry_len = !pln_mpd_session ? tba_agg_retry.rec.mpdu_len :
+                     tba_agg_retry.rec.mpdu_len - MPDU_LEN_W'({tba_agg_retry.rec.sec_words, 3'd0}) +
+                     MPDU_LEN_W'(pln_mpd_sec_len_new);
+
   // Register each retry beat with its subframe length
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_beat_valid_q <= 1'b0;
       retry_beat_q <= '0;
       room_q <= '0;
+      retry_len_q <= '0;
       retry_sub_q <= '0;
     end else begin
       retry_beat_valid_q <= pln_mpd_retry_phase && tba_agg_retry_valid;
       if (pln_mpd_retry_phase && tba_agg_retry_valid) begin
         retry_beat_q <= tba_agg_retry;
         room_q <= tba_agg_room;
-        retry_sub_q <= subframe_len(tba_agg_retry.rec.mpdu_len);
+        retry_len_q <= retry_len;
+        retry_sub_q <= subframe_len(retry_len);
       end
     end
   end
@@ -184,7 +197,8 @@ module clm_tx_plan_mpdu
     if (retry_take && retry_ok) begin
       commit_valid = 1'b1;
       commit_rec.sn = retry_beat_q.sn;
-      commit_rec.mpdu_len = retry_beat_q.rec.mpdu_len;
+      commit_rec.mpdu_len = retry_len_q;
+      commit_rec.sec_words = pln_mpd_session ? sec_words_new : retry_beat_q.rec.sec_words;
       commit_rec.desc_index = retry_beat_q.rec.desc_index;
       commit_rec.descs = 4'(retry_beat_q.rec.msdus);
       commit_rec.retry = 1'b1;
@@ -196,6 +210,7 @@ module clm_tx_plan_mpdu
       commit_valid = 1'b1;
       commit_rec.sn = pln_mpd_new_sn;
       commit_rec.mpdu_len = open_len_q;
+      commit_rec.sec_words = sec_words_new;
       commit_rec.desc_index = open_index_q;
       commit_rec.descs = open_descs_q;
       commit_rec.retry = 1'b0;

@@ -103,7 +103,7 @@ def case(host, cases, name, **kw):
     for r in c["retries"]:
         line = f"RETRY {r['sn']} {r['desc_index']} {r['descs']} {r['mpdu_len']}"
         if "pn" in r:
-            line += f" {int(r['on_air'])} 1 {r['slot']} {r['gen']} {r['pn']}"
+            line += f" {int(r['on_air'])} 1 {r['slot']} {r['gen']} {r['pn']} {r['sec'] // 8}"
         host.lines.append(line)
     if c.get("wake"):
         host.lines.append(f"WAKE {c['room_count']}")
@@ -255,7 +255,8 @@ def main():
     case(host, cases, "protected_retries", msdus=[[700]] * 3 + [[500]] * 6, first_new=3,
          amsdu_ok=0, room_next=room_next, key_kept=gcmp,
          retries=[{"sn": (room_next - 3 + i) % 4096, "desc_index": i, "descs": 1,
-                   "mpdu_len": retry_len, "on_air": on_air, "slot": slot, "gen": gen, "pn": pn}
+                   "mpdu_len": retry_len, "sec": 24, "on_air": on_air, "slot": slot, "gen": gen,
+                   "pn": pn}
                   for i, (on_air, gen, pn) in enumerate(((1, 2, 0x77), (1, 1, 0x99),
                                                           (0, 1, 0xAA)))])
 
@@ -280,8 +281,8 @@ def main():
     case(host, cases, "rekey_ring_sent", ring=0, msdus=[[300]], amsdu_ok=0, station=3, tid=2,
          start_index=ring_start + 1, first_new=1, key_kept=key3, rekey=dict(key4, mode=0),
          retries=[{"sn": 2000, "desc_index": ring_start + 1, "descs": 1,
-                   "mpdu_len": 26 + 16 + 300 + 4, "on_air": 1, "slot": slot, "gen": 3,
-                   "pn": 0x600}])
+                   "mpdu_len": 26 + 16 + 300 + 4, "sec": 16, "on_air": 1, "slot": slot,
+                   "gen": 3, "pn": 0x600}])
     case(host, cases, "rekey_live", msdus=[[1500]] * 12, amsdu_ok=0, max_mpdus=12,
          key_kept=key4, rekey=dict(key5, mode=1))
 

@@ -1250,21 +1250,22 @@ module tb_tx_agg;
         rebuild_mode = 3;
         wake_count = 32'(a[0]);
       end else if (cmd == "RETRY") begin
-        n = $sscanf(line, "RETRY %d %d %d %d %d %d %d %d %d", a[0], a[1], a[2], a[3], a[4], a[5],
-                    a[6], a[7], a[8]);
+        n = $sscanf(line, "RETRY %d %d %d %d %d %d %d %d %d %d", a[0], a[1], a[2], a[3], a[4],
+                    a[5], a[6], a[7], a[8], a[9]);
         retry = '0;
         retry.sn = SN_W'(a[0]);
         retry.rec.desc_index = 16'(a[1]);
         retry.rec.msdus = 6'(a[2]);
         retry.rec.mpdu_len = MPDU_LEN_W'(a[3]);
         retry.rec.on_air = 1'b1;
-        // A retry may carry the PN of its first build
-        if (n == 9) begin
+        // A retry may carry the PN of its first build and its security octets
+        if (n == 10) begin
           retry.rec.on_air = a[4][0];
           retry.rec.key.pn_valid = a[5][0];
           retry.rec.key.key_slot = KEY_SLOT_W'(a[6]);
           retry.rec.key.key_gen = KEY_GEN_W'(a[7]);
           retry.rec.key.pn = PN_W'(a[8]);
+          retry.rec.sec_words = 2'(a[9]);
         end
         retries_of[case_session].push_back(retry);
       end else if (cmd == "KEY") begin
