@@ -289,7 +289,10 @@ after its response if that fails it.
 
 When the window of a session moves past a dropped MPDU, a BlockAckReq with the
 new SSN is due, so that the peer releases the MPDUs it holds behind the gap.
-While it is due, no MPDU of the session is planned. When the window moves past
+While it is due, no MPDU of the session is planned. Once it is no longer due,
+because its block ack came or a block ack withdrew it, the session contends
+again for every MPDU it held back, including new MPDUs of its ring that were
+read before the drop. When the window moves past
 another drop after the BlockAckReq was queued, a second one with the newer SSN
 follows the block ack that answers the first. The ``retries`` field of a
 completion counts the MPDU's transmissions less one, for an acknowledged and a

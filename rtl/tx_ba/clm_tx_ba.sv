@@ -197,6 +197,7 @@ module clm_tx_ba
   logic           [         WIN_SIZE-1:0]      fresh_mask_s3;
   logic           [              WIN_W:0]      room_s3;
   logic                                        has_work_s3;
+  logic                                        bar_gone_s3;
   logic                                        bar_push_s4_q;
   bar_req_t                                    bar_data_s4_q;
 
@@ -686,6 +687,10 @@ module clm_tx_ba
       .has_work   (has_work_s3)
   );
 
+  // Report work when a due BlockAckReq goes away. The planner may have reported the session
+  // empty while the BlockAckReq held it back, with descriptors read that no ring event shows.
+  assign bar_gone_s3 = bar_flags_s3_q[2] && !word_s3.bar_due;
+
   // Flag a sweep or lifetime drop that changed the session
   assign changed_s3 = s3_q.valid && ((retry_mask_s3_q != '0) || (charge_mask_s3_q != '0) ||
       (drop_mask_s3_q != '0) ||
@@ -923,7 +928,7 @@ module clm_tx_ba
     tba_ca_qevent.ac <= (s3_q.session < QUEUE_ID_W'(AC_NUM)) ? ac_e'(s3_q.session[1:0]) : tid_ac(
         word_s3_q.tid
     );
-    tba_ca_qevent.has_work <= has_work_s3;
+    tba_ca_qevent.has_work <= has_work_s3 || bar_gone_s3;
     tba_agg_merge <= queue_of(s3_q.session);
   end
 
