@@ -236,7 +236,12 @@ least one MPDU.
 
 The planner passes the session's lifetime in the ``expiry_us`` field of each new
 record (``no_expiry`` set for none), and the scoreboard adds TSF bits 15:0 as it
-writes the record. Each window entry keeps two counts: the attempts charged
+writes the record. It also records in ``sec_words`` the security header and
+MIC octets included in ``mpdu_len``, in 8-octet units. A session retry is
+planned with ``mpdu_len`` less those octets plus the octets of its slot as the
+plan finds it, so an MPDU whose slot was first written or changed cipher
+before it was ever sent is sized for its new protection. Each window entry
+keeps two counts: the attempts charged
 against the retry limit and the transmissions on air. The second gives the
 completion's ``retries`` and the ``on_air`` flag of a retry beat, which sets
 the Retry bit and lets the builder keep the recorded PN. The key fields of a

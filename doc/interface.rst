@@ -330,7 +330,10 @@ as zero-length delimiters in the PPDU of its plan and handled as follows:
 * Any other MPDU is left for retry, counts a retry as a late MPDU does, and
   takes a fresh PN when it is built in a later plan. This holds also when the
   slot has become invalid or changed its cipher, in which case the later plan
-  gives the MPDU its new length, or sends it plain.
+  gives the MPDU its new length, or sends it plain. Such an MPDU is sent as
+  zero-length delimiters only in the PPDU that was planned before the write.
+  The next plan of its session sizes and builds it under the slot state of
+  that plan.
 
 A PPDU that has started when its slot is written, and a category ring frame
 staged before the write, are not planned again. Each of their staged data
