@@ -170,6 +170,13 @@ as if they came one at a time. The engines read the key RAM at the start of
 each frame, the transmit engine first when both ask in one cycle, then in
 turn.
 
+Two more generation vectors in flops hold each slot's generation at the last
+two turns of a free-running 25-bit cycle timer. A ``TBL_KEY_CTRL`` write whose
+step would make the generation equal to the older of the two is held off
+(``ctrl_lap_full``) until the timer turns, which is the lap rule of the
+interface specification. The checker asserts that no committed write breaks
+it.
+
 Measured results
 ----------------
 

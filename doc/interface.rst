@@ -908,10 +908,20 @@ field          bits      meaning
 ``valid``      50        slot in use
 =============  ========  ====================================================
 
-Each ``TBL_KEY_CTRL`` write steps the slot's 4-bit key generation (modulo
-16) and sets the slot's 16 receive replay counters to zero. The window
+Each ``TBL_KEY_CTRL`` write steps the slot's 8-bit key generation (modulo
+256) and sets the slot's 16 receive replay counters to zero. The window
 refuses a ``TBL_KEY_CTRL`` write or read of a slot outside the build. After
 reset every slot is invalid and its generation is zero.
+
+The block keeps, for every slot, the generation it had when the previous
+period of 2^25 cycles (104.9 ms) began. A ``TBL_KEY_CTRL`` write that would
+bring the generation back to that value waits, with the window's busy bit
+set, until the next period begins. A slot therefore takes at most 255 writes
+in any 104.9 ms, and its generation comes back to an earlier value only after
+more than 104.9 ms. An MPDU held under a slot across any number of its writes
+in that time is treated as built or decrypted under an old key, so a received
+one is released with ``RXS_KEY_OLD``. Only an MPDU held for more than
+104.9 ms while its slot is written 256 times can meet its generation again.
 
 A ``TBL_KEY_CTRL`` read returns the slot's state in the layout of the write,
 with the generation added. The key itself cannot be read back, and the window
@@ -925,7 +935,7 @@ field          bits      read value
 ``cipher``     48        as written
 ``spp_amsdu``  49        as written
 ``valid``      50        as written
-``key_gen``    54:51     the slot's generation
+``key_gen``    58:51     the slot's generation
 =============  ========  ====================================================
 
 The read is ordered with the slot's PN takes, so it returns the PN after
@@ -995,6 +1005,7 @@ key slot write while a session plan of the slot waits        the plan is planned
 key slot write as the framer reaches a staged MPDU of it     the write first, the MPDU goes out as zero-length delimiters
 key slot write as the builder takes a PN of that slot        the write first, the PN is discarded and the MPDU is left for retry
 key slot read and PN take in one cycle                       the read first, it returns the PN the take then gets
+key slot write that would bring its generation back a lap    the write waits for the next 104.9 ms period, the busy bit stays set
 ===========================================================  =========================================================================
 
 Reset

@@ -195,7 +195,7 @@
 #define CLM_KEY_VALID_WIDTH           1
 /* Key slot reads only: the slot's generation */
 #define CLM_KEY_GEN_LSB               51
-#define CLM_KEY_GEN_WIDTH             4
+#define CLM_KEY_GEN_WIDTH             8
 
 /* Interrupts */
 #define CLM_REG_IRQ_STATUS            0x0400u

@@ -117,7 +117,7 @@ def overhead(cipher):
 REPLAY_PASS = 0
 REPLAY_REPLAY = 1
 REPLAY_KEY_OLD = 2
-GEN_MOD = 16
+GEN_MOD = 256
 PN_MOD = 1 << 48
 
 

@@ -62,85 +62,93 @@ module clm_crypto_keys
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned COUNTERS = SLOTS * TIDS;
   localparam int unsigned COUNTER_W = $clog2(COUNTERS);
+  localparam int unsigned LAP_PERIOD_W = 25;
 
-  logic                                          open_q;
-  logic           [    SLOTS-1:0]                valid_q;
-  logic           [    SLOTS-1:0][KEY_GEN_W-1:0] gen_q;
-  logic           [    SLOTS-1:0]                gcmp_q;
-  logic           [    SLOTS-1:0]                spp_q;
-  logic                                          state_in_range;
-  logic                                          bld_in_range;
-  logic                                          frm_in_range;
-  logic                                          drain_in_range;
-  logic           [          1:0][  BLOCK_W-1:0] stage_key_q;
+  logic                                             open_q;
+  logic           [       SLOTS-1:0]                valid_q;
+  logic           [       SLOTS-1:0][KEY_GEN_W-1:0] gen_q;
+  logic           [       SLOTS-1:0]                gcmp_q;
+  logic           [       SLOTS-1:0]                spp_q;
+  logic                                             state_in_range;
+  logic                                             bld_in_range;
+  logic                                             frm_in_range;
+  logic                                             drain_in_range;
+  logic           [             1:0][  BLOCK_W-1:0] stage_key_q;
 
   // Table writes
-  logic                                          key_half_write;
-  logic                                          ctrl_write;
-  logic                                          ctrl_take;
-  logic                                          ctrl_in_range;
-  key_ctrl_t                                     ctrl;
+  logic                                             key_half_write;
+  logic                                             ctrl_write;
+  logic                                             ctrl_take;
+  logic                                             ctrl_in_range;
+  logic                                             ctrl_lap_full;
+  key_ctrl_t                                        ctrl;
+
+  // Generation laps
+  logic           [LAP_PERIOD_W-1:0]                lap_timer_q;
+  logic                                             lap_turn;
+  logic           [       SLOTS-1:0][KEY_GEN_W-1:0] lap_now_q;
+  logic           [       SLOTS-1:0][KEY_GEN_W-1:0] lap_floor_q;
 
   // PN pipeline
-  logic                                          take_pn;
-  logic                                          take_in_range;
-  logic                                          pn_valid_q;
-  logic                                          pn_commit_q;
-  logic                                          pn_range_q;
-  logic           [   SLOT_W-1:0]                pn_slot_q;
-  key_ctrl_t                                     pn_ctrl_q;
-  logic           [     PN_W-1:0]                pn_rd_data;
-  logic           [     PN_W-1:0]                pn_current;
-  logic                                          pn_wr_en;
-  logic           [     PN_W-1:0]                pn_wr_data;
-  logic                                          pn_last_valid_q;
-  logic           [   SLOT_W-1:0]                pn_last_slot_q;
-  logic           [     PN_W-1:0]                pn_last_data_q;
-  logic                                          pn_rsp_valid_q;
-  pn_rsp_t                                       pn_rsp_q;
-  logic                                          state_read;
-  logic                                          state_read_q;
-  logic                                          state_rsp_valid_q;
-  key_read_t                                     state_rsp_q;
-  logic                                          unused_rd_index;
+  logic                                             take_pn;
+  logic                                             take_in_range;
+  logic                                             pn_valid_q;
+  logic                                             pn_commit_q;
+  logic                                             pn_range_q;
+  logic           [      SLOT_W-1:0]                pn_slot_q;
+  key_ctrl_t                                        pn_ctrl_q;
+  logic           [        PN_W-1:0]                pn_rd_data;
+  logic           [        PN_W-1:0]                pn_current;
+  logic                                             pn_wr_en;
+  logic           [        PN_W-1:0]                pn_wr_data;
+  logic                                             pn_last_valid_q;
+  logic           [      SLOT_W-1:0]                pn_last_slot_q;
+  logic           [        PN_W-1:0]                pn_last_data_q;
+  logic                                             pn_rsp_valid_q;
+  pn_rsp_t                                          pn_rsp_q;
+  logic                                             state_read;
+  logic                                             state_read_q;
+  logic                                             state_rsp_valid_q;
+  key_read_t                                        state_rsp_q;
+  logic                                             unused_rd_index;
 
   // Key RAM
-  logic                                          key_grant_rx;
-  logic                                          key_turn_q;
-  logic                                          key_rd_en;
-  logic           [   SLOT_W-1:0]                key_rd_slot;
-  logic                                          key_rd_in_range;
-  key_entry_t                                    key_rd_data;
-  key_entry_t                                    key_wr_data;
-  logic           [          1:0]                key_pending_q;
-  logic                                          key_range_q;
-  logic           [   SLOT_W-1:0]                key_slot_q;
-  logic                                          key_bypass_q;
-  key_entry_t                                    key_bypass_data_q;
+  logic                                             key_grant_rx;
+  logic                                             key_turn_q;
+  logic                                             key_rd_en;
+  logic           [      SLOT_W-1:0]                key_rd_slot;
+  logic                                             key_rd_in_range;
+  key_entry_t                                       key_rd_data;
+  key_entry_t                                       key_wr_data;
+  logic           [             1:0]                key_pending_q;
+  logic                                             key_range_q;
+  logic           [      SLOT_W-1:0]                key_slot_q;
+  logic                                             key_bypass_q;
+  key_entry_t                                       key_bypass_data_q;
 
   // Replay pipeline
-  logic                                          sweep_q;
-  logic           [    TID_W-1:0]                sweep_tid_q;
-  logic           [   SLOT_W-1:0]                sweep_slot_q;
-  logic                                          replay_take;
-  logic                                          replay_in_range;
-  logic           [COUNTER_W-1:0]                replay_index;
-  logic                                          rp_valid_q;
-  logic                                          rp_range_q;
-  logic           [COUNTER_W-1:0]                rp_index_q;
-  replay_req_t                                   rp_req_q;
-  logic           [     PN_W-1:0]                rp_rd_data;
-  logic           [     PN_W-1:0]                rp_counter;
-  logic                                          rp_current;
-  logic                                          rp_pass;
-  logic                                          rp_last_valid_q;
-  logic           [COUNTER_W-1:0]                rp_last_index_q;
-  logic           [     PN_W-1:0]                rp_last_data_q;
-  logic                                          rp_wr_en;
-  logic           [COUNTER_W-1:0]                rp_wr_index;
-  logic           [     PN_W-1:0]                rp_wr_data;
-  logic                                          answer_valid_q;
-  replay_answer_e                                answer_q;
+  logic                                             sweep_q;
+  logic           [       TID_W-1:0]                sweep_tid_q;
+  logic           [      SLOT_W-1:0]                sweep_slot_q;
+  logic                                             replay_take;
+  logic                                             replay_in_range;
+  logic           [   COUNTER_W-1:0]                replay_index;
+  logic                                             rp_valid_q;
+  logic                                             rp_range_q;
+  logic           [   COUNTER_W-1:0]                rp_index_q;
+  replay_req_t                                      rp_req_q;
+  logic           [        PN_W-1:0]                rp_rd_data;
+  logic           [        PN_W-1:0]                rp_counter;
+  logic                                             rp_current;
+  logic                                             rp_pass;
+  logic                                             rp_last_valid_q;
+  logic           [   COUNTER_W-1:0]                rp_last_index_q;
+  logic           [        PN_W-1:0]                rp_last_data_q;
+  logic                                             rp_wr_en;
+  logic           [   COUNTER_W-1:0]                rp_wr_index;
+  logic           [        PN_W-1:0]                rp_wr_data;
+  logic                                             answer_valid_q;
+  replay_answer_e                                   answer_q;
 
   // Open the ports one cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,8 +162,12 @@ module clm_crypto_keys
   // Table writes: key halves are staged, the control word writes the slot
   assign key_half_write = reg_cry_tbl_wr_valid && (reg_cry_tbl_wr.table_id == TBL_KEY);
   assign ctrl_write = reg_cry_tbl_wr_valid && (reg_cry_tbl_wr.table_id == TBL_KEY_CTRL);
-  assign ctrl_take = ctrl_write && open_q && !sweep_q && !pn_commit_q && !rp_valid_q;
+  assign ctrl_take = ctrl_write && open_q && !sweep_q && !pn_commit_q && !rp_valid_q &&
+                     !ctrl_lap_full;
   assign ctrl_in_range = (32'(reg_cry_tbl_wr.index) < SLOTS);
+  assign ctrl_lap_full = ctrl_in_range &&
+                         (gen_q[SLOT_W'(reg_cry_tbl_wr.index)] + 1'b1 ==
+                          lap_floor_q[SLOT_W'(reg_cry_tbl_wr.index)]);
   assign ctrl = key_ctrl_t'(reg_cry_tbl_wr.data[$bits(key_ctrl_t)-1:0]);
   assign cry_reg_tbl_wr_ready = open_q && (ctrl_write ? ctrl_take : 1'b1);
 
@@ -278,6 +290,25 @@ module clm_crypto_keys
       gen_q[pn_slot_q]   <= gen_q[pn_slot_q] + 1'b1;
       gcmp_q[pn_slot_q]  <= (pn_ctrl_q.cipher == CIPHER_GCMP_256);
       spp_q[pn_slot_q]   <= pn_ctrl_q.spp_amsdu;
+    end
+  end
+
+  // Hold a slot write that would bring the generation back to its value at the start of the
+  // previous period. Any 2^KEY_GEN_W writes of one slot then span more than a whole period, so a
+  // generation can come back only to an MPDU held longer than that.
+  assign lap_turn = (lap_timer_q == '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lap_timer_q <= '0;
+      lap_now_q   <= '0;
+      lap_floor_q <= '0;
+    end else begin
+      lap_timer_q <= lap_timer_q + 1'b1;
+      if (lap_turn) begin
+        lap_floor_q <= lap_now_q;
+        lap_now_q   <= gen_q;
+      end
     end
   end
 

@@ -16,7 +16,7 @@ package clm_pkg;
 
   // Key slots: 2 x station + key ID, then four group slots
   localparam int unsigned KEY_SLOT_W = 9;
-  localparam int unsigned KEY_GEN_W = 4;
+  localparam int unsigned KEY_GEN_W = 8;
   localparam int unsigned PN_W = 48;
 
   // State of a key slot as the planner sees it

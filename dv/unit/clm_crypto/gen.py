@@ -236,7 +236,8 @@ def main(small=False):
     w.emit("TAKE", spare, int(valid), gen, f"{pn or 0:012x}")
 
     # PN taken under an older generation, and a slot without a key
-    w.tx(0, random_header(rng, "qos"), rng.randbytes(100), gen=(w.keys.gen[0] - 1) % 16,
+    w.tx(0, random_header(rng, "qos"), rng.randbytes(100),
+         gen=(w.keys.gen[0] - 1) % crypto.GEN_MOD,
          status=STATUS_KEY_CHANGED)
     w.tx(7, random_header(rng, "qos"), rng.randbytes(100), status=STATUS_NO_KEY, compare=False)
     w.rx(7, random_header(rng, "qos4"), rng.randbytes(100), 5, status=STATUS_NO_KEY)
@@ -266,7 +267,7 @@ def main(small=False):
         tid = rng.randrange(16)
         base = counters.get((slot, tid), 1000)
         pn = base + rng.randrange(-3, 6)
-        gen = w.keys.gen[slot] if rng.random() < 0.9 else (w.keys.gen[slot] + 1) % 16
+        gen = w.keys.gen[slot] if rng.random() < 0.9 else (w.keys.gen[slot] + 1) % crypto.GEN_MOD
         answer = w.keys.replay(slot, tid, gen, pn)
         if answer == crypto.REPLAY_PASS:
             counters[(slot, tid)] = pn
