@@ -92,7 +92,7 @@ bind clm_tx_build clm_tx_build_chk u_tx_build_chk (
     .tba_agg_key_ready   (tba_agg_key_ready),
     .agg_tba_key         (agg_tba_key),
     .pack_in_valid       (pack_in_valid),
-    .pack_last_seen      (u_pack.last_seen_q),
+    .pack_last_seen      (u_write.u_pack.last_seen_q),
     .job_take            (bld_str_job_ready && str_bld_job_valid),
     .job_skip            (str_bld_job_skip),
     .job_protect         (str_bld_job_hdr.key_protect),

@@ -91,7 +91,6 @@ module clm_tx_build
   localparam int unsigned CHUNK_BYTES = 16;
   localparam int unsigned SUBFRAME_HDR = 14;
   localparam int unsigned DESC_W = $clog2(MPDU_DESC_MAX);
-  localparam int unsigned BLOCKS = 1 << STG_BLOCK_W;
 
   typedef enum logic [4:0] {
     BD_IDLE     = 5'd0,
@@ -184,30 +183,13 @@ module clm_tx_build
   logic       [             63:0]       pack_in_data;
   logic       [              3:0]       pack_in_bytes;
   logic                                 pack_in_last;
-  logic                                 pack_word_valid;
-  logic                                 pack_word_take;
-  logic       [             63:0]       pack_word_data;
   logic                                 pack_done;
 
-  // Staging writes and blocks
-  logic       [  MPDU_WORD_W-1:0]       word_count_q;
-  logic       [  STG_BLOCK_W-1:0]       block_q;
-  logic       [  STG_BLOCK_W-1:0]       first_block_q;
-  logic       [ MPDU_BLOCK_W-1:0]       blocks_q;
-  logic                                 block_valid_q;
-  logic                                 need_block;
-  logic                                 alloc_take;
-  logic                                 link_wr_en;
-  logic       [  STG_BLOCK_W-1:0]       link_wr_addr;
-  logic       [  STG_BLOCK_W-1:0]       link_rd_data;
-  logic                                 link_rd_en;
-  logic       [  STG_BLOCK_W-1:0]       link_rd_addr;
-
-  // Block returns
+  // Staged blocks
+  logic       [  STG_BLOCK_W-1:0]       first_block;
+  logic       [ MPDU_BLOCK_W-1:0]       blocks;
   logic                                 chain_valid;
   logic                                 chain_ready;
-  logic                                 free_link_rd_valid;
-  logic       [  STG_BLOCK_W-1:0]       free_link_rd_block;
 
   // Header octets
   logic       [            255:0]       header;
@@ -393,79 +375,45 @@ module clm_tx_build
   assign pack_in_last = protect_on ? cry_bld_tx.last : word_last;
   assign bld_cry_tx_ready = protect_on && pack_in_ready;
 
-  clm_tx_build_pack u_pack (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .bld_pack_clear     (bld_str_job_ready && str_bld_job_valid),
-      .bld_pack_in_valid  (pack_in_valid),
-      .pack_bld_in_ready  (pack_in_ready),
-      .bld_pack_in_data   (pack_in_data),
-      .bld_pack_in_bytes  (pack_in_bytes),
-      .bld_pack_in_last   (pack_in_last),
-      .pack_bld_word_valid(pack_word_valid),
-      .bld_pack_word_take (pack_word_take),
-      .pack_bld_word_data (pack_word_data),
-      .pack_bld_done      (pack_done)
-  );
+  // Write staging words and return blocks
+  assign chain_valid = (state_q == BD_FREE) && (blocks != '0);
 
-  // Write words, taking a block at each block start
-  assign need_block = (word_count_q[STG_WORD_W-1:0] == '0) && !block_valid_q;
-  assign agg_stg_alloc_valid = (state_q != BD_IDLE) && need_block && pack_word_valid;
-  assign agg_stg_alloc_ac = ac_q;
-  assign alloc_take = agg_stg_alloc_valid && stg_agg_alloc_ready;
-  assign agg_stg_wr_valid = pack_word_valid && !need_block;
-  assign agg_stg_wr_addr = '{block: block_q, word: word_count_q[STG_WORD_W-1:0]};
-  assign agg_stg_wr_data = pack_word_data;
-  assign pack_word_take = agg_stg_wr_valid && stg_agg_wr_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      word_count_q <= '0;
-      block_q <= '0;
-      first_block_q <= '0;
-      blocks_q <= '0;
-      block_valid_q <= 1'b0;
-    end else begin
-      if (bld_str_job_ready && str_bld_job_valid) begin
-        word_count_q <= '0;
-        blocks_q <= '0;
-        block_valid_q <= 1'b0;
-      end
-      if (alloc_take) begin
-        block_q <= stg_agg_alloc_block;
-        block_valid_q <= 1'b1;
-        blocks_q <= blocks_q + 1'b1;
-        if (blocks_q == '0) begin
-          first_block_q <= stg_agg_alloc_block;
-        end
-      end
-      if (pack_word_take) begin
-        word_count_q <= word_count_q + 1'b1;
-        if (word_count_q[STG_WORD_W-1:0] == '1) begin
-          block_valid_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Chain blocks; the framer's link reads go first
-  assign link_wr_en = alloc_take && (blocks_q != '0);
-  assign link_wr_addr = block_q;
-  assign link_rd_en = frm_bld_link_rd_valid || free_link_rd_valid;
-  assign link_rd_addr = frm_bld_link_rd_valid ? frm_bld_link_rd_block : free_link_rd_block;
-  assign bld_frm_link_next = link_rd_data;
-
-  clm_ram_1r1w #(
-      .WIDTH(STG_BLOCK_W),
-      .DEPTH(BLOCKS)
-  ) u_link_ram (
-      .clk    (clk),
-      .rd_en  (link_rd_en),
-      .rd_addr(link_rd_addr),
-      .rd_data(link_rd_data),
-      .wr_en  (link_wr_en),
-      .wr_addr(link_wr_addr),
-      .wr_data(stg_agg_alloc_block)
+  clm_tx_build_write u_write (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .bld_write_clear      (bld_str_job_ready && str_bld_job_valid),
+      .bld_write_busy       (state_q != BD_IDLE),
+      .bld_write_ac         (ac_q),
+      .bld_write_in_valid   (pack_in_valid),
+      .write_bld_in_ready   (pack_in_ready),
+      .bld_write_in_data    (pack_in_data),
+      .bld_write_in_bytes   (pack_in_bytes),
+      .bld_write_in_last    (pack_in_last),
+      .write_bld_done       (pack_done),
+      .write_bld_first_block(first_block),
+      .write_bld_blocks     (blocks),
+      .bld_write_chain_valid(chain_valid),
+      .write_bld_chain_ready(chain_ready),
+      .agg_stg_alloc_valid  (agg_stg_alloc_valid),
+      .stg_agg_alloc_ready  (stg_agg_alloc_ready),
+      .agg_stg_alloc_ac     (agg_stg_alloc_ac),
+      .stg_agg_alloc_block  (stg_agg_alloc_block),
+      .agg_stg_wr_valid     (agg_stg_wr_valid),
+      .agg_stg_wr_addr      (agg_stg_wr_addr),
+      .agg_stg_wr_data      (agg_stg_wr_data),
+      .stg_agg_wr_ready     (stg_agg_wr_ready),
+      .bld_free_valid       (bld_free_valid),
+      .free_bld_ready       (free_bld_ready),
+      .bld_free_block       (bld_free_block),
+      .bld_free_ac          (bld_free_ac),
+      .str_bld_free_valid   (str_bld_free_valid),
+      .bld_str_free_ready   (bld_str_free_ready),
+      .str_bld_free_ac      (str_bld_free_ac),
+      .str_bld_free_block   (str_bld_free_block),
+      .str_bld_free_count   (str_bld_free_count),
+      .frm_bld_link_rd_valid(frm_bld_link_rd_valid),
+      .frm_bld_link_rd_block(frm_bld_link_rd_block),
+      .bld_frm_link_next    (bld_frm_link_next)
   );
 
   // Step the builder
@@ -732,35 +680,8 @@ module clm_tx_build
   assign bld_str_done_ok = !failed_q;
   assign bld_str_done_key_lost = key_lost_q;
   assign bld_str_done_key_late = key_late_q && !key_lost_q;
-  assign bld_str_done_block = first_block_q;
+  assign bld_str_done_block = first_block;
   assign bld_str_done_sealed = protect_on;
   assign bld_str_done_key_gen = pn_gen_q;
-
-  // Hand the blocks of a failed or passed MPDU to the walk. The walk runs apart from the
-  // builder, because a builder waiting for a block may need the blocks of a discarded plan.
-  assign chain_valid = (state_q == BD_FREE) && (blocks_q != '0);
-
-  clm_tx_build_free u_free (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .str_bld_free_valid  (str_bld_free_valid),
-      .bld_str_free_ready  (bld_str_free_ready),
-      .str_bld_free_ac     (str_bld_free_ac),
-      .str_bld_free_block  (str_bld_free_block),
-      .str_bld_free_count  (str_bld_free_count),
-      .bld_free_chain_valid(chain_valid),
-      .free_bld_chain_ready(chain_ready),
-      .bld_free_chain_ac   (ac_q),
-      .bld_free_chain_block(first_block_q),
-      .bld_free_chain_count(blocks_q),
-      .free_link_rd_valid  (free_link_rd_valid),
-      .free_link_rd_block  (free_link_rd_block),
-      .frm_link_rd_busy    (frm_bld_link_rd_valid),
-      .link_free_next      (link_rd_data),
-      .bld_free_valid      (bld_free_valid),
-      .free_bld_ready      (free_bld_ready),
-      .bld_free_block      (bld_free_block),
-      .bld_free_ac         (bld_free_ac)
-  );
 
 endmodule

@@ -15,5 +15,6 @@ clm_tx_plan_store.sv
 clm_tx_build_pack.sv
 clm_tx_build_free.sv
 clm_tx_build_hdr.sv
+clm_tx_build_write.sv
 clm_tx_build.sv
 clm_tx_agg.sv
