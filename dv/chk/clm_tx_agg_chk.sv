@@ -226,7 +226,7 @@ bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
     .free_bld_ready        (free_bld_ready),
     .bld_done_valid        (bld_str_done_valid),
     .bld_failed            (u_build.failed_q),
-    .bld_words             (u_build.word_count_q),
+    .bld_words             (u_build.u_write.word_count_q),
     .bld_mpdu_len          (u_build.rec_q.mpdu_len),
     .agg_ca_plan_valid     (agg_ca_plan_valid),
     .ca_agg_plan_req_valid (ca_agg_plan_req_valid),
