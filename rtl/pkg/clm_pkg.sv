@@ -633,11 +633,10 @@ package clm_pkg;
     logic [15:0]           desc_index;  // first descriptor in its ring
     logic [5:0]            msdus;       // descriptors of the MPDU
     logic [MPDU_LEN_W-1:0] mpdu_len;
-    logic [1:0]            pad;
+    logic [1:0]            sec_words;   // security octets in mpdu_len, 8-octet units
     logic                  on_air;      // sent at least once
     logic [15:0]           expiry_us;   // TSF bits 15:0 at which it expires
     logic                  no_expiry;
-    logic [1:0]            sec_words;   // security octets in mpdu_len, 8-octet units
     mpdu_key_t             key;
   } mpdu_rec_t;
 

@@ -112,7 +112,6 @@ module clm_tx_plan_record
         new_q.rec.cookie <= pln_rec_drop_cookie;
         new_q.rec.msdus <= 6'(pln_rec_drop_descs);
         new_q.rec.mpdu_len <= pln_rec_drop_len;
-        new_q.rec.pad <= 2'd0 - pln_rec_drop_len[1:0];
         new_q.rec.expiry_us <= lifetime_us;
         new_q.rec.no_expiry <= !pln_rec_txq.is_session || (lifetime_us == '0);
         new_q.station_known <= pln_rec_station_known && pln_rec_drop_first_seen;
@@ -126,7 +125,6 @@ module clm_tx_plan_record
         new_q.rec.msdus <= 6'(pln_rec_commit.descs);
         new_q.rec.mpdu_len <= pln_rec_commit.mpdu_len;
         new_q.rec.sec_words <= pln_rec_commit.sec_words;
-        new_q.rec.pad <= 2'd0 - pln_rec_commit.mpdu_len[1:0];
         new_q.rec.expiry_us <= lifetime_us;
         new_q.rec.no_expiry <= !pln_rec_txq.is_session || (lifetime_us == '0);
         new_q.station_known <= pln_rec_station_known;

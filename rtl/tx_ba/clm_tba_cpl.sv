@@ -99,7 +99,7 @@ module clm_tba_cpl
   );
 
   // Credits at issue keep the queue from overflowing
-  assign unused_in_ready = ^{in_ready, rec_rd_data.key, rec_rd_data.pad, rec_rd_data.on_air, rec_rd_data.expiry_us,
+  assign unused_in_ready = ^{in_ready, rec_rd_data.key, rec_rd_data.sec_words, rec_rd_data.on_air, rec_rd_data.expiry_us,
       rec_rd_data.no_expiry};
 
   // Find the next resolved MPDU in sequence order

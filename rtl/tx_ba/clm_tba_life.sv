@@ -126,6 +126,6 @@ module clm_tba_life
   assign life_expire_index = hold_addr_q.index;
 
   assign unused_fields = ^{rec_rd_data.cookie, rec_rd_data.desc_index, rec_rd_data.msdus,
-      rec_rd_data.mpdu_len, rec_rd_data.pad, rec_rd_data.on_air, rec_rd_data.key, age[14:0]};
+      rec_rd_data.mpdu_len, rec_rd_data.sec_words, rec_rd_data.on_air, rec_rd_data.key, age[14:0]};
 
 endmodule
