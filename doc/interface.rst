@@ -924,7 +924,7 @@ one is released with ``RXS_KEY_OLD``. Only an MPDU held for more than
 104.9 ms while its slot is written 256 times can meet its generation again.
 
 A ``TBL_KEY_CTRL`` read returns the slot's state in the layout of the write,
-with the generation added. The key itself cannot be read back, and the window
+with bits 3:0 of the generation added. The key itself cannot be read back, and the window
 refuses a ``TBL_KEY`` read. An access point reads ``tx_pn`` of a group slot to
 give its stations the group key's transmit sequence counter.
 
@@ -935,7 +935,7 @@ field          bits      read value
 ``cipher``     48        as written
 ``spp_amsdu``  49        as written
 ``valid``      50        as written
-``key_gen``    58:51     the slot's generation
+``key_gen``    54:51     bits 3:0 of the slot's generation
 =============  ========  ====================================================
 
 The read is ordered with the slot's PN takes, so it returns the PN after

@@ -193,9 +193,9 @@
 #define CLM_KEY_SPP_AMSDU_WIDTH       1
 #define CLM_KEY_VALID_LSB             50
 #define CLM_KEY_VALID_WIDTH           1
-/* Key slot reads only: the slot's generation */
+/* Key slot reads only: bits 3:0 of the slot's generation */
 #define CLM_KEY_GEN_LSB               51
-#define CLM_KEY_GEN_WIDTH             8
+#define CLM_KEY_GEN_WIDTH             4
 
 /* Interrupts */
 #define CLM_REG_IRQ_STATUS            0x0400u

@@ -118,6 +118,7 @@ REPLAY_PASS = 0
 REPLAY_REPLAY = 1
 REPLAY_KEY_OLD = 2
 GEN_MOD = 256
+GEN_READ_MOD = 16
 PN_MOD = 1 << 48
 
 
@@ -153,11 +154,12 @@ class KeyCache:
 
     def state(self, slot):
         """Slot state as the table window reads it back: (written since
-        reset, valid, cipher, SPP A-MSDU flag, generation, next transmit PN).
+        reset, valid, cipher, SPP A-MSDU flag, generation bits 3:0, next
+        transmit PN).
         PN, cipher and flag of a slot never written are undefined, and the key
         is never read."""
         return (self.written[slot], self.valid[slot], self.cipher[slot], self.spp[slot],
-                self.gen[slot], self.tx_pn[slot])
+                self.gen[slot] % GEN_READ_MOD, self.tx_pn[slot])
 
     def take_pn(self, slot):
         """(valid, generation, PN); the slot's PN steps when it is valid."""

@@ -267,7 +267,7 @@ module clm_crypto_keys
         state_rsp_q.cipher <= gcmp_q[pn_slot_q] ? CIPHER_GCMP_256 : CIPHER_CCMP_128;
         state_rsp_q.valid <= valid_q[pn_slot_q];
         state_rsp_q.spp_amsdu <= spp_q[pn_slot_q];
-        state_rsp_q.key_gen <= gen_q[pn_slot_q];
+        state_rsp_q.key_gen <= KEY_GEN_READ_W'(gen_q[pn_slot_q]);
       end
     end
   end

@@ -87,12 +87,14 @@ package clm_crypto_pkg;
   } key_ctrl_t;
 
   // Slot state read back through the table window, the control word and the generation
+  localparam int unsigned KEY_GEN_READ_W = 4;
+
   typedef struct packed {
-    logic [KEY_GEN_W-1:0] key_gen;
-    logic                 valid;
-    logic                 spp_amsdu;
-    cipher_e              cipher;
-    logic [PN_W-1:0]      tx_pn;
+    logic [KEY_GEN_READ_W-1:0] key_gen;
+    logic                      valid;
+    logic                      spp_amsdu;
+    cipher_e                   cipher;
+    logic [PN_W-1:0]           tx_pn;
   } key_read_t;
 
   // Take-PN answer
