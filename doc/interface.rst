@@ -289,7 +289,10 @@ after its response if that fails it.
 
 When the window of a session moves past a dropped MPDU, a BlockAckReq with the
 new SSN is due, so that the peer releases the MPDUs it holds behind the gap.
-While it is due, no MPDU of the session is planned. When the window moves past
+While it is due, no MPDU of the session is planned. Once it is no longer due,
+because its block ack came or a block ack withdrew it, the session contends
+again for every MPDU it held back, including new MPDUs of its ring that were
+read before the drop. When the window moves past
 another drop after the BlockAckReq was queued, a second one with the newer SSN
 follows the block ack that answers the first. The ``retries`` field of a
 completion counts the MPDU's transmissions less one, for an acknowledged and a
@@ -327,7 +330,10 @@ as zero-length delimiters in the PPDU of its plan and handled as follows:
 * Any other MPDU is left for retry, counts a retry as a late MPDU does, and
   takes a fresh PN when it is built in a later plan. This holds also when the
   slot has become invalid or changed its cipher, in which case the later plan
-  gives the MPDU its new length, or sends it plain.
+  gives the MPDU its new length, or sends it plain. Such an MPDU is sent as
+  zero-length delimiters only in the PPDU that was planned before the write.
+  The next plan of its session sizes and builds it under the slot state of
+  that plan.
 
 A PPDU that has started when its slot is written, and a category ring frame
 staged before the write, are not planned again. Each of their staged data
@@ -902,13 +908,23 @@ field          bits      meaning
 ``valid``      50        slot in use
 =============  ========  ====================================================
 
-Each ``TBL_KEY_CTRL`` write steps the slot's 4-bit key generation (modulo
-16) and sets the slot's 16 receive replay counters to zero. The window
+Each ``TBL_KEY_CTRL`` write steps the slot's 8-bit key generation (modulo
+256) and sets the slot's 16 receive replay counters to zero. The window
 refuses a ``TBL_KEY_CTRL`` write or read of a slot outside the build. After
 reset every slot is invalid and its generation is zero.
 
+The block keeps, for every slot, the generation it had when the previous
+period of 2^25 cycles (104.9 ms) began. A ``TBL_KEY_CTRL`` write that would
+bring the generation back to that value waits, with the window's busy bit
+set, until the next period begins. A slot therefore takes at most 255 writes
+in any 104.9 ms, and its generation comes back to an earlier value only after
+more than 104.9 ms. An MPDU held under a slot across any number of its writes
+in that time is treated as built or decrypted under an old key, so a received
+one is released with ``RXS_KEY_OLD``. Only an MPDU held for more than
+104.9 ms while its slot is written 256 times can meet its generation again.
+
 A ``TBL_KEY_CTRL`` read returns the slot's state in the layout of the write,
-with the generation added. The key itself cannot be read back, and the window
+with bits 3:0 of the generation added. The key itself cannot be read back, and the window
 refuses a ``TBL_KEY`` read. An access point reads ``tx_pn`` of a group slot to
 give its stations the group key's transmit sequence counter.
 
@@ -919,7 +935,7 @@ field          bits      read value
 ``cipher``     48        as written
 ``spp_amsdu``  49        as written
 ``valid``      50        as written
-``key_gen``    54:51     the slot's generation
+``key_gen``    54:51     bits 3:0 of the slot's generation
 =============  ========  ====================================================
 
 The read is ordered with the slot's PN takes, so it returns the PN after
@@ -989,6 +1005,7 @@ key slot write while a session plan of the slot waits        the plan is planned
 key slot write as the framer reaches a staged MPDU of it     the write first, the MPDU goes out as zero-length delimiters
 key slot write as the builder takes a PN of that slot        the write first, the PN is discarded and the MPDU is left for retry
 key slot read and PN take in one cycle                       the read first, it returns the PN the take then gets
+key slot write that would bring its generation back a lap    the write waits for the next 104.9 ms period, the busy bit stays set
 ===========================================================  =========================================================================
 
 Reset

@@ -16,7 +16,7 @@ package clm_pkg;
 
   // Key slots: 2 x station + key ID, then four group slots
   localparam int unsigned KEY_SLOT_W = 9;
-  localparam int unsigned KEY_GEN_W = 4;
+  localparam int unsigned KEY_GEN_W = 8;
   localparam int unsigned PN_W = 48;
 
   // State of a key slot as the planner sees it
@@ -633,7 +633,7 @@ package clm_pkg;
     logic [15:0]           desc_index;  // first descriptor in its ring
     logic [5:0]            msdus;       // descriptors of the MPDU
     logic [MPDU_LEN_W-1:0] mpdu_len;
-    logic [1:0]            pad;
+    logic [1:0]            sec_words;   // security octets in mpdu_len, 8-octet units
     logic                  on_air;      // sent at least once
     logic [15:0]           expiry_us;   // TSF bits 15:0 at which it expires
     logic                  no_expiry;
