@@ -158,10 +158,10 @@ module clm_tx_ba
   tba_sess_word_t                              word_s2;
   tba_sess_word_t                              word_forward;
   tba_sess_word_t                              word_advanced;
-  logic           [             SN_W-1:0]      base_s3;
+  logic           [             SN_W-1:0]      move_base_s2;
   logic                                        ssn_set_s2;
-  logic                                        ssn_set_s3_q;
-  logic                                        same_s4_q;
+  logic           [             SN_W-1:0]      move_base_s3_q;
+  logic                                        forward_s1;
   logic           [                 15:0]      tsf_us_q;
   logic           [                  7:0]      short_limit_q;
   logic           [                  7:0]      long_limit_q;
@@ -522,20 +522,32 @@ module clm_tx_ba
     end
   end
 
-  // Forward the write stage's merged word before its window move, so the move stays off the
-  // merge loop. Its SSN is the one before that event, which trails the true SSN only by acked
-  // and dropped MPDUs, and the merge gives the same result from it. The BlockAckReq flags are
-  // taken after the move and the push.
+  // Take the SSN the write stage moves from a cycle ahead: the SSN after the event before,
+  // written this cycle, unless this event set the SSN itself
+  assign move_base_s2 = (s3_q.valid && (s3_q.session == s2_q.session) && !ssn_set_s2) ?
+      word_s3.ssn : word_out.ssn;
+
+  // Forward the merged word before its window move, so the move stays off the merge loop. Its
+  // SSN is the one its move starts from, which trails the true SSN only by acked and dropped
+  // MPDUs, and the merge gives the same result from it.
+  assign forward_s1 = s2_q.valid && (s2_q.session == s1_q.session);
+
   always_comb begin
-    word_forward = word_s3_q;
-    word_forward.ssn = base_s3;
-    word_forward.bar_due = word_s3.bar_due;
-    word_forward.bar_queued = word_s3.bar_queued;
-    word_forward.bar_stale = word_s3.bar_stale;
+    word_forward = word_out;
+    word_forward.ssn = move_base_s2;
   end
 
-  // Select the forwarded word with a flop, because the select fans out to the whole merge
-  assign word_s2 = forward_s2_q ? word_forward : word_s2_q;
+  // The forwarded word is selected in the read stage, because a select in front of the merge
+  // fans out to all of it and lies on the longest path of the unit. Only the BlockAckReq flags,
+  // which the window move and the push set in the write stage, are taken a cycle later.
+  always_comb begin
+    word_s2 = word_s2_q;
+    if (forward_s2_q) begin
+      word_s2.bar_due = word_s3.bar_due;
+      word_s2.bar_queued = word_s3.bar_queued;
+      word_s2.bar_stale = word_s3.bar_stale;
+    end
+  end
 
   // Move events down the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -547,15 +559,11 @@ module clm_tx_ba
       session_s4_q <= '0;
       ack_only_s2_q <= 1'b0;
       forward_s2_q <= 1'b0;
-      same_s4_q <= 1'b0;
-      ssn_set_s3_q <= 1'b0;
     end else begin
       s1_q <= issue;
       s2_q <= s1_q;
       s3_q <= s2_q;
-      forward_s2_q <= s2_q.valid && (s2_q.session == s1_q.session);
-      same_s4_q <= s3_q.valid && (s3_q.session == s2_q.session);
-      ssn_set_s3_q <= ssn_set_s2;
+      forward_s2_q <= forward_s1;
       valid_s4_q <= s3_q.valid;
       session_s4_q <= s3_q.session;
 
@@ -575,7 +583,7 @@ module clm_tx_ba
   end
 
   always_ff @(posedge clk) begin
-    word_s2_q <= word_s1;
+    word_s2_q <= forward_s1 ? word_forward : word_s1;
     word_s4_q <= word_s3;
   end
 
@@ -654,20 +662,19 @@ module clm_tx_ba
     drop_status_s3_q <= drop_status;
     retries_s3_q <= retries;
     base_s3_q <= word_s2.ssn;
+    move_base_s3_q <= move_base_s2;
     station_s3_q <= word_s2.station;
   end
 
   // Finish the word in the write stage
   // The window move, the BlockAckReq push and the offers are taken off the merge loop here,
-  // because it is the longest path of the unit. The move starts from the SSN after the event
-  // before, written last cycle, unless this event set the SSN itself.
+  // because it is the longest path of the unit
   assign is_ring_s3 = (s3_q.session < QUEUE_ID_W'(AC_NUM));
   assign bar_room   = (32'(bar_count) + 32'(bar_push_s4_q)) < BAR_DEPTH;
-  assign base_s3    = (same_s4_q && !ssn_set_s3_q) ? word_s4_q.ssn : word_s3_q.ssn;
 
   clm_tba_advance u_advance (
       .word_in (word_s3_q),
-      .base_ssn(base_s3),
+      .base_ssn(move_base_s3_q),
       .is_ring (is_ring_s3),
       .word_out(word_advanced)
   );
