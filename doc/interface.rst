@@ -267,6 +267,12 @@ long retry limit and a category ring frame to the short one (``RETRY``, where
 * when a PPDU or a BlockAckReq of its session gets no block ack while the MPDU
   waits unacknowledged in the window, also when it was not in that PPDU.
 
+One exchange charges an MPDU at most one attempt. An MPDU that a PPDU carries
+as zero-length delimiters is charged for them, and the answer to that PPDU, a
+block ack or none, charges it nothing more. Its last attempt is then the late
+or failed read, so an MPDU whose reads fail on every attempt completes with
+``TXS_FETCH_ERROR``.
+
 An MPDU whose attempts reach its limit is completed with ``TXS_RETRY_LIMIT``,
 or with ``TXS_FETCH_ERROR`` when the last attempt was a failed read. Because
 the last rule charges every waiting MPDU, a session whose peer stops answering
@@ -289,7 +295,12 @@ after its response if that fails it.
 
 When the window of a session moves past a dropped MPDU, a BlockAckReq with the
 new SSN is due, so that the peer releases the MPDUs it holds behind the gap.
-While it is due, no MPDU of the session is planned. When the window moves past
+While it is due, no MPDU of the session is planned, except while an unanswered
+BlockAckReq waits its ``BAR_TIMEOUT`` to be sent again. In that time the
+session is planned as usual, failed MPDUs first, and every MPDU it sends
+restarts the wait. A session whose peer stops answering therefore goes on
+sending its ring, and each window reaches the retry limit in turn instead of
+waiting for a block ack that never comes. When the window moves past
 another drop after the BlockAckReq was queued, a second one with the newer SSN
 follows the block ack that answers the first. The ``retries`` field of a
 completion counts the MPDU's transmissions less one, for an acknowledged and a

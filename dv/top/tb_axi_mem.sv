@@ -55,6 +55,9 @@ module tb_axi_mem
   } error_range_t;
   error_range_t beat_errors[$];
 
+  // Read bursts that met each error range, by the range's first address
+  int unsigned error_bursts[logic [AXI_ADDR_W-1:0]];
+
   // Statistics and protocol errors
   int unsigned reads_taken = 0;
   int unsigned writes_taken = 0;
@@ -147,6 +150,23 @@ module tb_axi_mem
 
   function automatic void clear_read_errors();
     beat_errors.delete();
+  endfunction
+
+  function automatic int unsigned error_bursts_at(input logic [AXI_ADDR_W-1:0] lo);
+    return error_bursts.exists(lo) ? error_bursts[lo] : 0;
+  endfunction
+
+  // Count a read burst against every error range it touches
+  function automatic void note_error_burst(input axi_ax_t ax);
+    longint unsigned first;
+    longint unsigned last;
+    first = ax.addr;
+    last  = ax.addr + (longint'(ax.len) + 1) * BEAT_BYTES - 1;
+    foreach (beat_errors[i]) begin
+      if (first <= beat_errors[i].hi && last >= beat_errors[i].lo) begin
+        error_bursts[beat_errors[i].lo] = error_bursts_at(beat_errors[i].lo) + 1;
+      end
+    end
   endfunction
 
   function automatic axi_resp_e beat_resp(input logic [AXI_ADDR_W-1:0] addr);
@@ -322,6 +342,7 @@ module tb_axi_mem
           mem_mac_r.data <= words.exists(word_of(addr)) ? words[word_of(addr)] : '0;
           mem_mac_r.last <= (active_read_beat == burst.ax.len);
           if (burst.resp != AXI_RESP_OKAY && active_read_beat == 0) read_errors_sent++;
+          if (active_read_beat == 0) note_error_burst(burst.ax);
           if (active_read_beat == burst.ax.len) begin
             void'(read_q[active_read_id].pop_front());
             active_read_id = -1;

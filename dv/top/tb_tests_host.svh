@@ -727,8 +727,13 @@ task automatic test_host_read_err();
       expect_equal("status of the descriptor read with SLVERR", cpl.status, TXS_FETCH_ERROR);
       expect_equal("descriptors of the failed descriptor", cpl.msdus, 16'd1);
     end else if (queue == 0 && slot == HOST_DATA_ERR_SLOT) begin
+      // It never went on air, so its retries field is zero, and its reads show the retries
       expect_equal("status of the buffer read with SLVERR", cpl.status, TXS_FETCH_ERROR);
-      if (cpl.retries == 4'd0) fail("the MPDU whose buffer read failed was not retried");
+      expect_equal("retries of the MPDU never on air", cpl.retries, 4'd0);
+      if (u_mem.error_bursts_at(host_queue_buffer(0, HOST_DATA_ERR_SLOT)) < 2) begin
+        fail($sformatf("the MPDU whose buffer read failed was read %0d times, not retried",
+                       u_mem.error_bursts_at(host_queue_buffer(0, HOST_DATA_ERR_SLOT))));
+      end
     end else begin
       expect_equal($sformatf("ring %0d slot %0d status", cpl.ring, slot), cpl.status, TXS_OK);
       expect_equal($sformatf("ring %0d slot %0d cookie", cpl.ring, slot), cpl.cookie,

@@ -81,8 +81,12 @@ task automatic read_err_check(input int unsigned ring, input int unsigned done,
                  want[n].cookie);
     expect_equal($sformatf("ring %0d slot %0d msdus", ring, want[n].slot), cpl.msdus,
                  16'(want[n].msdus));
-    if (want[n].retried && cpl.retries == 4'd0) begin
-      fail($sformatf("ring %0d slot %0d: failed read not retried", ring, want[n].slot));
+    // A frame whose buffer reads all fail never goes on air, so only its reads show the retries
+    if (want[n].retried) begin
+      expect_equal($sformatf("ring %0d slot %0d retries", ring, want[n].slot), cpl.retries, 4'd0);
+      if (u_mem.error_bursts_at(read_err_buffer(ring, want[n].slot)) < 2) begin
+        fail($sformatf("ring %0d slot %0d: failed read not retried", ring, want[n].slot));
+      end
     end
 
     // Session completions take SNs in ring order, the failed slots included

@@ -960,7 +960,8 @@ package clm_pkg;
     ENTRY_FAILED   = 3'd3,
     ENTRY_ACKED    = 3'd4,
     ENTRY_DROPPED  = 3'd5,
-    ENTRY_UNSENT   = 3'd6   // back for retry, never on air
+    ENTRY_UNSENT   = 3'd6,  // back for retry, never on air
+    ENTRY_LATE     = 3'd7   // sent as zero-length delimiters, its PPDU not yet answered
   } tba_entry_state_e;
 
   typedef struct packed {

@@ -76,6 +76,14 @@ module clm_tba_merge
     return result;
   endfunction
 
+  // Return a zero-length MPDU for retry once its PPDU is answered, uncharged
+  function automatic tba_entry_t settle_late(input tba_entry_t entry);
+    tba_entry_t result;
+    result = entry;
+    result.state = (entry.sent == '0) ? ENTRY_UNSENT : ENTRY_FAILED;
+    return result;
+  endfunction
+
   // The planner applies the lifetime
   assign unused_lifetime = ^setup_entry.lifetime_us;
 
@@ -150,7 +158,7 @@ module clm_tba_merge
     // Count each transmission, but not the second report of a ring frame with a bad word
     if (op_sent && event_in_window) begin
       if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT,
-          ENTRY_UNSENT}) begin
+          ENTRY_UNSENT, ENTRY_LATE}) begin
         entries[event_index].state = ENTRY_INFLIGHT;
         if ((event_status != TXS_ECC) && (entries[event_index].sent != 4'hF)) begin
           entries[event_index].sent = entries[event_index].sent + 4'd1;
@@ -158,16 +166,15 @@ module clm_tba_merge
       end
     end
 
+    // Charge a zero-length MPDU here, and mark it so that the answer to its PPDU does not
+    // charge it a second time for the same exchange
     if (op_late && event_in_window) begin
       if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT,
-          ENTRY_UNSENT}) begin
+          ENTRY_UNSENT, ENTRY_LATE}) begin
         entries[event_index] = fail_entry(entries[event_index], retry_limit);
         retry_mask[event_index] = 1'b1;
-
-        // Keep an MPDU that was never on air unsent, so that a new key gives it a fresh PN
-        if ((word_in.entries[event_index].state inside {ENTRY_QUEUED, ENTRY_UNSENT}) &&
-            (entries[event_index].state == ENTRY_FAILED)) begin
-          entries[event_index].state = ENTRY_UNSENT;
+        if (entries[event_index].state == ENTRY_FAILED) begin
+          entries[event_index].state = ENTRY_LATE;
         end
       end
     end
@@ -179,25 +186,29 @@ module clm_tba_merge
 
     if (op_error && event_in_window) begin
       if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT,
-          ENTRY_UNSENT}) begin
+          ENTRY_UNSENT, ENTRY_LATE}) begin
         entries[event_index].state = ENTRY_DROPPED;
       end
     end
 
     if (op_drop && event_in_window &&
-        (entries[event_index].state inside {ENTRY_FAILED, ENTRY_UNSENT})) begin
+        (entries[event_index].state inside {ENTRY_FAILED, ENTRY_UNSENT, ENTRY_LATE})) begin
       entries[event_index].state = ENTRY_DROPPED;
     end
 
     // The lifetime sweep names a window index, not an SN. It also takes MPDUs of a plan that
     // has not started, which the planner then plans again without them.
     if (op_expire && in_window[event_index] &&
-        (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT})) begin
+        (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT,
+        ENTRY_LATE})) begin
       entries[event_index].state = ENTRY_DROPPED;
     end
 
     if (op_bitmap) begin
       for (int i = 0; i < WIN_SIZE; i++) begin
+        if (entries[i].state == ENTRY_LATE) begin
+          entries[i] = settle_late(entries[i]);
+        end
         if (covered[i] && event_bits[i] &&
             (entries[i].state inside {ENTRY_INFLIGHT, ENTRY_FAILED})) begin
           entries[i].state = ENTRY_ACKED;
@@ -219,6 +230,8 @@ module clm_tba_merge
         if (entries[i].state == ENTRY_INFLIGHT) begin
           entries[i] = fail_entry(entries[i], retry_limit);
           retry_mask[i] = 1'b1;
+        end else if (entries[i].state == ENTRY_LATE) begin
+          entries[i] = settle_late(entries[i]);
         end else if (op_timeout && !is_ring &&
             (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT})) begin
           entries[i] = fail_entry(entries[i], retry_limit);
@@ -230,10 +243,11 @@ module clm_tba_merge
     // Charge a missing CTS to every MPDU waiting to go, against the short limit
     if (op_rts_fail) begin
       for (int i = 0; i < WIN_SIZE; i++) begin
-        if (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT}) begin
+        if (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT, ENTRY_LATE}) begin
           entries[i] = fail_entry(entries[i], short_limit);
           retry_mask[i] = 1'b1;
-          if ((entries_before[i].state inside {ENTRY_QUEUED, ENTRY_UNSENT}) &&
+          if (((entries_before[i].state inside {ENTRY_QUEUED, ENTRY_UNSENT}) ||
+              (entries_before[i].state == ENTRY_LATE && entries_before[i].sent == '0)) &&
               (entries[i].state == ENTRY_FAILED)) begin
             entries[i].state = ENTRY_UNSENT;
           end

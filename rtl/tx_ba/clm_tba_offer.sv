@@ -17,6 +17,7 @@ module clm_tba_offer
 );
 
   logic [SN_W-1:0] used;
+  logic            plans_held;
 
   // Queue a due BlockAckReq
   assign bar_push = write_valid && bar_allowed && word_merged.valid && !is_ring &&
@@ -30,11 +31,15 @@ module clm_tba_offer
     end
   end
 
-  // Offer failed MPDUs and room, none while a BlockAckReq is due
+  // Hold plans while a BlockAckReq is due, except while an unanswered one waits to be sent
+  // again. A peer that stops answering would otherwise keep the rest of its ring off the air.
+  assign plans_held = word_merged.bar_due && !word_merged.bar_wait;
+
+  // Offer failed MPDUs and room
   always_comb begin
     for (int i = 0; i < WIN_SIZE; i++) begin
-      failed_mask[i] = (word_merged.entries[i].state inside {ENTRY_FAILED, ENTRY_UNSENT}) &&
-          !word_merged.bar_due;
+      failed_mask[i] = (word_merged.entries[i].state inside {ENTRY_FAILED, ENTRY_UNSENT,
+          ENTRY_LATE}) && !plans_held;
       fresh_mask[i] = (word_merged.entries[i].sent == '0);
     end
   end
@@ -42,7 +47,7 @@ module clm_tba_offer
   assign used = word_merged.next_sn - word_merged.ssn;
 
   always_comb begin
-    if (!word_merged.valid || word_merged.bar_due) begin
+    if (!word_merged.valid || plans_held) begin
       room = '0;
     end else if (is_ring) begin
       room = (used == '0) ? (WIN_W + 1)'(1) : '0;

@@ -14,7 +14,8 @@ module tb_clm_tx_ba;
     M_FAILED,
     M_ACKED,
     M_DROPPED,
-    M_UNSENT
+    M_UNSENT,
+    M_LATE
   } model_state_e;
 
   typedef struct {
@@ -156,6 +157,8 @@ module tb_clm_tx_ba;
   int unsigned  m_next             [QUEUES];
   bit           m_bar_due          [QUEUES];
   bit           m_bar_stale        [QUEUES];
+  bit           m_bar_wait         [QUEUES];
+  longint       m_hold_since       [QUEUES];
   bit           m_ring_ecc         [QUEUES];
   bit           m_ring_known       [QUEUES];
   int unsigned  m_ring_station     [QUEUES];
@@ -205,6 +208,8 @@ module tb_clm_tx_ba;
       m_next[q] = 0;
       m_bar_due[q] = 0;
       m_bar_stale[q] = 0;
+      m_bar_wait[q] = 0;
+      m_hold_since[q] = 0;
       m_ring_ecc[q] = 0;
       m_cpl[q].delete();
       for (int s = 0; s < SN_MOD; s++) begin
@@ -228,6 +233,26 @@ module tb_clm_tx_ba;
     m_retry_events++;
     m_state[q][sn] = (m_retries[q][sn] >= limit_of(q)) ? M_DROPPED :
                      never_sent ? M_UNSENT : M_FAILED;
+  endfunction
+
+  // End the wait of an unanswered BlockAckReq once BAR_TIMEOUT has passed
+  function automatic void model_hold_check(input int unsigned q);
+    if (m_bar_wait[q] && ((cfg.bar_timeout_us == 0) ||
+        (longint'(tsf_us) - m_hold_since[q] >= longint'(cfg.bar_timeout_us)))) begin
+      m_bar_wait[q] = 0;
+    end
+  endfunction
+
+  // Charge a zero-length MPDU, which its PPDU's answer then leaves alone
+  function automatic void model_late(input int unsigned q, input int unsigned sn);
+    if (m_retries[q][sn] < 15) m_retries[q][sn]++;
+    m_retry_events++;
+    m_state[q][sn] = (m_retries[q][sn] >= limit_of(q)) ? M_DROPPED : M_LATE;
+  endfunction
+
+  // Return a zero-length MPDU for retry once its PPDU is answered
+  function automatic void model_settle(input int unsigned q, input int unsigned sn);
+    if (m_state[q][sn] == M_LATE) m_state[q][sn] = (m_sent[q][sn] == 0) ? M_UNSENT : M_FAILED;
   endfunction
 
   // Charge an attempt to an MPDU that was not on air, which counts no retry event
@@ -290,17 +315,19 @@ module tb_clm_tx_ba;
                                        input int unsigned sn, input tx_status_e status);
     model_state_e prior[SN_MOD];
     bit was_due;
+    model_hold_check(q);
     prior   = m_state[q];
     was_due = m_bar_due[q];
     if (is_ring(q) && kind == TBA_EV_SENT) m_ring_ecc[q] = (status == TXS_ECC);
-    if (in_window(q, sn) && m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED, M_UNSENT})
-    begin
+    if (in_window(q, sn) &&
+        m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED, M_UNSENT, M_LATE}) begin
       case (kind)
         TBA_EV_SENT: begin
           m_state[q][sn] = M_INFLIGHT;
+          m_hold_since[q] = longint'(tsf_us);
           if (status != TXS_ECC && m_sent[q][sn] < 15) m_sent[q][sn]++;
         end
-        TBA_EV_LATE: model_fail(q, sn);
+        TBA_EV_LATE: model_late(q, sn);
         TBA_EV_UNSENT: if (m_state[q][sn] == M_QUEUED) m_state[q][sn] = M_UNSENT;
         default: m_state[q][sn] = M_DROPPED;
       endcase
@@ -331,6 +358,7 @@ module tb_clm_tx_ba;
       // A one-bit bitmap that is not flagged as a block ack is an ACK and flushes nothing
       below = ahead && (block_ack || (bitmap != 64'h1)) && (mod_sn(ba - sn) >= 1) &&
           (mod_sn(ba - sn) < 2048);
+      model_settle(q, sn);
       if (d < 64 && bitmap[d] && m_state[q][sn] inside {M_INFLIGHT, M_FAILED}) begin
         m_state[q][sn] = M_ACKED;
       end else if (below && m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED, M_UNSENT}) begin
@@ -342,6 +370,7 @@ module tb_clm_tx_ba;
     if (!is_ring(q)) begin
       m_bar_due[q]   = m_bar_stale[q];
       m_bar_stale[q] = 0;
+      m_bar_wait[q]  = 0;
     end
     // A ring frame with no response completes as TXS_ECC after an uncorrectable staging word
     if (status == TXS_GROUP_SENT && is_ring(q) && m_ring_ecc[q]) status = TXS_ECC;
@@ -363,13 +392,20 @@ module tb_clm_tx_ba;
       if (m_state[q][sn] == M_INFLIGHT) begin
         any = 1;
         model_fail(q, sn);
+      end else if (m_state[q][sn] == M_LATE) begin
+        model_settle(q, sn);
       end else if (!is_ring(q) && m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT}) begin
         model_charge(q, sn);
       end
     end
     if (!is_ring(q) && any) m_bar_due[q] = 1;
-    // A BlockAckReq that got no block ack is sent again
-    if (!is_ring(q) && !any && m_bar_due[q]) was_due = 0;
+    // A BlockAckReq that got no block ack is sent again after BAR_TIMEOUT, and the session is
+    // planned in the meantime
+    if (!is_ring(q) && !any && m_bar_due[q]) begin
+      was_due = 0;
+      m_bar_wait[q] = 1;
+      m_hold_since[q] = longint'(tsf_us);
+    end
     model_finish(q, prior, TXS_OK, TXS_RETRY_LIMIT, was_due);
   endfunction
 
@@ -384,9 +420,10 @@ module tb_clm_tx_ba;
     for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
       int unsigned sn;
       sn = mod_sn(m_ssn[q] + k);
-      if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT}) begin
+      if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT, M_LATE}) begin
         bit never_sent;
-        never_sent = m_state[q][sn] inside {M_QUEUED, M_UNSENT};
+        never_sent = (m_state[q][sn] inside {M_QUEUED, M_UNSENT}) ||
+            ((m_state[q][sn] == M_LATE) && (m_sent[q][sn] == 0));
         if (m_retries[q][sn] < 15) m_retries[q][sn]++;
         m_retry_events++;
         m_state[q][sn] = (m_retries[q][sn] >= limit) ? M_DROPPED :
@@ -479,6 +516,7 @@ module tb_clm_tx_ba;
     m_next[AC_NUM+s] = ssn;
     m_bar_due[AC_NUM+s] = 0;
     m_bar_stale[AC_NUM+s] = 0;
+    m_bar_wait[AC_NUM+s] = 0;
     m_station[AC_NUM+s] = s + 1;
     m_tid[AC_NUM+s] = s % 8;
     m_lifetime[AC_NUM+s] = lifetime;
@@ -570,6 +608,14 @@ module tb_clm_tx_ba;
   endtask
 
   // Wait until every expected completion has arrived
+  // Wait for the BlockAckReqs the model expects, so that a timeout answers one that was sent
+  task automatic wait_bars();
+    longint unsigned deadline;
+    deadline = cycle + 20000;
+    while (m_bar.size() != 0 && cycle < deadline) tick();
+    check(m_bar.size() == 0, $sformatf("%0d BlockAckReqs not sent", m_bar.size()));
+  endtask
+
   task automatic settle();
     int unsigned pending;
     longint unsigned deadline;
@@ -740,7 +786,8 @@ module tb_clm_tx_ba;
 
     // Take the room before any lifetime drop moves the window
     exp_sn.delete();
-    due = m_bar_due[q];
+    model_hold_check(q);
+    due = m_bar_due[q] && !m_bar_wait[q];
     if (!m_valid[q] || due) begin
       exp_room = 0;
     end else if (is_ring(q)) begin
@@ -754,7 +801,7 @@ module tb_clm_tx_ba;
     for (int k = 0; k < used; k++) begin
       int unsigned sn;
       sn = mod_sn(base + k);
-      if (m_state[q][sn] inside {M_FAILED, M_UNSENT} && !due) begin
+      if (m_state[q][sn] inside {M_FAILED, M_UNSENT, M_LATE} && !due) begin
         if (m_expires[q][sn] && longint'(m_expiry[q][sn]) <= longint'(tsf_us)) begin
           model_state_e prior[SN_MOD];
           prior = m_state[q];
@@ -975,7 +1022,7 @@ module tb_clm_tx_ba;
     for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
       int unsigned sn;
       sn = mod_sn(m_ssn[q] + k);
-      if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT} && m_expires[q][sn] &&
+      if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT, M_LATE} && m_expires[q][sn] &&
           longint'(m_expiry[q][sn]) <= longint'(tsf_us) + 20) begin
         m_state[q][sn] = M_DROPPED;
       end
@@ -1700,6 +1747,7 @@ module tb_clm_tx_ba;
 
     // Two BlockAckReqs go unanswered and the third attempt reaches the limit
     for (int n = 0; n < 2; n++) begin
+      wait_bars();
       send_timeout(q);
       settle();
     end
@@ -1714,6 +1762,89 @@ module tb_clm_tx_ba;
     plan(q, room, next_sn);
     check(room == 16 && plan_retries.size() == 0, "window empty after the drops");
     cfg.long_retry_limit = 8'd4;
+  endtask
+
+  // A zero-length MPDU is charged once per exchange, answered or not
+  task automatic test_late_answer();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test late answer: the answer to a PPDU leaves its zero-length MPDUs uncharged");
+    q = AC_NUM + 14;
+    cfg.long_retry_limit = 8'd3;
+    setup(14, 700, 8);
+    plan(q, room, next_sn);
+    send_new(q, 700, -1);
+    send_new(q, 701, -1);
+
+    // Lose the answer, then answer the BlockAckReq
+    send_agg(q, TBA_EV_LATE, 700, TXS_FETCH_ERROR);
+    send_agg(q, TBA_EV_SENT, 701, TXS_OK);
+    send_timeout(q);
+    settle();
+    wait_bars();
+    send_block_ack(q, 700, 64'h0);
+    settle();
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 2 && m_retries[q][700] == 1, $sformatf(
+          "%0d retries offered, SN 700 charged %0d", plan_retries.size(), m_retries[q][700]));
+
+    // Acknowledge the MPDU on air only
+    send_agg(q, TBA_EV_LATE, 700, TXS_FETCH_ERROR);
+    send_agg(q, TBA_EV_SENT, 701, TXS_OK);
+    send_block_ack(q, 700, 64'h2);
+    settle();
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 1 && plan_retries[0] == 700, "zero-length MPDU not offered");
+
+    // Reach the limit with a third failed read
+    send_agg(q, TBA_EV_LATE, 700, TXS_FETCH_ERROR);
+    settle();
+    check(m_ssn[q] == 702, $sformatf("window at %0d after the fetch error", m_ssn[q]));
+    wait_bars();
+    send_block_ack(q, 702, 64'h0);
+    settle();
+    cfg.long_retry_limit = 8'd4;
+  endtask
+
+  // A session whose BlockAckReq went unanswered is planned while the BlockAckReq waits
+  task automatic test_bar_wait_plan();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned bars;
+    $display("test bar wait plan: MPDUs go out while an unanswered BlockAckReq waits");
+    q = AC_NUM + 15;
+    setup(15, 900, 16);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 4; k++) send_new(q, 900 + k, -1);
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 900 + k, TXS_OK);
+    bars = bar_seen;
+    send_timeout(q);
+    settle();
+    check(bar_seen == bars + 1, "BlockAckReq after the lost block ack");
+    plan(q, room, next_sn);
+    check(room == 0 && plan_retries.size() == 0, "session planned while the BlockAckReq is due");
+
+    // Plan inside the wait, with new MPDUs behind the failed ones
+    cfg.bar_timeout_us = 16'd30;
+    wait_bars();
+    send_timeout(q);
+    settle();
+    plan(q, room, next_sn);
+    check(room == 12 && plan_retries.size() == 4, $sformatf(
+          "room %0d and %0d retries inside the wait", room, plan_retries.size()));
+    for (int k = 0; k < 2; k++) send_new(q, 904 + k, -1);
+    for (int k = 0; k < 6; k++) send_agg(q, TBA_EV_SENT, 900 + k, TXS_OK);
+    send_timeout(q);
+    settle();
+    check(bar_seen == bars + 1, "BlockAckReq sent again inside the wait");
+    wait_us(40);
+    settle();
+    check(bar_seen == bars + 2, "BlockAckReq not sent again after the wait");
+    cfg.bar_timeout_us = 16'd0;
+    send_block_ack(q, 900, 64'h3F);
+    settle();
   endtask
 
   // Retry bit and retries field: attempts charged before an MPDU went on air do not count
@@ -1867,6 +1998,8 @@ module tb_clm_tx_ba;
     test_life_replace();
     test_silent_peer();
     test_retry_bit();
+    test_late_answer();
+    test_bar_wait_plan();
     test_queued_expire();
     test_bar_stale();
     test_pn_reuse();
