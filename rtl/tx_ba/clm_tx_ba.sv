@@ -23,28 +23,28 @@ module clm_tx_ba
     output logic [ TBL_DATA_W-1:0] tba_reg_tbl_rd_data,
 
     // Planner
-    input  logic                 agg_tba_new_valid,
-    input  queue_t               agg_tba_new_txq,
-    input  logic      [SN_W-1:0] agg_tba_new_sn,
-    input  mpdu_rec_t            agg_tba_new_rec,
-    input  logic                 agg_tba_new_station_known,
-    input  logic     [STA_W-1:0] agg_tba_new_station,
-    input  logic                 agg_tba_key_valid,
-    output logic                 tba_agg_key_ready,
-    input  tba_key_t             agg_tba_key,
-    input  logic                 agg_tba_plan_req_valid,
-    input  queue_t               agg_tba_plan_req,
-    output logic                 tba_agg_plan_req_ready,
-    output logic                 tba_agg_retry_valid,
-    output logic      [SN_W-1:0] tba_agg_retry_sn,
-    output mpdu_rec_t            tba_agg_retry_rec,
-    output logic                 tba_agg_retry_last,
-    input  logic                 agg_tba_retry_ready,
-    output logic      [SN_W-1:0] tba_agg_room_sn,
-    output logic      [ WIN_W:0] tba_agg_room_count,
-    output logic                 tba_agg_merge_valid,
-    output logic                 tba_agg_merge_failed,
-    output queue_t               tba_agg_merge,
+    input  logic                  agg_tba_new_valid,
+    input  queue_t                agg_tba_new_txq,
+    input  logic      [ SN_W-1:0] agg_tba_new_sn,
+    input  mpdu_rec_t             agg_tba_new_rec,
+    input  logic                  agg_tba_new_station_known,
+    input  logic      [STA_W-1:0] agg_tba_new_station,
+    input  logic                  agg_tba_key_valid,
+    output logic                  tba_agg_key_ready,
+    input  tba_key_t              agg_tba_key,
+    input  logic                  agg_tba_plan_req_valid,
+    input  queue_t                agg_tba_plan_req,
+    output logic                  tba_agg_plan_req_ready,
+    output logic                  tba_agg_retry_valid,
+    output logic      [ SN_W-1:0] tba_agg_retry_sn,
+    output mpdu_rec_t             tba_agg_retry_rec,
+    output logic                  tba_agg_retry_last,
+    input  logic                  agg_tba_retry_ready,
+    output logic      [ SN_W-1:0] tba_agg_room_sn,
+    output logic      [  WIN_W:0] tba_agg_room_count,
+    output logic                  tba_agg_merge_valid,
+    output logic                  tba_agg_merge_failed,
+    output queue_t                tba_agg_merge,
 
     // Events
     input  logic       agg_tba_event_valid,
@@ -116,135 +116,126 @@ module clm_tx_ba
   } new_event_t;
 
   // Input queues
-  logic                                        ca_out_valid;
-  tba_event_t                                  ca_out;
-  logic                                        ca_pop;
-  logic                                        ca_in_ready;
-  logic                                        agg_out_valid;
-  tba_event_t                                  agg_out;
-  logic                                        agg_pop;
-  logic                                        agg_no_cpl;
-  logic           [           AC_NUM-1:0]      ring_ecc_q;
-  logic           [           AC_NUM-1:0]      ring_station_known_q;
+  logic                                              ca_out_valid;
+  tba_event_t                                        ca_out;
+  logic                                              ca_pop;
+  logic                                              ca_in_ready;
+  logic                                              agg_out_valid;
+  tba_event_t                                        agg_out;
+  logic                                              agg_pop;
+  logic                                              agg_no_cpl;
+  logic           [           AC_NUM-1:0]            ring_ecc_q;
+  logic           [           AC_NUM-1:0]            ring_station_known_q;
   logic           [           AC_NUM-1:0][STA_W-1:0] ring_station_q;
-  logic                                        ring_ecc_hit;
-  logic                                        agg_in_ready;
-  logic                                        new_out_valid;
-  new_event_t                                  new_out;
-  logic                                        new_pop;
-  logic                                        new_in_ready;
-  logic           [       QUEUE_ID_W-1:0]      new_session;
-  logic           [$clog2(EVENT_DEPTH):0]      ca_count;
-  logic           [$clog2(EVENT_DEPTH):0]      agg_count;
-  logic           [$clog2(EVENT_DEPTH):0]      new_count;
+  logic                                              ring_ecc_hit;
+  logic                                              agg_in_ready;
+  logic                                              new_out_valid;
+  new_event_t                                        new_out;
+  logic                                              new_pop;
+  logic                                              new_in_ready;
+  logic           [       QUEUE_ID_W-1:0]            new_session;
+  logic           [$clog2(EVENT_DEPTH):0]            ca_count;
+  logic           [$clog2(EVENT_DEPTH):0]            agg_count;
+  logic           [$clog2(EVENT_DEPTH):0]            new_count;
 
   // Pipeline
-  stage_t                                      issue;
-  stage_t                                      s1_q;
-  stage_t                                      s2_q;
-  stage_t                                      s3_q;
-  tba_sess_word_t                              word_s2_q;
-  tba_sess_word_t                              word_s3_q;
-  logic           [            STA_W-1:0]      station_s3_q;
-  tba_sess_word_t                              word_s3;
-  logic           [                  2:0]      bar_flags_s3_q;
-  logic                                        ack_only_s2_q;
-  logic                                        forward_s2_q;
-  tba_sess_word_t                              word_s4_q;
-  logic           [       QUEUE_ID_W-1:0]      session_s4_q;
-  logic                                        valid_s4_q;
-  tba_sess_word_t                              word_ram;
-  tba_sess_word_t                              word_s1;
-  tba_sess_word_t                              word_s2;
-  tba_sess_word_t                              word_forward;
-  tba_sess_word_t                              word_advanced;
-  logic           [             SN_W-1:0]      move_base_s2;
-  logic                                        ssn_set_s2;
-  logic           [             SN_W-1:0]      move_base_s3_q;
-  logic                                        forward_s1;
-  logic           [                 15:0]      tsf_us_q;
-  logic           [                  7:0]      short_limit_q;
-  logic           [                  7:0]      long_limit_q;
-  logic           [                 15:0]      bar_timeout_q;
-  logic           [           QUEUES-1:0]      ram_ok_q;
-  logic           [       QUEUE_ID_W-1:0]      sweep_q;
-  logic           [                  1:0]      sweep_wait_q;
-  logic                                        credit;
-  logic                                        running_q;
-  logic                                        pipe_empty;
+  stage_t                                            issue;
+  stage_t                                            s1_q;
+  stage_t                                            s2_q;
+  stage_t                                            s3_q;
+  tba_sess_word_t                                    word_s2_q;
+  tba_sess_word_t                                    word_s3_q;
+  logic           [            STA_W-1:0]            station_s3_q;
+  tba_sess_word_t                                    word_s3;
+  logic           [                  2:0]            bar_flags_s3_q;
+  logic                                              ack_only_s2_q;
+  logic                                              forward_s2_q;
+  tba_sess_word_t                                    word_s4_q;
+  logic           [       QUEUE_ID_W-1:0]            session_s4_q;
+  logic                                              valid_s4_q;
+  tba_sess_word_t                                    word_ram;
+  tba_sess_word_t                                    word_s1;
+  tba_sess_word_t                                    word_s2;
+  tba_sess_word_t                                    word_forward;
+  tba_sess_word_t                                    word_advanced;
+  logic           [             SN_W-1:0]            move_base_s2;
+  logic                                              ssn_set_s2;
+  logic           [             SN_W-1:0]            move_base_s3_q;
+  logic                                              forward_s1;
+  logic           [                 15:0]            tsf_us_q;
+  logic           [                  7:0]            short_limit_q;
+  logic           [                  7:0]            long_limit_q;
+  logic           [                 15:0]            bar_timeout_q;
+  logic           [           QUEUES-1:0]            ram_ok_q;
+  logic           [       QUEUE_ID_W-1:0]            sweep_q;
+  logic           [                  1:0]            sweep_wait_q;
+  logic                                              credit;
+  logic                                              running_q;
+  logic                                              pipe_empty;
 
   // Compute results
-  tba_sess_word_t                              word_out;
-  logic           [         WIN_SIZE-1:0]      ok_mask;
-  logic           [         WIN_SIZE-1:0]      drop_mask;
-  tx_status_e                                  ok_status;
-  tx_status_e                                  drop_status;
-  logic           [         WIN_SIZE-1:0][3:0] retries;
-  logic                                        is_ring_s2;
+  tba_sess_word_t                                    word_out;
+  logic           [         WIN_SIZE-1:0]            ok_mask;
+  logic           [         WIN_SIZE-1:0]            drop_mask;
+  tx_status_e                                        ok_status;
+  tx_status_e                                        drop_status;
+  logic           [         WIN_SIZE-1:0][      3:0] retries;
+  logic                                              is_ring_s2;
 
   // Write-stage results
-  logic           [         WIN_SIZE-1:0]      ok_mask_s3_q;
-  logic           [         WIN_SIZE-1:0]      drop_mask_s3_q;
-  tx_status_e                                  ok_status_s3_q;
-  tx_status_e                                  drop_status_s3_q;
-  logic           [         WIN_SIZE-1:0][3:0] retries_s3_q;
-  logic           [             SN_W-1:0]      base_s3_q;
-  logic                                        is_ring_s3;
-  logic                                        bar_room;
-  logic                                        bar_push_s3;
-  logic                                        changed_s3;
-  logic           [         WIN_SIZE-1:0]      failed_mask_s3;
-  logic           [         WIN_SIZE-1:0]      fresh_mask_s3;
-  logic           [              WIN_W:0]      room_s3;
-  logic                                        has_work_s3;
-  logic                                        bar_push_s4_q;
-  bar_req_t                                    bar_data_s4_q;
+  logic           [         WIN_SIZE-1:0]            ok_mask_s3_q;
+  logic           [         WIN_SIZE-1:0]            drop_mask_s3_q;
+  tx_status_e                                        ok_status_s3_q;
+  tx_status_e                                        drop_status_s3_q;
+  logic           [         WIN_SIZE-1:0][      3:0] retries_s3_q;
+  logic           [             SN_W-1:0]            base_s3_q;
+  logic                                              is_ring_s3;
+  logic                                              bar_room;
+  logic                                              bar_push_s3;
+  logic                                              changed_s3;
+  logic           [         WIN_SIZE-1:0]            failed_mask_s3;
+  logic           [         WIN_SIZE-1:0]            fresh_mask_s3;
+  logic           [              WIN_W:0]            room_s3;
+  logic                                              has_work_s3;
+  logic                                              bar_push_s4_q;
+  bar_req_t                                          bar_data_s4_q;
 
   // Side units
-  logic           [  $clog2(CPL_DEPTH):0]      cpl_count;
-  logic                                        cpl_idle;
-  logic                                        cpl_rd_req;
-  logic           [       REC_ADDR_W-1:0]      cpl_rd_addr;
-  logic                                        retry_idle;
-  logic                                        retry_rd_req;
-  logic           [       REC_ADDR_W-1:0]      retry_rd_addr;
-  logic                                        drop_valid;
-  logic           [       QUEUE_ID_W-1:0]      drop_session;
-  logic           [             SN_W-1:0]      drop_sn;
-  logic                                        drop_ready;
-  logic                                        life_rd_req;
-  logic           [       REC_ADDR_W-1:0]      life_rd_addr;
-  logic                                        life_expire_valid;
-  logic           [       QUEUE_ID_W-1:0]      life_expire_session;
-  logic           [            WIN_W-1:0]      life_expire_index;
-  logic                                        life_expire_ready;
-  mpdu_rec_t                                   rec_rd_data;
-  logic                                        rec_rd_req;
-  logic           [       REC_ADDR_W-1:0]      rec_rd_addr;
-  logic                                        rec_rd_en_q;
-  logic           [       REC_ADDR_W-1:0]      rec_rd_addr_q;
-  logic                                        rec_wr_en_q;
-  logic           [       REC_ADDR_W-1:0]      rec_wr_addr_q;
-  mpdu_rec_t                                   rec_wr_data_q;
-  logic                                        key_wr_en_q;
-  logic           [       REC_ADDR_W-1:0]      key_wr_addr_q;
-  mpdu_key_t                                   key_wr_data_q;
-  logic           [             SN_W-1:0]      key_wr_sn_q;
-  logic           [             SN_W-1:0]      key_rd_sn;
-  logic           [  $clog2(BAR_DEPTH):0]      bar_count;
-  logic                                        bar_in_ready;
-  bar_req_t                                    bar_push_data;
-  logic                                        unused_fields;
+  logic           [  $clog2(CPL_DEPTH):0]            cpl_count;
+  logic                                              cpl_idle;
+  logic                                              cpl_rd_req;
+  logic           [       REC_ADDR_W-1:0]            cpl_rd_addr;
+  logic                                              retry_idle;
+  logic                                              retry_rd_req;
+  logic           [       REC_ADDR_W-1:0]            retry_rd_addr;
+  logic                                              drop_valid;
+  logic           [       QUEUE_ID_W-1:0]            drop_session;
+  logic           [             SN_W-1:0]            drop_sn;
+  logic                                              drop_ready;
+  logic                                              life_rd_req;
+  logic           [       REC_ADDR_W-1:0]            life_rd_addr;
+  logic                                              life_expire_valid;
+  logic           [       QUEUE_ID_W-1:0]            life_expire_session;
+  logic           [            WIN_W-1:0]            life_expire_index;
+  logic                                              life_expire_ready;
+  mpdu_rec_t                                         rec_rd_data;
+  logic                                              rec_rd_req;
+  logic           [       REC_ADDR_W-1:0]            rec_rd_addr;
+  logic           [             SN_W-1:0]            key_rd_sn;
+  logic           [  $clog2(BAR_DEPTH):0]            bar_count;
+  logic                                              bar_in_ready;
+  bar_req_t                                          bar_push_data;
+  logic                                              unused_fields;
 
   // Session read-back and counter events
-  logic                                        read_in_range;
-  logic           [        SESSION_W-1:0]      read_session;
-  logic           [         WIN_SIZE-1:0]      retry_mask;
-  logic           [         WIN_SIZE-1:0]      retry_mask_s3_q;
-  logic           [         WIN_SIZE-1:0]      charge_mask;
-  logic           [         WIN_SIZE-1:0]      charge_mask_s3_q;
-  logic                                        count_drop_valid;
-  logic                                        count_full;
+  logic                                              read_in_range;
+  logic           [        SESSION_W-1:0]            read_session;
+  logic           [         WIN_SIZE-1:0]            retry_mask;
+  logic           [         WIN_SIZE-1:0]            retry_mask_s3_q;
+  logic           [         WIN_SIZE-1:0]            charge_mask;
+  logic           [         WIN_SIZE-1:0]            charge_mask_s3_q;
+  logic                                              count_drop_valid;
+  logic                                              count_full;
 
   function automatic logic [QUEUE_ID_W-1:0] queue_index(input queue_t txq);
     return txq.is_session ? QUEUE_ID_W'(txq.session) + QUEUE_ID_W'(AC_NUM) :
@@ -289,7 +280,7 @@ module clm_tx_ba
   // Tell the planner when every report has merged and left as a completion. A ring frame
   // planned behind a drop is recorded only then, because the drop holds the ring's entry and
   // record until its completion has been taken.
-  assign tba_agg_event_idle = running_q && (agg_count == '0) && pipe_empty && cpl_idle;
+  assign tba_agg_event_idle  = running_q && (agg_count == '0) && pipe_empty && cpl_idle;
 
   clm_fifo #(
       .WIDTH($bits(tba_event_t)),
@@ -708,112 +699,59 @@ module clm_tx_ba
     end
   end
 
-  // Register the record RAM's ports
-  // The RAM spans hundreds of macros, so its address and enables come straight from flops that
-  // the flow can replicate. Every reader sees its data two cycles after its grant.
+  // Keep the MPDU records and their PNs
   assign rec_rd_req  = cpl_rd_req || retry_rd_req || life_rd_req;
   assign rec_rd_addr = cpl_rd_req ? cpl_rd_addr : (retry_rd_req ? retry_rd_addr : life_rd_addr);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_rd_en_q <= 1'b0;
-      rec_wr_en_q <= 1'b0;
-    end else begin
-      rec_rd_en_q <= rec_rd_req;
-      rec_wr_en_q <= agg_tba_new_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rec_rd_req) begin
-      rec_rd_addr_q <= rec_rd_addr;
-    end
-    if (agg_tba_new_valid) begin
-      rec_wr_addr_q <= {new_session, agg_tba_new_sn[WIN_W-1:0]};
-      rec_wr_data_q <= agg_tba_new_rec;
-      rec_wr_data_q.expiry_us <= tsf_us_q + agg_tba_new_rec.expiry_us;
-    end
-  end
-
-  // Store each new MPDU record as it arrives, its key fields apart
-  clm_ram_1r1w #(
-      .WIDTH($bits(mpdu_rec_t) - $bits(mpdu_key_t)),
-      .DEPTH(QUEUES * WIN_SIZE)
-  ) u_rec_ram (
-      .clk    (clk),
-      .rd_en  (rec_rd_en_q),
-      .rd_addr(rec_rd_addr_q),
-      .rd_data(rec_rd_data[$bits(mpdu_rec_t)-1:$bits(mpdu_key_t)]),
-      .wr_en  (rec_wr_en_q),
-      .wr_addr(rec_wr_addr_q),
-      .wr_data(rec_wr_data_q[$bits(mpdu_rec_t)-1:$bits(mpdu_key_t)])
-  );
-
-  // Clear the key fields with each new record, and take the builder's PN otherwise. Each key
-  // write is tagged with its whole SN, because a PN taken for an MPDU that has since left the
-  // window can land on the record of SN + 64, and the retry stream must not offer that PN.
-  assign tba_agg_key_ready = !agg_tba_new_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      key_wr_en_q <= 1'b0;
-    end else begin
-      key_wr_en_q <= agg_tba_new_valid || agg_tba_key_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (agg_tba_new_valid) begin
-      key_wr_addr_q <= {new_session, agg_tba_new_sn[WIN_W-1:0]};
-      key_wr_data_q <= '0;
-      key_wr_sn_q <= agg_tba_new_sn;
-    end else if (agg_tba_key_valid) begin
-      key_wr_addr_q <= {queue_index(agg_tba_key.txq), agg_tba_key.sn[WIN_W-1:0]};
-      key_wr_data_q <= agg_tba_key.key;
-      key_wr_sn_q <= agg_tba_key.sn;
-    end
-  end
-
-  clm_ram_1r1w #(
-      .WIDTH($bits(mpdu_key_t) + SN_W),
-      .DEPTH(QUEUES * WIN_SIZE)
-  ) u_key_ram (
-      .clk    (clk),
-      .rd_en  (rec_rd_en_q),
-      .rd_addr(rec_rd_addr_q),
-      .rd_data({key_rd_sn, rec_rd_data.key}),
-      .wr_en  (key_wr_en_q),
-      .wr_addr(key_wr_addr_q),
-      .wr_data({key_wr_sn_q, key_wr_data_q})
+  clm_tba_records #(
+      .QUEUES    (QUEUES),
+      .REC_ADDR_W(REC_ADDR_W)
+  ) u_records (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tsf_us   (tsf_us_q),
+      .new_valid(agg_tba_new_valid),
+      .new_addr ({new_session, agg_tba_new_sn[WIN_W-1:0]}),
+      .new_sn   (agg_tba_new_sn),
+      .new_rec  (agg_tba_new_rec),
+      .key_valid(agg_tba_key_valid),
+      .key_addr ({queue_index(agg_tba_key.txq), agg_tba_key.sn[WIN_W-1:0]}),
+      .key_sn   (agg_tba_key.sn),
+      .key      (agg_tba_key.key),
+      .key_ready(tba_agg_key_ready),
+      .rd_req   (rec_rd_req),
+      .rd_addr  (rec_rd_addr),
+      .rd_data  (rec_rd_data),
+      .rd_key_sn(key_rd_sn)
   );
 
   clm_tba_cpl #(
       .QUEUE_ID_W(QUEUE_ID_W),
       .DEPTH     (CPL_DEPTH)
   ) u_cpl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .tsf_low          (ca_all_tsf[31:0]),
-      .push_valid       ((ok_mask_s3_q | drop_mask_s3_q) != '0),
-      .push_session     (s3_q.session),
-      .push_station     (station_s3_q),
-      .push_base        (base_s3_q),
-      .push_ok_mask     (ok_mask_s3_q),
-      .push_drop_mask   (drop_mask_s3_q),
-      .push_ok_status   (ok_status_s3_q),
-      .push_drop_status (drop_status_s3_q),
-      .push_retries     (retries_s3_q),
-      .count            (cpl_count),
-      .idle             (cpl_idle),
-      .rec_rd_req       (cpl_rd_req),
-      .rec_rd_addr      (cpl_rd_addr),
-      .rec_rd_grant     (1'b1),
-      .rec_rd_data      (rec_rd_data),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tsf_low           (ca_all_tsf[31:0]),
+      .push_valid        ((ok_mask_s3_q | drop_mask_s3_q) != '0),
+      .push_session      (s3_q.session),
+      .push_station      (station_s3_q),
+      .push_base         (base_s3_q),
+      .push_ok_mask      (ok_mask_s3_q),
+      .push_drop_mask    (drop_mask_s3_q),
+      .push_ok_status    (ok_status_s3_q),
+      .push_drop_status  (drop_status_s3_q),
+      .push_retries      (retries_s3_q),
+      .count             (cpl_count),
+      .idle              (cpl_idle),
+      .rec_rd_req        (cpl_rd_req),
+      .rec_rd_addr       (cpl_rd_addr),
+      .rec_rd_grant      (1'b1),
+      .rec_rd_data       (rec_rd_data),
       .ring_station_known(ring_station_known_q),
-      .ring_station     (ring_station_q),
-      .tba_dma_cpl_valid(tba_dma_cpl_valid),
-      .tba_dma_cpl      (tba_dma_cpl),
-      .dma_tba_cpl_ready(dma_tba_cpl_ready)
+      .ring_station      (ring_station_q),
+      .tba_dma_cpl_valid (tba_dma_cpl_valid),
+      .tba_dma_cpl       (tba_dma_cpl),
+      .dma_tba_cpl_ready (dma_tba_cpl_ready)
   );
 
   clm_tba_retry #(
@@ -909,8 +847,8 @@ module clm_tx_ba
   // Tell channel access and the planner what changed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tba_ca_qevent_valid <= 1'b0;
-      tba_agg_merge_valid <= 1'b0;
+      tba_ca_qevent_valid  <= 1'b0;
+      tba_agg_merge_valid  <= 1'b0;
       tba_agg_merge_failed <= 1'b0;
     end else begin
       tba_ca_qevent_valid <= s3_q.valid && word_s3_q.valid &&
@@ -950,7 +888,6 @@ module clm_tx_ba
 
   // Leave fields used elsewhere and the checker's taps
   assign unused_fields = ^{reg_all_cfg, reg_tba_tbl_wr, ca_in_ready, agg_in_ready, new_in_ready,
-      bar_in_ready, ca_count, agg_count, new_count, agg_out, s3_q, ca_all_tsf[63:32], count_full,
-      rec_wr_data_q.key};
+      bar_in_ready, ca_count, agg_count, new_count, agg_out, s3_q, ca_all_tsf[63:32], count_full};
 
 endmodule

@@ -6,4 +6,5 @@ clm_tba_retry.sv
 clm_tba_count.sv
 clm_tba_life.sv
 clm_tba_read.sv
+clm_tba_records.sv
 clm_tx_ba.sv

@@ -9,6 +9,7 @@ rtl/tx_ba/clm_tba_retry.sv
 rtl/tx_ba/clm_tba_count.sv
 rtl/tx_ba/clm_tba_life.sv
 rtl/tx_ba/clm_tba_read.sv
+rtl/tx_ba/clm_tba_records.sv
 rtl/tx_ba/clm_tx_ba.sv
 dv/chk/clm_tx_ba_chk.sv
 dv/unit/clm_tx_ba/tb_clm_tx_ba.sv

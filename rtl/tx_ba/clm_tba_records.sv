@@ -1,0 +1,126 @@
+// Transmit scoreboard MPDU records
+
+module clm_tba_records
+  import clm_pkg::*;
+#(
+    parameter int unsigned QUEUES     = 20,
+    parameter int unsigned REC_ADDR_W = 11
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [15:0] tsf_us,
+
+    // New MPDU records
+    input logic                       new_valid,
+    input logic      [REC_ADDR_W-1:0] new_addr,
+    input logic      [      SN_W-1:0] new_sn,
+    input mpdu_rec_t                  new_rec,
+
+    // PN writes from the builder
+    input  logic                       key_valid,
+    input  logic      [REC_ADDR_W-1:0] key_addr,
+    input  logic      [      SN_W-1:0] key_sn,
+    input  mpdu_key_t                  key,
+    output logic                       key_ready,
+
+    // Shared read port
+    input  logic                       rd_req,
+    input  logic      [REC_ADDR_W-1:0] rd_addr,
+    output mpdu_rec_t                  rd_data,
+    output logic      [      SN_W-1:0] rd_key_sn
+);
+
+  localparam int unsigned KEY_W = $bits(mpdu_key_t);
+  localparam int unsigned REC_W = $bits(mpdu_rec_t);
+
+  logic                       rd_en_q;
+  logic      [REC_ADDR_W-1:0] rd_addr_q;
+  logic                       rec_wr_en_q;
+  logic      [REC_ADDR_W-1:0] rec_wr_addr_q;
+  mpdu_rec_t                  rec_wr_data_q;
+  logic                       key_wr_en_q;
+  logic      [REC_ADDR_W-1:0] key_wr_addr_q;
+  mpdu_key_t                  key_wr_data_q;
+  logic      [      SN_W-1:0] key_wr_sn_q;
+  logic                       unused_key;
+
+  // Register the RAM ports
+  // The RAM spans hundreds of macros, so its address and enables come straight from flops that
+  // the flow can replicate. Every reader sees its data two cycles after its grant.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_en_q <= 1'b0;
+      rec_wr_en_q <= 1'b0;
+    end else begin
+      rd_en_q <= rd_req;
+      rec_wr_en_q <= new_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_req) begin
+      rd_addr_q <= rd_addr;
+    end
+    if (new_valid) begin
+      rec_wr_addr_q <= new_addr;
+      rec_wr_data_q <= new_rec;
+      rec_wr_data_q.expiry_us <= tsf_us + new_rec.expiry_us;
+    end
+  end
+
+  // Store each new MPDU record as it arrives, its key fields apart
+  clm_ram_1r1w #(
+      .WIDTH(REC_W - KEY_W),
+      .DEPTH(QUEUES * WIN_SIZE)
+  ) u_rec_ram (
+      .clk    (clk),
+      .rd_en  (rd_en_q),
+      .rd_addr(rd_addr_q),
+      .rd_data(rd_data[REC_W-1:KEY_W]),
+      .wr_en  (rec_wr_en_q),
+      .wr_addr(rec_wr_addr_q),
+      .wr_data(rec_wr_data_q[REC_W-1:KEY_W])
+  );
+
+  // Clear the key fields with each new record, and take the builder's PN otherwise. Each key
+  // write is tagged with its whole SN, because a PN taken for an MPDU that has since left the
+  // window can land on the record of SN + 64, and the retry stream must not offer that PN.
+  assign key_ready = !new_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_wr_en_q <= 1'b0;
+    end else begin
+      key_wr_en_q <= new_valid || key_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (new_valid) begin
+      key_wr_addr_q <= new_addr;
+      key_wr_data_q <= '0;
+      key_wr_sn_q   <= new_sn;
+    end else if (key_valid) begin
+      key_wr_addr_q <= key_addr;
+      key_wr_data_q <= key;
+      key_wr_sn_q   <= key_sn;
+    end
+  end
+
+  clm_ram_1r1w #(
+      .WIDTH(KEY_W + SN_W),
+      .DEPTH(QUEUES * WIN_SIZE)
+  ) u_key_ram (
+      .clk    (clk),
+      .rd_en  (rd_en_q),
+      .rd_addr(rd_addr_q),
+      .rd_data({rd_key_sn, rd_data.key}),
+      .wr_en  (key_wr_en_q),
+      .wr_addr(key_wr_addr_q),
+      .wr_data({key_wr_sn_q, key_wr_data_q})
+  );
+
+  // The key fields of a new record are written through the key RAM
+  assign unused_key = ^rec_wr_data_q.key;
+
+endmodule
