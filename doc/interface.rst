@@ -157,6 +157,11 @@ contention window. Two blocks with different addresses that leave reset
 together therefore draw from different sequences, and their first backoffs
 are independent.
 
+A category that wins the medium with both a BlockAckReq and a plan waiting
+sends the BlockAckReq, unless its previous win sent one. The plan then goes
+first and the BlockAckReq waits for the next win, so requests to peers that
+have stopped answering take at most every other access of the category.
+
 The rings of one category share it by deficit round robin. A ring that gains
 work joins the tail of its category's list. The ring at the head adds
 ``DRR_QUANTUM`` microseconds to its deficit and sends PPDUs while the deficit

@@ -121,6 +121,8 @@ module clm_chan_access
 
   // Per-category state
   logic          [AC_NUM-1:0]                 bar_pending_q;
+  logic          [AC_NUM-1:0]                 bar_turn_q;
+  logic                                       bar_first;
   bar_req_t      [AC_NUM-1:0]                 bar_q;
   logic          [AC_NUM-1:0]                 hold_q;
   logic          [AC_NUM-1:0][    TIME_W-1:0] plan_need_q;
@@ -355,7 +357,7 @@ module clm_chan_access
       end
 
       ST_WIN: begin
-        if (bar_pending_q[xac_q]) begin
+        if (bar_first) begin
           state_next = ST_BAR_SEND;
         end else if (!xplan_valid) begin
           state_next = ST_CONTEND;
@@ -640,6 +642,18 @@ module clm_chan_access
   // Hold one BlockAckReq per category
   assign ca_tba_bar_ready = running_q && !bar_pending_q[tba_ca_bar.ac];
 
+  // Send a waiting plan ahead of a BlockAckReq when the category's last win sent one, so that
+  // peers which stop answering cannot keep the category's data off the air with their requests
+  assign bar_first = bar_pending_q[xac_q] && !(bar_turn_q[xac_q] && xplan_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_turn_q <= '0;
+    end else if (state_q == ST_WIN) begin
+      bar_turn_q[xac_q] <= bar_first;
+    end
+  end
+
   // Open the ports one cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -676,7 +690,7 @@ module clm_chan_access
 
   // Build RTS and BlockAckReq frames
   always_ff @(posedge clk) begin
-    if ((state_q == ST_WIN) && bar_pending_q[xac_q]) begin
+    if ((state_q == ST_WIN) && bar_first) begin
       ctrl_q <= '0;
       ctrl_q.kind <= CTRL_BAR;
       ctrl_q.txvector.rate.format <= FMT_NON_HT;
