@@ -157,6 +157,11 @@ contention window. Two blocks with different addresses that leave reset
 together therefore draw from different sequences, and their first backoffs
 are independent.
 
+A category that wins the medium with both a BlockAckReq and a plan waiting
+sends the BlockAckReq, unless its previous win sent one. The plan then goes
+first and the BlockAckReq waits for the next win, so requests to peers that
+have stopped answering take at most every other access of the category.
+
 The rings of one category share it by deficit round robin. A ring that gains
 work joins the tail of its category's list. The ring at the head adds
 ``DRR_QUANTUM`` microseconds to its deficit and sends PPDUs while the deficit
@@ -267,6 +272,12 @@ long retry limit and a category ring frame to the short one (``RETRY``, where
 * when a PPDU or a BlockAckReq of its session gets no block ack while the MPDU
   waits unacknowledged in the window, also when it was not in that PPDU.
 
+One exchange charges an MPDU at most one attempt. An MPDU that a PPDU carries
+as zero-length delimiters is charged for them, and the answer to that PPDU, a
+block ack or none, charges it nothing more. Its last attempt is then the late
+or failed read, so an MPDU whose reads fail on every attempt completes with
+``TXS_FETCH_ERROR``.
+
 An MPDU whose attempts reach its limit is completed with ``TXS_RETRY_LIMIT``,
 or with ``TXS_FETCH_ERROR`` when the last attempt was a failed read. Because
 the last rule charges every waiting MPDU, a session whose peer stops answering
@@ -289,10 +300,15 @@ after its response if that fails it.
 
 When the window of a session moves past a dropped MPDU, a BlockAckReq with the
 new SSN is due, so that the peer releases the MPDUs it holds behind the gap.
-While it is due, no MPDU of the session is planned. Once it is no longer due,
-because its block ack came or a block ack withdrew it, the session contends
-again for every MPDU it held back, including new MPDUs of its ring that were
-read before the drop. When the window moves past
+While it is due, no MPDU of the session is planned, except while an unanswered
+BlockAckReq waits its ``BAR_TIMEOUT`` to be sent again. In that time the
+session is planned as usual, failed MPDUs first, and every MPDU it sends
+restarts the wait. A session whose peer stops answering therefore goes on
+sending its ring, and each window reaches the retry limit in turn instead of
+waiting for a block ack that never comes. Once the BlockAckReq is no longer
+due, because its block ack came or a block ack withdrew it, the session
+contends again for every MPDU it held back, including new MPDUs of its ring
+that were read before the drop. When the window moves past
 another drop after the BlockAckReq was queued, a second one with the newer SSN
 follows the block ack that answers the first. The ``retries`` field of a
 completion counts the MPDU's transmissions less one, for an acknowledged and a
