@@ -75,15 +75,9 @@ module clm_chan_access
 
   localparam int unsigned TIME_W = 26;
   localparam int unsigned GRACE_CYC = 64;
-  localparam logic [CYC_W-1:0] CYC_MAX = '1;
-  localparam logic [CYC_W-1:0] PPDU_MAX_CYC = CYC_W'(PPDU_MAX_US * CYC_PER_US);
-  localparam int unsigned SIFS_US = SIFS_CYC / CYC_PER_US;
   localparam int unsigned RXEND_W = 10;
   localparam logic [RXEND_W-1:0] NEXT_WAIT_CYC = RXEND_W'(576);
   localparam logic [RXEND_W-1:0] SIFS_LATE_CYC = RXEND_W'(632);
-
-  // Compressed block-ack times in microseconds per non-HT rate
-  localparam logic [7:0] BA_US[8] = '{68, 52, 44, 36, 32, 28, 28, 28};
 
   typedef enum logic [3:0] {
     ST_CONTEND,
@@ -101,89 +95,85 @@ module clm_chan_access
     ST_END
   } state_e;
 
-  state_e                                     state_q;
-  ac_e                                        xac_q;
-  logic          [TIME_W-1:0]                 txop_left_q;
-  logic                                       txop_on_q;
-  logic                                       started_q;
-  logic          [ CYC_W-1:0]                 next_budget_q;
-  logic          [TIME_W-1:0]                 timer_q;
-  logic                                       rx_busy_q;
-  queue_t                                     x_txq_q;
-  logic                                       x_needs_ack_q;
-  logic                                       x_needs_ba_q;
-  logic                                       x_single_q;
-  logic                                       x_long_q;
-  logic          [  SN_W-1:0]                 ack_sn_q;
-  logic          [ STA_W-1:0]                 x_station_q;
-  logic          [ TID_W-1:0]                 x_tid_q;
-  ctrl_frame_t                                ctrl_q;
+  state_e                                 state_q;
+  ac_e                                    xac_q;
+  logic          [ TIME_W-1:0]            timer_q;
+  logic                                   rx_busy_q;
+  queue_t                                 x_txq_q;
+  logic                                   x_needs_ack_q;
+  logic                                   x_needs_ba_q;
+  logic                                   x_single_q;
+  logic                                   x_long_q;
+  logic          [   SN_W-1:0]            ack_sn_q;
+  logic          [  STA_W-1:0]            x_station_q;
+  logic          [  TID_W-1:0]            x_tid_q;
 
-  // Per-category state
-  logic          [AC_NUM-1:0]                 bar_pending_q;
-  bar_req_t      [AC_NUM-1:0]                 bar_q;
-  logic          [AC_NUM-1:0]                 hold_q;
-  logic          [AC_NUM-1:0][    TIME_W-1:0] plan_need_q;
-  logic          [AC_NUM-1:0]                 plan_valid_q;
-  logic          [AC_NUM-1:0][    TIME_W-1:0] txop_cycles_q;
-  logic          [AC_NUM-1:0][     CYC_W-1:0] full_budget_q;
-  logic          [AC_NUM-1:0][     CYC_W-1:0] budget_cycles;
-  logic          [AC_NUM-1:0]                 budget_continuation;
+  // TXOP time and plan budgets
+  logic          [ AC_NUM-1:0][CYC_W-1:0] budget_cycles;
+  logic          [ AC_NUM-1:0]            budget_continuation;
+  logic                                   txop_on;
+  logic                                   next_fits;
+  logic          [ AC_NUM-1:0]            hold_q;
+
+  // BlockAckReqs
+  logic          [ AC_NUM-1:0]            bar_pending;
+  bar_req_t                               xbar;
+  logic                                   bar_done;
+  logic                                   merge_valid;
 
   // RTS Duration per category, asked before the win
-  logic          [AC_NUM-1:0]                 rts_match;
-  logic          [AC_NUM-1:0][    US_W-1:0]   rts_duration;
+  logic          [ AC_NUM-1:0]            rts_match;
+  logic          [ AC_NUM-1:0][ US_W-1:0] rts_duration;
 
   // Exchange decode
-  logic                                       medium_free;
-  logic                                       own_tx_q;
-  logic                                       own_tx_busy;
-  logic                                       medium_idle;
-  logic          [AC_NUM-1:0]                 contend;
-  logic                                       win_valid;
-  ac_e                                        win_ac;
-  logic          [AC_NUM-1:0]                 collision;
-  logic          [AC_NUM-1:0]                 cw_fail;
-  logic          [AC_NUM-1:0]                 cw_fail_long;
-  logic          [AC_NUM-1:0]                 cw_success;
-  logic          [AC_NUM-1:0]                 draw;
-  plan_info_t                                 xplan;
-  logic                                       xplan_valid;
-  logic                                       use_rts;
-  logic                                       start_now;
-  logic                                       start_sifs;
-  logic                                       start_rts;
-  logic                                       timer_load;
-  logic          [      15:0]                 timer_load_us;
-  logic                                       timer_expired;
-  logic                                       resp_match;
-  logic                                       cts_match;
-  logic                                       ba_match;
-  logic          [ STA_W-1:0]                 peer_station;
-  logic          [ TID_W-1:0]                 peer_tid;
-  logic                                       ba_from_peer;
-  logic                                       foreign_now;
-  logic                                       txop_won;
-  cnt_ac_event_t                              count_next;
-  cnt_ac_event_t                              count_q;
-  logic                                       fail_now;
-  logic                                       fail_long;
-  logic                                       success_now;
-  logic                                       event_valid;
-  tba_event_t                                 event_next;
-  logic                                       event_valid_q;
-  tba_event_t                                 event_q;
-  nonht_rate_e                                control_rate;
-  logic                                       charge_valid;
-  ac_e                                        charge_ac;
-  logic          [ CYC_W-1:0]                 charge_cycles;
-  logic          [       1:0]                 append_overflow;
-  state_e                                     state_next;
-  logic                                       unused_fields;
-  logic                                       running_q;
-  logic          [ RXEND_W-1:0]               since_rxend_q;
-  logic          [ RXEND_W-1:0]               since_phy_rxend_q;
-  logic                                       withdrawn;
+  logic                                   medium_free;
+  logic                                   own_tx_q;
+  logic                                   own_tx_busy;
+  logic                                   medium_idle;
+  logic          [ AC_NUM-1:0]            contend;
+  logic                                   win_valid;
+  ac_e                                    win_ac;
+  logic          [ AC_NUM-1:0]            collision;
+  logic          [ AC_NUM-1:0]            cw_fail;
+  logic          [ AC_NUM-1:0]            cw_fail_long;
+  logic          [ AC_NUM-1:0]            cw_success;
+  logic          [ AC_NUM-1:0]            draw;
+  plan_info_t                             xplan;
+  logic                                   xplan_valid;
+  logic                                   use_rts;
+  logic                                   start_now;
+  logic                                   start_sifs;
+  logic                                   start_rts;
+  logic                                   timer_load;
+  logic          [       15:0]            timer_load_us;
+  logic                                   timer_expired;
+  logic                                   resp_match;
+  logic                                   cts_match;
+  logic                                   ba_match;
+  logic          [  STA_W-1:0]            peer_station;
+  logic          [  TID_W-1:0]            peer_tid;
+  logic                                   ba_from_peer;
+  logic                                   foreign_now;
+  logic                                   txop_won;
+  cnt_ac_event_t                          count_next;
+  cnt_ac_event_t                          count_q;
+  logic                                   fail_now;
+  logic                                   fail_long;
+  logic                                   success_now;
+  logic                                   event_valid;
+  tba_event_t                             event_next;
+  logic                                   event_valid_q;
+  tba_event_t                             event_q;
+  nonht_rate_e                            control_rate;
+  logic                                   charge_valid;
+  ac_e                                    charge_ac;
+  logic          [  CYC_W-1:0]            charge_cycles;
+  logic          [        1:0]            append_overflow;
+  state_e                                 state_next;
+  logic                                   unused_fields;
+  logic          [RXEND_W-1:0]            since_rxend_q;
+  logic          [RXEND_W-1:0]            since_phy_rxend_q;
+  logic                                   withdrawn;
 
   // Keep the TSF
   clm_ca_tsf u_tsf (
@@ -211,17 +201,7 @@ module clm_chan_access
   assign medium_free = !phy_mac_cca_busy && !rsp_ca_nav_busy && !rsp_ca_resp_busy &&
       !dag_ca_rx_busy && !own_tx_busy;
   assign medium_idle = medium_free && (state_q inside {ST_CONTEND, ST_NEXT, ST_END});
-  assign contend = (agg_ca_plan_valid | bar_pending_q) & {AC_NUM{reg_all_cfg.tx_enable}};
-
-  // Pick the lowest basic rate for RTS and BlockAckReq
-  always_comb begin
-    control_rate = RATE_6;
-    for (int r = 7; r >= 0; r--) begin
-      if (reg_all_cfg.basic_rates[r]) begin
-        control_rate = nonht_rate_e'(r);
-      end
-    end
-  end
+  assign contend = (agg_ca_plan_valid | bar_pending) & {AC_NUM{reg_all_cfg.tx_enable}};
 
   clm_ca_backoff u_backoff (
       .clk              (clk),
@@ -244,41 +224,25 @@ module clm_chan_access
       .collision        (collision)
   );
 
-  // Precompute plan and TXOP times per category
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plan_need_q   <= '0;
-      plan_valid_q  <= '0;
-      txop_cycles_q <= '0;
-      full_budget_q <= '0;
-    end else begin
-      plan_valid_q <= agg_ca_plan_valid;
-      for (int c = 0; c < AC_NUM; c++) begin
-        logic [15:0] limit_us;
-        plan_need_q[c] <= TIME_W'(agg_ca_plan_info[c].ppdu_cycles) + TIME_W'(SIFS_CYC) +
-            TIME_W'({agg_ca_plan_info[c].duration_us, 8'd0}) +
-            TIME_W'({agg_ca_plan_info[c].duration_us, 6'd0});
-        limit_us = reg_all_cfg.edca[c].txop_limit_us;
-        txop_cycles_q[c] <= TIME_W'({limit_us, 8'd0}) + TIME_W'({limit_us, 6'd0});
-        if (limit_us == '0) begin
-          full_budget_q[c] <= PPDU_MAX_CYC;
-        end else if (txop_cycles_q[c] > TIME_W'(CYC_MAX)) begin
-          full_budget_q[c] <= CYC_MAX;
-        end else begin
-          full_budget_q[c] <= CYC_W'(txop_cycles_q[c]);
-        end
-      end
-    end
-  end
-
-  // Give the next plan of the TXOP the time left after this exchange
-  always_comb begin
-    for (int c = 0; c < AC_NUM; c++) begin
-      budget_continuation[c] = txop_on_q && started_q && (xac_q == ac_e'(c)) &&
-          (state_q != ST_CONTEND) && (state_q != ST_END);
-      budget_cycles[c] = budget_continuation[c] ? next_budget_q : full_budget_q[c];
-    end
-  end
+  clm_ca_txop #(
+      .TIME_W(TIME_W)
+  ) u_txop (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .edca               (reg_all_cfg.edca),
+      .agg_ca_plan_valid  (agg_ca_plan_valid),
+      .agg_ca_plan_info   (agg_ca_plan_info),
+      .contending         (state_q == ST_CONTEND),
+      .exchange_open      ((state_q != ST_CONTEND) && (state_q != ST_END)),
+      .win_valid          (win_valid),
+      .win_ac             (win_ac),
+      .exchange_ac        (xac_q),
+      .start_valid        (start_now),
+      .txop_on            (txop_on),
+      .next_fits          (next_fits),
+      .budget_cycles      (budget_cycles),
+      .budget_continuation(budget_continuation)
+  );
 
   clm_ca_drr #(
       .SMALL_BUILD(SMALL_BUILD)
@@ -310,14 +274,15 @@ module clm_chan_access
   // Select the plan of the exchange
   assign xplan = agg_ca_plan_info[xac_q];
   assign xplan_valid = agg_ca_plan_valid[xac_q];
-  assign use_rts = xplan.needs_rts ||
-      rts_length_above(xplan.txvector.psdu_length, reg_all_cfg.rts_threshold);
+  assign use_rts = xplan.needs_rts || rts_length_above(
+      xplan.txvector.psdu_length, reg_all_cfg.rts_threshold
+  );
 
   // Match received control frames. A block ack must come from the exchange's peer and name its
   // TID, because another station's block ack would otherwise merge into this session. The peer
   // answers a VHT single MPDU of a session with an ACK.
-  assign peer_station = (state_q == ST_WAIT_BAR) ? bar_q[xac_q].station : x_station_q;
-  assign peer_tid = (state_q == ST_WAIT_BAR) ? bar_q[xac_q].tid : x_tid_q;
+  assign peer_station = (state_q == ST_WAIT_BAR) ? xbar.station : x_station_q;
+  assign peer_tid = (state_q == ST_WAIT_BAR) ? xbar.tid : x_tid_q;
   assign ba_from_peer = dag_ca_ctrl.sta_hit && (dag_ca_ctrl.station == peer_station) &&
       (dag_ca_ctrl.tid == peer_tid);
   assign cts_match = dag_ca_ctrl_valid && (dag_ca_ctrl.frame == RXF_CTS);
@@ -355,7 +320,7 @@ module clm_chan_access
       end
 
       ST_WIN: begin
-        if (bar_pending_q[xac_q]) begin
+        if (bar_pending[xac_q]) begin
           state_next = ST_BAR_SEND;
         end else if (!xplan_valid) begin
           state_next = ST_CONTEND;
@@ -471,7 +436,7 @@ module clm_chan_access
       end
 
       ST_WAIT_BAR: begin
-        event_next.txq = bar_q[xac_q].txq;
+        event_next.txq = xbar.txq;
         if (ba_match) begin
           success_now = 1'b1;
           event_valid = 1'b1;
@@ -497,10 +462,9 @@ module clm_chan_access
           state_next = ST_END;
         end else if (dag_ca_rx_busy) begin
           state_next = ST_NEXT;
-        end else if (txop_on_q && agg_ca_plan_hold[xac_q]) begin
+        end else if (txop_on && agg_ca_plan_hold[xac_q]) begin
           state_next = (since_rxend_q < NEXT_WAIT_CYC) ? ST_NEXT : ST_END;
-        end else if (txop_on_q && xplan_valid && plan_valid_q[xac_q] &&
-            (plan_need_q[xac_q] <= txop_left_q)) begin
+        end else if (txop_on && xplan_valid && next_fits) begin
           start_now  = 1'b1;
           start_sifs = 1'b1;
           state_next = ST_DATA_TX;
@@ -538,10 +502,6 @@ module clm_chan_access
     if (!rst_n) begin
       state_q       <= ST_CONTEND;
       xac_q         <= AC_BK;
-      txop_left_q   <= '0;
-      txop_on_q     <= 1'b0;
-      started_q     <= 1'b0;
-      next_budget_q <= '0;
       x_txq_q       <= '0;
       x_needs_ack_q <= 1'b0;
       x_needs_ba_q  <= 1'b0;
@@ -553,19 +513,11 @@ module clm_chan_access
     end else begin
       state_q <= state_next;
 
-      if (state_q == ST_CONTEND) begin
-        if (win_valid) begin
-          xac_q       <= win_ac;
-          txop_left_q <= txop_cycles_q[win_ac];
-          txop_on_q   <= (reg_all_cfg.edca[win_ac].txop_limit_us != '0);
-          started_q   <= 1'b0;
-        end
-      end else if (txop_left_q != '0) begin
-        txop_left_q <= txop_left_q - 1'b1;
+      if ((state_q == ST_CONTEND) && win_valid) begin
+        xac_q <= win_ac;
       end
 
       if (start_now) begin
-        started_q <= 1'b1;
         x_txq_q <= xplan.txq;
         x_needs_ack_q <= xplan.needs_ack;
         x_needs_ba_q <= xplan.needs_ba;
@@ -574,13 +526,6 @@ module clm_chan_access
         x_long_q <= rts_length_above(xplan.txvector.psdu_length, reg_all_cfg.rts_threshold);
         x_station_q <= xplan.station;
         x_tid_q <= xplan.tid;
-        if (txop_left_q > plan_need_q[xac_q] + TIME_W'(CYC_MAX)) begin
-          next_budget_q <= CYC_MAX;
-        end else if (txop_left_q > plan_need_q[xac_q]) begin
-          next_budget_q <= CYC_W'(txop_left_q - plan_need_q[xac_q]);
-        end else begin
-          next_budget_q <= '0;
-        end
       end
 
       if (agg_tba_event_valid && (agg_tba_event.kind == TBA_EV_SENT) &&
@@ -637,74 +582,34 @@ module clm_chan_access
     end
   end
 
-  // Hold one BlockAckReq per category
-  assign ca_tba_bar_ready = running_q && !bar_pending_q[tba_ca_bar.ac];
+  // Hold BlockAckReqs and build control frames
+  assign bar_done = (state_q == ST_WAIT_BAR) && (ba_match || timer_expired);
+  assign merge_valid = event_valid && (event_next.kind == TBA_EV_BLOCK_ACK) &&
+      (state_q != ST_WAIT_BAR);
 
-  // Open the ports one cycle after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bar_pending_q <= '0;
-    end else begin
-      for (int c = 0; c < AC_NUM; c++) begin
-        if (tba_ca_bar_valid && ca_tba_bar_ready && (tba_ca_bar.ac == ac_e'(c))) begin
-          bar_pending_q[c] <= 1'b1;
-        end else if ((state_q == ST_WAIT_BAR) && (xac_q == ac_e'(c)) &&
-            (ba_match || timer_expired)) begin
-          bar_pending_q[c] <= 1'b0;
-        end else if (event_valid && (event_next.kind == TBA_EV_BLOCK_ACK) &&
-            (state_q != ST_WAIT_BAR) && (event_next.txq == bar_q[c].txq)) begin
-          // Withdraw a BlockAckReq that a block ack of its session has answered meanwhile
-          bar_pending_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tba_ca_bar_valid && ca_tba_bar_ready) begin
-      bar_q[tba_ca_bar.ac] <= tba_ca_bar;
-    end
-  end
-
-  // Build RTS and BlockAckReq frames
-  always_ff @(posedge clk) begin
-    if ((state_q == ST_WIN) && bar_pending_q[xac_q]) begin
-      ctrl_q <= '0;
-      ctrl_q.kind <= CTRL_BAR;
-      ctrl_q.txvector.rate.format <= FMT_NON_HT;
-      ctrl_q.txvector.rate.mcs <= 4'(control_rate);
-      ctrl_q.txvector.rate.bw <= BW_20;
-      ctrl_q.txvector.psdu_length <= PSDU_LEN_W'(BAR_LEN);
-      ctrl_q.duration_us <= 16'(SIFS_US) + 16'(BA_US[3'(control_rate)]);
-      ctrl_q.station <= bar_q[xac_q].station;
-      ctrl_q.ta <= reg_all_cfg.own_addr;
-      ctrl_q.tid <= bar_q[xac_q].tid;
-      ctrl_q.ssn <= bar_q[xac_q].ssn;
-    end else if ((state_q == ST_WIN) && use_rts) begin
-      ctrl_q <= '0;
-      ctrl_q.kind <= CTRL_RTS;
-      ctrl_q.station <= xplan.station;
-      ctrl_q.txvector.rate.format <= FMT_NON_HT;
-      ctrl_q.txvector.rate.mcs <= 4'(control_rate);
-      ctrl_q.txvector.rate.bw <= xplan.txvector.rate.bw;
-      ctrl_q.txvector.psdu_length <= PSDU_LEN_W'(RTS_LEN);
-      ctrl_q.txvector.tx_power <= xplan.txvector.tx_power;
-      ctrl_q.ta <= reg_all_cfg.own_addr;
-      ctrl_q.duration_us <= rts_duration[xac_q] + xplan.duration_us;
-    end else if ((state_q == ST_RTS_DURATION) && rts_match[xac_q]) begin
-      ctrl_q.duration_us <= rts_duration[xac_q] + xplan.duration_us;
-    end
-  end
-
-  assign ca_agg_ctrl = ctrl_q;
+  clm_ca_ctrl u_ctrl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .basic_rates     (reg_all_cfg.basic_rates),
+      .own_addr        (reg_all_cfg.own_addr),
+      .tba_ca_bar_valid(tba_ca_bar_valid),
+      .tba_ca_bar      (tba_ca_bar),
+      .ca_tba_bar_ready(ca_tba_bar_ready),
+      .exchange_ac     (xac_q),
+      .exchange_plan   (xplan),
+      .win             (state_q == ST_WIN),
+      .use_rts         (use_rts),
+      .rts_wait        (state_q == ST_RTS_DURATION),
+      .rts_match       (rts_match[xac_q]),
+      .rts_duration    (rts_duration[xac_q]),
+      .bar_done        (bar_done),
+      .merge_valid     (merge_valid),
+      .merge_txq       (event_next.txq),
+      .bar_pending     (bar_pending),
+      .exchange_bar    (xbar),
+      .control_rate    (control_rate),
+      .ca_agg_ctrl     (ca_agg_ctrl)
+  );
 
   // Ask the RTS Durations and the PPDU charges
   clm_ca_airtime u_airtime (
@@ -775,7 +680,7 @@ module clm_chan_access
 
   // Leave the fields used elsewhere, and the checker's taps
   assign unused_fields = ^{reg_all_cfg, dag_ca_ctrl.ta, agg_ca_txend.ac, agg_tba_event.bitmap,
-      agg_tba_event.status, append_overflow, xplan.ppdu_cycles};
+      agg_tba_event.status, append_overflow, xplan.ppdu_cycles, xbar};
 
   assign ca_tba_event_valid = event_valid_q;
   assign ca_tba_event = event_q;

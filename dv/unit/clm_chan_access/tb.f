@@ -5,6 +5,8 @@ rtl/chan_access/clm_ca_tsf.sv
 rtl/chan_access/clm_ca_backoff.sv
 rtl/chan_access/clm_ca_drr.sv
 rtl/chan_access/clm_ca_airtime.sv
+rtl/chan_access/clm_ca_txop.sv
+rtl/chan_access/clm_ca_ctrl.sv
 rtl/chan_access/clm_chan_access.sv
 dv/chk/clm_chan_access_chk.sv
 dv/chk/clm_chan_access_prf_chk.sv

@@ -1,0 +1,129 @@
+// RTS and BlockAckReq frames of channel access
+
+module clm_ca_ctrl
+  import clm_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 7:0] basic_rates,
+    input logic [47:0] own_addr,
+
+    // BlockAckReq from the scoreboard
+    input  logic     tba_ca_bar_valid,
+    input  bar_req_t tba_ca_bar,
+    output logic     ca_tba_bar_ready,
+
+    // Exchange
+    input ac_e                   exchange_ac,
+    input plan_info_t            exchange_plan,
+    input logic                  win,
+    input logic                  use_rts,
+    input logic                  rts_wait,
+    input logic                  rts_match,
+    input logic       [US_W-1:0] rts_duration,
+    input logic                  bar_done,
+    input logic                  merge_valid,
+    input queue_t                merge_txq,
+
+    // Pending requests and the frame to send
+    output logic        [AC_NUM-1:0] bar_pending,
+    output bar_req_t                 exchange_bar,
+    output nonht_rate_e              control_rate,
+    output ctrl_frame_t              ca_agg_ctrl
+);
+
+  localparam int unsigned SIFS_US = SIFS_CYC / CYC_PER_US;
+
+  // Compressed block-ack times in microseconds per non-HT rate
+  localparam logic [7:0] BA_US[8] = '{68, 52, 44, 36, 32, 28, 28, 28};
+
+  logic                     running_q;
+  logic        [AC_NUM-1:0] bar_pending_q;
+  bar_req_t    [AC_NUM-1:0] bar_q;
+  ctrl_frame_t              ctrl_q;
+  logic                     unused_fields;
+
+  // Pick the lowest basic rate for RTS and BlockAckReq
+  always_comb begin
+    control_rate = RATE_6;
+    for (int r = 7; r >= 0; r--) begin
+      if (basic_rates[r]) begin
+        control_rate = nonht_rate_e'(r);
+      end
+    end
+  end
+
+  // Open the port one cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // Hold one BlockAckReq per category
+  assign ca_tba_bar_ready = running_q && !bar_pending_q[tba_ca_bar.ac];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_pending_q <= '0;
+    end else begin
+      for (int c = 0; c < AC_NUM; c++) begin
+        if (tba_ca_bar_valid && ca_tba_bar_ready && (tba_ca_bar.ac == ac_e'(c))) begin
+          bar_pending_q[c] <= 1'b1;
+        end else if (bar_done && (exchange_ac == ac_e'(c))) begin
+          bar_pending_q[c] <= 1'b0;
+        end else if (merge_valid && (merge_txq == bar_q[c].txq)) begin
+          // Withdraw a BlockAckReq that a block ack of its session has answered meanwhile
+          bar_pending_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tba_ca_bar_valid && ca_tba_bar_ready) begin
+      bar_q[tba_ca_bar.ac] <= tba_ca_bar;
+    end
+  end
+
+  assign bar_pending  = bar_pending_q;
+  assign exchange_bar = bar_q[exchange_ac];
+
+  // Build RTS and BlockAckReq frames
+  always_ff @(posedge clk) begin
+    if (win && bar_pending_q[exchange_ac]) begin
+      ctrl_q <= '0;
+      ctrl_q.kind <= CTRL_BAR;
+      ctrl_q.txvector.rate.format <= FMT_NON_HT;
+      ctrl_q.txvector.rate.mcs <= 4'(control_rate);
+      ctrl_q.txvector.rate.bw <= BW_20;
+      ctrl_q.txvector.psdu_length <= PSDU_LEN_W'(BAR_LEN);
+      ctrl_q.duration_us <= 16'(SIFS_US) + 16'(BA_US[3'(control_rate)]);
+      ctrl_q.station <= exchange_bar.station;
+      ctrl_q.ta <= own_addr;
+      ctrl_q.tid <= exchange_bar.tid;
+      ctrl_q.ssn <= exchange_bar.ssn;
+    end else if (win && use_rts) begin
+      ctrl_q <= '0;
+      ctrl_q.kind <= CTRL_RTS;
+      ctrl_q.station <= exchange_plan.station;
+      ctrl_q.txvector.rate.format <= FMT_NON_HT;
+      ctrl_q.txvector.rate.mcs <= 4'(control_rate);
+      ctrl_q.txvector.rate.bw <= exchange_plan.txvector.rate.bw;
+      ctrl_q.txvector.psdu_length <= PSDU_LEN_W'(RTS_LEN);
+      ctrl_q.txvector.tx_power <= exchange_plan.txvector.tx_power;
+      ctrl_q.ta <= own_addr;
+      ctrl_q.duration_us <= rts_duration + exchange_plan.duration_us;
+    end else if (rts_wait && rts_match) begin
+      ctrl_q.duration_us <= rts_duration + exchange_plan.duration_us;
+    end
+  end
+
+  assign ca_agg_ctrl   = ctrl_q;
+
+  // Leave the plan fields that only the data PPDU uses
+  assign unused_fields = ^exchange_plan;
+
+endmodule
