@@ -146,7 +146,9 @@ A TXOP continues only after the ACK or block ack that answers the block's own
 frame, and only once that reception has ended. When that block ack fails an MPDU
 of the session of the next plan, the continuation carries the rebuilt plan,
 failed MPDUs first, if the rebuilt plan is ready for a start SIFS after the
-block ack. Otherwise the TXOP ends and the rebuilt plan contends again. A
+block ack. The block waits for it until 616 cycles after ``phy_mac_rxend`` of
+the block ack, so that the request is raised well before the 640-cycle bound.
+Otherwise the TXOP ends and the rebuilt plan contends again. A
 frame that solicits no response ends its TXOP. When the block owes a response at that point, the
 response is sent and the TXOP ends without a continuation.
 

@@ -76,8 +76,11 @@ module clm_chan_access
   localparam int unsigned TIME_W = 26;
   localparam int unsigned GRACE_CYC = 64;
   localparam int unsigned RXEND_W = 10;
-  localparam logic [RXEND_W-1:0] NEXT_WAIT_CYC = RXEND_W'(576);
   localparam logic [RXEND_W-1:0] SIFS_LATE_CYC = RXEND_W'(632);
+
+  // A continuation start passes to the PHY in two cycles. Taking it by 616 cycles after the
+  // receive end keeps the request well inside the framer's late mark.
+  localparam logic [RXEND_W-1:0] NEXT_LAST_CYC = RXEND_W'(616);
 
   typedef enum logic [3:0] {
     ST_CONTEND,
@@ -171,7 +174,6 @@ module clm_chan_access
   logic          [        1:0]            append_overflow;
   state_e                                 state_next;
   logic                                   unused_fields;
-  logic          [RXEND_W-1:0]            since_rxend_q;
   logic          [RXEND_W-1:0]            since_phy_rxend_q;
   logic                                   withdrawn;
 
@@ -463,7 +465,7 @@ module clm_chan_access
         end else if (dag_ca_rx_busy) begin
           state_next = ST_NEXT;
         end else if (txop_on && agg_ca_plan_hold[xac_q]) begin
-          state_next = (since_rxend_q < NEXT_WAIT_CYC) ? ST_NEXT : ST_END;
+          state_next = (since_phy_rxend_q < NEXT_LAST_CYC) ? ST_NEXT : ST_END;
         end else if (txop_on && xplan_valid && next_fits) begin
           start_now  = 1'b1;
           start_sifs = 1'b1;
@@ -550,17 +552,6 @@ module clm_chan_access
   assign ca_agg_sifs_late = (since_phy_rxend_q >= SIFS_LATE_CYC);
   assign ca_agg_slot_late = phy_mac_cca_busy || rsp_ca_nav_busy || dag_ca_rx_busy;
   assign withdrawn = agg_ca_txend_valid && agg_ca_txend.withdrawn;
-
-  // Count cycles from the last receive end
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_rxend_q <= '1;
-    end else if (dag_ca_rxend_valid) begin
-      since_rxend_q <= '0;
-    end else if (since_rxend_q != '1) begin
-      since_rxend_q <= since_rxend_q + 1'b1;
-    end
-  end
 
   // Time the response. The timer pauses during a reception and restarts with a short grace
   // afterwards, because the control-frame report can trail the end of reception.

@@ -354,10 +354,12 @@ module tb_clm_chan_access;
     ctrl.tid <= TID_W'(tid);
     rxend_valid <= 1'b1;
     rxend_error <= 1'b0;
+    phy_rxend <= 1'b1;
     last_reply = cycle + 1;
     tick();
     ctrl_valid  <= 1'b0;
     rxend_valid <= 1'b0;
+    phy_rxend <= 1'b0;
   endtask
 
   // Hold CCA busy, then release it and note when the medium went idle
