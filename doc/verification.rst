@@ -404,6 +404,13 @@ top level at ``-O2``. ``run_tests.sh`` builds both top levels while the unit
 benches run, then runs the top-level tests longest first, ordered by the
 optional weight in the fourth column of ``dv/top/tests.list``.
 
+Unit benches are compiled at ``-O0``, because most of them simulate for
+seconds and gcc time outweighs simulation speed. A bench that simulates for
+minutes names its own level on the first line of an ``opt`` file in its
+folder, and ``dv/unit/clm_chan_access/opt`` asks for ``-O2``. ``UNIT_OPT`` in
+the environment overrides both, for example ``UNIT_OPT=-O0 make test-one
+T=clm_chan_access``.
+
 Two-block soak
 --------------
 

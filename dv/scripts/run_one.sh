@@ -23,7 +23,13 @@ vflags=(--binary --timing --assert -j "$build_jobs" --output-groups 0 -Wno-fatal
 # The slow half also gets -g0, which is gcc's default, so that its precompiled
 # header has a cache key of its own. With equal options the two headers share one
 # key, a cached build restores the slow header for both, and every fast file misses.
-unit_opt=${UNIT_OPT:--O0}
+# A bench that simulates for minutes names its own level in a one-line opt file,
+# and UNIT_OPT set in the environment overrides both.
+unit_opt=-O0
+if [ -f "dv/unit/$name/opt" ]; then
+  unit_opt=$(head -n 1 "dv/unit/$name/opt")
+fi
+unit_opt=${UNIT_OPT:-$unit_opt}
 unit_make="OPT_FAST=$unit_opt OPT_SLOW='-O0 -g0' OPT_GLOBAL=$unit_opt"
 
 # Build unit benches without the DFG pass. It numbers its temporaries across the

@@ -150,8 +150,10 @@ module tb_clm_chan_access;
   // ------------------------------------------------------------------
 
   // Air time of a PSDU in the testbench's own PHY
+  int unsigned preamble_cyc = 20 * CYC_PER_US;
+
   function automatic int unsigned ppdu_of(input int unsigned length);
-    return 20 * CYC_PER_US + 4 * length;
+    return preamble_cyc + 4 * length;
   endfunction
 
   function automatic int unsigned aifs_of(input int unsigned aifsn);
@@ -325,6 +327,7 @@ module tb_clm_chan_access;
   tba_event_t      events             [     $];
   bit              quiet_after = 1'b1;
   int unsigned     follow_cycles = 3;
+  int unsigned     miss_quiet_cyc = 150 * CYC_PER_US;
   longint unsigned airtime            [QUEUES];
 
   task automatic tick();
@@ -551,7 +554,7 @@ module tb_clm_chan_access;
           end
         end
         if (quiet_after) begin
-          medium_quiet(answered ? QUIET_CYC : QUIET_CYC + 150 * CYC_PER_US);
+          medium_quiet(answered ? QUIET_CYC : QUIET_CYC + miss_quiet_cyc);
         end
         phy_busy = 1'b0;
       end
@@ -681,6 +684,8 @@ module tb_clm_chan_access;
     respond = 1'b1;
     cts_respond = 1'b1;
     quiet_after = 1'b1;
+    miss_quiet_cyc = 150 * CYC_PER_US;
+    preamble_cyc = 20 * CYC_PER_US;
     foreign_mode = FOREIGN_NONE;
     counts_clear();
     wait_cycles(4);
@@ -819,7 +824,13 @@ module tb_clm_chan_access;
     cfg.edca[AC_BE].cwmax_exp = 4'd3;
     cfg.short_retry_limit = 8'd15;
     cfg.long_retry_limit = 8'd15;
+
+    // Shorten the block-ack time-out and the busy medium after a miss, because only the
+    // backoff after the idle edge is measured. The peer's block ack still begins inside it.
+    cfg.ba_timeout_us = 16'd30;
     reset_all();
+    miss_quiet_cyc = 40 * CYC_PER_US;
+    plan_length[1] = 200;
     aifs = aifs_of(2);
     respond_period = 5;
     max_slots = '{default: -1};
@@ -1384,6 +1395,7 @@ module tb_clm_chan_access;
   // Toggle CCA and NAV at random while traffic runs
   bit chaos = 1'b0;
   int unsigned chaos_seed = 7;
+  int unsigned chaos_cuts = 0;
 
   task automatic chaos_loop();
     forever begin
@@ -1394,6 +1406,7 @@ module tb_clm_chan_access;
         r = $urandom(chaos_seed) % 100;
         chaos_seed = chaos_seed + 1;
         if (!phy_busy) begin
+          if (!cca_busy && !nav_busy && (r < 40 || r >= 90)) chaos_cuts++;
           cca_busy <= (r < 40);
           nav_busy <= (r >= 90);
         end
@@ -1425,7 +1438,8 @@ module tb_clm_chan_access;
     chaos = 1'b0;
     wait_phy_idle();
     n_ctrl = ctrl_sent;
-    $display("  %0d starts and %0d RTS under random CCA and NAV", starts.size(), n_ctrl);
+    $display("  %0d starts and %0d RTS under random CCA and NAV, %0d idle stretches cut",
+             starts.size(), n_ctrl, chaos_cuts);
   endtask
 
   // Reset in the middle of an exchange, then traffic in the first cycle after it
@@ -1510,6 +1524,9 @@ module tb_clm_chan_access;
     reset_all();
     aifs = aifs_of(2);
     quiet_after = 1'b0;
+
+    // Shorten the preamble, because only the gap after each PPDU is measured
+    preamble_cyc = 2 * CYC_PER_US;
     plan_ba[1] = 1'b0;
     plan_ack[1] = 1'b0;
     plan_length[1] = 16;
