@@ -5,7 +5,9 @@ module tb_clm_tx_ba;
 
   localparam int unsigned SESSIONS = 16;
   localparam int unsigned QUEUES = AC_NUM + SESSIONS;
-  localparam longint unsigned WATCHDOG = 4_000_000;
+  // Stop a hung run at about four times the length of a passing one, which ends near cycle
+  // 220,000, because a mutant that hangs runs to this limit
+  localparam longint unsigned WATCHDOG = 1_000_000;
 
   typedef enum int {
     M_IDLE,

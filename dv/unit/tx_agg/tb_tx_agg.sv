@@ -11,7 +11,9 @@ module tb_tx_agg;
   localparam int unsigned AT_LATENCY = 6;
   localparam int unsigned DATA_LATENCY = 24;
   localparam int unsigned SLOW_DATA_LATENCY = 8000;
-  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+  // Stop a hung run at about three times the length of a passing one, which ends near cycle
+  // 333,000, because a mutant that hangs in a wait without a case limit runs to this limit
+  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
   localparam int unsigned CASE_CYCLES = 1_000_000;
   localparam int unsigned STATION = 3;
   localparam int unsigned VHT_PREAMBLE_CYC = 40 * CYC_PER_US;
