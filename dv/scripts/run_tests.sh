@@ -55,7 +55,9 @@ if [ -f dv/loop/tests.list ]; then
 fi
 
 for f in dv/unit/*/tb.f; do
-  [ -f "$f" ] && add_job "$(basename "$(dirname "$f")")" 30
+  [ -f "$f" ] || continue
+  name=$(basename "$(dirname "$f")")
+  add_job "$name" "$(awk -v n="$name" '$1 == n {print $2}' dv/unit/cpu.list 2>/dev/null | grep . || echo 30)"
 done
 for f in dv/model/test_*.py; do
   [ -f "$f" ] || continue
