@@ -931,15 +931,22 @@ Each ``TBL_KEY_CTRL`` write steps the slot's 8-bit key generation (modulo
 refuses a ``TBL_KEY_CTRL`` write or read of a slot outside the build. After
 reset every slot is invalid and its generation is zero.
 
-The block keeps, for every slot, the generation it had when the previous
-period of 2^25 cycles (104.9 ms) began. A ``TBL_KEY_CTRL`` write that would
-bring the generation back to that value waits, with the window's busy bit
-set, until the next period begins. A slot therefore takes at most 255 writes
-in any 104.9 ms, and its generation comes back to an earlier value only after
-more than 104.9 ms. An MPDU held under a slot across any number of its writes
-in that time is treated as built or decrypted under an old key, so a received
-one is released with ``RXS_KEY_OLD``. Only an MPDU held for more than
-104.9 ms while its slot is written 256 times can meet its generation again.
+Time is divided into periods of 2^25 cycles (104.9 ms), counted from the
+first clock edge after ``rst_n`` rises. For every slot the block keeps the
+generation the slot had when the period before the current one began, which
+is zero in the first two periods. A ``TBL_KEY_CTRL`` write whose step would
+make the generation equal to that value is not taken. It waits with the
+window's busy bit set and is tried again each time a period begins, so it can
+wait across two period starts. For example, a slot that was not written in
+one period and is written 255 times in the next takes its 256th write only
+when the period after that begins.
+
+A slot therefore takes at most 255 writes in any 2^25 consecutive cycles, and
+its generation comes back to a value it had only more than 2^25 cycles later.
+An MPDU held under a slot across any number of its writes in that time is
+treated as built or decrypted under an old key, so a received one is released
+with ``RXS_KEY_OLD``. Only an MPDU held for more than 104.9 ms while its slot
+is written 256 times can meet its generation again.
 
 A ``TBL_KEY_CTRL`` read returns the slot's state in the layout of the write,
 with bits 3:0 of the generation added. The key itself cannot be read back, and the window
@@ -1023,7 +1030,7 @@ key slot write while a session plan of the slot waits        the plan is planned
 key slot write as the framer reaches a staged MPDU of it     the write first, the MPDU goes out as zero-length delimiters
 key slot write as the builder takes a PN of that slot        the write first, the PN is discarded and the MPDU is left for retry
 key slot read and PN take in one cycle                       the read first, it returns the PN the take then gets
-key slot write that would bring its generation back a lap    the write waits for the next 104.9 ms period, the busy bit stays set
+key slot write that would bring its generation back a lap    the write waits until a period start allows it, the busy bit stays set
 ===========================================================  =========================================================================
 
 Reset
