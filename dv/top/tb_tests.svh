@@ -837,6 +837,7 @@ endtask
 `include "tb_tests_keys.svh"
 `include "tb_tests_crypto.svh"
 `include "tb_tests_crypto_retry.svh"
+`include "tb_tests_crypto_ring.svh"
 `include "tb_tests_crypto_rx_peak.svh"
 `include "tb_tests_rx_ack.svh"
 `include "tb_tests_tx_window.svh"
@@ -964,6 +965,7 @@ task automatic run_test(input string name);
     "cnt_mic_short": fork test_cnt_mic_short(); join
     "cnt_rx_cut": fork test_cnt_rx_cut(); join
     "tx_plain_then_key": fork test_tx_plain_then_key(); join
+    "crypto_group_key_staged": fork test_crypto_group_key_staged(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

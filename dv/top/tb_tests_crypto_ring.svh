@@ -1,0 +1,49 @@
+// Crypto tests: category ring frames and key writes
+
+// A protected group frame staged on AC_BE behind a busy medium, its group slot rewritten before
+// it goes on air, and two more frames queued behind it on the same ring
+task automatic test_crypto_group_key_staged();
+  localparam int unsigned FRAMES = 3;
+  localparam logic [1:0] GROUP_KEY_ID = 2'd2;
+  phy_rate_t rate;
+  keys_slot_t entry;
+  keys_slot_t fresh;
+  int unsigned slot;
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  watchdog_cycles = 4000000;
+  apply_reset($urandom_range(40, 8));
+  crypto_clear_files();
+  basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
+  crypto_station_setup(rate, MAX_MPDU_3895, 1'b0, 1'b0);
+  ring_setup(int'(AC_BE), crypto_ring_base(int'(AC_BE)), CRYPTO_RING_SIZE_EXP);
+  ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, CRYPTO_RING_SIZE_EXP);
+  crypto_log("tx_msdus.txt", $sformatf("INFO mac %h peer %h tid 0 ssn 0 rate %h", u_phy.mac_addr,
+                                       u_phy.peer_addr, rate));
+  write_info($sformatf("station %0d stations %0d group_key_id %0d", CRYPTO_STATION, STATIONS,
+                       GROUP_KEY_ID));
+  slot = crypto_group_slot(GROUP_KEY_ID);
+  crypto_key_write(slot, CRYPTO_CCMP, 48'd77, 1'b1, entry);
+  crypto_queue_msdus(int'(AC_BE), 0, FRAMES, 100, 900, 1'b0, 4'd0, 1'b1, GROUP_KEY_ID);
+
+  // Stage the first frame behind a busy medium
+  u_phy.cca_external = 1;
+  progress($sformatf("medium busy, queue %0d group frames on AC_BE under group slot %0d", FRAMES,
+                     slot));
+  reg_write(ring_host_reg(AC_BE), 32'(FRAMES));
+  repeat (400 * CYC_PER_US) @(posedge clk);
+  if (u_phy.psdus_sent != 0) fail("PSDU sent while the medium was busy");
+
+  // Rewrite the group slot under the staged frame
+  crypto_key_write(slot, CRYPTO_CCMP, 48'd5000, 1'b1, fresh);
+  write_info($sformatf("rekey %0d", cycle));
+  repeat (20 * CYC_PER_US) @(posedge clk);
+  u_phy.cca_external = 0;
+  progress("medium idle after the key write");
+  crypto_wait_tx_msdus(FRAMES, 2000000, 1000000);
+  progress($sformatf("%0d PSDUs sent", u_phy.psdus_sent));
+
+  // Every frame took one PN of the new key
+  fresh.tx_pn = 48'd5000 + 48'(FRAMES);
+  fresh.key_gen = 4'd2;
+  keys_check_slot(fresh, "after the group frames");
+endtask
