@@ -252,6 +252,12 @@ test                          case
 ``crypto_key_gen_wrap``       session MPDUs decrypted under a key are held for reorder while
                               the slot is written 16 times; they must complete as
                               ``RXS_KEY_OLD``
+``crypto_group_key_staged``   a protected group frame staged on AC_BE behind a busy medium and
+                              its group slot rewritten before it goes on air, two more frames
+                              behind it; the first PPDU after the write carries it as
+                              zero-length delimiters, then the three go out in ring order under
+                              the new key with its first three PNs, Retry clear, each completed
+                              once with ``TXS_GROUP_SENT`` and ``retries`` 0
 ============================  ==================================================================
 
 Transmit under host latency
