@@ -252,12 +252,14 @@ test                          case
 ``crypto_key_gen_wrap``       session MPDUs decrypted under a key are held for reorder while
                               the slot is written 16 times; they must complete as
                               ``RXS_KEY_OLD``
-``crypto_group_key_staged``   a protected group frame staged on AC_BE behind a busy medium and
-                              its group slot rewritten before it goes on air, two more frames
-                              behind it; the first PPDU after the write carries it as
+``crypto_group_rekey``        a protected group frame staged on AC_BE behind a busy medium and
+                              its CCMP-128 group slot rewritten before it goes on air, two more
+                              frames behind it; the first PPDU after the write carries it as
                               zero-length delimiters, then the three go out in ring order under
                               the new key with its first three PNs, Retry clear, each completed
                               once with ``TXS_GROUP_SENT`` and ``retries`` 0
+``crypto_group_rekey_gcmp``   the same with the slot rewritten under GCMP-256, so the frame
+                              goes out 8 octets longer than it was staged
 ============================  ==================================================================
 
 Transmit under host latency

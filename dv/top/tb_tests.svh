@@ -965,7 +965,8 @@ task automatic run_test(input string name);
     "cnt_mic_short": fork test_cnt_mic_short(); join
     "cnt_rx_cut": fork test_cnt_rx_cut(); join
     "tx_plain_then_key": fork test_tx_plain_then_key(); join
-    "crypto_group_key_staged": fork test_crypto_group_key_staged(); join
+    "crypto_group_rekey": fork test_crypto_group_rekey(CRYPTO_CCMP); join
+    "crypto_group_rekey_gcmp": fork test_crypto_group_rekey(CRYPTO_GCMP); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

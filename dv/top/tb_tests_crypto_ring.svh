@@ -1,8 +1,8 @@
 // Crypto tests: category ring frames and key writes
 
-// A protected group frame staged on AC_BE behind a busy medium, its group slot rewritten before
-// it goes on air, and two more frames queued behind it on the same ring
-task automatic test_crypto_group_key_staged();
+// A protected group frame staged on AC_BE behind a busy medium, its group slot rewritten with the
+// cipher given before it goes on air, and two more frames queued behind it on the same ring
+task automatic test_crypto_group_rekey(input logic cipher);
   localparam int unsigned FRAMES = 3;
   localparam logic [1:0] GROUP_KEY_ID = 2'd2;
   phy_rate_t rate;
@@ -34,7 +34,7 @@ task automatic test_crypto_group_key_staged();
   if (u_phy.psdus_sent != 0) fail("PSDU sent while the medium was busy");
 
   // Rewrite the group slot under the staged frame
-  crypto_key_write(slot, CRYPTO_CCMP, 48'd5000, 1'b1, fresh);
+  crypto_key_write(slot, cipher, 48'd5000, 1'b1, fresh);
   write_info($sformatf("rekey %0d", cycle));
   repeat (20 * CYC_PER_US) @(posedge clk);
   u_phy.cca_external = 0;

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""A group frame staged on a category ring before its group slot is rewritten"""
+"""A group frame staged on a category ring before its group slot is rewritten under CCMP-128"""
 
 import os
 import sys
@@ -12,12 +12,11 @@ from model import cryptocheck as cc  # noqa: E402
 from model import frames as fr  # noqa: E402
 from model import tbfiles as tf  # noqa: E402
 
-NAME = "crypto_group_key_staged"
 RING_AC_BE = 1
 
 
-def main(out_dir):
-    report = cc.Report(NAME)
+def main(out_dir, name):
+    report = cc.Report(name)
     words = cc.info_words(out_dir)
     stations = int(cc.info_value(words, "stations"))
     key_id = int(cc.info_value(words, "group_key_id"))
@@ -85,4 +84,4 @@ def main(out_dir):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1]))
+    sys.exit(main(sys.argv[1], "crypto_group_rekey"))
