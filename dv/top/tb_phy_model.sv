@@ -43,6 +43,7 @@ module tb_phy_model
   logic        [ 7:0] peer_basic_rates = 8'hFF;
   bit                 peer_answers = 1'b1;
   int unsigned        lost_response_percent = 0;
+  int unsigned        peer_loss_percent = 0;
   int unsigned        corrupt_response_percent = 0;
   int unsigned        cca_external = 0;
   bit                 collide_next = 1'b0;
@@ -559,6 +560,8 @@ module tb_phy_model
           8'h84: begin
             ba_tid = tx_psdu[17][7:4];
             peer_bar(ba_tid, get16(tx_psdu, 18) >> 4);
+            note($sformatf("PEER_BAR %0d %0d %0d %0d", psdus_sent - 1, ba_tid,
+                           get16(tx_psdu, 18) >> 4, rx_second));
             solicit_ba = 1'b1;
           end
           8'hD4, 8'hC4, 8'h94: ;
@@ -614,6 +617,11 @@ module tb_phy_model
                 note($sformatf("PEER_DROP %0d %0d", psdus_sent, sn));
               end
             end
+            // Lose data MPDUs at random
+            if (good && peer_loss_percent != 0 && $urandom_range(99) < peer_loss_percent) begin
+              good = 1'b0;
+              note($sformatf("PEER_DROP %0d %0d", psdus_sent, sn));
+            end
           end
           if (good && peer_index(get_addr(tx_psdu, pos + 4 + 4)) >= 0) begin
             rx_second = (peer_index(get_addr(tx_psdu, pos + 4 + 4)) == 1);
@@ -621,6 +629,8 @@ module tb_phy_model
             rx_duration = get16(tx_psdu, pos + 4 + 2);
             if (tx_psdu[pos+4] == 8'h88) begin
               peer_score(tid, sn);
+              note($sformatf("PEER_RX %0d %0d %0d %0d %0d", psdus_sent - 1, pos + 4, tid, sn,
+                             rx_second));
               if (tx_psdu[pos+4+24][6:5] == 2'b00) begin
                 if (word[0]) solicit_ack = 1'b1;
                 else solicit_ba = 1'b1;
@@ -629,6 +639,8 @@ module tb_phy_model
             end else if (tx_psdu[pos+4] == 8'h84) begin
               ba_tid = tx_psdu[pos+4+17][7:4];
               peer_bar(ba_tid, get16(tx_psdu, pos + 4 + 18) >> 4);
+              note($sformatf("PEER_BAR %0d %0d %0d %0d", psdus_sent - 1, ba_tid,
+                             get16(tx_psdu, pos + 4 + 18) >> 4, rx_second));
               solicit_ba = 1'b1;
             end else if (word[0]) begin
               // Any other individually addressed VHT single MPDU asks for an ACK
@@ -656,6 +668,13 @@ module tb_phy_model
       response = ack_frame(mac_addr, 16'd0);
     end
     if (response.size() == 0) return;
+    if (solicit_ba) begin
+      note($sformatf("PEER_BA %0d %0d %0d %h %0d", psdus_sent - 1, ba_tid,
+                     rx_second ? peer2_win_start[ba_tid] : peer_win_start[ba_tid],
+                     rx_second ? peer2_bitmap[ba_tid] : peer_bitmap[ba_tid], rx_second));
+    end else if (solicit_ack) begin
+      note($sformatf("PEER_ACK %0d %0d", psdus_sent - 1, rx_second));
+    end
     foreach (lost_response_psdus[k]) begin
       if (lost_response_psdus[k] == psdus_sent - 1) begin
         note($sformatf("LOST %0d %0d", cycle, psdus_sent - 1));
@@ -664,6 +683,7 @@ module tb_phy_model
     end
     if ($urandom_range(99) < lost_response_percent) begin
       note($sformatf("LOST %0d", cycle));
+      note($sformatf("RESP_LOST %0d", psdus_sent - 1));
       return;
     end
     if ($urandom_range(99) < corrupt_response_percent) response[response.size()-1] ^= 8'h01;

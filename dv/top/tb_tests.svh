@@ -854,6 +854,7 @@ endtask
 `include "tb_tests_frame_kinds.svh"
 `include "tb_tests_rx_setup.svh"
 `include "tb_tests_counters_model.svh"
+`include "tb_tests_stress_mix.svh"
 
 task automatic run_test(input string name);
   // Run each test in a process of its own. Verilator then emits each one as a separate
@@ -964,6 +965,7 @@ task automatic run_test(input string name);
     "cnt_mic_short": fork test_cnt_mic_short(); join
     "cnt_rx_cut": fork test_cnt_rx_cut(); join
     "tx_plain_then_key": fork test_tx_plain_then_key(); join
+    "stress_mix": fork test_stress_mix(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
