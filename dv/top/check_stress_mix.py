@@ -34,7 +34,7 @@ class Quiet:
 
 
 def read_log(out_dir):
-    info, sessions, rx_sessions, marks = {}, {}, {}, {}
+    info, sessions, marks = {}, {}, {}
     with open(os.path.join(out_dir, "stress.txt")) as f:
         for line in f:
             parts = line.split()
@@ -45,11 +45,9 @@ def read_log(out_dir):
             elif parts[0] == "SESSION":
                 ring, station, tid, ssn = (int(p) for p in parts[1:5])
                 sessions[ring] = {"station": station, "tid": tid, "ssn": ssn}
-            elif parts[0] == "RXSESSION":
-                rx_sessions[int(parts[2])] = int(parts[3])
             elif parts[0] in ("REKEY", "DROPOUT", "RETURN", "END"):
                 marks[parts[0]] = int(parts[1])
-    return info, sessions, rx_sessions, marks
+    return info, sessions, marks
 
 
 def tx_completions(out_dir):
@@ -68,21 +66,45 @@ def tx_completions(out_dir):
 
 
 def peer_records(out_dir):
-    """What the test's peer sent: (kind, tid, rate or SSN, data, rxend)."""
+    """What the test's peers sent, in order: ["SETUP", station, tid, ssn, valid],
+    ["PPDU", station, tid, rate, data, rxend] and ["BAR", station, tid, ssn, data, rxend]."""
     out = []
     with open(os.path.join(out_dir, "mix_rx.txt")) as f:
         for line in f:
             parts = line.split()
             if not parts:
                 continue
-            if parts[0] == "PPDU":
-                out.append(["PPDU", int(parts[1]), at.Rate.unpack(int(parts[2], 16)),
-                            bytes.fromhex(parts[3]), None])
+            if parts[0] == "SETUP":
+                out.append(["SETUP", int(parts[2]), int(parts[3]), int(parts[4]), parts[5] == "1"])
+            elif parts[0] == "PPDU":
+                out.append(["PPDU", int(parts[2]), int(parts[1]), at.Rate.unpack(int(parts[3], 16)),
+                            bytes.fromhex(parts[4]), None])
             elif parts[0] == "BAR":
-                out.append(["BAR", int(parts[1]), int(parts[2]), bytes.fromhex(parts[3]), None])
+                out.append(["BAR", int(parts[2]), int(parts[1]), int(parts[3]),
+                            bytes.fromhex(parts[4]), None])
             elif parts[0] == "END":
-                out[-1][4] = int(parts[1])
+                out[-1][5] = int(parts[1])
     return out
+
+
+class Setup:
+    """One setup of a receive session, from its table write to the next."""
+
+    def __init__(self, number, station, tid, ssn):
+        self.number = number
+        self.station = station
+        self.tid = tid
+        self.recipient = bq.Recipient(ssn=ssn)
+        self.released = []
+        self.flushed = set()
+        self.ended = False
+
+    def collect(self):
+        for r in self.recipient.take_released():
+            if r.status == bq.RXS_OK:
+                self.released.append(r.sn)
+            elif r.status == bq.RXS_FLUSHED:
+                self.flushed.add(r.sn)
 
 
 class Transmission:
@@ -390,18 +412,41 @@ def check_tx(report, out_dir, info, sessions, marks, psdus, events):
                 f"{len(sent)} SNs on air, {sum(len(v) for v in sent.values())} transmissions")
 
 
-def check_rx(report, out_dir, info, rx_sessions, psdus, events):
+def check_rx(report, out_dir, info, psdus, events):
+    """Replay the peers' PPDUs, BlockAckReqs and session writes through the
+    reorder model: every response and every receive completion."""
     mac = tf.addr_hex(info["mac"])
-    peer = tf.addr_hex(info["peer"])
+    addrs = {int(k[3:]): tf.addr_hex(v) for k, v in info.items() if k.startswith("sta")}
     records = peer_records(out_dir)
     latencies = {int(f[0]): int(f[2]) for k, f in events if k == "TXREQ" and f[1] == "1"}
-    models = {tid: bq.Recipient(ssn=ssn) for tid, ssn in rx_sessions.items()}
+    live = {}
+    setups = []
     stored = {}
-    for kind, tid, value, data, rxend in records:
-        if rxend is None:
-            report.error(f"peer {kind} of TID {tid} has no receive end")
+    ppdus = 0
+    for record in records:
+        if record[0] == "SETUP":
+            _, station, tid, ssn, valid = record
+            old = live.pop((station, tid), None)
+            if old is not None:
+                old.recipient.teardown()
+                old.collect()
+                old.ended = True
+            if valid:
+                live[(station, tid)] = Setup(len(setups), station, tid, ssn)
+                setups.append(live[(station, tid)])
             continue
-        rx = models[tid]
+        kind, station, tid, value, data, rxend = record
+        ppdus += 1
+        where = f"peer {kind} of station {station} TID {tid} ending at {rxend}"
+        if rxend is None:
+            report.error(f"{where}: no receive end logged")
+            continue
+        setup = live.get((station, tid))
+        if setup is None:
+            report.error(f"{where}: sent outside a session")
+            continue
+        rx = setup.recipient
+        peer = addrs[station]
         response_due = None
         if kind == "PPDU":
             rate = value
@@ -411,12 +456,12 @@ def check_rx(report, out_dir, info, rx_sessions, psdus, events):
                 if not m.fcs_ok:
                     continue
                 hdr = fr.parse_header(m.data)
-                if hdr.ra != mac or hdr.fc0 != fr.FC_QOS_DATA or hdr.tid != tid:
+                if hdr.ra != mac or hdr.fc0 != fr.FC_QOS_DATA or hdr.tid != tid or hdr.ta != peer:
                     continue
                 answer = rx.commit(hdr.sn, m.data)
                 if answer == bq.STORE:
                     rx.drain_result(hdr.sn)
-                    stored[(tid, hdr.sn)] = m.data
+                    stored[(station, tid, hdr.sn)] = (setup, m.data)
                 if single:
                     if answer in (bq.STORE, bq.DUPLICATE):
                         response_due = "ACK"
@@ -426,8 +471,8 @@ def check_rx(report, out_dir, info, rx_sessions, psdus, events):
             rate = at.nonht(24)
             rx.block_ack_req(value)
             response_due = "BA"
+        setup.collect()
         responses = [p for p in psdus if rxend < p.preamble_cycle <= rxend + at.SIFS_CYC + 64]
-        where = f"peer {kind} of TID {tid} ending at {rxend}"
         if response_due is None:
             if responses:
                 report.error(f"{where}: unexpected response {responses[0].data.hex()}")
@@ -436,18 +481,15 @@ def check_rx(report, out_dir, info, rx_sessions, psdus, events):
             report.error(f"{where}: no {response_due}")
             continue
         got = responses[0]
-        if response_due == "ACK":
-            want = fr.ack(peer, duration=0)
-        else:
-            ssn, bitmap = rx.bitmap()
-            want = fr.block_ack(peer, mac, tid, ssn, bitmap, duration=0)
+        ssn, bitmap = rx.bitmap()
+        want = fr.ack(peer, duration=0) if response_due == "ACK" else \
+            fr.block_ack(peer, mac, tid, ssn, bitmap, duration=0)
         if got.data != want:
             try:
-                _, _, got_tid, got_ssn, got_bitmap = fr.block_ack_fields(got.data)
-                ssn, bitmap = rx.bitmap()
-                report.error(f"{where}: block ack TID {got_tid} SSN {got_ssn} bitmap "
-                             f"{got_bitmap:016x}, model {response_due} TID {tid} SSN {ssn} "
-                             f"bitmap {bitmap:016x}")
+                got_ra, _, got_tid, got_ssn, got_bitmap = fr.block_ack_fields(got.data)
+                report.error(f"{where}: block ack RA {got_ra.hex()} TID {got_tid} SSN {got_ssn} "
+                             f"bitmap {got_bitmap:016x}, model {response_due} TID {tid} SSN "
+                             f"{ssn} bitmap {bitmap:016x}")
             except ValueError:
                 report.error(f"{where}: response {got.data.hex()}, model {want.hex()}")
         want_rate = at.Rate(fmt=at.FMT_NON_HT, mcs=at.response_rate(rate, BASIC_RATES))
@@ -456,10 +498,11 @@ def check_rx(report, out_dir, info, rx_sessions, psdus, events):
         latency = latencies.get(got.request_cycle)
         if latency is None or latency > RESPONSE_BOUND:
             report.error(f"{where}: response TXSTART latency {latency}, bound {RESPONSE_BOUND}")
+    for setup in live.values():
+        setup.collect()
 
-    # Completions in the model's release order, buffers as the peer sent them
+    # Completions in the model's release order, buffers as the peers sent them
     _, ring = tf.region(out_dir, "rx_cpl.txt")
-    entries = [e for e in tf.entries(ring) if tf.field(e, 39, 39)]
     buffers = {}
     path = os.path.join(out_dir, "mix_rx_buf.txt")
     if os.path.exists(path):
@@ -468,47 +511,65 @@ def check_rx(report, out_dir, info, rx_sessions, psdus, events):
                 parts = line.split()
                 if len(parts) == 3 and parts[0] == "BUF":
                     buffers[int(parts[1])] = bytes.fromhex(parts[2])
-    for tid, rx in models.items():
-        released = rx.take_released()
-        want_ok = [r.sn for r in released if r.status == bq.RXS_OK]
-        flushed = {r.sn for r in released if r.status == bq.RXS_FLUSHED}
-        got_ok = []
-        for slot, e in enumerate(tf.entries(ring)):
-            if not tf.field(e, 39, 39) or tf.field(e, 51, 48) != tid:
-                continue
-            sn, status = tf.field(e, 63, 52), tf.field(e, 35, 32)
-            where = f"receive completion {slot} (TID {tid} SN {sn})"
-            if not tf.field(e, 36, 36) or tf.field(e, 46, 40) != 1 or not tf.field(e, 47, 47):
-                report.error(f"{where}: in_session {tf.field(e, 36, 36)} station "
-                             f"{tf.field(e, 46, 40)} known {tf.field(e, 47, 47)}")
-            if status == bq.RXS_OK:
-                got_ok.append(sn)
-                frame = stored.get((tid, sn))
-                if frame is None:
-                    report.error(f"{where}: delivered, the model stored no such MPDU")
-                    continue
-                if tf.field(e, 29, 16) != len(frame) - fr.FCS_LEN:
-                    report.error(f"{where}: length {tf.field(e, 29, 16)}, MPDU "
-                                 f"{len(frame) - fr.FCS_LEN}")
-                if buffers.get(slot) != frame:
-                    report.error(f"{where}: host buffer differs from the MPDU the peer sent")
-            elif status != bq.RXS_FLUSHED or sn not in flushed:
-                report.error(f"{where}: status {status}, not in the model")
-        if got_ok != want_ok:
-            first = next((i for i in range(min(len(got_ok), len(want_ok)))
-                          if got_ok[i] != want_ok[i]), min(len(got_ok), len(want_ok)))
-            report.error(f"TID {tid}: delivered SNs differ from the model at position {first}: "
-                         f"got {got_ok[first:first + 8]}, model {want_ok[first:first + 8]} "
-                         f"({len(got_ok)} against {len(want_ok)})")
-        report.note(f"receive TID {tid}: {len(got_ok)} delivered, model {len(want_ok)}, "
-                    f"{len(flushed)} holes passed")
-    report.note(f"{len(records)} peer PPDUs and BlockAckReqs, {len(entries)} receive completions")
+    delivered = {setup.number: [] for setup in setups}
+    late_flushed = {setup.number: set() for setup in setups}
+    seen = set()
+    count = 0
+    for slot, e in enumerate(tf.entries(ring)):
+        if not tf.field(e, 39, 39):
+            continue
+        count += 1
+        station, tid, sn = tf.field(e, 46, 40), tf.field(e, 51, 48), tf.field(e, 63, 52)
+        status = tf.field(e, 35, 32)
+        where = f"receive completion {slot} (station {station} TID {tid} SN {sn})"
+        if not tf.field(e, 36, 36) or not tf.field(e, 47, 47):
+            report.error(f"{where}: in_session {tf.field(e, 36, 36)} station_known "
+                         f"{tf.field(e, 47, 47)}")
+        key = (station, tid, sn)
+        if key in seen and status != bq.RXS_FLUSHED:
+            report.error(f"{where}: completed twice")
+        seen.add(key)
+        entry = stored.get(key)
+        if status == bq.RXS_FLUSHED:
+            if entry is not None and entry[0].ended:
+                late_flushed[entry[0].number].add(sn)
+            elif not any(s.station == station and s.tid == tid and sn in s.flushed
+                         for s in setups):
+                report.error(f"{where}: RXS_FLUSHED, the model passed no such hole")
+            continue
+        if entry is None:
+            report.error(f"{where}: status {status}, the model stored no such MPDU")
+            continue
+        setup, frame = entry
+        if status != bq.RXS_OK:
+            report.error(f"{where}: status {status}")
+            continue
+        delivered[setup.number].append(sn)
+        if tf.field(e, 29, 16) != len(frame) - fr.FCS_LEN:
+            report.error(f"{where}: length {tf.field(e, 29, 16)}, MPDU {len(frame) - fr.FCS_LEN}")
+        if buffers.get(slot) != frame:
+            report.error(f"{where}: host buffer differs from the MPDU the peer sent")
+    for setup in setups:
+        want = [sn for sn in setup.released if sn not in late_flushed[setup.number]]
+        got = delivered[setup.number]
+        if got != want:
+            first = next((i for i in range(min(len(got), len(want))) if got[i] != want[i]),
+                         min(len(got), len(want)))
+            report.error(f"setup {setup.number} (station {setup.station} TID {setup.tid}): "
+                         f"delivered SNs differ from the model at position {first}: got "
+                         f"{got[first:first + 8]}, model {want[first:first + 8]} ({len(got)} "
+                         f"against {len(want)})")
+        report.note(f"receive setup {setup.number} (station {setup.station} TID {setup.tid}"
+                    f"{', ended' if setup.ended else ''}): {len(got)} delivered, model "
+                    f"{len(setup.released)}, {len(setup.flushed)} holes passed, "
+                    f"{len(late_flushed[setup.number])} flushed at the teardown")
+    report.note(f"{ppdus} peer PPDUs and BlockAckReqs, {count} receive completions")
 
 
 def main(out_dir):
     report = Report(NAME)
     try:
-        info, sessions, rx_sessions, marks = read_log(out_dir)
+        info, sessions, marks = read_log(out_dir)
         psdus = tf.tx_psdus(out_dir)
         events = tf.phy_events(out_dir)
     except (OSError, ValueError, KeyError, IndexError) as exc:
@@ -524,7 +585,7 @@ def main(out_dir):
     except (OSError, ValueError, KeyError, IndexError) as exc:
         report.error(f"transmit check failed to run: {exc!r}")
     try:
-        check_rx(report, out_dir, info, rx_sessions, psdus, events)
+        check_rx(report, out_dir, info, psdus, events)
     except (OSError, ValueError, KeyError, IndexError) as exc:
         report.error(f"receive check failed to run: {exc!r}")
     return report.finish()

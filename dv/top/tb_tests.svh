@@ -966,6 +966,7 @@ task automatic run_test(input string name);
     "cnt_rx_cut": fork test_cnt_rx_cut(); join
     "tx_plain_then_key": fork test_tx_plain_then_key(); join
     "stress_mix": fork test_stress_mix(); join
+    "stress_rx": fork test_stress_rx(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

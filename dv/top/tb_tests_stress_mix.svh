@@ -4,7 +4,6 @@ localparam int unsigned MIX_CPL_SIZE_EXP = 4;
 localparam int unsigned MIX_RX_SIZE_EXP = 10;
 localparam int unsigned MIX_RX_BUFFERS = 1023;
 localparam int unsigned MIX_TX_SESSIONS = 4;
-localparam int unsigned MIX_RX_TIDS = 2;
 localparam int unsigned MIX_KEY_SLOT = 2 * STRESS_PEER2_STATION;
 localparam int unsigned MIX_MAX_MPDUS = 16;
 localparam int unsigned MIX_RETRY_LIMIT = 5;
@@ -15,8 +14,8 @@ localparam int unsigned MIX_BA_LOSS_PERCENT = 3;
 localparam longint MIX_DROPOUT_CYC = 1200 * CYC_PER_US;
 localparam longint MIX_STALL_CYC = 600000;
 
-// The peer waits 20 us of idle medium and the NAV of frames to others, which
-// is past every response start (SIFS plus 640 cycles) and short of any AIFS
+// The peer waits 20 us of idle medium and the NAV, which is past every
+// response start (SIFS plus 640 cycles) and short of any AIFS
 localparam int unsigned MIX_PEER_IFS_CYC = 20 * CYC_PER_US;
 localparam int unsigned MIX_PEER_BURST = 12;
 localparam int unsigned MIX_PEER_TRIES = 4;
@@ -46,7 +45,8 @@ function automatic string mix_hex(input octets_t data);
   return text;
 endfunction
 
-// NAV that the block's last PSDU sets at a third station
+// NAV of the block's last PSDU. The peer keeps it also for frames to
+// itself, so a lost block ack never lets it start inside the exchange.
 function automatic void mix_note_nav();
   int unsigned pos;
   logic [15:0] duration;
@@ -54,16 +54,14 @@ function automatic void mix_note_nav();
   mix_nav_psdus = u_phy.psdus_sent;
   duration = '0;
   if (u_phy.tx_vector.rate.format == FMT_NON_HT) begin
-    if (u_phy.tx_psdu.size() >= 10 && get_addr(u_phy.tx_psdu, 4) != u_phy.peer_addr)
-      duration = get16(u_phy.tx_psdu, 2);
+    if (u_phy.tx_psdu.size() >= 10) duration = get16(u_phy.tx_psdu, 2);
   end else begin
     pos = 0;
     while (pos + 4 <= u_phy.tx_psdu.size()) begin
       int unsigned length;
       length = int'(get16(u_phy.tx_psdu, pos) >> 2);
       if (length != 0) begin
-        if (get_addr(u_phy.tx_psdu, pos + 8) != u_phy.peer_addr)
-          duration = get16(u_phy.tx_psdu, pos + 6);
+        duration = get16(u_phy.tx_psdu, pos + 6);
         break;
       end
       pos += 4;
@@ -139,58 +137,128 @@ task automatic mix_peer_send(input phy_rate_t rate, input octets_t psdu, input s
     response = u_phy.tx_psdu;
 endtask
 
-// Peer originator of the receive sessions: new SNs and retries in A-MPDUs,
-// random FCS and delimiter errors, SNs given up and passed with a BlockAckReq
-task automatic mix_peer_rx(input phy_rate_t rate, input logic [3:0] tids[MIX_RX_TIDS],
-                           input logic [11:0] ssns[MIX_RX_TIDS], input int unsigned per_tid);
-  logic [11:0] next_sn[MIX_RX_TIDS];
-  int unsigned sent_new[MIX_RX_TIDS];
-  int unsigned pending[MIX_RX_TIDS][$];
-  bit bar_due[MIX_RX_TIDS];
+// One receive session as the peer's originator sees it
+typedef struct {
+  int unsigned index;
+  int unsigned station;
+  logic [47:0] addr;
+  logic [3:0]  tid;
+  logic [11:0] ssn;
+} mix_rx_session_t;
+
+// Write a receive session entry and log the setup for the checker
+task automatic mix_rx_setup(input mix_rx_session_t session, input bit valid);
+  rx_sess_entry_t entry;
+  entry = '0;
+  entry.valid = valid;
+  entry.station = STA_W'(session.station);
+  entry.tid = session.tid;
+  entry.win_size = 7'd64;
+  entry.ssn = session.ssn;
+  entry.hole_timeout_us = 16'(MIX_HOLE_TIMEOUT_US);
+  table_write(TBL_RX_SESS, session.index, 128'(entry));
+  mix_log("mix_rx.txt", $sformatf("SETUP %0d %0d %0d %0d %0d", session.index, session.station,
+                                  session.tid, session.ssn, valid));
+endtask
+
+// Peer originators of the receive sessions: new SNs and retries in A-MPDUs,
+// random FCS and delimiter errors, resent SNs that were acknowledged, SNs
+// given up and passed with a BlockAckReq. Session pause ends at its PPDU
+// count and the session is set up again resume PPDUs later, past its old SNs.
+task automatic mix_peer_rx(input phy_rate_t rate, input mix_rx_session_t sessions[$],
+                           input int unsigned per_session, input int unsigned dup_percent,
+                           input int pause = -1, input int unsigned resume = 0,
+                           input int unsigned pause_ppdus = 0);
+  logic [11:0] next_sn[$];
+  int unsigned sent_new[$];
+  int unsigned pending[$][$];
+  logic [11:0] acked_sns[$][$];
+  bit bar_due[$];
+  bit paused[$];
   int unsigned tries[int unsigned];
   int unsigned lengths[int unsigned];
   int unsigned ppdus;
   int unsigned bars;
-  for (int t = 0; t < MIX_RX_TIDS; t++) begin
-    next_sn[t]  = ssns[t];
-    sent_new[t] = 0;
-    bar_due[t]  = 1'b0;
+  int unsigned paused_at;
+  foreach (sessions[t]) begin
+    next_sn.push_back(sessions[t].ssn);
+    sent_new.push_back(0);
+    pending.push_back('{});
+    acked_sns.push_back('{});
+    bar_due.push_back(1'b0);
+    paused.push_back(1'b0);
   end
   ppdus = 0;
-  bars  = 0;
+  bars = 0;
+  paused_at = 0;
   forever begin
     int unsigned open[$];
     int unsigned t;
+    int unsigned key_base;
     octets_t psdu;
     octets_t response;
     int unsigned sns[$];
-    for (int k = 0; k < MIX_RX_TIDS; k++) begin
-      if (sent_new[k] < per_tid || pending[k].size() != 0 || bar_due[k]) open.push_back(k);
+
+    // Tear one session down mid-traffic and set it up again later
+    if (pause >= 0 && ppdus == pause_ppdus && !paused[pause]) begin
+      mix_rx_setup(sessions[pause], 1'b0);
+      paused[pause] = 1'b1;
+      paused_at = ppdus;
+      pending[pause].delete();
+      acked_sns[pause].delete();
+      bar_due[pause] = 1'b0;
+      progress($sformatf("receive session %0d torn down", sessions[pause].index));
     end
-    if (open.size() == 0) break;
+    if (pause >= 0 && paused[pause] && ppdus >= paused_at + resume && resume != 0) begin
+      sessions[pause].ssn = next_sn[pause] + 12'd100;
+      next_sn[pause] = sessions[pause].ssn;
+      mix_rx_setup(sessions[pause], 1'b1);
+      paused[pause] = 1'b0;
+      resume = 0;
+      progress($sformatf("receive session %0d set up again at SN %0d", sessions[pause].index,
+                         sessions[pause].ssn));
+    end
+
+    foreach (sessions[k]) begin
+      if (paused[k]) continue;
+      if (sent_new[k] < per_session || pending[k].size() != 0 || bar_due[k]) open.push_back(k);
+    end
+    if (open.size() == 0) begin
+      if (pause >= 0 && paused[pause]) begin
+        repeat (2000) @(posedge clk);
+        ppdus++;
+        continue;
+      end
+      break;
+    end
     t = open[$urandom_range(open.size() - 1)];
+    key_base = t * 4096;
     repeat ($urandom_range(4000, 1)) @(posedge clk);
 
     // BlockAckReq past the SNs given up
     if (bar_due[t]) begin
       logic [11:0] ssn;
       ssn = pending[t].size() != 0 ? 12'(pending[t][0]) : next_sn[t];
-      psdu = block_ack_req_frame(u_phy.mac_addr, u_phy.peer_addr, tids[t], ssn);
-      mix_peer_send(nonht_rate(4'd4), psdu, $sformatf("BAR %0d %0d", tids[t], ssn), response);
+      psdu = block_ack_req_frame(u_phy.mac_addr, sessions[t].addr, sessions[t].tid, ssn);
+      mix_peer_send(nonht_rate(4'd4), psdu, $sformatf("BAR %0d %0d %0d", sessions[t].tid,
+                                                      sessions[t].station, ssn), response);
       bars++;
+      ppdus++;
       if (response.size() == 32 && response[0] == 8'h94 && (get16(response, 18) >> 4) == ssn)
         bar_due[t] = 1'b0;
       continue;
     end
 
-    // Retries first, then new SNs inside the window
+    // Retries first, then an SN sent again after its block ack, then new SNs
     foreach (pending[t][i]) if (sns.size() < MIX_PEER_BURST) sns.push_back(pending[t][i]);
-    while (sns.size() < MIX_PEER_BURST && sent_new[t] < per_tid) begin
+    if (acked_sns[t].size() != 0 && $urandom_range(99) < dup_percent)
+      sns.push_back(int'(acked_sns[t][$urandom_range(acked_sns[t].size() - 1)]));
+    while (sns.size() < MIX_PEER_BURST && sent_new[t] < per_session) begin
       logic [11:0] start;
       int unsigned key;
       start = pending[t].size() != 0 ? 12'(pending[t][0]) : next_sn[t];
       if (12'(next_sn[t] - start) >= 12'd64) break;
-      key = t * 4096 + int'(next_sn[t]);
+      key = key_base + int'(next_sn[t]);
       tries[key] = 0;
       case ($urandom_range(9))
         0, 1, 2: lengths[key] = 64;
@@ -213,9 +281,9 @@ task automatic mix_peer_rx(input phy_rate_t rate, input logic [3:0] tids[MIX_RX_
       octets_t mpdu;
       int unsigned key;
       int unsigned start;
-      key  = t * 4096 + sns[i];
-      mpdu = qos_data_frame(u_phy.mac_addr, u_phy.peer_addr, 12'(sns[i]), tids[t], lengths[key],
-                            8'(sns[i] * 5 + t));
+      key  = key_base + sns[i];
+      mpdu = qos_data_frame(u_phy.mac_addr, sessions[t].addr, 12'(sns[i]), sessions[t].tid,
+                            lengths[key], 8'(sns[i] * 5 + t));
       if (tries[key] != 0) begin
         mpdu[1] |= 8'h08;
         repeat (4) void'(mpdu.pop_back());
@@ -225,16 +293,19 @@ task automatic mix_peer_rx(input phy_rate_t rate, input logic [3:0] tids[MIX_RX_
       start = psdu.size();
       push_subframe(psdu, mpdu, sns.size() == 1);
       if ($urandom_range(99) < MIX_PEER_DELIM_PERCENT) psdu[start+2] ^= 8'hFF;
+      tries[key]++;
     end
     push_eof_padding(psdu, psdu_padded(rate, psdu.size()));
-    mix_peer_send(rate, psdu, $sformatf("PPDU %0d %h", tids[t], rate), response);
+    mix_peer_send(rate, psdu, $sformatf("PPDU %0d %0d %h", sessions[t].tid, sessions[t].station,
+                                        rate), response);
     ppdus++;
 
     // Take the acknowledged SNs off the pending list
     begin
       bit acked[int unsigned];
       int unsigned left[$];
-      if (response.size() == 32 && response[0] == 8'h94 && response[17][7:4] == tids[t]) begin
+      if (response.size() == 32 && response[0] == 8'h94 &&
+          response[17][7:4] == sessions[t].tid) begin
         logic [11:0] ba_ssn;
         logic [63:0] bitmap;
         ba_ssn = get16(response, 18) >> 4;
@@ -249,9 +320,12 @@ task automatic mix_peer_rx(input phy_rate_t rate, input logic [3:0] tids[MIX_RX_
       end
       foreach (pending[t][i]) begin
         int unsigned key;
-        key = t * 4096 + pending[t][i];
-        if (acked.exists(pending[t][i])) continue;
-        foreach (sns[j]) if (sns[j] == pending[t][i]) tries[key]++;
+        key = key_base + pending[t][i];
+        if (acked.exists(pending[t][i])) begin
+          acked_sns[t].push_back(12'(pending[t][i]));
+          if (acked_sns[t].size() > 16) void'(acked_sns[t].pop_front());
+          continue;
+        end
         if (tries[key] >= MIX_PEER_TRIES) bar_due[t] = 1'b1;
         else left.push_back(pending[t][i]);
       end
@@ -259,7 +333,7 @@ task automatic mix_peer_rx(input phy_rate_t rate, input logic [3:0] tids[MIX_RX_
     end
   end
   progress($sformatf("peer: %0d A-MPDUs and %0d BlockAckReqs sent on %0d receive sessions",
-                     ppdus, bars, MIX_RX_TIDS));
+                     ppdus - bars, bars, sessions.size()));
   mix_peer_done = 1'b1;
 endtask
 
@@ -293,6 +367,36 @@ function automatic int unsigned mix_ok(input int unsigned ring);
   return mix_ring_ok.exists(ring) ? mix_ring_ok[ring] : 0;
 endfunction
 
+// Wait for the receive completions to settle, then dump them and their buffers
+task automatic mix_rx_finish();
+  int unsigned rx_seen;
+  longint last_change;
+  rx_seen = 0;
+  last_change = cycle;
+  while (cycle - last_change < 40000) begin
+    logic [127:0] entry;
+    entry = peek128(RX_CPL_BASE + 16 * rx_seen);
+    if (entry[39]) begin
+      rx_seen++;
+      last_change = cycle;
+    end else begin
+      repeat (256) @(posedge clk);
+    end
+  end
+  progress($sformatf("%0d receive completions", rx_seen));
+  dump_region("rx_cpl.txt", RX_CPL_BASE, 16 * (rx_seen + 4));
+  for (int i = 0; i < rx_seen; i++) begin
+    rx_cpl_t cpl;
+    logic [AXI_ADDR_W-1:0] buf_addr;
+    octets_t data;
+    cpl = peek128(RX_CPL_BASE + 16 * i);
+    if (cpl.status != RXS_OK) continue;
+    buf_addr = RX_BUF_BASE + AXI_ADDR_W'(cpl.buf_index) * RX_BUF_STRIDE;
+    for (int k = 0; k < int'(cpl.length) + 4; k++) data.push_back(u_mem.peek_byte(buf_addr + k));
+    mix_log("mix_rx_buf.txt", $sformatf("BUF %0d %s", i, mix_hex(data)));
+  end
+endtask
+
 task automatic test_stress_mix();
   localparam int unsigned FIRST = 20;
   localparam int unsigned SECOND = 12;
@@ -300,22 +404,20 @@ task automatic test_stress_mix();
   int unsigned stations[MIX_TX_SESSIONS];
   logic [3:0] tx_tids[MIX_TX_SESSIONS];
   logic [11:0] tx_ssns[MIX_TX_SESSIONS];
-  logic [3:0] rx_tids[MIX_RX_TIDS];
-  logic [11:0] rx_ssns[MIX_RX_TIDS];
+  mix_rx_session_t rx_sessions[$];
   phy_rate_t rate;
   phy_rate_t rate2;
   phy_rate_t rx_rate;
   keys_slot_t key;
   int unsigned total;
-  int unsigned rx_seen;
   longint start;
   longint last_change;
   stations = '{STRESS_PEER_STATION, STRESS_PEER_STATION, STRESS_PEER2_STATION,
                STRESS_PEER2_STATION};
   tx_tids = '{4'd0, 4'd5, 4'd0, 4'd3};
   tx_ssns = '{12'd4080, 12'd100, 12'd2000, 12'd4090};
-  rx_tids = '{4'd6, 4'd2};
-  rx_ssns = '{12'd4030, 12'd10};
+  rx_sessions = '{'{0, STRESS_PEER_STATION, u_phy.peer_addr, 4'd6, 12'd4030},
+                 '{1, STRESS_PEER_STATION, u_phy.peer_addr, 4'd2, 12'd10}};
   rate = vht_rate(9, 2, BW_80, 1'b1, 1'b1);
   rate2 = vht_rate(7, 1, BW_80, 1'b1, 1'b1);
   rx_rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
@@ -337,9 +439,10 @@ task automatic test_stress_mix();
   station_setup(STRESS_PEER_STATION, u_phy.peer_addr, rate, MAX_MPDU_3895, 1'b1);
   station_setup(STRESS_PEER2_STATION, STRESS_PEER2_ADDR, rate2, MAX_MPDU_3895, 1'b0);
   crypto_key_write(MIX_KEY_SLOT, CRYPTO_CCMP, 48'd100, 1'b1, key);
-  stress_log($sformatf("INFO mac %h peer %h peer2 %h rate %h rate2 %h rx_rate %h key_slot %0d",
-                       u_phy.mac_addr, u_phy.peer_addr, STRESS_PEER2_ADDR, rate, rate2, rx_rate,
-                       MIX_KEY_SLOT));
+  stress_log($sformatf(
+             "INFO mac %h peer %h peer2 %h sta1 %h rate %h rate2 %h rx_rate %h key_slot %0d",
+             u_phy.mac_addr, u_phy.peer_addr, STRESS_PEER2_ADDR, u_phy.peer_addr, rate, rate2,
+             rx_rate, MIX_KEY_SLOT));
   for (int s = 0; s < MIX_TX_SESSIONS; s++) begin
     tx_session_setup(s, stations[s], tx_tids[s], tx_ssns[s]);
     ring_setup(4 + s, stress_ring_base(4 + s), STRESS_RING_SIZE_EXP);
@@ -348,10 +451,7 @@ task automatic test_stress_mix();
     stress_log($sformatf("SESSION %0d %0d %0d %0d", 4 + s, stations[s], tx_tids[s], tx_ssns[s]));
   end
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, MIX_CPL_SIZE_EXP);
-  for (int t = 0; t < MIX_RX_TIDS; t++) begin
-    rx_session_setup(t, STRESS_PEER_STATION, rx_tids[t], rx_ssns[t], 16'(MIX_HOLE_TIMEOUT_US));
-    stress_log($sformatf("RXSESSION %0d %0d %0d", t, rx_tids[t], rx_ssns[t]));
-  end
+  foreach (rx_sessions[t]) mix_rx_setup(rx_sessions[t], 1'b1);
   rx_rings_setup(MIX_RX_SIZE_EXP, MIX_RX_BUFFERS);
 
   // First batch, host and peer processes, losses on
@@ -366,10 +466,10 @@ task automatic test_stress_mix();
   u_phy.lost_response_percent = MIX_BA_LOSS_PERCENT;
   fork
     mix_consume_cpl();
-    mix_peer_rx(rx_rate, rx_tids, rx_ssns, RX_PER_TID);
+    mix_peer_rx(rx_rate, rx_sessions, RX_PER_TID, 0);
   join_none
   progress($sformatf("%0d transmit sessions of %0d MSDUs, %0d receive sessions of %0d MPDUs",
-                     MIX_TX_SESSIONS, FIRST + SECOND, MIX_RX_TIDS, RX_PER_TID));
+                     MIX_TX_SESSIONS, FIRST + SECOND, rx_sessions.size(), RX_PER_TID));
   for (int s = 0; s < MIX_TX_SESSIONS; s++) reg_write(ring_host_reg(4 + s), 32'(FIRST));
 
   // Rekey station 2 once both of its sessions have delivered
@@ -417,31 +517,41 @@ task automatic test_stress_mix();
                      mix_msdus_completed, total));
   mix_consuming = 1'b0;
 
-  // Let the receive completions settle
-  rx_seen = 0;
-  last_change = cycle;
-  while (cycle - last_change < 40000) begin
-    logic [127:0] entry;
-    entry = peek128(RX_CPL_BASE + 16 * rx_seen);
-    if (entry[39]) begin
-      rx_seen++;
-      last_change = cycle;
-    end else begin
-      repeat (256) @(posedge clk);
-    end
-  end
-  progress($sformatf("%0d receive completions", rx_seen));
-  dump_region("rx_cpl.txt", RX_CPL_BASE, 16 * (rx_seen + 4));
-  for (int i = 0; i < rx_seen; i++) begin
-    rx_cpl_t cpl;
-    logic [AXI_ADDR_W-1:0] buf_addr;
-    octets_t data;
-    cpl = peek128(RX_CPL_BASE + 16 * i);
-    if (cpl.status != RXS_OK) continue;
-    buf_addr = RX_BUF_BASE + AXI_ADDR_W'(cpl.buf_index) * RX_BUF_STRIDE;
-    for (int k = 0; k < int'(cpl.length) + 4; k++) data.push_back(u_mem.peek_byte(buf_addr + k));
-    mix_log("mix_rx_buf.txt", $sformatf("BUF %0d %s", i, mix_hex(data)));
-  end
+  mix_rx_finish();
+  stress_log($sformatf("END %0d underruns 0", cycle));
+  progress($sformatf("%0d PSDUs sent, %0d responses", u_phy.psdus_sent, u_phy.responses_sent));
+endtask
+
+// Receive stress: four sessions from three peers, errors, duplicates,
+// BlockAckReqs and one session torn down and set up again mid-traffic
+task automatic test_stress_rx();
+  localparam int unsigned PER_SESSION = 60;
+  localparam int unsigned DUP_PERCENT = 10;
+  localparam int unsigned PAUSE_AT = 30;
+  localparam int unsigned PAUSE_PPDUS = 10;
+  logic [47:0] addrs[3];
+  mix_rx_session_t sessions[$];
+  phy_rate_t rate;
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  addrs = '{u_phy.peer_addr, 48'h04_00_00_00_21_02, 48'h05_00_00_00_31_02};
+  watchdog_cycles = 2000000;
+  apply_reset($urandom_range(40, 8));
+  clear_file("stress.txt");
+  clear_file("mix_rx.txt");
+  clear_file("mix_rx_buf.txt");
+  basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
+  foreach (addrs[i]) station_setup(i + 1, addrs[i], rate, MAX_MPDU_3895, 1'b0);
+  stress_log($sformatf("INFO mac %h sta1 %h sta2 %h sta3 %h rx_rate %h", u_phy.mac_addr, addrs[0],
+                       addrs[1], addrs[2], rate));
+  sessions = '{'{0, 1, addrs[0], 4'd6, 12'd4060}, '{1, 2, addrs[1], 4'd6, 12'd100},
+               '{2, 3, addrs[2], 4'd1, 12'd2040}, '{3, 1, addrs[0], 4'd2, 12'd0}};
+  foreach (sessions[t]) mix_rx_setup(sessions[t], 1'b1);
+  rx_rings_setup(MIX_RX_SIZE_EXP, MIX_RX_BUFFERS);
+  mix_peer_done = 1'b0;
+  progress($sformatf("%0d receive sessions from 3 peers, %0d MPDUs each, session 1 torn down after %0d PPDUs",
+                     sessions.size(), PER_SESSION, PAUSE_AT));
+  mix_peer_rx(rate, sessions, PER_SESSION, DUP_PERCENT, 1, PAUSE_PPDUS, PAUSE_AT);
+  mix_rx_finish();
   stress_log($sformatf("END %0d underruns 0", cycle));
   progress($sformatf("%0d PSDUs sent, %0d responses", u_phy.psdus_sent, u_phy.responses_sent));
 endtask
