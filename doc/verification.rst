@@ -272,6 +272,45 @@ test                     case
                          limit, and a cycle watchdog ends an endless late loop (DR-11)
 =======================  ==================================================================
 
+Mixed traffic
+-------------
+
+Two randomized tests run in both builds on fixed seeds. Their peers behave as
+originators do: each PPDU waits 20 µs of idle medium and the NAV of the
+block's last frame, then a backoff of whole slots, and missing SNs are sent
+again with Retry set until four tries, after which a BlockAckReq passes them.
+The PHY model logs every MPDU its two peers score, every BlockAckReq they
+take and every block ack or ACK they answer, lost or not.
+
+``stress_mix`` runs four transmit sessions (two per station, 32 MSDUs each,
+runs of 64-octet MSDUs among sizes up to 2,304 octets, A-MSDUs to station 1)
+and two receive sessions from station 1 (40 MPDUs each) at once. The peers
+lose 4% of the data MPDUs and 3% of their block acks, the host holds its
+16-entry transmit completion ring for up to 300 µs at a time, the CCMP key of
+station 2 is rewritten once both of its sessions have delivered, and station 2
+then stops answering for 1,200 µs with its second batch queued.
+``check_stress_mix.py`` opens every data MPDU on air with the key its slot
+held when the PSDU was requested, names its MSDUs by the cookie in their first
+octets and replays what each peer scored through the recipient model of
+``dv/model/baseq.py``. It requires that the completions cover every queued
+MSDU exactly once in SN order, that the peer releases each MSDU at most once
+and in ring order, that an MSDU completed ``TXS_OK`` was released by the peer
+and reported by a response the block received, that ``TXS_KEY_REPLACED`` goes
+only to an MPDU on air before the key write and never sent after it, and that
+every SN keeps its MSDUs and its PN, with Retry set exactly from its second
+transmission and PNs rising with SN under each key. The receive side is
+checked as ``stress_rx`` is.
+
+``stress_rx`` sends A-MPDUs from three peers on four receive sessions (48
+MPDUs each) with 5% bad FCS, 1% bad delimiters, 3% of the SNs never sent,
+acknowledged SNs sent again and BlockAckReqs past the SNs given up. One
+session is torn down after 12 PPDUs and set up again 100 SNs further on six
+PPDUs later. ``check_stress_rx.py`` keeps one recipient model per setup and
+requires every block ack and ACK to match it octet for octet, at the
+response rate and within 640 cycles, and every receive completion to match
+the model's release order, with the host buffer equal to the MPDU the peer
+sent. MPDUs held at a teardown may complete as ``RXS_FLUSHED``.
+
 Drops, category rings and late starts
 -------------------------------------
 

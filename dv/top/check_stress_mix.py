@@ -45,7 +45,7 @@ def read_log(out_dir):
             elif parts[0] == "SESSION":
                 ring, station, tid, ssn = (int(p) for p in parts[1:5])
                 sessions[ring] = {"station": station, "tid": tid, "ssn": ssn}
-            elif parts[0] in ("REKEY", "DROPOUT", "RETURN", "END"):
+            elif parts[0] in ("REKEY_START", "REKEY", "DROPOUT", "RETURN", "END"):
                 marks[parts[0]] = int(parts[1])
     return info, sessions, marks
 
@@ -122,8 +122,10 @@ class Transmission:
         return f"PSDU {self.psdu.index} octet {self.offset} (ring {self.ring} SN {self.hdr.sn})"
 
 
-def air_data(report, psdus, info, sessions, queued, writes, key_slot):
-    """Every data MPDU the block sent, opened and named by its MSDUs."""
+def air_data(report, psdus, info, sessions, queued, writes, key_slot, rekey_window):
+    """Every data MPDU the block sent, opened and named by its MSDUs. A PSDU
+    requested while the key write was in progress may carry either key, so
+    it is opened as of the end of the write."""
     addr = {tf.addr_hex(info["peer"]): 1, tf.addr_hex(info["peer2"]): 2}
     mac = tf.addr_hex(info["mac"])
     ring_of = {(s["station"], s["tid"]): ring for ring, s in sessions.items()}
@@ -155,8 +157,12 @@ def air_data(report, psdus, info, sessions, queued, writes, key_slot):
                 if not protected:
                     report.error(f"{where}: sent plain to the station with a pairwise key")
                     continue
-                opened = crypto.open_mpdu(writes, key_slot, mpdu, hdr.header_len,
-                                          psdu.request_cycle)
+                when = psdu.request_cycle
+                if rekey_window[0] <= when <= rekey_window[1]:
+                    when = rekey_window[1]
+                opened = crypto.open_mpdu(writes, key_slot, mpdu, hdr.header_len, when)
+                if opened is not None and when != psdu.request_cycle:
+                    opened.current = True
                 if opened is None:
                     report.error(f"{where}: no key of slot {key_slot} opens it")
                     continue
@@ -315,7 +321,8 @@ def check_tx(report, out_dir, info, sessions, marks, psdus, events):
     writes = crypto.read_key_writes(os.path.join(out_dir, "crypto_keys.txt"))
     key_slot = int(info["key_slot"])
     cpls = tx_completions(out_dir)
-    sent, by_place = air_data(report, psdus, info, sessions, queued, writes, key_slot)
+    window = (marks.get("REKEY_START", -1), marks.get("REKEY", -1))
+    sent, by_place = air_data(report, psdus, info, sessions, queued, writes, key_slot, window)
     check_transmissions(report, sent, marks)
     check_pn_order(report, sent, sessions)
     released, held, received, acked = peer_model(report, events, sessions, by_place)

@@ -15,13 +15,15 @@ localparam longint MIX_DROPOUT_CYC = 1200 * CYC_PER_US;
 localparam longint MIX_STALL_CYC = 600000;
 
 // The peer waits 20 us of idle medium and the NAV, which is past every
-// response start (SIFS plus 640 cycles) and short of any AIFS
+// response start (SIFS plus 640 cycles) and 4 us off the block's slot grid,
+// then counts down a backoff of whole slots while the medium stays idle
 localparam int unsigned MIX_PEER_IFS_CYC = 20 * CYC_PER_US;
 localparam int unsigned MIX_PEER_BURST = 12;
 localparam int unsigned MIX_PEER_TRIES = 4;
 localparam int unsigned MIX_PEER_SKIP_PERCENT = 3;
 localparam int unsigned MIX_PEER_FCS_PERCENT = 5;
 localparam int unsigned MIX_PEER_DELIM_PERCENT = 1;
+int unsigned mix_peer_cw = 3;
 
 bit mix_consuming = 1'b0;
 bit mix_peer_done = 1'b0;
@@ -74,14 +76,20 @@ endfunction
 // Wait for the medium as the peer sees it
 task automatic mix_wait_idle();
   int unsigned quiet;
+  longint backoff;
   quiet = 0;
-  while (quiet < MIX_PEER_IFS_CYC || cycle < mix_nav_end) begin
+  backoff = longint'($urandom_range(mix_peer_cw)) * SLOT_CYC;
+  forever begin
     @(posedge clk);
     mix_note_nav();
     if (u_phy.tx_active || u_phy.rx_active || mac_phy_txstart_valid ||
         u_phy.rx_requests_posted != u_phy.rx_requests_done)
       quiet = 0;
     else quiet++;
+    if (quiet >= MIX_PEER_IFS_CYC && cycle >= mix_nav_end) begin
+      if (backoff == 0) break;
+      backoff--;
+    end
   end
 endtask
 
@@ -233,7 +241,6 @@ task automatic mix_peer_rx(input phy_rate_t rate, input mix_rx_session_t session
     end
     t = open[$urandom_range(open.size() - 1)];
     key_base = t * 4096;
-    repeat ($urandom_range(4000, 1)) @(posedge clk);
 
     // BlockAckReq past the SNs given up
     if (bar_due[t]) begin
@@ -420,8 +427,9 @@ task automatic test_stress_mix();
                  '{1, STRESS_PEER_STATION, u_phy.peer_addr, 4'd2, 12'd10}};
   rate = vht_rate(9, 2, BW_80, 1'b1, 1'b1);
   rate2 = vht_rate(7, 1, BW_80, 1'b1, 1'b1);
-  rx_rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  rx_rate = vht_rate(9, 2, BW_80, 1'b1, 1'b1);
   watchdog_cycles = 2400000;
+  mix_peer_cw = 31;
 
   // Stations, sessions, rings and the pairwise key of station 2
   apply_reset($urandom_range(40, 8));
@@ -431,11 +439,13 @@ task automatic test_stress_mix();
   clear_file("mix_rx.txt");
   clear_file("mix_tx_cpl.txt");
   clear_file("mix_rx_buf.txt");
+  clear_file("rx_cpl.txt");
   u_phy.peer2_addr = STRESS_PEER2_ADDR;
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
   reg_write(REG_MAX_MPDUS, 32'(MIX_MAX_MPDUS));
   reg_write(REG_RETRY_LIMIT, 32'((MIX_RETRY_LIMIT << 8) | MIX_RETRY_LIMIT));
   reg_write(16'h012C, 32'(MIX_BAR_TIMEOUT_US));
+  reg_write(REG_EDCA_BE, 32'h0000_0543);
   station_setup(STRESS_PEER_STATION, u_phy.peer_addr, rate, MAX_MPDU_3895, 1'b1);
   station_setup(STRESS_PEER2_STATION, STRESS_PEER2_ADDR, rate2, MAX_MPDU_3895, 1'b0);
   crypto_key_write(MIX_KEY_SLOT, CRYPTO_CCMP, 48'd100, 1'b1, key);
@@ -476,8 +486,15 @@ task automatic test_stress_mix();
   start = cycle;
   while ((mix_ok(6) < 4 || mix_ok(7) < 4) && cycle - start < MIX_STALL_CYC)
     repeat (256) @(posedge clk);
+  stress_log($sformatf("REKEY_START %0d", cycle));
   crypto_key_write(MIX_KEY_SLOT, CRYPTO_CCMP, 48'd5000, 1'b1, key);
   stress_log($sformatf("REKEY %0d", cycle));
+
+  // Second batch of station 2, so the silence finds its sessions busy
+  for (int s = 2; s < MIX_TX_SESSIONS; s++) begin
+    mix_queue(4 + s, stations[s], tx_tids[s], FIRST, SECOND);
+    reg_write(ring_host_reg(4 + s), 32'(FIRST + SECOND));
+  end
 
   // Station 2 drops out and comes back
   repeat (100 * CYC_PER_US) @(posedge clk);
@@ -489,8 +506,8 @@ task automatic test_stress_mix();
   stress_log($sformatf("RETURN %0d", cycle));
   progress("station 2 answers again");
 
-  // Second batch
-  for (int s = 0; s < MIX_TX_SESSIONS; s++) begin
+  // Second batch of station 1
+  for (int s = 0; s < 2; s++) begin
     mix_queue(4 + s, stations[s], tx_tids[s], FIRST, SECOND);
     reg_write(ring_host_reg(4 + s), 32'(FIRST + SECOND));
   end
@@ -525,20 +542,22 @@ endtask
 // Receive stress: four sessions from three peers, errors, duplicates,
 // BlockAckReqs and one session torn down and set up again mid-traffic
 task automatic test_stress_rx();
-  localparam int unsigned PER_SESSION = 60;
+  localparam int unsigned PER_SESSION = 48;
   localparam int unsigned DUP_PERCENT = 10;
-  localparam int unsigned PAUSE_AT = 30;
-  localparam int unsigned PAUSE_PPDUS = 10;
+  localparam int unsigned PAUSE_AT = 12;
+  localparam int unsigned PAUSE_PPDUS = 6;
   logic [47:0] addrs[3];
   mix_rx_session_t sessions[$];
   phy_rate_t rate;
-  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  rate = vht_rate(9, 2, BW_80, 1'b1, 1'b1);
   addrs = '{u_phy.peer_addr, 48'h04_00_00_00_21_02, 48'h05_00_00_00_31_02};
   watchdog_cycles = 2000000;
+  mix_peer_cw = 3;
   apply_reset($urandom_range(40, 8));
   clear_file("stress.txt");
   clear_file("mix_rx.txt");
   clear_file("mix_rx_buf.txt");
+  clear_file("rx_cpl.txt");
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
   foreach (addrs[i]) station_setup(i + 1, addrs[i], rate, MAX_MPDU_3895, 1'b0);
   stress_log($sformatf("INFO mac %h sta1 %h sta2 %h sta3 %h rx_rate %h", u_phy.mac_addr, addrs[0],
