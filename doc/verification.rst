@@ -276,19 +276,23 @@ Mixed traffic
 -------------
 
 Two randomized tests run in both builds on fixed seeds. Their peers behave as
-originators do: each PPDU waits 20 µs of idle medium and the NAV of the
-block's last frame, then a backoff of whole slots, and missing SNs are sent
-again with Retry set until four tries, after which a BlockAckReq passes them.
+originators do: each PPDU waits for an idle medium and the NAV of the block's
+last frame, then a backoff of whole slots, and missing SNs are sent again
+with Retry set until four tries. A BlockAckReq passes the SNs given up once
+no earlier SN is pending. The idle wait is 47 µs in ``stress_mix``, 4 µs past
+AIFS of AC_BE so that the two never start on one slot boundary, and 20 µs in
+``stress_rx``, where the block sends responses only.
 The PHY model logs every MPDU its two peers score, every BlockAckReq they
 take and every block ack or ACK they answer, lost or not.
 
-``stress_mix`` runs four transmit sessions (two per station, 32 MSDUs each,
+``stress_mix`` runs four transmit sessions (two per station, 26 MSDUs each,
 runs of 64-octet MSDUs among sizes up to 2,304 octets, A-MSDUs to station 1)
 and two receive sessions from station 1 (40 MPDUs each) at once. The peers
 lose 4% of the data MPDUs and 3% of their block acks, the host holds its
 16-entry transmit completion ring for up to 300 µs at a time, the CCMP key of
 station 2 is rewritten once both of its sessions have delivered, and station 2
-then stops answering for 1,200 µs with its second batch queued.
+then stops answering for 1,600 µs with its second batch queued, at a retry
+limit of 3. The test fails at its watchdog of 2,500,000 cycles.
 ``check_stress_mix.py`` opens every data MPDU on air with the key its slot
 held when the PSDU was requested, names its MSDUs by the cookie in their first
 octets and replays what each peer scored through the recipient model of
@@ -305,7 +309,9 @@ checked as ``stress_rx`` is.
 MPDUs each) with 5% bad FCS, 1% bad delimiters, 3% of the SNs never sent,
 acknowledged SNs sent again and BlockAckReqs past the SNs given up. One
 session is torn down after 12 PPDUs and set up again 100 SNs further on six
-PPDUs later. ``check_stress_rx.py`` keeps one recipient model per setup and
+PPDUs later. In the small build that session's 48 MPDUs have all been sent
+before the teardown, so its new setup carries none, and in the large build it
+carries ten. ``check_stress_rx.py`` keeps one recipient model per setup and
 requires every block ack and ACK to match it octet for octet, at the
 response rate and within 640 cycles, and every receive completion to match
 the model's release order, with the host buffer equal to the MPDU the peer

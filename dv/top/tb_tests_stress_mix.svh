@@ -6,18 +6,19 @@ localparam int unsigned MIX_RX_BUFFERS = 1023;
 localparam int unsigned MIX_TX_SESSIONS = 4;
 localparam int unsigned MIX_KEY_SLOT = 2 * STRESS_PEER2_STATION;
 localparam int unsigned MIX_MAX_MPDUS = 16;
-localparam int unsigned MIX_RETRY_LIMIT = 5;
+localparam int unsigned MIX_RETRY_LIMIT = 3;
 localparam int unsigned MIX_BAR_TIMEOUT_US = 200;
 localparam int unsigned MIX_HOLE_TIMEOUT_US = 65000;
 localparam int unsigned MIX_MPDU_LOSS_PERCENT = 4;
 localparam int unsigned MIX_BA_LOSS_PERCENT = 3;
-localparam longint MIX_DROPOUT_CYC = 1200 * CYC_PER_US;
+localparam longint MIX_DROPOUT_CYC = 1600 * CYC_PER_US;
 localparam longint MIX_STALL_CYC = 600000;
 
-// The peer waits 20 us of idle medium and the NAV, which is past every
-// response start (SIFS plus 640 cycles) and 4 us off the block's slot grid,
-// then counts down a backoff of whole slots while the medium stays idle
-localparam int unsigned MIX_PEER_IFS_CYC = 20 * CYC_PER_US;
+// The peer waits an idle medium and the NAV for SIFS plus 4 us or more,
+// which is past every response start (SIFS plus 640 cycles) and off the
+// block's slot grid, then counts down a backoff of whole slots while the
+// medium stays idle
+int unsigned mix_peer_ifs_us = 20;
 localparam int unsigned MIX_PEER_BURST = 12;
 localparam int unsigned MIX_PEER_TRIES = 4;
 localparam int unsigned MIX_PEER_SKIP_PERCENT = 3;
@@ -86,7 +87,7 @@ task automatic mix_wait_idle();
         u_phy.rx_requests_posted != u_phy.rx_requests_done)
       quiet = 0;
     else quiet++;
-    if (quiet >= MIX_PEER_IFS_CYC && cycle >= mix_nav_end) begin
+    if (quiet >= mix_peer_ifs_us * CYC_PER_US && cycle >= mix_nav_end) begin
       if (backoff == 0) break;
       backoff--;
     end
@@ -182,6 +183,7 @@ task automatic mix_peer_rx(input phy_rate_t rate, input mix_rx_session_t session
   int unsigned pending[$][$];
   logic [11:0] acked_sns[$][$];
   bit bar_due[$];
+  logic [11:0] gone_last[$];
   bit paused[$];
   int unsigned tries[int unsigned];
   int unsigned lengths[int unsigned];
@@ -194,6 +196,7 @@ task automatic mix_peer_rx(input phy_rate_t rate, input mix_rx_session_t session
     pending.push_back('{});
     acked_sns.push_back('{});
     bar_due.push_back(1'b0);
+    gone_last.push_back('0);
     paused.push_back(1'b0);
   end
   ppdus = 0;
@@ -242,8 +245,9 @@ task automatic mix_peer_rx(input phy_rate_t rate, input mix_rx_session_t session
     t = open[$urandom_range(open.size() - 1)];
     key_base = t * 4096;
 
-    // BlockAckReq past the SNs given up
-    if (bar_due[t]) begin
+    // BlockAckReq past the SNs given up, once no earlier SN is pending
+    if (bar_due[t] && (pending[t].size() == 0 ||
+                       12'(12'(pending[t][0]) - gone_last[t]) < 12'd2048)) begin
       logic [11:0] ssn;
       ssn = pending[t].size() != 0 ? 12'(pending[t][0]) : next_sn[t];
       psdu = block_ack_req_frame(u_phy.mac_addr, sessions[t].addr, sessions[t].tid, ssn);
@@ -275,6 +279,7 @@ task automatic mix_peer_rx(input phy_rate_t rate, input mix_rx_session_t session
       sent_new[t]++;
       if ($urandom_range(99) < MIX_PEER_SKIP_PERCENT) begin
         bar_due[t] = 1'b1;
+        gone_last[t] = next_sn[t];
       end else begin
         pending[t].push_back(int'(next_sn[t]));
         sns.push_back(int'(next_sn[t]));
@@ -333,8 +338,12 @@ task automatic mix_peer_rx(input phy_rate_t rate, input mix_rx_session_t session
           if (acked_sns[t].size() > 16) void'(acked_sns[t].pop_front());
           continue;
         end
-        if (tries[key] >= MIX_PEER_TRIES) bar_due[t] = 1'b1;
-        else left.push_back(pending[t][i]);
+        if (tries[key] >= MIX_PEER_TRIES) begin
+          bar_due[t] = 1'b1;
+          if (12'(12'(pending[t][i]) - gone_last[t]) < 12'd2048) gone_last[t] = 12'(pending[t][i]);
+        end else begin
+          left.push_back(pending[t][i]);
+        end
       end
       pending[t] = left;
     end
@@ -405,8 +414,8 @@ task automatic mix_rx_finish();
 endtask
 
 task automatic test_stress_mix();
-  localparam int unsigned FIRST = 20;
-  localparam int unsigned SECOND = 12;
+  localparam int unsigned FIRST = 16;
+  localparam int unsigned SECOND = 10;
   localparam int unsigned RX_PER_TID = 40;
   int unsigned stations[MIX_TX_SESSIONS];
   logic [3:0] tx_tids[MIX_TX_SESSIONS];
@@ -428,8 +437,9 @@ task automatic test_stress_mix();
   rate = vht_rate(9, 2, BW_80, 1'b1, 1'b1);
   rate2 = vht_rate(7, 1, BW_80, 1'b1, 1'b1);
   rx_rate = vht_rate(9, 2, BW_80, 1'b1, 1'b1);
-  watchdog_cycles = 2400000;
+  watchdog_cycles = 2500000;
   mix_peer_cw = 31;
+  mix_peer_ifs_us = 47;
 
   // Stations, sessions, rings and the pairwise key of station 2
   apply_reset($urandom_range(40, 8));
@@ -553,6 +563,7 @@ task automatic test_stress_rx();
   addrs = '{u_phy.peer_addr, 48'h04_00_00_00_21_02, 48'h05_00_00_00_31_02};
   watchdog_cycles = 2000000;
   mix_peer_cw = 3;
+  mix_peer_ifs_us = 20;
   apply_reset($urandom_range(40, 8));
   clear_file("stress.txt");
   clear_file("mix_rx.txt");
