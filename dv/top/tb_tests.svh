@@ -855,6 +855,7 @@ endtask
 `include "tb_tests_frame_kinds.svh"
 `include "tb_tests_rx_setup.svh"
 `include "tb_tests_counters_model.svh"
+`include "tb_tests_stress_mix.svh"
 
 task automatic run_test(input string name);
   // Run each test in a process of its own. Verilator then emits each one as a separate
@@ -967,6 +968,8 @@ task automatic run_test(input string name);
     "tx_plain_then_key": fork test_tx_plain_then_key(); join
     "crypto_group_rekey": fork test_crypto_group_rekey(CRYPTO_CCMP); join
     "crypto_group_rekey_gcmp": fork test_crypto_group_rekey(CRYPTO_GCMP); join
+    "stress_mix": fork test_stress_mix(); join
+    "stress_rx": fork test_stress_rx(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
