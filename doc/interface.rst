@@ -302,12 +302,15 @@ after its response if that fails it.
 
 When the window of a session moves past a dropped MPDU, a BlockAckReq with the
 new SSN is due, so that the peer releases the MPDUs it holds behind the gap.
-While it is due, no MPDU of the session is planned, except while an unanswered
-BlockAckReq waits its ``BAR_TIMEOUT`` to be sent again. In that time the
-session is planned as usual, failed MPDUs first, and every MPDU it sends
-restarts the wait. A session whose peer stops answering therefore goes on
-sending its ring, and each window reaches the retry limit in turn instead of
-waiting for a block ack that never comes. Once the BlockAckReq is no longer
+While it is due, no MPDU of the session is planned until a BlockAckReq of the
+session goes unanswered. From then until the next block ack of the session,
+the session is planned as usual, failed MPDUs first, also while the
+BlockAckReq is queued to be sent again. The BlockAckReq is sent again
+``BAR_TIMEOUT`` after the one that went unanswered, and every MPDU the session
+sends in that time restarts the wait. A session whose peer stops answering
+therefore goes on sending its ring at each of its turns in the category, and
+each window reaches the retry limit in turn instead of waiting for a block ack
+that never comes. Once the BlockAckReq is no longer
 due, because its block ack came or a block ack withdrew it, the session
 contends again for every MPDU it held back, including new MPDUs of its ring
 that were read before the drop. When the window moves past

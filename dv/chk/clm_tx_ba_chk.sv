@@ -141,6 +141,11 @@ module clm_tx_ba_chk
     write_valid && write_word.valid && write_word.bar_wait |->
       write_word.bar_due && !write_word.bar_queued);
 
+  // Wait only after a BlockAckReq has gone unanswered
+  p_bar_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && write_word.valid && write_word.bar_wait |-> write_word.bar_lost);
+
 endmodule
 
 bind clm_tx_ba clm_tx_ba_chk #(

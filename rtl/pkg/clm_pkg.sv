@@ -980,6 +980,7 @@ package clm_pkg;
     logic                      bar_due;
     logic                      bar_queued;
     logic                      bar_wait;      // BlockAckReq unanswered, held for BAR_TIMEOUT
+    logic                      bar_lost;      // BlockAckReq unanswered, no block ack since
     logic                      bar_stale;     // window moved past a drop after the push
     logic [15:0]               flight_since;  // last MPDU sent, or the unanswered BlockAckReq
     tba_entry_t [WIN_SIZE-1:0] entries;

@@ -54,6 +54,8 @@ module clm_tba_merge
   window_t                   covered_offset;
   window_t                   flushed_offset;
   window_t                   inflight_before;
+  window_t                   late_before;
+  logic                      bar_unanswered;
   logic       [         3:0] retry_limit;
   logic       [         3:0] short_limit;
   logic                      sweep_expired;
@@ -99,6 +101,7 @@ module clm_tba_merge
       offset = WIN_W'(i) - word_in.ssn[WIN_W-1:0];
       in_window[i] = (SN_W'(offset) < used);
       inflight_before[i] = in_window[i] && (word_in.entries[i].state == ENTRY_INFLIGHT);
+      late_before[i] = in_window[i] && (word_in.entries[i].state == ENTRY_LATE);
     end
   end
 
@@ -141,6 +144,10 @@ module clm_tba_merge
   assign age_out = op_timeout || (op_sweep && !is_ring && sweep_expired);
   assign bar_released = op_sweep && word_in.bar_wait && ((bar_timeout_us == '0) ||
       ((tsf_us - word_in.flight_since) >= bar_timeout_us));
+
+  // Take a timeout with nothing on air as the queued BlockAckReq's. A PPDU of zero-length
+  // delimiters alone, which can go while the BlockAckReq is queued, leaves its MPDUs late.
+  assign bar_unanswered = op_timeout && (inflight_before == '0) && (late_before == '0);
 
   // Apply the event to the entries
   always_comb begin
@@ -312,6 +319,7 @@ module clm_tba_merge
         word_out.bar_due = word_in.bar_stale;
         word_out.bar_queued = 1'b0;
         word_out.bar_wait = 1'b0;
+        word_out.bar_lost = 1'b0;
         word_out.bar_stale = 1'b0;
       end
       if (age_out && (inflight_before != '0)) begin
@@ -319,11 +327,14 @@ module clm_tba_merge
       end
 
       // Hold an unanswered BlockAckReq for BAR_TIMEOUT, so that a silent peer cannot take every
-      // TXOP of its category
-      if (op_timeout && (inflight_before == '0)) begin
+      // TXOP of its category. The session is planned from then until a block ack comes, also
+      // while the BlockAckReq is queued again, because a hold that ends with the wait can end
+      // before the session's turn in its category and keep its ring off the air.
+      if (bar_unanswered) begin
         word_out.bar_queued = 1'b0;
         if (word_in.bar_queued) begin
           word_out.bar_wait = 1'b1;
+          word_out.bar_lost = 1'b1;
           word_out.flight_since = tsf_us;
         end
       end

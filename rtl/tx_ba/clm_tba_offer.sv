@@ -31,9 +31,9 @@ module clm_tba_offer
     end
   end
 
-  // Hold plans while a BlockAckReq is due, except while an unanswered one waits to be sent
-  // again. A peer that stops answering would otherwise keep the rest of its ring off the air.
-  assign plans_held = word_merged.bar_due && !word_merged.bar_wait;
+  // Hold plans while a BlockAckReq is due, except once one has gone unanswered. A peer that
+  // stops answering would otherwise keep the rest of its ring off the air.
+  assign plans_held = word_merged.bar_due && !word_merged.bar_lost;
 
   // Offer failed MPDUs and room
   always_comb begin

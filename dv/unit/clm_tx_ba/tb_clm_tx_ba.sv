@@ -164,6 +164,7 @@ module tb_clm_tx_ba;
   bit           m_bar_due          [QUEUES];
   bit           m_bar_stale        [QUEUES];
   bit           m_bar_wait         [QUEUES];
+  bit           m_bar_lost         [QUEUES];
   longint       m_hold_since       [QUEUES];
   bit           m_ring_ecc         [QUEUES];
   bit           m_ring_known       [QUEUES];
@@ -215,6 +216,7 @@ module tb_clm_tx_ba;
       m_bar_due[q] = 0;
       m_bar_stale[q] = 0;
       m_bar_wait[q] = 0;
+      m_bar_lost[q] = 0;
       m_hold_since[q] = 0;
       m_ring_ecc[q] = 0;
       m_cpl[q].delete();
@@ -377,6 +379,7 @@ module tb_clm_tx_ba;
       m_bar_due[q]   = m_bar_stale[q];
       m_bar_stale[q] = 0;
       m_bar_wait[q]  = 0;
+      m_bar_lost[q]  = 0;
     end
     // A ring frame with no response completes as TXS_ECC after an uncorrectable staging word
     if (status == TXS_GROUP_SENT && is_ring(q) && m_ring_ecc[q]) status = TXS_ECC;
@@ -406,10 +409,11 @@ module tb_clm_tx_ba;
     end
     if (!is_ring(q) && any) m_bar_due[q] = 1;
     // A BlockAckReq that got no block ack is sent again after BAR_TIMEOUT, and the session is
-    // planned in the meantime
+    // planned from then until a block ack comes
     if (!is_ring(q) && !any && m_bar_due[q]) begin
       was_due = 0;
       m_bar_wait[q] = 1;
+      m_bar_lost[q] = 1;
       m_hold_since[q] = longint'(tsf_us);
     end
     model_finish(q, prior, TXS_OK, TXS_RETRY_LIMIT, was_due);
@@ -523,6 +527,7 @@ module tb_clm_tx_ba;
     m_bar_due[AC_NUM+s] = 0;
     m_bar_stale[AC_NUM+s] = 0;
     m_bar_wait[AC_NUM+s] = 0;
+    m_bar_lost[AC_NUM+s] = 0;
     m_station[AC_NUM+s] = s + 1;
     m_tid[AC_NUM+s] = s % 8;
     m_lifetime[AC_NUM+s] = lifetime;
@@ -793,7 +798,7 @@ module tb_clm_tx_ba;
     // Take the room before any lifetime drop moves the window
     exp_sn.delete();
     model_hold_check(q);
-    due = m_bar_due[q] && !m_bar_wait[q];
+    due = m_bar_due[q] && !m_bar_lost[q];
     if (!m_valid[q] || due) begin
       exp_room = 0;
     end else if (is_ring(q)) begin
@@ -1848,6 +1853,11 @@ module tb_clm_tx_ba;
     wait_us(40);
     settle();
     check(bar_seen == bars + 2, "BlockAckReq not sent again after the wait");
+
+    // Plan again while that BlockAckReq is queued
+    plan(q, room, next_sn);
+    check(room == 10 && plan_retries.size() == 6, $sformatf(
+          "room %0d and %0d retries behind the queued BlockAckReq", room, plan_retries.size()));
     cfg.bar_timeout_us = 16'd0;
     send_block_ack(q, 900, 64'h3F);
     settle();
