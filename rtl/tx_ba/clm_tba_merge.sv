@@ -231,13 +231,15 @@ module clm_tba_merge
 
     // Charge an unanswered A-MPDU or BlockAckReq to every MPDU of the session not yet acked.
     // Only those on air count as retries, so a silent peer still reaches the retry limit
-    // while BlockAckReqs hold back the data.
+    // while BlockAckReqs hold back the data. A zero-length MPDU waits for the timeout of its
+    // own PPDU, because the sweep can age a PPDU of zero-length delimiters alone before its
+    // answer, which would then charge it a second time.
     if (age_out) begin
       for (int i = 0; i < WIN_SIZE; i++) begin
         if (entries[i].state == ENTRY_INFLIGHT) begin
           entries[i] = fail_entry(entries[i], retry_limit);
           retry_mask[i] = 1'b1;
-        end else if (entries[i].state == ENTRY_LATE) begin
+        end else if (op_timeout && (entries[i].state == ENTRY_LATE)) begin
           entries[i] = settle_late(entries[i]);
         end else if (op_timeout && !is_ring &&
             (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT})) begin

@@ -1818,6 +1818,42 @@ module tb_clm_tx_ba;
     cfg.long_retry_limit = 8'd4;
   endtask
 
+  // A PPDU of zero-length delimiters alone, answered later than BAR_TIMEOUT after the session's
+  // last MPDU on air, charges its MPDU once
+  task automatic test_late_sweep();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test late sweep: the in-flight sweep leaves a zero-length MPDU to its answer");
+    q = AC_NUM + 14;
+    cfg.long_retry_limit = 8'd3;
+    cfg.bar_timeout_us = 16'd20;
+    setup(14, 760, 8);
+    plan(q, room, next_sn);
+    send_new(q, 760, -1);
+
+    // Let the sweep pass each PPDU before its timeout, twice below the limit
+    for (int n = 0; n < 2; n++) begin
+      send_agg(q, TBA_EV_LATE, 760, TXS_FETCH_ERROR);
+      wait_us(40);
+      send_timeout(q);
+      settle();
+      check(m_ssn[q] == 760, $sformatf("SN 760 completed after %0d failed reads", n + 1));
+      plan(q, room, next_sn);
+      check(plan_retries.size() == 1, "zero-length MPDU not offered after its timeout");
+    end
+
+    // The third failed read reaches the limit
+    send_agg(q, TBA_EV_LATE, 760, TXS_FETCH_ERROR);
+    settle();
+    check(m_ssn[q] == 761, $sformatf("window at %0d after the third failed read", m_ssn[q]));
+    cfg.bar_timeout_us = 16'd0;
+    wait_bars();
+    send_block_ack(q, 761, 64'h0);
+    settle();
+    cfg.long_retry_limit = 8'd4;
+  endtask
+
   // A session whose BlockAckReq went unanswered is planned while the BlockAckReq waits
   task automatic test_bar_wait_plan();
     int unsigned q;
@@ -2018,6 +2054,7 @@ module tb_clm_tx_ba;
     test_silent_peer();
     test_retry_bit();
     test_late_answer();
+    test_late_sweep();
     test_bar_wait_plan();
     test_queued_expire();
     test_bar_stale();
