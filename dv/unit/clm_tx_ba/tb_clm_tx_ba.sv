@@ -166,6 +166,7 @@ module tb_clm_tx_ba;
   bit           m_bar_due          [QUEUES];
   bit           m_bar_stale        [QUEUES];
   bit           m_bar_wait         [QUEUES];
+  bit           m_bar_lost         [QUEUES];
   longint       m_hold_since       [QUEUES];
   bit           m_ring_ecc         [QUEUES];
   bit           m_ring_known       [QUEUES];
@@ -217,6 +218,7 @@ module tb_clm_tx_ba;
       m_bar_due[q] = 0;
       m_bar_stale[q] = 0;
       m_bar_wait[q] = 0;
+      m_bar_lost[q] = 0;
       m_hold_since[q] = 0;
       m_ring_ecc[q] = 0;
       m_cpl[q].delete();
@@ -379,6 +381,7 @@ module tb_clm_tx_ba;
       m_bar_due[q]   = m_bar_stale[q];
       m_bar_stale[q] = 0;
       m_bar_wait[q]  = 0;
+      m_bar_lost[q]  = 0;
     end
     // A ring frame with no response completes as TXS_ECC after an uncorrectable staging word
     if (status == TXS_GROUP_SENT && is_ring(q) && m_ring_ecc[q]) status = TXS_ECC;
@@ -408,10 +411,11 @@ module tb_clm_tx_ba;
     end
     if (!is_ring(q) && any) m_bar_due[q] = 1;
     // A BlockAckReq that got no block ack is sent again after BAR_TIMEOUT, and the session is
-    // planned in the meantime
+    // planned from then until a block ack comes
     if (!is_ring(q) && !any && m_bar_due[q]) begin
       was_due = 0;
       m_bar_wait[q] = 1;
+      m_bar_lost[q] = 1;
       m_hold_since[q] = longint'(tsf_us);
     end
     model_finish(q, prior, TXS_OK, TXS_RETRY_LIMIT, was_due);
@@ -525,6 +529,7 @@ module tb_clm_tx_ba;
     m_bar_due[AC_NUM+s] = 0;
     m_bar_stale[AC_NUM+s] = 0;
     m_bar_wait[AC_NUM+s] = 0;
+    m_bar_lost[AC_NUM+s] = 0;
     m_station[AC_NUM+s] = s + 1;
     m_tid[AC_NUM+s] = s % 8;
     m_lifetime[AC_NUM+s] = lifetime;
@@ -795,7 +800,7 @@ module tb_clm_tx_ba;
     // Take the room before any lifetime drop moves the window
     exp_sn.delete();
     model_hold_check(q);
-    due = m_bar_due[q] && !m_bar_wait[q];
+    due = m_bar_due[q] && !m_bar_lost[q];
     if (!m_valid[q] || due) begin
       exp_room = 0;
     end else if (is_ring(q)) begin
@@ -1815,6 +1820,42 @@ module tb_clm_tx_ba;
     cfg.long_retry_limit = 8'd4;
   endtask
 
+  // A PPDU of zero-length delimiters alone, answered later than BAR_TIMEOUT after the session's
+  // last MPDU on air, charges its MPDU once
+  task automatic test_late_sweep();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test late sweep: the in-flight sweep leaves a zero-length MPDU to its answer");
+    q = AC_NUM + 14;
+    cfg.long_retry_limit = 8'd3;
+    cfg.bar_timeout_us = 16'd20;
+    setup(14, 760, 8);
+    plan(q, room, next_sn);
+    send_new(q, 760, -1);
+
+    // Let the sweep pass each PPDU before its timeout, twice below the limit
+    for (int n = 0; n < 2; n++) begin
+      send_agg(q, TBA_EV_LATE, 760, TXS_FETCH_ERROR);
+      wait_us(40);
+      send_timeout(q);
+      settle();
+      check(m_ssn[q] == 760, $sformatf("SN 760 completed after %0d failed reads", n + 1));
+      plan(q, room, next_sn);
+      check(plan_retries.size() == 1, "zero-length MPDU not offered after its timeout");
+    end
+
+    // The third failed read reaches the limit
+    send_agg(q, TBA_EV_LATE, 760, TXS_FETCH_ERROR);
+    settle();
+    check(m_ssn[q] == 761, $sformatf("window at %0d after the third failed read", m_ssn[q]));
+    cfg.bar_timeout_us = 16'd0;
+    wait_bars();
+    send_block_ack(q, 761, 64'h0);
+    settle();
+    cfg.long_retry_limit = 8'd4;
+  endtask
+
   // A session whose BlockAckReq went unanswered is planned while the BlockAckReq waits
   task automatic test_bar_wait_plan();
     int unsigned q;
@@ -1850,6 +1891,11 @@ module tb_clm_tx_ba;
     wait_us(40);
     settle();
     check(bar_seen == bars + 2, "BlockAckReq not sent again after the wait");
+
+    // Plan again while that BlockAckReq is queued
+    plan(q, room, next_sn);
+    check(room == 10 && plan_retries.size() == 6, $sformatf(
+          "room %0d and %0d retries behind the queued BlockAckReq", room, plan_retries.size()));
     cfg.bar_timeout_us = 16'd0;
     send_block_ack(q, 900, 64'h3F);
     settle();
@@ -2010,6 +2056,7 @@ module tb_clm_tx_ba;
     test_silent_peer();
     test_retry_bit();
     test_late_answer();
+    test_late_sweep();
     test_bar_wait_plan();
     test_queued_expire();
     test_bar_stale();
