@@ -145,9 +145,9 @@ already started, is sent as it is. A marked plan is withdrawn from
    ``TBA_EV_UNSENT``, which returns it to the retry pick with its SN and
    record and charges no retry. The plan's retries are still failed in the
    scoreboard and are not reported.
-#. The staging blocks of every staged MPDU are returned, and an MPDU the
+#. The chain of every staged MPDU is queued for return, and an MPDU the
    builder is still fetching is returned when it is done.
-#. The plan buffer is freed.
+#. The plan buffer is freed once the builder has left the category.
 
 The discard is the staging eviction of the interface specification. A new
 plan's first MPDU is always the first one built, so when it lacks room the
@@ -157,16 +157,19 @@ with their SN and recorded PN and are fetched again. Blocks go back through a
 return walk of their own (``clm_tx_build_free``), which takes chains from the
 discard and from the builder and follows the link table one block at a time.
 It runs while the builder waits for a block, because that block may be one
-that only the discard can return.
+that only the discard can return. The discard queues up to eight chains for
+the walk and goes on to the next MPDU, so the walk through a plan takes about
+three cycles an MPDU while its blocks return behind it.
 
-The plan is then built again. The scoreboard returns the failed MPDUs in SN
-order, so the newly failed ones lead, the discarded MPDUs follow with their
-SNs, and new MSDUs are taken after them while the limits allow. A returned MPDU
-that has never been on air has ``on_air`` clear in its retry beat and is sent
-without the Retry bit. The aggregator asks for the plan again itself, with the
-request that built it and ahead of any request from channel access. A request
-from channel access for the same category waits until that plan has been
-sent.
+The plan is then built again. The aggregator asks for it itself as soon as the
+plan is marked, with the request that built it and ahead of any request from
+channel access. The planner reads the tables and the air times during the
+discard and asks the scoreboard for retries once the buffer is free. The
+scoreboard returns the failed MPDUs in SN order, so the newly failed ones lead,
+the discarded MPDUs follow with their SNs, and new MSDUs are taken after them
+while the limits allow. A returned MPDU that has never been on air has
+``on_air`` clear in its retry beat and is sent without the Retry bit. A request
+from channel access for the same category waits until that plan has been sent.
 
 Any merge, failed or not, that meets a plan being planned which then comes out
 empty (a full window, for example) keeps the plan from being reported empty.

@@ -168,6 +168,7 @@ module clm_tx_agg
   ac_e                                 pln_str_hdr_ac;
   pln_hdr_t                            pln_str_hdr;
   logic        [           AC_NUM-1:0] str_pln_free;
+  logic        [           AC_NUM-1:0] str_pln_vacant;
 
   // Framer feed
   logic                                pln_frm_start_valid;
@@ -354,6 +355,7 @@ module clm_tx_agg
       .pln_str_empty_valid   (pln_str_empty_valid),
       .pln_str_empty_ac      (pln_str_empty_ac),
       .str_pln_free          (str_pln_free),
+      .str_pln_vacant        (str_pln_vacant),
       .agg_tba_plan_req_valid(agg_tba_plan_req_valid),
       .tba_agg_plan_req_ready(tba_agg_plan_req_ready),
       .agg_tba_plan_req      (agg_tba_plan_req),
@@ -401,6 +403,7 @@ module clm_tx_agg
       .pln_str_hdr_ac         (pln_str_hdr_ac),
       .pln_str_hdr            (pln_str_hdr),
       .str_pln_free           (str_pln_free),
+      .str_pln_vacant         (str_pln_vacant),
       .agg_ca_plan_valid      (agg_ca_plan_valid),
       .agg_ca_plan_info       (agg_ca_plan_info),
       .ca_agg_start_valid     (start_valid),

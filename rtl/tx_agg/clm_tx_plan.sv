@@ -34,6 +34,7 @@ module clm_tx_plan
     output logic                   pln_str_empty_valid,
     output ac_e                    pln_str_empty_ac,
     input  logic      [AC_NUM-1:0] str_pln_free,
+    input  logic      [AC_NUM-1:0] str_pln_vacant,
 
     // Transmit scoreboard
     output logic       agg_tba_plan_req_valid,
@@ -294,7 +295,7 @@ module clm_tx_plan
   );
 
   // Decode the retry stream
-  assign agg_tba_plan_req_valid = (state_q == PL_RETRY_REQ);
+  assign agg_tba_plan_req_valid = (state_q == PL_RETRY_REQ) && str_pln_vacant[req_q.ac];
   assign agg_tba_plan_req = req_q.txq;
   assign agg_tba_retry_ready = (state_q == PL_RETRY);
 
@@ -448,7 +449,7 @@ module clm_tx_plan
       .pln_seq_session_known (sess_known),
       .pln_seq_station_valid (sta_known),
       .pln_seq_time_done     (time_done),
-      .tba_agg_plan_req_ready(tba_agg_plan_req_ready),
+      .tba_agg_plan_req_ready(agg_tba_plan_req_valid && tba_agg_plan_req_ready),
       .pln_seq_retry_valid   (retry_beat_valid_q),
       .pln_seq_retry_last    (retry_beat_q.last),
       .pln_seq_room_empty    (room_q.count == '0),

@@ -12,6 +12,7 @@ module clm_tx_plan_discard
     input  logic         [             6:0] str_dsc_mpdus,
     input  queue_t                          str_dsc_txq,
     input  stage_state_e                    str_dsc_stage,
+    input  logic         [ STG_BLOCK_W-1:0] str_dsc_block,
     input  logic                            str_dsc_feed_rd,
     output logic                            dsc_str_rd,
     output logic         [PLAN_INDEX_W-1:0] dsc_str_rd_index,
@@ -30,10 +31,14 @@ module clm_tx_plan_discard
     output tba_event_t                    str_tba_event,
     output logic                          dsc_str_free_valid,
     input  logic                          str_dsc_free_ready,
+    output ac_e                           dsc_str_free_ac,
+    output logic       [ STG_BLOCK_W-1:0] dsc_str_free_block,
     output logic       [MPDU_BLOCK_W-1:0] dsc_str_free_count
 );
 
   localparam int unsigned BLOCK_BYTES_W = 8;
+  localparam int unsigned CHAIN_DEPTH = 8;
+  localparam int unsigned CHAIN_W = $bits(ac_e) + STG_BLOCK_W + MPDU_BLOCK_W;
 
   typedef enum logic [1:0] {
     DS_IDLE = 2'd0,
@@ -42,18 +47,24 @@ module clm_tx_plan_discard
     DS_ACT  = 2'd3
   } discard_state_e;
 
-  discard_state_e                    disc_state_q;
-  ac_e                               disc_ac_q;
-  logic           [             6:0] disc_next_q;
-  logic           [PLAN_INDEX_W-1:0] disc_index_q;
-  pln_rec_t                          disc_rec_q;
-  logic                              disc_event_due_q;
-  logic                              disc_free_due_q;
-  logic                              disc_pick_valid;
-  ac_e                               disc_pick_ac;
-  logic                              disc_rd;
-  logic                              disc_finish;
-  logic                              disc_free_valid;
+  discard_state_e                         disc_state_q;
+  ac_e                                    disc_ac_q;
+  logic           [                  6:0] disc_next_q;
+  logic           [     PLAN_INDEX_W-1:0] disc_index_q;
+  pln_rec_t                               disc_rec_q;
+  logic                                   disc_event_due_q;
+  logic                                   disc_free_due_q;
+  logic                                   disc_pick_valid;
+  ac_e                                    disc_pick_ac;
+  logic                                   disc_rd;
+  logic                                   disc_finish;
+  logic                                   chain_in_valid;
+  logic                                   chain_in_ready;
+  logic           [          CHAIN_W-1:0] chain_in;
+  logic           [          CHAIN_W-1:0] chain_out;
+  logic           [$clog2(CHAIN_DEPTH):0] chain_count;
+  logic                                   unused_chain_count;
+  logic           [     MPDU_BLOCK_W-1:0] chain_blocks;
 
   // Pick a stale plan to discard
   always_comb begin
@@ -119,11 +130,11 @@ module clm_tx_plan_discard
           if (str_tba_event_valid && tba_str_event_ready) begin
             disc_event_due_q <= 1'b0;
           end
-          if (disc_free_valid && str_dsc_free_ready) begin
+          if (chain_in_valid && chain_in_ready) begin
             disc_free_due_q <= 1'b0;
           end
           if ((!disc_event_due_q || tba_str_event_ready) &&
-              (!disc_free_due_q || str_dsc_free_ready)) begin
+              (!disc_free_due_q || chain_in_ready)) begin
             disc_state_q <= DS_READ;
           end
         end
@@ -141,10 +152,29 @@ module clm_tx_plan_discard
     str_tba_event.status = TXS_OK;
   end
 
-  // A staged MPDU holds one block for every 256 octets before its FCS
-  assign disc_free_valid = (disc_state_q == DS_ACT) && disc_free_due_q;
-  assign dsc_str_free_valid = disc_free_valid;
-  assign dsc_str_free_count = MPDU_BLOCK_W'((disc_rec_q.mpdu_len +
-                                             MPDU_LEN_W'(STG_BLOCK_BYTES - 1 - 4)) >> BLOCK_BYTES_W);
+  // Queue the chain of each staged MPDU. The walk goes on while the block returns run one
+  // block at a time behind it, so a rebuilt plan can be asked for sooner.
+  assign chain_blocks = MPDU_BLOCK_W'((disc_rec_q.mpdu_len +
+                                       MPDU_LEN_W'(STG_BLOCK_BYTES - 1 - 4)) >> BLOCK_BYTES_W);
+  assign chain_in_valid = (disc_state_q == DS_ACT) && disc_free_due_q;
+  assign chain_in = {disc_ac_q, str_dsc_block, chain_blocks};
+
+  clm_fifo #(
+      .WIDTH(CHAIN_W),
+      .DEPTH(CHAIN_DEPTH)
+  ) u_chain_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chain_in_valid),
+      .in_ready (chain_in_ready),
+      .in_data  (chain_in),
+      .out_valid(dsc_str_free_valid),
+      .out_ready(str_dsc_free_ready),
+      .out_data (chain_out),
+      .count    (chain_count)
+  );
+
+  assign {dsc_str_free_ac, dsc_str_free_block, dsc_str_free_count} = chain_out;
+  assign unused_chain_count = ^chain_count;
 
 endmodule

@@ -16,6 +16,7 @@ module clm_tx_plan_store
     input  ac_e                         pln_str_hdr_ac,
     input  pln_hdr_t                    pln_str_hdr,
     output logic     [      AC_NUM-1:0] str_pln_free,
+    output logic     [      AC_NUM-1:0] str_pln_vacant,
 
     // Channel access
     output logic        [AC_NUM-1:0] agg_ca_plan_valid,
@@ -122,6 +123,8 @@ module clm_tx_plan_store
   logic         [MPDU_BLOCK_W-1:0]                                  return_blocks;
   logic                                                             disc_free_valid;
   logic                                                             disc_free_ready;
+  ac_e                                                              disc_free_ac;
+  logic         [ STG_BLOCK_W-1:0]                                  disc_free_block;
   logic         [MPDU_BLOCK_W-1:0]                                  disc_free_count;
   logic         [MPDU_BLOCK_W-1:0]                                  feed_free_count;
 
@@ -194,11 +197,14 @@ module clm_tx_plan_store
       .wr_data(pln_str_rec_wr)
   );
 
-  // Offer free buffers to the planner
+  // Offer free buffers to the planner. A buffer whose stale plan is being discarded is offered
+  // too, so that the rebuild reads its tables and air times during the discard. The planner
+  // asks for retries only once the buffer is vacant.
   always_comb begin
     for (int unsigned a = 0; a < AC_NUM; a++) begin
-      str_pln_free[a] = !built_q[a] && !(bld_str_busy && (bld_str_busy_ac == ac_e'(a))) &&
-                        !(job_valid_q && (job_ac_q == ac_e'(a)));
+      str_pln_vacant[a] = !built_q[a] && !(bld_str_busy && (bld_str_busy_ac == ac_e'(a))) &&
+                          !(job_valid_q && (job_ac_q == ac_e'(a)));
+      str_pln_free[a] = str_pln_vacant[a] || stale_q[a];
     end
   end
 
@@ -542,7 +548,8 @@ module clm_tx_plan_store
     end else begin
       for (int unsigned a = 0; a < AC_NUM; a++) begin
         if (stale_set[a]) begin
-          stale_q[a] <= 1'b1;
+          stale_q[a]   <= 1'b1;
+          rebuild_q[a] <= 1'b1;
         end
         if (pln_str_hdr_valid && (pln_str_hdr_ac == ac_e'(a))) begin
           pending_q[a] <= 1'b0;
@@ -558,8 +565,7 @@ module clm_tx_plan_store
         end
       end
       if (disc_finish) begin
-        stale_q[disc_ac]   <= 1'b0;
-        rebuild_q[disc_ac] <= 1'b1;
+        stale_q[disc_ac] <= 1'b0;
       end
       if (replan) begin
         rebuild_q[pln_str_empty_ac] <= 1'b1;
@@ -623,6 +629,7 @@ module clm_tx_plan_store
       .str_dsc_mpdus      (hdr_q[disc_ac].info.mpdus),
       .str_dsc_txq        (hdr_q[disc_ac].info.txq),
       .str_dsc_stage      (stage_q[disc_ac][disc_index]),
+      .str_dsc_block      (block_q[disc_ac][disc_index]),
       .str_dsc_feed_rd    (feed_rd),
       .dsc_str_rd         (disc_rd),
       .dsc_str_rd_index   (disc_rd_index),
@@ -637,6 +644,8 @@ module clm_tx_plan_store
       .str_tba_event      (str_tba_event),
       .dsc_str_free_valid (disc_free_valid),
       .str_dsc_free_ready (disc_free_ready),
+      .dsc_str_free_ac    (disc_free_ac),
+      .dsc_str_free_block (disc_free_block),
       .dsc_str_free_count (disc_free_count)
   );
 
@@ -644,8 +653,8 @@ module clm_tx_plan_store
   assign return_out_ready = bld_str_free_ready;
   assign disc_free_ready = bld_str_free_ready && !return_out_valid;
   assign str_bld_free_valid = return_out_valid || disc_free_valid;
-  assign str_bld_free_ac = return_out_valid ? return_ac : disc_ac;
-  assign str_bld_free_block = return_out_valid ? return_block : block_q[disc_ac][disc_index];
+  assign str_bld_free_ac = return_out_valid ? return_ac : disc_free_ac;
+  assign str_bld_free_block = return_out_valid ? return_block : disc_free_block;
   assign str_bld_free_count = return_out_valid ? return_blocks : disc_free_count;
 
   // Remember the first block and the key generation of each staged MPDU
