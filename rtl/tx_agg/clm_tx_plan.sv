@@ -200,6 +200,9 @@ module clm_tx_plan
   pln_rec_t                            commit_rec;
   logic           [         LEN_W-1:0] commit_sub;
   logic           [         LEN_W-1:0] commit_ampdu_len;
+  logic                                resize_valid;
+  pln_rec_t                            resize_rec;
+  logic           [         LEN_W-1:0] resize_sub;
 
   // Keep the station, session and queue tables
   assign agg_reg_tbl_wr_ready = (state_q == PL_IDLE) && !ca_agg_plan_req_valid;
@@ -382,13 +385,16 @@ module clm_tx_plan
       .mpd_pln_commit_valid    (commit_valid),
       .mpd_pln_commit          (commit_rec),
       .mpd_pln_commit_sub      (commit_sub),
-      .mpd_pln_commit_ampdu_len(commit_ampdu_len)
+      .mpd_pln_commit_ampdu_len(commit_ampdu_len),
+      .mpd_pln_resize_valid    (resize_valid),
+      .mpd_pln_resize          (resize_rec),
+      .mpd_pln_resize_sub      (resize_sub)
   );
 
-  assign pln_str_rec_wr_valid = commit_valid;
+  assign pln_str_rec_wr_valid = commit_valid || resize_valid;
   assign pln_str_rec_wr_ac = req_q.ac;
-  assign pln_str_rec_wr_index = PLAN_INDEX_W'(count_q);
-  assign pln_str_rec_wr = commit_rec;
+  assign pln_str_rec_wr_index = resize_valid ? '0 : PLAN_INDEX_W'(count_q);
+  assign pln_str_rec_wr = resize_valid ? resize_rec : commit_rec;
 
   // Name the station of a ring record. A one-descriptor MSDU dropped as it is taken has not
   // reached the registered station and flags yet.
@@ -589,6 +595,12 @@ module clm_tx_plan
                            fit_rts : fit_plain))) begin
           alone_q <= 1'b1;
         end
+      end
+
+      // Size a ring plan by its resized retry
+      if (resize_valid) begin
+        first_len_q <= resize_rec.mpdu_len;
+        ampdu_len_q <= resize_sub;
       end
 
       // Note a ring drop, which the frame behind it must wait for

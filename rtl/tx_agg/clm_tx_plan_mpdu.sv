@@ -61,7 +61,12 @@ module clm_tx_plan_mpdu
     output logic                      mpd_pln_commit_valid,
     output pln_rec_t                  mpd_pln_commit,
     output logic     [PSDU_LEN_W-1:0] mpd_pln_commit_sub,
-    output logic     [PSDU_LEN_W-1:0] mpd_pln_commit_ampdu_len
+    output logic     [PSDU_LEN_W-1:0] mpd_pln_commit_ampdu_len,
+
+    // Ring retry written again with its key's length
+    output logic                      mpd_pln_resize_valid,
+    output pln_rec_t                  mpd_pln_resize,
+    output logic     [PSDU_LEN_W-1:0] mpd_pln_resize_sub
 );
 
   localparam int unsigned LEN_W = PSDU_LEN_W;
@@ -105,6 +110,13 @@ module clm_tx_plan_mpdu
   logic       [     LEN_W-1:0] commit_sub;
   logic       [     LEN_W-1:0] ampdu_with_retry;
   logic       [     LEN_W-1:0] ampdu_with_open;
+
+  // Ring retry
+  logic                        ring_retry_q;
+  pln_rec_t                    ring_rec_q;
+  logic       [     LEN_W-1:0] ring_sub_q;
+  logic                        ring_resize_q;
+  logic       [MPDU_LEN_W-1:0] ring_len;
 
   // Give a session retry the security octets of the slot as it is now. A slot written since
   // the MPDU was first planned may have changed them, and a build with the old length would
@@ -266,6 +278,36 @@ module clm_tx_plan_mpdu
     end
   end
 
+  // Resize a ring retry once its key is seen. The retry is committed before its first
+  // descriptor names the slot, so its record is written again the cycle after the air-time
+  // queries read the slot, with the security octets of the slot as it is now.
+  assign ring_len = ring_rec_q.mpdu_len - MPDU_LEN_W'({ring_rec_q.sec_words, 3'd0}) +
+                    MPDU_LEN_W'(pln_mpd_sec_len_new);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_retry_q <= 1'b0;
+      ring_rec_q <= '0;
+      ring_sub_q <= '0;
+      ring_resize_q <= 1'b0;
+    end else begin
+      ring_resize_q <= 1'b0;
+      if (pln_mpd_start) begin
+        ring_retry_q <= 1'b0;
+      end
+      if (retry_take && retry_ok && !pln_mpd_session) begin
+        ring_retry_q <= 1'b1;
+        ring_rec_q   <= commit_rec;
+      end
+      if (pln_mpd_key_seen && !pln_mpd_session && ring_retry_q) begin
+        ring_rec_q.mpdu_len <= ring_len;
+        ring_rec_q.sec_words <= sec_words_new;
+        ring_sub_q <= subframe_len(ring_len);
+        ring_resize_q <= 1'b1;
+      end
+    end
+  end
+
   assign mpd_pln_retry_valid = retry_beat_valid_q;
   assign mpd_pln_retry = retry_beat_q;
   assign mpd_pln_room = room_q;
@@ -281,5 +323,8 @@ module clm_tx_plan_mpdu
   assign mpd_pln_commit_valid = commit_valid;
   assign mpd_pln_commit = commit_rec;
   assign mpd_pln_commit_sub = commit_sub;
+  assign mpd_pln_resize_valid = ring_resize_q;
+  assign mpd_pln_resize = ring_rec_q;
+  assign mpd_pln_resize_sub = ring_sub_q;
 
 endmodule
