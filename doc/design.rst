@@ -240,9 +240,11 @@ writes the record. It also records in ``sec_words`` the security header and
 MIC octets included in ``mpdu_len``, in 8-octet units. A session retry is
 planned with ``mpdu_len`` less those octets plus the octets of its slot as the
 plan finds it, so an MPDU whose slot was first written or changed cipher
-before it was ever sent is sized for its new protection. Each window entry
-keeps two counts: the attempts charged
-against the retry limit and the transmissions on air. The second gives the
+before it was ever sent is sized for its new protection. A category ring
+retry is corrected in the same way, but only after its refetched first
+descriptor has named the slot and the planner has read it. Its plan record is
+then written a second time, before the PPDU air time is asked for.
+Each window entry keeps two counts: the attempts charged against the retry limit and the transmissions on air. The second gives the
 completion's ``retries`` and the ``on_air`` flag of a retry beat, which sets
 the Retry bit and lets the builder keep the recorded PN. The key fields of a
 record are written with the whole SN, and a retry beat offers the PN only when

@@ -350,8 +350,10 @@ as zero-length delimiters in the PPDU of its plan and handled as follows:
   slot has become invalid or changed its cipher, in which case the later plan
   gives the MPDU its new length, or sends it plain. Such an MPDU is sent as
   zero-length delimiters only in the PPDU that was planned before the write.
-  The next plan of its session sizes and builds it under the slot state of
-  that plan.
+  The next plan of its session or category ring sizes and builds it under the
+  slot state of that plan. A category ring retry learns its slot from its
+  first descriptor, so its length is corrected once the plan has read the
+  slot, before the PPDU length is taken.
 
 A PPDU that has started when its slot is written, and a category ring frame
 staged before the write, are not planned again. Each of their staged data
