@@ -58,13 +58,22 @@ make lint test elab formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make test` builds
-and runs every unit, model, top-level and two-block loopback test and ends with
-one `N passed, N failed, N known failures` line, and `make elab` has Yosys read
-both builds and check for latches, loops and driver faults. `make formal` runs
-the eight SymbiYosys proofs of the six required properties and prints one line
-per proof with its engine, method and depth. `make mutants` applies each
-planted fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs its
-test. `make test-one T=<name>` runs one test.
+and runs the CI suite and ends with one `N passed, N failed, N known failures`
+line, and `make elab` has Yosys read both builds and check for latches, loops
+and driver faults. `make formal` runs the eight SymbiYosys proofs of the six
+required properties and prints one line per proof with its engine, method and
+depth. `make mutants` applies each planted fault of `dv/mutants/mutants.tsv`
+to a copy of the tree and runs its test. `make test-one T=<name>` runs one
+test.
+
+The CI suite runs every unit bench, model self-test and two-block loopback
+test, every top-level test in the small build, and in the large build the
+large-only tests and the tests named in `dv/top/ci_large.list`, which exercise
+what only the large build has (four streams, 160 MHz, 11,454-octet MPDUs, its
+table and staging sizes). `make test-full` runs every top-level test in each
+build that `dv/top/tests.list` names, 88 large-build runs more than CI. It is
+kept out of CI because the large build simulates at about 10,000 cycles a
+second against 16,000 for the small one, and CI must finish on two cores.
 
 Outside CI, `make test COVERAGE=1` instruments the unit benches and the small
 top build, and `make coverage` then merges that run's data and checks lines,
@@ -79,21 +88,14 @@ cell models (every control output must be known after reset, then a register
 smoke test), and `make soak` runs the two-block soak at 2,500 MSDUs each way.
 
 Each top-level test runs in a process of its own, so the C++ of a top build is
-split into about 60 files that compile in parallel (about 800 CPU seconds for
-the large build, against one 8.5 MB file compiled alone for over 25 minutes
-before). The scheduler in `dv/scripts/run_tests.sh` starts the builds first and
-then the longest ready job on every free core, ordered by the CPU times of the
-last run. Unit benches build at `-O0`, and ccache is used where it is
-installed.
+split into about 60 files that compile in parallel. The scheduler in
+`dv/scripts/run_tests.sh` starts the builds first and then the longest ready
+job on every free core, ordered by the CPU times of the last run (column 4 of
+`dv/top/tests.list`, or `times.txt` of a previous run in the build folder), and
+prints the CPU seconds of all jobs and the wall time at its end. Unit benches
+build at `-O0`, and ccache is used where it is installed.
 
-In the last run here, `.ci/run` ran on a clean clone with an empty HOME on 8
-cores shared with other jobs. Lint passed on both builds, and the test stage had
-run 249 of its 250 jobs when this README was written, 51 minutes after it
-started: 222 passed, and every failure is a test in `dv/known_failures.txt`.
-`make elab` and `make formal` ran in a second clean clone beside it (elab clean,
-8 proofs passed). `make mutants` was stopped there after 6 rows, all killed, to
-give the tests the cores; each changed unit's rows were run against its own
-bench.
+@@CIRUN@@
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
@@ -132,7 +134,9 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   MPDU is dropped whether it waits for retry, is staged or sits in a plan not
   yet started. An unanswered A-MPDU or BlockAckReq charges one attempt to every
   unacknowledged MPDU of the window, so a session whose peer has left drains
-  at the retry limit, and a BlockAckReq answered meanwhile is withdrawn. The
+  at the retry limit, and a BlockAckReq answered meanwhile is withdrawn. A session whose BlockAckReq goes
+  unanswered is planned at its turns until a block ack comes, and a
+  zero-length MPDU is charged once per exchange. The
   completion's `retries` is the MPDU's transmissions less one, and Retry is set
   only on an MPDU that was on air before. Receive completions of an earlier
   setup carry their own station and TID. Reorder slot records keep the rate, RSSI and TSF
@@ -238,17 +242,12 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 
 | item | reason |
 |---|---|
-| A key written under a running PPDU stalls the session: `crypto_key_on_air` fails in both builds (known failure) | the never-sent MPDUs of that PPDU (SNs 4 to 10 in the test) now keep their SNs and go out with fresh PNs 5,000 to 5,006 in SN order, but the later SNs 11 to 15 are never sent and never completed; cause not found |
-| A key written to an empty slot while plain MPDUs are staged drops them unsent: `tx_plain_then_key` fails in both builds (known failure) | the eight staged MPDUs go out twice as zero-length delimiters, and each unanswered PPDU charges them, so they complete `TXS_RETRY_LIMIT` without ever going on air; the charge of an exchange that carried no MPDU is the likely cause, not shown |
-| `tx_read_err_chain` fails in both builds (known failure, a regression of the merged retry changes) | a category-ring frame whose descriptor read failed is not retried (ring 1, slot 2 in the test); not investigated |
-| `crypto_key_plain` fails in both builds (known failure) | a key written to a slot with plain data MPDUs staged: SNs 4 to 7 never reach the peer and complete `TXS_RETRY_LIMIT`, the same fault as `tx_plain_then_key` |
-| The 4-bit key generation wraps: `crypto_key_gen_wrap` fails in both builds (known failure) | an MPDU held across exactly 16 writes of its slot passes the old-key check (`RXS_OK` where `RXS_KEY_OLD` is due); a fix needs the generation of every held MPDU compared or swept, not built |
 | A category ring sends one frame at a time: `ring_burst_txop` and `ring_burst_lost_ack` fail in both builds, and `host_read_err` in the large build (known failures) | the scoreboard keeps one MPDU per category ring, so frames behind one doorbell each contend for their own TXOP; the burst design and its review cases (RB-1 to RB-8 in `doc/design_review.rst`) are written, RB-2, RB-3, RB-6 and RB-8 are open, and the RTL is not built |
+| A key generation comes back after 256 writes of its slot spread over more than 104.9 ms | an MPDU held that long across exactly 256 writes passes the old-key check; the write wait is asserted (`a_lap_held`), but no test writes a slot 255 times within one period, so it is not exercised |
+| `tx_lifetime_loss` fails in the large build (known failure) | SNs 3 and 9 are requested about 12,900 cycles after their lifetime ends, inside the 17,000-cycle sweep bound of the large build, while the test allows about 700 cycles; the likely cause, not shown, is a plan made before the lifetime ended that then waited in channel access |
 | Category-ring frames have no lifetime | the ring table has no lifetime field, so the specification gives rings none |
 | An expired MPDU in a PPDU that has already started is still sent | the lifetime sweep visits each record within 2,000 cycles (small) or 17,000 (large); a lifetime above 32,767 µs is taken as 32,767 because expiry is timed on 16 TSF bits |
-| `cnt_tx` fails in both builds (known failure): `CNT_RETRY` reads 11 where the model gives 12 | an MPDU whose buffer reads fail went out alone as zero-length delimiters and was charged both as late and by the unanswered exchange; the specification does not yet say whether an exchange that carried only zero-length delimiters is charged |
-| `tx_retry_cont` fails in the large build (known failure) | the retry leads a new TXOP instead of continuing the first; likely cause, not shown: a discard waits for the builder to finish its MPDU, and a plan request waits for completions to drain, either of which can pass the 576-cycle continuation wait |
-| A TXOP continuation carries a rebuilt plan only if it is staged within 576 cycles of the block ack's receive end | discard, replanning and refetch took 541 cycles in `top_large_tx_retry_cont`; with a slower host the TXOP ends and the retry leads the next one |
+| A TXOP continuation carries a rebuilt plan only if its first MPDU is staged within 616 cycles of the block ack's `phy_mac_rxend` | the rebuild took 399 cycles in `top_large_tx_retry_cont` (merge 16, discard 25 with the planner working beside it, planning to header 120, refetch of the retried MPDU 262, read with a probe bound into the testbench that is not committed); a discard that meets the builder mid-MPDU on the category waits for that MPDU (about 250 cycles), and with a slower host the TXOP ends and the retry leads the next one |
 | The merge wait that holds a plan after its PPDU ends at the session's first merge | a lifetime-sweep merge landing before the block ack ends it early (found by reasoning) |
 | A data PPDU's start is not withdrawn once handed to the transmitter | control frames are withdrawn when their moment passes; for a data PPDU the window is the few cycles between the win and the PHY taking the request |
 | An RTS that opens a TXOP starts 25 cycles after the slot boundary | the station lookup in the aggregator on the way from the win to the PHY; the PHY model allows 32 |
@@ -264,7 +263,6 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | Table writes to the deaggregator wait for the end of a PPDU (up to 5,484 µs), and station-table reads wait while the planner builds a plan | tables are written and read between uses |
 | The GCM-256 standard vector is checked on the AES and GHASH units only | its AAD is not an MPDU header; GCMP-256 MPDUs are checked against Python `cryptography` |
 | The deaggregator bench does not check the parsed security fields | only the top-level crypto tests cover them |
-| Not tested at the top level: a category-ring frame staged before a key write | no test written |
 | The two-block soak runs CCMP-128 downlink and GCMP-256 uplink, not half the sessions on CCMP-128 and a quarter on GCMP-256 | keys belong to a station and a station with a key refuses plain data, so one peer pair cannot carry that mix; plain traffic runs in `loop_smoke` without the error mix |
 | The four-address data rule and the TID of a non-QoS receive completion are not stated in the specification | `rx_four_addr` tests delivery with the TID from the QoS Control field at octet 30 |
 | A planted fault that drops `!hold_replaced` from `life_expire_valid` (`clm_tba_life`) passes the scoreboard bench | the term looks redundant because a new record always issues after an expire offered in its own cycle (found by reasoning, not proved) |
@@ -273,12 +271,9 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it; the hole-timeout flush is proved on the reorder step only, and the proofs assume one setup per session | each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step |
 | Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
-| A session whose peer goes silent does not drain within the test's bound: `tx_silent_peers` fails in both builds (known failure) | 40 and 32 of the 64 MSDUs of the two silent sessions complete within the 12,205 µs bound the test computes from the retry limit and timeouts, and the rest have no completion when the test ends; MSDUs that enter the window after the first drops are likely not charged often enough, not shown |
-| `host_read_err` fails in the small build (known failure, a regression of the retry-charge change) | the session MPDU whose buffer reads answer SLVERR completes `TXS_RETRY_LIMIT` instead of `TXS_FETCH_ERROR`, because the unanswered exchanges that carried it as zero-length delimiters now charge it and reach the limit first; the MPDU is still reported dropped |
-| `cnt_station`, `cnt_category` and `tx_foreign_ba` fail in both builds (known failures, since the retry rule changed) | they still expect a completion's `retries` and `CNT_STA_TX_RETRIES` to count failed attempts, while the specification now gives transmissions less one, so an MPDU recovered by a BlockAckReq reports 0; the tests are not yet brought to the rule |
-| The synthesized small-build netlist leaves reset with `mac_mem_ar_valid` unknown in Icarus (`make gates` fails) | every other control output is known and the register smoke test on the netlist reads and writes correctly; either a read client's valid or the outstanding-read count in `clm_dma_axi` is not reset, or Icarus is pessimistic about X, not found |
+| The synthesized small-build netlist leaves reset with `mac_mem_ar_valid` unknown in Icarus (`make gates` fails; in the last session's attempt the netlist was synthesized again and its Icarus run was stopped for memory before a verdict) | every other control output is known and the register smoke test on the netlist reads and writes correctly; in `clm_dma_axi`, `mac_mem_ar_valid`, its outstanding-read count and open flags and the three read-client valids depend only on reset flops (read, not simulated), so the unknown value likely comes from another unit's valid or from Icarus treating an X as worse than it is; not found |
 | 320 MHz is missed by 25.7 ps at synthesis (`make synth`, large build, coarse placement) | every failing path runs from the scoreboard's forwarding select through its bitmap merge; the unit alone gives -39.7 ps on the same tree; a fix that takes the forwarding select into the read stage passes the scoreboard bench and its mutants but has no timing result yet and is not in this tree |
-| Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | the other units were not laid out; a `clm_regs` layout was started and had not finished; units over 40,000 cells (the crypto unit, the aggregator, staging, the deaggregator and the DMA) have no reduced-size or sub-unit plan yet |
+| Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
 | The two-block soak at the requirements' 5,000 MSDUs has not run to its end | `make soak` (2,500 each way, CCMP-128 and GCMP-256) simulates at about 500 cycles a second on a shared machine and needs about 15 million cycles; CI runs `loop_soak` at 500 MSDUs |
 | `.ci/run` misses its time targets | the test stage alone took over 50 minutes on 8 cores shared with other jobs; from measured CPU times the whole run needs about 228 CPU-minutes, about 41 minutes at JOBS=8 and 122 at JOBS=2, against targets of 30 and 100, and the compiler cache is not kept between runs |
