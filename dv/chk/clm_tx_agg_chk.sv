@@ -30,6 +30,7 @@ module clm_tx_agg_chk
     input logic                           free_bld_ready,
     input logic                           bld_done_valid,
     input logic                           bld_failed,
+    input logic                           bld_pn_only,
     input logic         [MPDU_WORD_W-1:0] bld_words,
     input logic         [ MPDU_LEN_W-1:0] bld_mpdu_len,
     input logic         [     AC_NUM-1:0] agg_ca_plan_valid,
@@ -116,11 +117,16 @@ module clm_tx_agg_chk
                    bld_free_valid && free_bld_ready |-> !frm_bld_free_valid)
   else $error("two block returns in one cycle");
 
-  // A built MPDU fills exactly its planned length
+  // A built MPDU fills exactly its planned length. A job for an MPDU the framer has passed
+  // only takes its PN, so it writes no staging word.
   assert property (@(posedge clk) disable iff (!rst_n)
-                   bld_done_valid && !bld_failed |->
+                   bld_done_valid && !bld_failed && !bld_pn_only |->
                    (32'(bld_words) == ((32'(bld_mpdu_len) - 32'd4 + 32'd7) >> 3)))
   else $error("built MPDU length differs from its plan");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bld_done_valid && bld_pn_only |-> (bld_words == '0))
+  else $error("PN-only build job wrote staging words");
 
   // A ready plan is never planned again before it is sent
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -226,6 +232,7 @@ bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
     .free_bld_ready        (free_bld_ready),
     .bld_done_valid        (bld_str_done_valid),
     .bld_failed            (u_build.failed_q),
+    .bld_pn_only           (u_build.skip_q),
     .bld_words             (u_build.u_write.word_count_q),
     .bld_mpdu_len          (u_build.rec_q.mpdu_len),
     .agg_ca_plan_valid     (agg_ca_plan_valid),
