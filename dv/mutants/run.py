@@ -14,6 +14,13 @@ WAIVERS = pathlib.Path("dv/mutants/waivers.tsv")
 EQUIVALENT = pathlib.Path("dv/mutants/equivalent.tsv")
 
 
+def line_matches(row):
+    """Check that the row's line still holds its old text."""
+    ident, unit, path, number, kind, old, new, test = row
+    lines = pathlib.Path(path).read_text().splitlines()
+    return int(number) <= len(lines) and lines[int(number) - 1].strip() == old
+
+
 def run_mutant(build, row):
     """Apply one mutant to a copy of the tree and run its test."""
     ident, unit, path, number, kind, old, new, test = row
@@ -63,18 +70,30 @@ def main():
         sys.exit(1)
     proofs = dict(line.split("\t")[:2] for line in EQUIVALENT.read_text().splitlines()[1:] if line.strip())
     counts = {"killed": 0, "survived": 0, "invalid": 0, "waived": 0, "proved": 0}
+
+    # Settle rows with an equivalence proof or a waiver without simulating them. The proof
+    # decides the first, and the second is a survivor by its waiver, so a run adds nothing.
+    decided = [row for row in rows if row[0] in proofs or row[0] in waived]
+    rows = [row for row in rows if row not in decided]
+    for row in decided:
+        ident, path, number = row[0], row[2], row[3]
+        if not line_matches(row):
+            print(f"mutant {ident}: line {path}:{number} no longer matches, row must leave the table")
+            counts["invalid"] += 1
+        elif ident in proofs:
+            proof = subprocess.run(["yosys", "-q", "-s", proofs[ident]], capture_output=True, text=True)
+            if proof.returncode == 0:
+                print(f"mutant {ident}: not simulated, proved equivalent by {proofs[ident]}", flush=True)
+                counts["proved"] += 1
+            else:
+                print(f"mutant {ident}: equivalence proof {proofs[ident]} failed", flush=True)
+                counts["survived"] += 1
+        else:
+            print(f"mutant {ident}: not simulated, waived in dv/mutants/waivers.tsv", flush=True)
+            counts["waived"] += 1
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, (outcome, message) in zip(rows, pool.map(lambda row: run_mutant(build, row), rows)):
-            if outcome == "survived" and row[0] in proofs:
-                proof = subprocess.run(["yosys", "-q", "-s", proofs[row[0]]], capture_output=True, text=True)
-                if proof.returncode == 0:
-                    outcome = "proved"
-                    message += f", proved equivalent by {proofs[row[0]]}"
-                else:
-                    message += f", equivalence proof {proofs[row[0]]} failed"
-            if outcome == "survived" and row[0] in waived:
-                outcome = "waived"
-                message += ", waived in dv/mutants/waivers.tsv"
             print(message, flush=True)
             counts[outcome] += 1
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "

@@ -14,6 +14,10 @@ declare -A cores
 order=()
 
 add_job() {
+  if [ "$suite" = ci ] && grep -qx "$1" <<<"$full_only"; then
+    echo "test: $1 is left to make test-full (dv/full_only.list)"
+    return
+  fi
   weight[$1]=$2
   needs[$1]=${3:-}
   cores[$1]=${4:-1}
@@ -25,6 +29,7 @@ add_job() {
 # build, and in the large build only when dv/top/ci_large.list names it.
 suite=${SUITE:-ci}
 ci_large=$(awk '!/^#/ && NF {print $1}' dv/top/ci_large.list 2>/dev/null)
+full_only=$(awk '!/^#/ && NF {print $1}' dv/full_only.list 2>/dev/null)
 left=0
 
 # Give each top build half the cores, so both finish before their tests start
