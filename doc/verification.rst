@@ -18,9 +18,13 @@ build, and in the large build the large-only tests and those named in
 ``dv/top/ci_large.list``, which exercise what only the large build has (four
 streams, 160 MHz, 11,454-octet MPDUs, its table and staging sizes).
 ``make test-full`` runs every top-level test in each build that
-``dv/top/tests.list`` names. It is kept out of CI because the large build runs
-at about 10,000 cycles a second against 16,000 for the small one, and CI must
-finish on two cores. Tests named in
+``dv/top/tests.list`` names, and the jobs that ``dv/full_only.list`` keeps out
+of CI: worked example 1 in the large build (about 500 CPU seconds) and the
+plain-traffic two-block run ``loop_smoke`` (about 250), while ``loop_soak``
+keeps the two-block path in CI with protection and the error mix. The large
+build simulates at about half the speed of the small one, and CI must finish on
+two cores, so the large runs of the other tests are left to ``make test-full``
+too. Tests named in
 ``dv/known_failures.txt`` are counted apart and do not fail the run. Each is
 also listed in the README's known issues with its reason. ``make test-one
 T=<name>`` runs one test, where the name is a unit bench (for example
@@ -899,5 +903,9 @@ A mutant that does not build, or whose line has gone, leaves the table.
 
 ``make mutants`` runs every row of the units whose own tests pass. A survivor
 fails the run unless it is waived in ``dv/mutants/waivers.tsv`` with its
-reason. At most two rows may be waived, and a waived row must be equivalent
+reason. A row with an equivalence proof in ``dv/mutants/equivalent.tsv`` is
+settled by running that proof, and a waived row is reported as waived, both
+without simulating the mutant, because the run could not change their
+outcome; the check that their line still holds its old text runs for them
+too. At most two rows may be waived, and a waived row must be equivalent
 to the original line in every reachable state.

@@ -71,9 +71,10 @@ test, every top-level test in the small build, and in the large build the
 large-only tests and the tests named in `dv/top/ci_large.list`, which exercise
 what only the large build has (four streams, 160 MHz, 11,454-octet MPDUs, its
 table and staging sizes). `make test-full` runs every top-level test in each
-build that `dv/top/tests.list` names, 88 large-build runs more than CI. It is
-kept out of CI because the large build simulates at about 10,000 cycles a
-second against 16,000 for the small one, and CI must finish on two cores.
+build that `dv/top/tests.list` names (92 large-build runs more than CI) and
+the jobs that `dv/full_only.list` keeps out of CI, worked example 1 and
+`loop_smoke`. They are kept out of CI because the large build simulates at
+about half the speed of the small one, and CI must finish on two cores.
 
 Outside CI, `make test COVERAGE=1` instruments the unit benches and the small
 top build, and `make coverage` then merges that run's data and checks lines,
@@ -93,9 +94,18 @@ split into about 60 files that compile in parallel. The scheduler in
 job on every free core, ordered by the CPU times of the last run (column 4 of
 `dv/top/tests.list`, or `times.txt` of a previous run in the build folder), and
 prints the CPU seconds of all jobs and the wall time at its end. Unit benches
-build at `-O0`, and ccache is used where it is installed.
+build at `-O0`, except `clm_chan_access`, which names `-O2` in
+`dv/unit/clm_chan_access/opt` because it simulates for minutes, and ccache is
+used where it is installed.
 
-@@CIRUN@@
+A `.ci/run` of this tree on a clean clone with an empty HOME passed on 8
+cores of this machine in 24.6 minutes (lint 15 s, `make test` 18.0 minutes
+with 7,164 CPU seconds in its jobs and 162 passed, 0 failed and 2 known
+failures, elab 32 s, formal 93 s with 8 proofs passed, mutants 4.1 minutes
+with 1,438 CPU seconds: 28 killed, 2 proved equivalent, 2 waived). A run with
+`JOBS=2` was not made. From the measured CPU seconds of each job, the
+scheduler's order on two cores gives 59.7 minutes for `make test`, and the
+whole run about 75 minutes on two cores of this machine's speed.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
@@ -203,37 +213,36 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | crypto engine throughput per direction, 1,500- and 64-octet MSDUs | 433 MB/s (large), 108 MB/s (small) | CCMP-128 985.6 and 553.5 MB/s, GCMP-256 721.8 and 538.9 MB/s, unit bench only | `make test` (`clm_crypto`) |
 | host read latency at peak rate, 64-octet MSDUs | stated | 1,280 cycles (4 µs), 55 to 58 cycles per MSDU against 59 needed | `make test` (`clm_dma`) |
 | saturated AC_BE goodput, worked example 3, 32 PPDUs | within 1% of S_max at the measured mean backoff (198.84 Mb/s at 7.5) | large 193.56 Mb/s at a mean backoff of 9.32 slots, small 194.65 Mb/s at 8.94 slots, over 31 gaps, 0.01% from S_max in both; every gap is AIFS plus 0 to 15 slots and the mean lies within three standard errors of 7.5 | `make test` (`top_large_goodput_ex3`, `top_small_goodput_ex3`) |
-| saturated AC_BE goodput, worked example 1, 32 PPDUs | within 1% of S_max at the measured mean backoff (896.73 Mb/s at 7.5) | 912.67 Mb/s at a mean backoff of 6.19 slots over 31 gaps, 0.01% from S_max; every gap is AIFS plus 0 to 15 slots (RTS is off at the threshold's reset value, 0xFFFF) | `make test` (`top_large_goodput_ex1`) |
-| two-block error soak, 16 sessions, both directions at once, CCMP-128 downlink and GCMP-256 uplink, 5% bad FCS, 1% bad delimiters, 2% lost block acks, 1 SLVERR per 1,000 reads | 5,000 MSDUs, each delivered once and in order or reported dropped | 500 MSDUs (250 each way): 488 delivered once and in order and decrypted, 12 reported dropped at the retry limit, no duplicate, none out of order, no corrupted octet, none unaccounted | `make test` (`loop_soak`) |
-| resynchronization after a corrupted delimiter | 99% | 5 of 5 (100%) in `loop_soak` | `make test` (`loop_soak`) |
+| saturated AC_BE goodput, worked example 1, 32 PPDUs | within 1% of S_max at the measured mean backoff (896.73 Mb/s at 7.5) | 912.67 Mb/s at a mean backoff of 6.19 slots over 31 gaps, 0.01% from S_max; every gap is AIFS plus 0 to 15 slots (RTS is off at the threshold's reset value, 0xFFFF) | `make test-full` (`top_large_goodput_ex1`) |
+| two-block error soak, 16 sessions, both directions at once, CCMP-128 downlink and GCMP-256 uplink, 5% bad FCS, 1% bad delimiters, 2% lost block acks, 1 SLVERR per 1,000 reads | 5,000 MSDUs, each delivered once and in order or reported dropped | 500 MSDUs (250 each way) over 138 PPDUs: 488 delivered once and in order and decrypted (240 and 248), 12 reported dropped at the retry limit (10 and 2), no duplicate, none out of order, no corrupted octet, none unaccounted; 281 CCMP-128 and 279 GCMP-256 MPDUs on air decrypted by the reference | `make test` (`loop_soak`) |
+| resynchronization after a corrupted delimiter | 99% | 7 of 7 (100%) in `loop_soak`, and 1 corrupted delimiter not heard by the receiver and not counted | `make test` (`loop_soak`) |
 | Murphi block-ack exchange | no error | 3,609,063 states, 22 s, no error | `make model` |
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 255 s on a loaded machine (70 s unloaded before), no error | `make model` |
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
-| planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, on a clean clone of the final tree | `make mutants` |
-| synthesis, large build | 320 MHz on ASAP7 | 861,247 cells, 109,388 flops, 629 macros, 455,205 µm²; at the slow corner after a coarse placement and buffering, worst slack -25.7 ps (TNS -109 ps, 20 endpoints), every failing path from the forwarding select `same_s4_q` through the transmit scoreboard's merge to `drop_mask_s3_q`, on an earlier tree before the lifetime, retry-charge, key and receive-completion changes | `make synth` |
+| planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, the four settled without simulation, on a clean clone of this tree | `make mutants` |
+| synthesis, large build | 320 MHz on ASAP7 | 939,216 cells, 117,515 flops, 1,059 macros, 513,496 µm²; at the slow corner after a coarse placement and buffering, worst slack -38.3 ps (TNS -177.5 ps, 29 failing endpoints), every failing path inside the transmit scoreboard, from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the best figure, -25.7 ps, came from an earlier tree before the read-stage forwarding select and the key and lifetime changes; this run's tree is the one before the last scoreboard, continuation and ring-retry changes of this README | `make synth` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 | layout of `clm_airtime`, small build | the same | 13,787 instances, 12,885 nets routed, 0 DRC violations, worst setup slack +970.6 ps and hold slack +36.6 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_airtime` |
 
 Figures per unit from `make synth` (large build, slow corner, timed after a coarse
-initial placement and buffering, not after the placed flow), on an earlier tree
-before the lifetime, retry-charge, key and receive-completion changes of the
-features above:
+initial placement and buffering, not after the placed flow), on the tree before
+the last scoreboard, continuation and ring-retry changes:
 
 | unit | cells | flops | macros | area (um2) | worst slack (ps) |
 |---|---|---|---|---|---|
-| u_tx_ba | 123,157 | 10,709 | 414 | 128,160 | -26 |
-| u_rx_reorder | 49,917 | 6,798 | 44 | 116,711 | 351 |
-| u_stage | 104,472 | 16,708 | 24 | 94,269 | 982 |
-| u_crypto | 221,390 | 14,751 | 51 | 40,169 | 705 |
-| u_rx_deagg | 93,709 | 19,906 | 32 | 23,406 | above 1129 |
-| u_tx_agg | 104,523 | 14,908 | 21 | 19,628 | 934 |
-| u_dma | 74,683 | 11,687 | 36 | 18,747 | 797 |
-| u_chan_access | 37,730 | 5,624 | 3 | 5,895 | above 1129 |
-| u_regs | 33,090 | 5,295 | 4 | 5,574 | 1100 |
+| u_tx_ba | 134,317 | 11,670 | 556 | 168,535 | -38 |
+| u_rx_reorder | 71,004 | 6,850 | 332 | 128,482 | 674 |
+| u_stage | 104,355 | 16,708 | 24 | 94,283 | 1022 |
+| u_crypto | 260,025 | 20,337 | 51 | 45,262 | 606 |
+| u_rx_deagg | 93,038 | 19,916 | 32 | 23,380 | above 1129 |
+| u_tx_agg | 110,736 | 16,355 | 21 | 20,488 | 852 |
+| u_dma | 74,891 | 11,729 | 36 | 18,767 | 820 |
+| u_chan_access | 38,539 | 5,641 | 3 | 5,979 | 1050 |
+| u_regs | 33,641 | 5,291 | 4 | 5,659 | above 1129 |
 | u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 1129 |
-| top | 2,736 | 588 | 0 | 409 | above 1129 |
-| u_resp | 1,532 | 277 | 0 | 219 | above 1129 |
-| total | 861,247 | 109,388 | 629 | 455,205 | -26 |
+| top | 2,813 | 604 | 0 | 423 | above 1129 |
+| u_resp | 1,549 | 277 | 0 | 220 | above 1129 |
+| total | 939,216 | 117,515 | 1059 | 513,496 | -38 |
 
 ## Known issues
 
@@ -264,6 +273,9 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The GCM-256 standard vector is checked on the AES and GHASH units only | its AAD is not an MPDU header; GCMP-256 MPDUs are checked against Python `cryptography` |
 | The deaggregator bench does not check the parsed security fields | only the top-level crypto tests cover them |
 | The two-block soak runs CCMP-128 downlink and GCMP-256 uplink, not half the sessions on CCMP-128 and a quarter on GCMP-256 | keys belong to a station and a station with a key refuses plain data, so one peer pair cannot carry that mix; plain traffic runs in `loop_smoke` without the error mix |
+| In `make soak` the ap asks for a start without SIFS in the cycle that the client's preamble begins (cycle 3,360,742, seed 32), and the link model reports a start while CCA is busy | not analysed; a start requested in the cycle that CCA rises may be a legal collision of two backoffs that end in the same slot, or a late check of CCA |
+| `stress_mix` drew no `TXS_KEY_REPLACED` completion on its seed, and in the small build `stress_rx` sends nothing on the session it sets up again | no MPDU was unacknowledged on air at the key write, and the peer had sent all 48 MPDUs of that session before its teardown |
+| The `clm_chan_access` unit bench simulates 68.5 million cycles and costs about 490 CPU seconds at `-O2` (`make test-one T=clm_chan_access`) | most of it is the busy-medium and backoff-uniform tests, whose AIFS and backoff slots are fixed by the design; the bench is built at `-O2` (`dv/unit/clm_chan_access/opt`) |
 | The four-address data rule and the TID of a non-QoS receive completion are not stated in the specification | `rx_four_addr` tests delivery with the TID from the QoS Control field at octet 30 |
 | A planted fault that drops `!hold_replaced` from `life_expire_valid` (`clm_tba_life`) passes the scoreboard bench | the term looks redundant because a new record always issues after an expire offered in its own cycle (found by reasoning, not proved) |
 | That the framer's events never overflow the two places kept free in the scoreboard's event queue is asserted (`p_agg_room`), not proved | the bound relies on the framer sending at most one event per subframe |
@@ -271,10 +283,11 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it; the hole-timeout flush is proved on the reorder step only, and the proofs assume one setup per session | each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step |
 | Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
-| The synthesized small-build netlist leaves reset with `mac_mem_ar_valid` unknown in Icarus (`make gates` fails; in the last session's attempt the netlist was synthesized again and its Icarus run was stopped for memory before a verdict) | every other control output is known and the register smoke test on the netlist reads and writes correctly; in `clm_dma_axi`, `mac_mem_ar_valid`, its outstanding-read count and open flags and the three read-client valids depend only on reset flops (read, not simulated), so the unknown value likely comes from another unit's valid or from Icarus treating an X as worse than it is; not found |
-| 320 MHz is missed by 25.7 ps at synthesis (`make synth`, large build, coarse placement) | every failing path runs from the scoreboard's forwarding select through its bitmap merge; the unit alone gives -39.7 ps on the same tree; a fix that takes the forwarding select into the read stage passes the scoreboard bench and its mutants but has no timing result yet and is not in this tree |
+| The synthesized small-build netlist leaves reset with `mac_mem_ar_valid` unknown in Icarus (`make gates` fails; its last run was stopped for memory before a verdict) | every other control output is known and the register smoke test on the netlist reads and writes correctly; in `clm_dma_axi`, `mac_mem_ar_valid`, its outstanding-read count and open flags and the three read-client valids depend only on reset flops (read, not simulated), so the unknown value likely comes from another unit's valid or from Icarus treating an X as worse than it is; not found |
+| 320 MHz is missed at synthesis by 38.3 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement) | every failing path runs inside the transmit scoreboard from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
-| The two-block soak at the requirements' 5,000 MSDUs has not run to its end | `make soak` (2,500 each way, CCMP-128 and GCMP-256) simulates at about 500 cycles a second on a shared machine and needs about 15 million cycles; CI runs `loop_soak` at 500 MSDUs |
-| `.ci/run` misses its time targets | the test stage alone took over 50 minutes on 8 cores shared with other jobs; from measured CPU times the whole run needs about 228 CPU-minutes, about 41 minutes at JOBS=8 and 122 at JOBS=2, against targets of 30 and 100, and the compiler cache is not kept between runs |
-| Files over about 600 lines of logic: `clm_tx_ba.sv` (812 lines of logic), `clm_chan_access.sv` (668), `clm_tx_build.sv` (666), `clm_tx_plan.sv` (649), `clm_tx_plan_store.sv` (617), `clm_tx_agg.sv` (604) | not split yet; `clm_chan_access.sv` lost its air-time requests to `clm_ca_airtime.sv` and the builder its MAC header to `clm_tx_build_hdr.sv` |
+| The two-block soak at the requirements' 5,000 MSDUs has not run to its end | `make soak` (2,500 each way, CCMP-128 and GCMP-256, seed 32) was stopped past 6.08 million cycles with 1,150 and 1,029 MSDUs sent, 4 and 10 dropped at the retry limit, and no assertion; an earlier run had stopped at cycle 2,474,384 on a checker rule that wrongly applied the built-length check to a PN-only build job, now fixed in the checker |
+| `.ci/run` on two cores (`JOBS=2`) is estimated, not measured | a two-core run takes over an hour and was not made; the estimate of about 75 minutes comes from the CPU seconds of every job of the 8-core run and the scheduler's order, and a slower CI machine lengthens it in proportion |
+| CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 92 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
+| `clm_tx_ba.sv` has 766 lines of logic, over the specification's guide of about 600 | the other files named for splitting are under 600 (the planner, its store, the aggregator top, channel access, the builder); the top `clm_lmac.sv` (1,014 lines of instances and wiring) and the package `clm_pkg.sv` (819 lines of types) hold no logic to split; the scoreboard was not split because its merge is the open timing path |
