@@ -24,6 +24,8 @@ def line_matches(row):
 def run_mutant(build, row):
     """Apply one mutant to a copy of the tree and run its test."""
     ident, unit, path, number, kind, old, new, test = row
+    if not line_matches(row):
+        return "invalid", f"mutant {ident}: line {path}:{number} no longer matches, row must leave the table"
     work = pathlib.Path(tempfile.mkdtemp(prefix=f"mut_{ident}_", dir=build))
     try:
         for part in ("rtl", "dv", "doc", "sw", "Makefile"):
@@ -31,10 +33,7 @@ def run_mutant(build, row):
             (shutil.copytree if src.is_dir() else shutil.copy)(src, work / part)
         target = work / path
         lines = target.read_text().splitlines(keepends=True)
-        line = lines[int(number) - 1]
-        if line.strip() != old:
-            return "invalid", f"mutant {ident}: line {path}:{number} no longer matches, row must leave the table"
-        lines[int(number) - 1] = line.replace(old, new)
+        lines[int(number) - 1] = lines[int(number) - 1].replace(old, new)
         target.write_text("".join(lines))
         # Time the build and run of the row, CPU summed over every process it waits for
         start = time.monotonic()
@@ -78,7 +77,7 @@ def main():
     for row in decided:
         ident, path, number = row[0], row[2], row[3]
         if not line_matches(row):
-            print(f"mutant {ident}: line {path}:{number} no longer matches, row must leave the table")
+            print(f"mutant {ident}: line {path}:{number} no longer matches, row must leave the table", flush=True)
             counts["invalid"] += 1
         elif ident in proofs:
             proof = subprocess.run(["yosys", "-q", "-s", proofs[ident]], capture_output=True, text=True)
