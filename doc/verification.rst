@@ -185,6 +185,18 @@ checked when the idle time began at reset or at the end of the modelled NAV,
 because the NAV counts whole microseconds. Each such start is logged as a
 ``TXOP`` line in ``phy_events.txt``.
 
+A request with ``sifs_start`` clear that rises while CCA is busy fails the
+test when CCA was already busy in the cycle before, because the block could
+see it when it registered the request. A request that rises in the very cycle
+CCA rises was registered before the block could see CCA. Another station's
+backoff ended in the same slot, so the two PPDUs collide, as 802.11 allows.
+The model counts such a start, logs it as a ``SAMESLOT`` line and measures its
+AIFS from the idle time before CCA rose. ``tx_cca_slot`` sets AIFSN 2 and a
+contention window of zero so that every start falls on the first slot boundary
+after AIFS, then raises CCA from two cycles before that boundary to five cycles
+after it. No request may rise after the cycle CCA rose, and a request that
+rises in that cycle must come at the same cycle as with an idle medium.
+
 Protected traffic
 -----------------
 
@@ -476,7 +488,10 @@ and a small build, as its client, through a medium model. Each block's PHY
 transmit port feeds the other block's receive port with the air times of the
 reference documents, and each block has its own host-memory model. A block
 sees CCA busy while the other block is on air. A PPDU that starts while the
-other block transmits is heard by neither, as in a collision.
+other block transmits is heard by neither, as in a collision. The CCA rule of
+the PHY model applies: a start requested in the cycle the other block's
+preamble begins is counted as a collision in one slot, and one requested
+later while CCA is busy is an error.
 
 Each host sets up 16 transmit and 16 receive sessions with the other block,
 one per TID from 0 to 15, with starting SNs spread so that several windows

@@ -49,6 +49,7 @@ class Run:
         self.corrupt = defaultdict(list)
         self.cut = set()
         self.early = {link: [] for link in LINK_SENDER}
+        self.same_slot = {link: [] for link in LINK_SENDER}
         self.tx_cpls = {h: [] for h in HOSTS}
         self.rx_cpls = {h: [] for h in HOSTS}
         self.slverr = {h: [] for h in HOSTS}
@@ -80,6 +81,8 @@ class Run:
             self.cut.add((p[1], int(p[2])))
         elif kind == "EARLY":
             self.early[p[1]].append((int(p[2]), int(p[3]), int(p[4])))
+        elif kind == "SAMESLOT":
+            self.same_slot[p[1]].append((int(p[2]), int(p[3])))
         elif kind == "TXCPL":
             self.tx_cpls[p[1]].append(dict(cycle=int(p[2]), cookie=int(p[3], 16), sn=int(p[4]),
                                            status=int(p[5]), retries=int(p[6])))
@@ -364,6 +367,10 @@ def main(out_dir):
         if early:
             print(f"check: {link}: {len(early)} PPDUs started sooner than SIFS plus two slots "
                   f"after the medium went idle (first at cycle {early[0][1]}, {early[0][2]} cycles)")
+    for link, starts in run.same_slot.items():
+        if starts:
+            print(f"check: {link}: {len(starts)} starts requested in the cycle CCA rose, collisions "
+                  f"in one slot (first at cycle {starts[0][1]})")
 
     counted = [c for c in cases if c["result"] in ("hit", "miss")]
     hits = sum(1 for c in counted if c["result"] == "hit")

@@ -60,6 +60,8 @@ module tb_loop_link
   int unsigned block_acks_lost = 0;
   int unsigned collisions = 0;
   int unsigned early_starts = 0;
+  int unsigned same_slot_starts = 0;
+  bit cca_seen = 1'b0;
   longint medium_idle_since = 0;
   int unsigned errors = 0;
   longint cycle = 0;
@@ -97,9 +99,10 @@ module tb_loop_link
   always_ff @(posedge clk) cycle <= cycle + 1;
 
   function automatic void report(input string mode);
-    $display("[%0d] %s: link %s: %0d PPDUs (%0d heard), %0d MPDUs, %0d bad FCS, %0d bad delimiters, %0d of %0d block acks lost, %0d collisions, %0d starts sooner than SIFS plus two slots after the medium went idle",
+    $display("[%0d] %s: link %s: %0d PPDUs (%0d heard), %0d MPDUs, %0d bad FCS, %0d bad delimiters, %0d of %0d block acks lost, %0d collisions, %0d starts requested in the cycle CCA rose, %0d starts sooner than SIFS plus two slots after the medium went idle",
              cycle, mode, name, ppdus, ppdus_delivered, mpdus_seen, fcs_corrupted,
-             delims_corrupted, block_acks_lost, block_acks, collisions, early_starts);
+             delims_corrupted, block_acks_lost, block_acks, collisions, same_slot_starts,
+             early_starts);
   endfunction
 
   // Take a start request
@@ -333,6 +336,9 @@ module tb_loop_link
   end
 
   always @(posedge clk) begin
+    bit cca_before;
+    cca_before = cca_seen;
+    cca_seen = sender_cca_busy;
     phy_mac_txend <= 1'b0;
     phy_mac_rxstart <= 1'b0;
     phy_mac_rx_valid <= 1'b0;
@@ -344,11 +350,19 @@ module tb_loop_link
       tx_active = 1'b0;
       tx_valid_prev = 1'b0;
     end else begin
-      // Request edge and the CCA rule
+      // Request edge and the CCA rule. A request that rises in the edge CCA rises was registered
+      // before the block could see CCA, so both backoffs ended in one slot and the PPDUs collide.
+      // A request that rises once CCA has been seen is an error.
       if (mac_phy_txstart_valid && !tx_valid_prev) begin
         txreq_rise = cycle;
-        if (!mac_phy_txvector.sifs_start && sender_cca_busy)
-          fail("transmit start requested while CCA is busy");
+        if (!mac_phy_txvector.sifs_start && sender_cca_busy) begin
+          if (!cca_before) begin
+            same_slot_starts++;
+            if (log_fd != 0) $fwrite(log_fd, "SAMESLOT %s %0d %0d\n", name, ppdus, cycle);
+          end else begin
+            fail("transmit start requested while CCA is busy");
+          end
+        end
       end
       tx_valid_prev = mac_phy_txstart_valid && !phy_mac_txstart_ready;
 

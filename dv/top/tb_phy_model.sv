@@ -46,6 +46,9 @@ module tb_phy_model
   int unsigned        peer_loss_percent = 0;
   int unsigned        corrupt_response_percent = 0;
   int unsigned        cca_external = 0;
+  longint             cca_window_from                   [ $];
+  longint             cca_window_to                     [ $];
+  logic               cca_scheduled = 1'b0;
   bit                 collide_next = 1'b0;
   int unsigned        peer_drop_sns                     [ $];
   int unsigned        peer_lose_sns                     [ $];
@@ -75,6 +78,9 @@ module tb_phy_model
   longint             cycle = 0;
   longint             last_rxend_cycle = -1000000;
   longint             last_txreq_rise = -1;
+  int unsigned        same_slot_starts = 0;
+  longint             last_same_slot_start = -1;
+  bit                 cca_seen = 1'b0;
   longint             last_txstart_latency = -1;
   longint             last_txend_cycle = -1;
   bit                 rx_active = 1'b0;
@@ -174,7 +180,22 @@ module tb_phy_model
   endfunction
 
   always_ff @(posedge clk) cycle <= cycle + 1;
-  assign phy_mac_cca_busy = rx_active || (cca_external != 0);
+  assign phy_mac_cca_busy = rx_active || (cca_external != 0) || cca_scheduled;
+
+  // Hold CCA busy over a window: the block sees it from edge from to edge to - 1
+  function automatic void schedule_cca(input longint from, input longint to);
+    cca_window_from.push_back(from);
+    cca_window_to.push_back(to);
+  endfunction
+
+  always @(posedge clk) begin
+    bit busy;
+    busy = 1'b0;
+    foreach (cca_window_from[i]) begin
+      if (cycle + 1 >= cca_window_from[i] && cycle + 1 < cca_window_to[i]) busy = 1'b1;
+    end
+    cca_scheduled <= busy;
+  end
 
   // Medium as the block must see it, for the TXOP start rule
   localparam int unsigned SLOT_ALIGN_TOL_CYC = 32;
@@ -302,8 +323,8 @@ module tb_phy_model
   always @(posedge clk) begin
     if (!rst_n) begin
       edca_defaults();
-      medium_idle_since = cycle + 1;
-      idle_after_reset = 1'b1;
+      medium_idle_since <= cycle + 1;
+      idle_after_reset <= 1'b1;
       nav_end = 0;
       nav_by_rts = 1'b0;
       eifs_due = 1'b0;
@@ -313,9 +334,11 @@ module tb_phy_model
         if (rts_deadline < nav_end) nav_end = rts_deadline;
         nav_by_rts = 1'b0;
       end
+      // Update after the edge, so that a start taken in the edge that CCA rises is measured
+      // from the idle time the block counted
       if (phy_mac_cca_busy || tx_active) begin
-        medium_idle_since = cycle + 1;
-        idle_after_reset  = 1'b0;
+        medium_idle_since <= cycle + 1;
+        idle_after_reset  <= 1'b0;
       end
     end
   end
@@ -725,8 +748,11 @@ module tb_phy_model
       peer2_bitmap[t] = '0;
     end
     forever begin
+      bit cca_before;
       @(posedge clk);
       phy_mac_txend <= 1'b0;
+      cca_before = cca_seen;
+      cca_seen = phy_mac_cca_busy;
       if (!rst_n) begin
         // The first edge in reset samples the random power-up state
         if (mac_phy_txstart_valid && reset_seen) fail("transmit start request during reset");
@@ -747,7 +773,17 @@ module tb_phy_model
           note($sformatf("TXREQ %0d 1 %0d", cycle, last_txstart_latency));
         end else begin
           note($sformatf("TXREQ %0d 0 -1", cycle));
-          if (phy_mac_cca_busy) fail("transmit start requested while CCA is busy");
+
+          // A request that rises in the edge CCA rises was registered before the block could
+          // see CCA, so two backoffs ended in one slot and the PPDUs collide. A request that
+          // rises once CCA has been seen is an error.
+          if (phy_mac_cca_busy && !cca_before) begin
+            same_slot_starts++;
+            last_same_slot_start = cycle;
+            note($sformatf("SAMESLOT %0d", cycle));
+          end else if (phy_mac_cca_busy) begin
+            fail("transmit start requested while CCA is busy");
+          end
         end
       end
       tx_valid_prev = mac_phy_txstart_valid && !(mac_phy_txstart_valid && phy_mac_txstart_ready);

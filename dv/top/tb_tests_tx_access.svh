@@ -333,3 +333,121 @@ task automatic test_tx_collision();
   expect_equal("internal collisions lost by AC_VI", lost_vi, 32'd0);
   dump_region("tx_cpl.txt", TX_CPL_BASE, 2 * MSDUS * 16);
 endtask
+
+// Slot boundaries that channel access won, for the CCA edge test
+longint cca_slot_wins[$];
+always @(posedge clk) begin
+  if (u_dut.u_chan_access.win_valid) cca_slot_wins.push_back(u_phy.cycle);
+end
+
+// Run one contention: hold CCA busy, release it, and raise it again at pulse_on when asked.
+// Return the edge the next request rises in and the last slot boundary won before it.
+task automatic cca_slot_trial(input longint hold, input bit pulse, input longint pulse_offset,
+                              input longint pulse_cycles, output longint idle_at,
+                              output longint rise, output longint win);
+  longint now;
+  longint request_before;
+  longint start;
+  int unsigned sent;
+  now = u_phy.cycle;
+  idle_at = now + hold;
+  request_before = u_phy.last_txreq_rise;
+  sent = u_phy.psdus_sent;
+  cca_slot_wins.delete();
+  u_phy.schedule_cca(now + 2, idle_at);
+  if (pulse) u_phy.schedule_cca(idle_at + pulse_offset, idle_at + pulse_offset + pulse_cycles);
+  repeat (4) @(posedge clk);
+  u_phy.cca_external = 0;
+
+  // Wait for the request, then for the peer's block ack and a short quiet time
+  start = cycle;
+  while (u_phy.last_txreq_rise == request_before && cycle - start < 400000) @(posedge clk);
+  rise = u_phy.last_txreq_rise;
+  win = -1;
+  foreach (cca_slot_wins[i]) if (cca_slot_wins[i] <= rise) win = cca_slot_wins[i];
+  if (rise == request_before) begin
+    fail("no transmit request within 400,000 cycles");
+    return;
+  end
+  wait_psdus(sent + 1, 400000, "PPDU of the trial");
+  start = cycle;
+  while (u_phy.last_rxend_cycle < u_phy.last_txend_cycle && cycle - start < 100000) begin
+    @(posedge clk);
+  end
+  repeat (2000) @(posedge clk);
+endtask
+
+// CCA rises a few cycles before, at and after the slot boundary that ends a zero backoff. A
+// request must not rise once the block has seen CCA busy. A request that rises in the edge CCA
+// rises was registered before the block could see it, so it is a collision in one slot.
+task automatic test_tx_cca_slot();
+  localparam int unsigned HOLD_CYC = 64000;
+  localparam int unsigned PULSE_CYC = 3000;
+  localparam int OFFSETS[8] = '{-2, -1, 0, 1, 2, 3, 4, 5};
+  phy_rate_t rate;
+  longint idle_at;
+  longint rise;
+  longint win;
+  longint ref_rise;
+  longint ref_win;
+  int unsigned same_before;
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  watchdog_cycles = 3000000;
+  apply_reset($urandom_range(40, 8));
+  basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
+  reg_write(REG_MAX_MPDUS, 32'd1);
+
+  // AIFSN 2 and a window of zero put every start on the first boundary after AIFS. Change the
+  // own address and restore it to draw the backoffs again from the new window.
+  reg_write(ACCESS_REG_EDCA_BE, 32'h0000_0002);
+  reg_write(REG_OWN_ADDR_LO, u_phy.mac_addr[31:0] ^ 32'h0000_0100);
+  reg_write(REG_OWN_ADDR_LO, u_phy.mac_addr[31:0]);
+  station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
+  tx_session_setup(0, 1, ACCESS_TID, 12'd0);
+  ring_setup(4, TX_RING_BASE, 6);
+  ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 6);
+  u_phy.peer_open_session(ACCESS_TID, 12'd0);
+  access_queue(4, TX_RING_BASE, 1, ACCESS_TID, 0, $size(OFFSETS) + 1, 32'hCC_0000);
+  u_phy.cca_external = 1;
+  reg_write(ring_host_reg(4), 32'($size(OFFSETS) + 1));
+
+  // Measure the boundary and the request edge with an idle medium
+  cca_slot_trial(HOLD_CYC, 1'b0, 0, 0, idle_at, rise, win);
+  ref_rise = rise - idle_at;
+  ref_win = win - idle_at;
+  progress($sformatf("idle medium: boundary won %0d cycles after CCA fell, request %0d after",
+                     ref_win, ref_rise));
+  if (win < 0) fail("no slot boundary won before the request");
+
+  // Raise CCA at each offset from the boundary
+  foreach (OFFSETS[i]) begin
+    longint pulse_on;
+    string verdict;
+    same_before = u_phy.same_slot_starts;
+    cca_slot_trial(HOLD_CYC, 1'b1, ref_win + OFFSETS[i], PULSE_CYC, idle_at, rise, win);
+    pulse_on = idle_at + ref_win + OFFSETS[i];
+    verdict = (u_phy.same_slot_starts != same_before) ? ", a start in one slot" : "";
+    progress($sformatf("CCA seen %0d cycles after the boundary: request %0d cycles after CCA rose%s",
+                       OFFSETS[i], rise - pulse_on, verdict));
+    write_info($sformatf("cca_offset %0d request_after_cca %0d win_after_idle %0d", OFFSETS[i],
+                         rise - pulse_on, win - idle_at));
+    if (idle_at + ref_rise < pulse_on) begin
+      expect_equal($sformatf("request edge with CCA %0d after the boundary", OFFSETS[i]),
+                   64'(rise - idle_at), 64'(ref_rise));
+    end else if (idle_at + ref_rise == pulse_on && rise == pulse_on) begin
+      expect_equal("starts in one slot counted", u_phy.same_slot_starts, same_before + 1);
+    end else if (rise < pulse_on + PULSE_CYC) begin
+      fail($sformatf("request %0d cycles after CCA rose %0d cycles after the boundary",
+                     rise - pulse_on, OFFSETS[i]));
+    end
+  end
+
+  // Every MSDU is acknowledged
+  wait_completions(TX_CPL_BASE, $size(OFFSETS) + 1, 1000000, "completions");
+  for (int i = 0; i < $size(OFFSETS) + 1; i++) begin
+    tx_cpl_t cpl;
+    cpl = peek128(TX_CPL_BASE + 16 * i);
+    expect_equal($sformatf("completion %0d status", i), cpl.status, TXS_OK);
+  end
+  dump_region("tx_cpl.txt", TX_CPL_BASE, ($size(OFFSETS) + 1) * 16);
+endtask
