@@ -129,7 +129,10 @@ request is raised.
 The block never raises a request with ``sifs_start`` clear while
 ``phy_mac_cca_busy`` is high or its NAV is not zero, except that a transmit
 start inside its own TXOP, SIFS after the response that ends the previous
-exchange, is also flagged ``sifs_start``.
+exchange, is also flagged ``sifs_start``. The request is registered from the
+medium state of the cycle before it rises. A request that rises in the very
+cycle ``phy_mac_cca_busy`` rises was therefore made on an idle medium, and the
+two PPDUs collide as two backoffs that end in one slot do.
 
 A PPDU that starts a TXOP begins no earlier than AIFS of its access category
 (SIFS plus AIFSN slots, from the category's EDCA register) after the medium

@@ -255,7 +255,10 @@ Framing
 
 The framer sends responses first, then RTS or BlockAckReq from channel access,
 then the started plan. TXSTART is offered at once and the PSDU is prefetched
-behind it. The ``sifs_start`` flag of a plan's TXVECTOR is the one channel
+behind it. The plan buffers pass a start to the framer in the cycle channel
+access gives it, so an idle framer registers the request in the edge in which
+channel access found the medium idle, and the request never rises after the
+block has seen CCA busy. The ``sifs_start`` flag of a plan's TXVECTOR is the one channel
 access gives with the start, so a plan built for a TXOP continuation and
 started after a new contention opens its own TXOP. Data reach the PHY only
 when 32 words are queued or the whole PSDU is, and from then on a word is

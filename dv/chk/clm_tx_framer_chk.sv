@@ -8,6 +8,7 @@ module clm_tx_framer_chk
     input logic                       mac_phy_txstart_valid,
     input txvector_t                  mac_phy_txvector,
     input logic                       phy_mac_txstart_ready,
+    input logic                       ca_agg_slot_late,
     input logic                       mac_phy_tx_valid,
     input logic      [          63:0] mac_phy_tx_data,
     input logic                       mac_phy_tx_last,
@@ -90,6 +91,12 @@ module clm_tx_framer_chk
   ))
   else $error("TXVECTOR changed while held");
 
+  // A TXOP start is raised only from an edge that saw CCA, the NAV and receptions idle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $rose(mac_phy_txstart_valid) && !mac_phy_txvector.sifs_start |->
+                   !$past(ca_agg_slot_late))
+  else $error("transmit start raised after the medium was seen busy");
+
   // Only a start whose moment passed is withdrawn
   assert property (@(posedge clk) disable iff (!rst_n)
                    seq_withdraw && mac_phy_txstart_valid |-> seq_launch_late)
@@ -122,6 +129,7 @@ bind clm_tx_framer clm_tx_framer_chk u_tx_framer_chk (
     .mac_phy_txstart_valid(mac_phy_txstart_valid),
     .mac_phy_txvector     (mac_phy_txvector),
     .phy_mac_txstart_ready(phy_mac_txstart_ready),
+    .ca_agg_slot_late     (ca_agg_slot_late),
     .mac_phy_tx_valid     (mac_phy_tx_valid),
     .mac_phy_tx_data      (mac_phy_tx_data),
     .mac_phy_tx_last      (mac_phy_tx_last),

@@ -132,6 +132,7 @@ module clm_tx_plan_store
   logic                                                             feed_active_q;
   ac_e                                                              feed_ac_q;
   logic                                                             feed_start_q;
+  ac_e                                                              start_ac;
   logic         [             6:0]                                  feed_next_q;
   logic                                                             feed_rec_valid_q;
   logic                                                             feed_rd_pending_q;
@@ -245,17 +246,19 @@ module clm_tx_plan_store
     end
   end
 
-  // Feed the framer
-  assign pln_frm_start_valid = feed_start_q;
+  // Feed the framer. A start reaches the framer in the cycle channel access gives it, so the PHY
+  // request is registered in the edge that found the medium idle and no later CCA is missed.
+  assign pln_frm_start_valid = feed_start_q || start_take;
+  assign start_ac = start_take ? ca_agg_start.ac : feed_ac_q;
 
   always_comb begin
     pln_frm_start = '0;
-    pln_frm_start.txvector = hdr_q[feed_ac_q].info.txvector;
-    pln_frm_start.txvector.sifs_start = start_sifs_q;
-    pln_frm_start.duration_us = hdr_q[feed_ac_q].info.duration_us;
-    pln_frm_start.ac = feed_ac_q;
-    pln_frm_start.txq = hdr_q[feed_ac_q].info.txq;
-    pln_frm_start.mpdus = hdr_q[feed_ac_q].info.mpdus;
+    pln_frm_start.txvector = hdr_q[start_ac].info.txvector;
+    pln_frm_start.txvector.sifs_start = start_take ? ca_agg_start.sifs_start : start_sifs_q;
+    pln_frm_start.duration_us = hdr_q[start_ac].info.duration_us;
+    pln_frm_start.ac = start_ac;
+    pln_frm_start.txq = hdr_q[start_ac].info.txq;
+    pln_frm_start.mpdus = hdr_q[start_ac].info.mpdus;
   end
 
   assign feed_stage = stage_q[feed_ac_q][feed_index_q];
@@ -359,7 +362,7 @@ module clm_tx_plan_store
       if (start_take) begin
         feed_active_q <= 1'b1;
         feed_ac_q <= ca_agg_start.ac;
-        feed_start_q <= 1'b1;
+        feed_start_q <= !frm_pln_start_ready;
         feed_next_q <= '0;
       end
       if (feed_start_q && frm_pln_start_ready) begin
