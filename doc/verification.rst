@@ -58,8 +58,9 @@ formal                 SymbiYosys proofs of ordering, release, delimiter,
 Assertions sit in checker modules in ``dv/chk`` that are bound to the design
 in simulation. They cover every valid and ready handshake, FIFO bounds, the
 invariants of each unit, the transmit-underrun rule, the rule that no
-TXOP-starting frame starts while NAV or CCA is busy and no CTS while the NAV
-is busy, the rule that
+TXOP-starting frame starts while NAV or CCA is busy (in channel access, and in
+the framer, whose request without ``sifs_start`` rises only after an edge that
+saw the medium idle) and no CTS while the NAV is busy, the rule that
 channel access starts nothing while the block transmits or owes a response,
 and the rule that RREADY is high whenever RVALID is.
 
