@@ -103,9 +103,12 @@ cores of this machine in 24.6 minutes (lint 15 s, `make test` 18.0 minutes
 with 7,164 CPU seconds in its jobs and 162 passed, 0 failed and 2 known
 failures, elab 32 s, formal 93 s with 8 proofs passed, mutants 4.1 minutes
 with 1,438 CPU seconds: 28 killed, 2 proved equivalent, 2 waived). A run with
-`JOBS=2` was not made. From the measured CPU seconds of each job, the
-scheduler's order on two cores gives 59.7 minutes for `make test`, and the
-whole run about 75 minutes on two cores of this machine's speed.
+`JOBS=2`, on a clean clone with an empty HOME and an empty ccache, held to two
+cores with `taskset` while the other six ran other work, passed in 82.3 minutes
+(`make test` 67.2 minutes with 7,793 CPU seconds, 162 passed, 0 failed and 2
+known failures; mutants 28 killed, 2 proved equivalent, 2 waived). Both runs
+were of the tree before the category-ring bursts, whose tests these figures
+do not include.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
@@ -215,6 +218,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | saturated AC_BE goodput, worked example 3, 32 PPDUs | within 1% of S_max at the measured mean backoff (198.84 Mb/s at 7.5) | large 193.56 Mb/s at a mean backoff of 9.32 slots, small 194.65 Mb/s at 8.94 slots, over 31 gaps, 0.01% from S_max in both; every gap is AIFS plus 0 to 15 slots and the mean lies within three standard errors of 7.5 | `make test` (`top_large_goodput_ex3`, `top_small_goodput_ex3`) |
 | saturated AC_BE goodput, worked example 1, 32 PPDUs | within 1% of S_max at the measured mean backoff (896.73 Mb/s at 7.5) | 912.67 Mb/s at a mean backoff of 6.19 slots over 31 gaps, 0.01% from S_max; every gap is AIFS plus 0 to 15 slots (RTS is off at the threshold's reset value, 0xFFFF) | `make test-full` (`top_large_goodput_ex1`) |
 | two-block error soak, 16 sessions, both directions at once, CCMP-128 downlink and GCMP-256 uplink, 5% bad FCS, 1% bad delimiters, 2% lost block acks, 1 SLVERR per 1,000 reads | 5,000 MSDUs, each delivered once and in order or reported dropped | 500 MSDUs (250 each way) over 138 PPDUs: 488 delivered once and in order and decrypted (240 and 248), 12 reported dropped at the retry limit (10 and 2), no duplicate, none out of order, no corrupted octet, none unaccounted; 281 CCMP-128 and 279 GCMP-256 MPDUs on air decrypted by the reference | `make test` (`loop_soak`) |
+| two-block error soak at full length, as above, seed 32 | 5,000 MSDUs, each delivered once and in order or reported dropped | 2,500 MSDUs each way over 534 PPDUs and 20,683,820 cycles: ap to client 2,435 delivered once, in order and decrypted, 74 reported dropped at the retry limit; client to ap 2,417 delivered, 96 dropped; 9 and 13 MSDUs are counted both ways, delivered to the peer's host and completed at the retry limit; no duplicate, none out of order, no corrupted octet, none unaccounted; 2,641 CCMP-128 and 2,674 GCMP-256 MPDUs on air decrypted by the reference; 42 of 42 corrupted delimiters resynchronized; one start in the cycle the other block's preamble began, a collision in one slot; run on the tree before the category-ring bursts and the framer's start change (3,506 s) | `make soak` |
 | resynchronization after a corrupted delimiter | 99% | 7 of 7 (100%) in `loop_soak`, and 1 corrupted delimiter not heard by the receiver and not counted | `make test` (`loop_soak`) |
 | Murphi block-ack exchange | no error | 3,609,063 states, 22 s, no error | `make model` |
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 255 s on a loaded machine (70 s unloaded before), no error | `make model` |
@@ -258,7 +262,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | An expired MPDU in a PPDU that has already started is still sent | the lifetime sweep visits each record within 2,000 cycles (small) or 17,000 (large); a lifetime above 32,767 µs is taken as 32,767 because expiry is timed on 16 TSF bits |
 | A TXOP continuation carries a rebuilt plan only if its first MPDU is staged within 616 cycles of the block ack's `phy_mac_rxend` | the rebuild took 399 cycles in `top_large_tx_retry_cont` (merge 16, discard 25 with the planner working beside it, planning to header 120, refetch of the retried MPDU 262, read with a probe bound into the testbench that is not committed); a discard that meets the builder mid-MPDU on the category waits for that MPDU (about 250 cycles), and with a slower host the TXOP ends and the retry leads the next one |
 | The merge wait that holds a plan after its PPDU ends at the session's first merge | a lifetime-sweep merge landing before the block ack ends it early (found by reasoning) |
-| A data PPDU's start is not withdrawn once handed to the transmitter | control frames are withdrawn when their moment passes; for a data PPDU the window is the few cycles between the win and the PHY taking the request |
+| A data PPDU's start is not withdrawn once handed to the transmitter | control frames are withdrawn when their moment passes; a data request rises in the cycle after channel access found the medium idle, so the window is the time the PHY takes to accept it |
 | An RTS that opens a TXOP starts 25 cycles after the slot boundary | the station lookup in the aggregator on the way from the win to the PHY; the PHY model allows 32 |
 | Staging eviction frees every staged copy of the stale plan, not only until the first MPDU fits | a rebuilt plan keeps no staged copies, so the evicted MPDUs are fetched from the host again |
 | A transmit plan is not served while a completion waits for room in the completion ring | the scoreboard takes no plan request while a completion is held, so a full completion ring stops every category until the host consumes it |
@@ -273,7 +277,6 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The GCM-256 standard vector is checked on the AES and GHASH units only | its AAD is not an MPDU header; GCMP-256 MPDUs are checked against Python `cryptography` |
 | The deaggregator bench does not check the parsed security fields | only the top-level crypto tests cover them |
 | The two-block soak runs CCMP-128 downlink and GCMP-256 uplink, not half the sessions on CCMP-128 and a quarter on GCMP-256 | keys belong to a station and a station with a key refuses plain data, so one peer pair cannot carry that mix; plain traffic runs in `loop_smoke` without the error mix |
-| In `make soak` the ap asks for a start without SIFS in the cycle that the client's preamble begins (cycle 3,360,742, seed 32), and the link model reports a start while CCA is busy | not analysed; a start requested in the cycle that CCA rises may be a legal collision of two backoffs that end in the same slot, or a late check of CCA |
 | `stress_mix` drew no `TXS_KEY_REPLACED` completion on its seed, and in the small build `stress_rx` sends nothing on the session it sets up again | no MPDU was unacknowledged on air at the key write, and the peer had sent all 48 MPDUs of that session before its teardown |
 | The `clm_chan_access` unit bench simulates 68.5 million cycles and costs about 490 CPU seconds at `-O2` (`make test-one T=clm_chan_access`) | most of it is the busy-medium and backoff-uniform tests, whose AIFS and backoff slots are fixed by the design; the bench is built at `-O2` (`dv/unit/clm_chan_access/opt`) |
 | The four-address data rule and the TID of a non-QoS receive completion are not stated in the specification | `rx_four_addr` tests delivery with the TID from the QoS Control field at octet 30 |
@@ -281,13 +284,11 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | That the framer's events never overflow the two places kept free in the scoreboard's event queue is asserted (`p_agg_room`), not proved | the bound relies on the framer sending at most one event per subframe |
 | The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back, and the reorder pipeline model leaves out the register stage added for timing | with the stage the model did not finish in five minutes; the unit benches cover these |
 | The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it; the hole-timeout flush is proved on the reorder step only, and the proofs assume one setup per session | each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step |
-| Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof |
+| Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof; in simulation the framer checker asserts that a request without `sifs_start` rises only after a cycle that saw CCA, the NAV and receptions idle (`clm_tx_framer_chk`), and `tx_cca_slot` checks it at the PHY with CCA rising from two cycles before a slot boundary to five after it |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
 | The synthesized small-build netlist leaves reset with `mac_mem_ar_valid` unknown in Icarus (`make gates` fails; its last run was stopped for memory before a verdict) | every other control output is known and the register smoke test on the netlist reads and writes correctly; in `clm_dma_axi`, `mac_mem_ar_valid`, its outstanding-read count and open flags and the three read-client valids depend only on reset flops (read, not simulated), so the unknown value likely comes from another unit's valid or from Icarus treating an X as worse than it is; not found |
 | 320 MHz is missed at synthesis by 38.3 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement) | every failing path runs inside the transmit scoreboard from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
-| The two-block soak at the requirements' 5,000 MSDUs has not run to its end | `make soak` (2,500 each way, CCMP-128 and GCMP-256, seed 32) was stopped past 6.08 million cycles with 1,150 and 1,029 MSDUs sent, 4 and 10 dropped at the retry limit, and no assertion; an earlier run had stopped at cycle 2,474,384 on a checker rule that wrongly applied the built-length check to a PN-only build job, now fixed in the checker |
-| `.ci/run` on two cores (`JOBS=2`) is estimated, not measured | a two-core run takes over an hour and was not made; the estimate of about 75 minutes comes from the CPU seconds of every job of the 8-core run and the scheduler's order, and a slower CI machine lengthens it in proportion |
 | CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 92 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
 | `clm_tx_ba.sv` has 766 lines of logic, over the specification's guide of about 600 | the other files named for splitting are under 600 (the planner, its store, the aggregator top, channel access, the builder); the top `clm_lmac.sv` (1,014 lines of instances and wiring) and the package `clm_pkg.sv` (819 lines of types) hold no logic to split; the scoreboard was not split because its merge is the open timing path |
