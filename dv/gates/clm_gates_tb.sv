@@ -299,6 +299,27 @@ module clm_gates_tb;
     else failed++;
   endtask
 
+  // Dump a window of cycles on request, then stop
+  string dump_file;
+  int dump_from = 0;
+  int dump_cycles = 300;
+
+  initial begin
+    if ($value$plusargs("dump=%s", dump_file)) begin
+      void'($value$plusargs("dump_from=%d", dump_from));
+      void'($value$plusargs("dump_cycles=%d", dump_cycles));
+      wait (cycle >= dump_from);
+      $dumpfile(dump_file);
+      $dumpvars(0, u_dut);
+      $display("gates: dumping %0d cycles from cycle %0d into %s", dump_cycles, cycle, dump_file);
+      repeat (dump_cycles) @(posedge clk);
+      #(HALF_PERIOD);
+      $dumpflush;
+      $display("gates: dump ends at cycle %0d, stopping", cycle);
+      $finish(0);
+    end
+  end
+
   int open_cycle;
   int unknown_in_reset;
   bit smoke = 1'b1;

@@ -43,10 +43,11 @@ else
   }
 fi
 
-# Run, with a time limit, and keep the verdicts
+# Run, with a time limit, and keep the verdicts. GATES_PLUSARGS reaches the testbench,
+# for example +dump=FILE +dump_from=CYCLE +dump_cycles=COUNT for a waveform window.
 echo "gates: simulating"
 rc=0
-timeout "${GATES_TIMEOUT:-3600}" stdbuf -oL vvp -n "$vvp_file" 2>&1 | tee "$out/sim.log" || rc=$?
+timeout "${GATES_TIMEOUT:-3600}" stdbuf -oL vvp -n "$vvp_file" ${GATES_PLUSARGS:-} 2>&1 | tee "$out/sim.log" || rc=$?
 if [ "$rc" -ne 0 ]; then
   echo "gates: FAIL, simulation stopped with status $rc"
   exit 1
