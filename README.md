@@ -224,29 +224,29 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 255 s on a loaded machine (70 s unloaded before), no error | `make model` |
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, the four settled without simulation, on a clean clone of this tree | `make mutants` |
-| synthesis, large build | 320 MHz on ASAP7 | 939,216 cells, 117,515 flops, 1,059 macros, 513,496 µm²; at the slow corner after a coarse placement and buffering, worst slack -38.3 ps (TNS -177.5 ps, 29 failing endpoints), every failing path inside the transmit scoreboard, from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the best figure, -25.7 ps, came from an earlier tree before the read-stage forwarding select and the key and lifetime changes; this run's tree is the one before the last scoreboard, continuation and ring-retry changes of this README | `make synth` |
+| synthesis, large build | 320 MHz on ASAP7 | 941,745 cells, 117,798 flops, 1,059 macros, 513,753 µm²; at the slow corner after a coarse placement and buffering, worst slack -39.6 ps (TNS -1,118.5 ps, 79 failing endpoints), every failing path inside the transmit scoreboard, from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the best figure, -25.7 ps, came from an earlier tree before the read-stage forwarding select and the key and lifetime changes; this run's tree is the one before the category-ring bursts and the framer's start change | `make synth` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 | layout of `clm_airtime`, small build | the same | 13,787 instances, 12,885 nets routed, 0 DRC violations, worst setup slack +970.6 ps and hold slack +36.6 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_airtime` |
 
 Figures per unit from `make synth` (large build, slow corner, timed after a coarse
 initial placement and buffering, not after the placed flow), on the tree before
-the last scoreboard, continuation and ring-retry changes:
+the category-ring bursts and the framer's start change:
 
 | unit | cells | flops | macros | area (um2) | worst slack (ps) |
 |---|---|---|---|---|---|
-| u_tx_ba | 134,317 | 11,670 | 556 | 168,535 | -38 |
-| u_rx_reorder | 71,004 | 6,850 | 332 | 128,482 | 674 |
-| u_stage | 104,355 | 16,708 | 24 | 94,283 | 1022 |
-| u_crypto | 260,025 | 20,337 | 51 | 45,262 | 606 |
-| u_rx_deagg | 93,038 | 19,916 | 32 | 23,380 | above 1129 |
-| u_tx_agg | 110,736 | 16,355 | 21 | 20,488 | 852 |
+| u_tx_ba | 135,142 | 11,673 | 556 | 168,519 | -40 |
+| u_rx_reorder | 69,918 | 6,850 | 332 | 128,423 | 674 |
+| u_stage | 104,335 | 16,708 | 24 | 94,281 | 1026 |
+| u_crypto | 260,065 | 20,337 | 51 | 45,265 | 606 |
+| u_rx_deagg | 93,364 | 19,916 | 32 | 23,407 | above 1139 |
+| u_tx_agg | 113,180 | 16,635 | 21 | 20,793 | 842 |
 | u_dma | 74,891 | 11,729 | 36 | 18,767 | 820 |
-| u_chan_access | 38,539 | 5,641 | 3 | 5,979 | 1050 |
-| u_regs | 33,641 | 5,291 | 4 | 5,659 | above 1129 |
-| u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 1129 |
-| top | 2,813 | 604 | 0 | 423 | above 1129 |
-| u_resp | 1,549 | 277 | 0 | 220 | above 1129 |
-| total | 939,216 | 117,515 | 1059 | 513,496 | -38 |
+| u_chan_access | 38,539 | 5,641 | 3 | 5,979 | 1040 |
+| u_regs | 33,641 | 5,291 | 4 | 5,659 | above 1139 |
+| u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 1139 |
+| top | 2,813 | 604 | 0 | 423 | above 1139 |
+| u_resp | 1,549 | 277 | 0 | 220 | above 1139 |
+| total | 941,745 | 117,798 | 1059 | 513,753 | -40 |
 
 ## Known issues
 
@@ -287,7 +287,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof; in simulation the framer checker asserts that a request without `sifs_start` rises only after a cycle that saw CCA, the NAV and receptions idle (`clm_tx_framer_chk`), and `tx_cca_slot` checks it at the PHY with CCA rising from two cycles before a slot boundary to five after it |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
 | The synthesized small-build netlist leaves reset with `mac_mem_ar_valid` unknown in Icarus (`make gates` fails; its last run was stopped for memory before a verdict) | every other control output is known and the register smoke test on the netlist reads and writes correctly; in `clm_dma_axi`, `mac_mem_ar_valid`, its outstanding-read count and open flags and the three read-client valids depend only on reset flops (read, not simulated), so the unknown value likely comes from another unit's valid or from Icarus treating an X as worse than it is; not found |
-| 320 MHz is missed at synthesis by 38.3 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement) | every failing path runs inside the transmit scoreboard from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
+| 320 MHz is missed at synthesis by 39.6 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement) | every failing path runs inside the transmit scoreboard from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
 | CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 92 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
