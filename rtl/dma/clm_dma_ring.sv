@@ -126,8 +126,6 @@ module clm_dma_ring
   logic           [RING_INDEX_W-1:0] avail_s1;
   logic           [             3:0] count_s1;
   logic           [RING_INDEX_W-1:0] consumer_step_s1;
-  logic           [RING_INDEX_W-1:0] fetch_start_s1;
-  logic                              fetch_held_s1;
   logic                              work_old_s1;
   logic                              work_new_s1;
   logic                              next_valid_s1;
@@ -268,15 +266,6 @@ module clm_dma_ring
   assign setup_entry_s1 = ring_entry_t'(data_s1[$bits(ring_entry_t)-1:0]);
   assign session_entry_s1 = tx_sess_entry_t'(data_s1[$bits(tx_sess_entry_t)-1:0]);
 
-  // Hold a category ring fetch that does not start at the consumer index. The transmit
-  // scoreboard keeps one MPDU of a category ring at a time, so its next MPDU is planned only
-  // once the completion of the one before has been written. A re-read of a planned MPDU is
-  // never held: it may come after the completion before it is taken and before that write's
-  // response moves the consumer index, and nothing would ask for it again.
-  assign fetch_start_s1 = fetch_s1.refetch ? fetch_s1.index : word_s1.fetch;
-  assign fetch_held_s1 = !session_ring_s1 && !fetch_s1.planned &&
-                         (fetch_start_s1 != word_s1.consumer);
-
   // Clip a new fetch to the descriptors the host has posted
   always_comb begin
     if (fetch_s1.refetch) begin
@@ -286,7 +275,7 @@ module clm_dma_ring
     end else begin
       count_s1 = fetch_s1.count;
     end
-    if (!valid_s1 || fetch_held_s1) begin
+    if (!valid_s1) begin
       count_s1 = '0;
     end
   end

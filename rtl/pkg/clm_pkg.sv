@@ -14,6 +14,10 @@ package clm_pkg;
   localparam int unsigned WIN_SIZE = 64;
   localparam int unsigned WIN_W = 6;
 
+  // Frames of one category ring held by the transmit scoreboard at a time
+  localparam int unsigned RING_WIN = 4;
+  localparam int unsigned RING_WIN_W = 2;
+
   // Key slots: 2 x station + key ID, then four group slots
   localparam int unsigned KEY_SLOT_W = 9;
   localparam int unsigned KEY_GEN_W = 8;
@@ -866,6 +870,7 @@ package clm_pkg;
   typedef struct packed {
     logic            last;  // end of the retries, no MPDU in this beat
     logic [SN_W-1:0] sn;
+    logic [SN_W-1:0] air_sn;  // SN sent on air, a flow SN for a category ring frame
     mpdu_rec_t       rec;
   } tba_retry_t;
 
@@ -877,6 +882,7 @@ package clm_pkg;
   typedef struct packed {
     queue_t           txq;
     logic [SN_W-1:0]  sn;
+    logic [SN_W-1:0]  air_sn;
     mpdu_rec_t        rec;
     logic             station_known;  // category ring frame counted for station
     logic [STA_W-1:0] station;

@@ -73,6 +73,7 @@ package clm_tx_agg_pkg;
   // One MPDU of a plan
   typedef struct packed {
     logic [SN_W-1:0]       sn;
+    logic [SN_W-1:0]       air_sn;      // SN of the header, a flow SN for a category ring frame
     logic [MPDU_LEN_W-1:0] mpdu_len;
     logic [15:0]           desc_index;
     logic [3:0]            descs;

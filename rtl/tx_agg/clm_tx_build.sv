@@ -283,7 +283,7 @@ module clm_tx_build
       .cfg_bssid     (reg_all_cfg.bssid),
       .bld_hdr_lead  (lead),
       .bld_hdr_ra    (hdr_q.ra),
-      .bld_hdr_sn    (rec_q.sn),
+      .bld_hdr_sn    (rec_q.air_sn),
       .bld_hdr_amsdu (rec_q.amsdu),
       .hdr_bld_header(header),
       .hdr_bld_length(header_len)

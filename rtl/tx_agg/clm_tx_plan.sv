@@ -146,6 +146,7 @@ module clm_tx_plan
   logic                                sta_wr_taken;
   sta_entry_t                          station_wr_entry;
   logic           [          SN_W-1:0] new_sn;
+  logic           [          SN_W-1:0] new_air_sn;
   logic                                stop_q;
   logic                                alone_q;
   logic                                ring_retry_q;
@@ -356,6 +357,7 @@ module clm_tx_plan
       .pln_mpd_new_count       (new_count_q),
       .pln_mpd_room_count      (room_count_q),
       .pln_mpd_new_sn          (new_sn),
+      .pln_mpd_new_air_sn      (new_air_sn),
       .pln_mpd_drop_pending    (drop_pending),
       .pln_mpd_fit_plain       (fit_plain),
       .pln_mpd_fit_rts         (fit_rts),
@@ -424,6 +426,7 @@ module clm_tx_plan
       .pln_rec_session_sn       (next_sn_q + SN_W'(new_count_q)),
       .pln_rec_lifetime_us      (sess_q.lifetime_us),
       .rec_pln_sn               (new_sn),
+      .rec_pln_air_sn           (new_air_sn),
       .pln_rec_commit_valid     (commit_valid),
       .pln_rec_commit           (commit_rec),
       .pln_rec_commit_cookie    (open_cookie_q),
@@ -610,7 +613,7 @@ module clm_tx_plan
       end
 
       // Spend an SN on a dropped MSDU
-      if ((too_long || fault_drop) && req_q.txq.is_session) begin
+      if (too_long || fault_drop) begin
         new_count_q <= new_count_q + 1'b1;
       end
 
@@ -691,8 +694,7 @@ module clm_tx_plan
 
   // Report a plan in progress, and one whose retries are read and which is not yet written
   assign pln_str_active = (state_q != PL_IDLE);
-  assign pln_str_busy = req_q.txq.is_session &&
-                        (state_q inside {PL_RETRY, PL_NEW_REQ, PL_NEW, PL_CLOSE, PL_AT_PSDU, PL_DONE});
+  assign pln_str_busy = state_q inside {PL_RETRY, PL_NEW_REQ, PL_NEW, PL_CLOSE, PL_AT_PSDU, PL_DONE};
   assign pln_str_busy_ac = req_q.ac;
   assign pln_str_busy_txq = req_q.txq;
 

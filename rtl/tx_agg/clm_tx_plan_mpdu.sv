@@ -21,6 +21,7 @@ module clm_tx_plan_mpdu
     input logic [       WIN_W:0] pln_mpd_new_count,
     input logic [       WIN_W:0] pln_mpd_room_count,
     input logic [      SN_W-1:0] pln_mpd_new_sn,
+    input logic [      SN_W-1:0] pln_mpd_new_air_sn,
     input logic                  pln_mpd_drop_pending,
 
     // Limits and time fits
@@ -209,6 +210,7 @@ module clm_tx_plan_mpdu
     if (retry_take && retry_ok) begin
       commit_valid = 1'b1;
       commit_rec.sn = retry_beat_q.sn;
+      commit_rec.air_sn = retry_beat_q.air_sn;
       commit_rec.mpdu_len = retry_len_q;
       commit_rec.sec_words = pln_mpd_session ? sec_words_new : retry_beat_q.rec.sec_words;
       commit_rec.desc_index = retry_beat_q.rec.desc_index;
@@ -221,6 +223,7 @@ module clm_tx_plan_mpdu
     end else if (commit_open) begin
       commit_valid = 1'b1;
       commit_rec.sn = pln_mpd_new_sn;
+      commit_rec.air_sn = pln_mpd_new_air_sn;
       commit_rec.mpdu_len = open_len_q;
       commit_rec.sec_words = sec_words_new;
       commit_rec.desc_index = open_index_q;

@@ -21,6 +21,7 @@ module clm_tx_plan_record
     input  logic     [SN_W-1:0] pln_rec_session_sn,
     input  logic     [    15:0] pln_rec_lifetime_us,
     output logic     [SN_W-1:0] rec_pln_sn,
+    output logic     [SN_W-1:0] rec_pln_air_sn,
 
     // New MPDUs and MSDUs dropped as too long
     input  logic                      pln_rec_commit_valid,
@@ -58,7 +59,6 @@ module clm_tx_plan_record
   logic                  drop_pending_q;
   logic                  drop_aged_q;
   logic                  drop_ripe_q;
-  logic                  drop_from_ring_q;
   logic       [SN_W-1:0] drop_sn_q;
   queue_t                drop_txq_q;
   tx_status_e            drop_status_q;
@@ -66,10 +66,13 @@ module clm_tx_plan_record
   logic                  ring_fault;
   logic       [    15:0] lifetime_us;
 
-  // Take category ring SNs per station and TID for QoS data, else from one shared counter. A
-  // failed ring descriptor names no flow, so it spends no SN and is recorded with SN 0.
+  // Number every MPDU in its queue's window. A category ring frame is sent with an SN of its
+  // flow, per station and TID for QoS data, else from one shared counter. A failed ring
+  // descriptor names no flow, so it spends no flow SN and is recorded with flow SN 0.
   assign ring_fault = !pln_rec_txq.is_session && pln_rec_drop_valid && pln_rec_drop_fault;
-  assign rec_pln_sn = pln_rec_txq.is_session ? pln_rec_session_sn : (ring_fault ? '0 : ring_sn);
+  assign rec_pln_sn = pln_rec_session_sn;
+  assign rec_pln_air_sn = pln_rec_txq.is_session ? pln_rec_session_sn :
+                          (ring_fault ? '0 : ring_sn);
   assign sn_spend = !pln_rec_txq.is_session &&
                     ((pln_rec_commit_valid && !pln_rec_commit.retry) ||
                      (pln_rec_drop_valid && !pln_rec_drop_fault));
@@ -107,6 +110,7 @@ module clm_tx_plan_record
       if (pln_rec_drop_valid) begin
         new_q.txq <= pln_rec_txq;
         new_q.sn <= rec_pln_sn;
+        new_q.air_sn <= rec_pln_air_sn;
         new_q.rec <= '0;
         new_q.rec.desc_index <= pln_rec_drop_index;
         new_q.rec.cookie <= pln_rec_drop_cookie;
@@ -119,6 +123,7 @@ module clm_tx_plan_record
       end else if (pln_rec_commit_valid && !pln_rec_commit.retry) begin
         new_q.txq <= pln_rec_txq;
         new_q.sn <= pln_rec_commit.sn;
+        new_q.air_sn <= pln_rec_commit.air_sn;
         new_q.rec <= '0;
         new_q.rec.desc_index <= pln_rec_commit.desc_index;
         new_q.rec.cookie <= pln_rec_commit_cookie;
@@ -134,7 +139,7 @@ module clm_tx_plan_record
   end
 
   // Register the record again, so the SN counter RAM does not reach the scoreboard's queue.
-  // A ring MPDU dropped as it is looked up learns its SN one cycle later.
+  // A ring MPDU dropped as it is looked up learns its flow SN one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agg_tba_new_valid <= 1'b0;
@@ -144,7 +149,7 @@ module clm_tx_plan_record
       if (new_valid_q) begin
         agg_tba_new <= new_q;
         if (new_from_ring_q) begin
-          agg_tba_new.sn <= ring_sn_spent;
+          agg_tba_new.air_sn <= ring_sn_spent;
         end
       end
     end
@@ -157,7 +162,6 @@ module clm_tx_plan_record
       drop_pending_q <= 1'b0;
       drop_aged_q <= 1'b0;
       drop_ripe_q <= 1'b0;
-      drop_from_ring_q <= 1'b0;
       drop_sn_q <= '0;
       drop_txq_q <= '0;
       drop_status_q <= TXS_TOO_LONG;
@@ -167,7 +171,6 @@ module clm_tx_plan_record
       drop_pending_q <= 1'b1;
       drop_aged_q <= 1'b0;
       drop_ripe_q <= 1'b0;
-      drop_from_ring_q <= sn_spend;
       drop_sn_q <= rec_pln_sn;
       drop_status_q <= pln_rec_drop_fault ? TXS_FETCH_ERROR : TXS_TOO_LONG;
       drop_kind_q <= TBA_EV_ERROR;
@@ -177,7 +180,6 @@ module clm_tx_plan_record
       drop_pending_q <= 1'b1;
       drop_aged_q <= 1'b0;
       drop_ripe_q <= 1'b0;
-      drop_from_ring_q <= 1'b0;
       drop_sn_q <= pln_rec_lost_sn;
       drop_status_q <= TXS_FETCH_ERROR;
       drop_kind_q <= TBA_EV_LATE;
@@ -186,10 +188,6 @@ module clm_tx_plan_record
     end else begin
       drop_aged_q <= drop_pending_q;
       drop_ripe_q <= drop_aged_q;
-      drop_from_ring_q <= 1'b0;
-      if (drop_from_ring_q) begin
-        drop_sn_q <= ring_sn_spent;
-      end
     end
   end
 

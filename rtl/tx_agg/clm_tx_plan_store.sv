@@ -491,8 +491,7 @@ module clm_tx_plan_store
   // that plan stale as soon as it is written. A plan started in the merge cycle goes on unchanged.
   always_comb begin
     for (int unsigned a = 0; a < AC_NUM; a++) begin
-      merge_hit[a] = tba_agg_merge_valid && tba_agg_merge_failed && tba_agg_merge.is_session &&
-                     built_q[a] &&
+      merge_hit[a] = tba_agg_merge_valid && tba_agg_merge_failed && built_q[a] &&
                      !started_q[a] && !stale_q[a] &&
                      (hdr_q[a].info.txq == tba_agg_merge) &&
                      !(start_take && (ca_agg_start.ac == ac_e'(a)));
@@ -527,7 +526,7 @@ module clm_tx_plan_store
     end
   end
 
-  assign merge_busy_hit = tba_agg_merge_valid && tba_agg_merge.is_session && pln_str_busy &&
+  assign merge_busy_hit = tba_agg_merge_valid && pln_str_busy &&
                           (pln_str_busy_txq == tba_agg_merge);
   assign merge_busy_failed = merge_busy_hit && tba_agg_merge_failed;
 

@@ -6,7 +6,8 @@ module clm_tba_advance
     input  tba_sess_word_t            word_in,
     input  logic           [SN_W-1:0] base_ssn,
     input  logic                      is_ring,
-    output tba_sess_word_t            word_out
+    output tba_sess_word_t            word_out,
+    output logic           [WIN_SIZE-1:0] passed_out
 );
 
   typedef logic [WIN_SIZE-1:0] window_t;
@@ -74,6 +75,7 @@ module clm_tba_advance
   end
 
   assign passed = rotate_left(run_offset, base_index);
+  assign passed_out = passed;
   assign any_passed_drop = ((passed & dropped) != '0);
 
   // Clear passed entries and those left outside the window

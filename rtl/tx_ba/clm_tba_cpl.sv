@@ -29,9 +29,11 @@ module clm_tba_cpl
     input  logic                             rec_rd_grant,
     input  mpdu_rec_t                        rec_rd_data,
 
-    // Station of each category ring's frame
-    input logic [AC_NUM-1:0]            ring_station_known,
-    input logic [AC_NUM-1:0][STA_W-1:0] ring_station,
+    // Category ring frames by window place
+    input logic       [AC_NUM-1:0][RING_WIN-1:0]            ring_station_known,
+    input logic       [AC_NUM-1:0][RING_WIN-1:0][STA_W-1:0] ring_station,
+    input logic       [AC_NUM-1:0][RING_WIN-1:0][ SN_W-1:0] ring_air_sn,
+    input tx_status_e [AC_NUM-1:0][RING_WIN-1:0]            ring_status,
 
     // Completions toward the DMA
     output logic        tba_dma_cpl_valid,
@@ -184,8 +186,10 @@ module clm_tba_cpl
       if (job.session >= QUEUE_ID_W'(AC_NUM)) begin
         tba_dma_cpl.station <= job.station;
       end else begin
-        tba_dma_cpl.station_known <= ring_station_known[job.session[1:0]];
-        tba_dma_cpl.station <= ring_station[job.session[1:0]];
+        tba_dma_cpl.cpl.status <= ring_status[job.session[1:0]][sn_q[RING_WIN_W-1:0]];
+        tba_dma_cpl.cpl.sn <= ring_air_sn[job.session[1:0]][sn_q[RING_WIN_W-1:0]];
+        tba_dma_cpl.station_known <= ring_station_known[job.session[1:0]][sn_q[RING_WIN_W-1:0]];
+        tba_dma_cpl.station <= ring_station[job.session[1:0]][sn_q[RING_WIN_W-1:0]];
       end
     end
   end

@@ -290,7 +290,7 @@ module clm_tba_merge
   end
 
   // Assemble the new word, leaving the window move to the next stage
-  assign ssn_set = op_setup || (op_new && is_ring && (used == '0));
+  assign ssn_set = op_setup;
 
   always_comb begin
     word_out = word_in;
@@ -298,12 +298,7 @@ module clm_tba_merge
 
     // Start a new MPDU
     if (op_new) begin
-      if (is_ring && (used == '0)) begin
-        word_out.ssn = event_sn;
-        word_out.next_sn = event_sn + 1'b1;
-        word_out.entries[event_index] = '{state: ENTRY_QUEUED, retries: '0, sent: '0};
-      end else if (!is_ring && (event_sn == word_in.next_sn) &&
-          (used < SN_W'(word_in.win_size))) begin
+      if ((event_sn == word_in.next_sn) && (used < SN_W'(word_in.win_size))) begin
         word_out.next_sn = event_sn + 1'b1;
         word_out.entries[event_index] = '{state: ENTRY_QUEUED, retries: '0, sent: '0};
       end

@@ -49,8 +49,6 @@ module clm_tba_offer
   always_comb begin
     if (!word_merged.valid || plans_held) begin
       room = '0;
-    end else if (is_ring) begin
-      room = (used == '0) ? (WIN_W + 1)'(1) : '0;
     end else if (used >= SN_W'(word_merged.win_size)) begin
       room = '0;
     end else begin

@@ -35,6 +35,7 @@ module clm_tba_retry
     // Retry stream
     output logic                 tba_agg_retry_valid,
     output logic      [SN_W-1:0] tba_agg_retry_sn,
+    output logic [QUEUE_ID_W-1:0] retry_session,
     output mpdu_rec_t            tba_agg_retry_rec,
     output logic                 tba_agg_retry_last,
     input  logic                 agg_tba_retry_ready,
@@ -170,6 +171,7 @@ module clm_tba_retry
   assign tba_agg_retry_valid = (state_q == RETRY_OUT) || (state_q == RETRY_LAST);
   assign tba_agg_retry_last = (state_q == RETRY_LAST);
   assign tba_agg_retry_sn = sn_q;
+  assign retry_session = session_q;
 
   // Mark whether the MPDU has been on air, which sets its Retry bit, and offer only a PN
   // taken for this SN

@@ -26,6 +26,7 @@ module clm_tx_ba
     input  logic                  agg_tba_new_valid,
     input  queue_t                agg_tba_new_txq,
     input  logic      [ SN_W-1:0] agg_tba_new_sn,
+    input  logic      [ SN_W-1:0] agg_tba_new_air_sn,
     input  mpdu_rec_t             agg_tba_new_rec,
     input  logic                  agg_tba_new_station_known,
     input  logic      [STA_W-1:0] agg_tba_new_station,
@@ -37,6 +38,7 @@ module clm_tx_ba
     output logic                  tba_agg_plan_req_ready,
     output logic                  tba_agg_retry_valid,
     output logic      [ SN_W-1:0] tba_agg_retry_sn,
+    output logic      [ SN_W-1:0] tba_agg_retry_air_sn,
     output mpdu_rec_t             tba_agg_retry_rec,
     output logic                  tba_agg_retry_last,
     input  logic                  agg_tba_retry_ready,
@@ -124,9 +126,6 @@ module clm_tx_ba
   tba_event_t                                        agg_out;
   logic                                              agg_pop;
   logic                                              agg_no_cpl;
-  logic           [           AC_NUM-1:0]            ring_ecc_q;
-  logic           [           AC_NUM-1:0]            ring_station_known_q;
-  logic           [           AC_NUM-1:0][STA_W-1:0] ring_station_q;
   logic                                              ring_ecc_hit;
   logic                                              agg_in_ready;
   logic                                              new_out_valid;
@@ -181,6 +180,17 @@ module clm_tx_ba
   tx_status_e                                        drop_status;
   logic           [         WIN_SIZE-1:0][      3:0] retries;
   logic                                              is_ring_s2;
+
+  // Category ring frames, one entry per window place
+  logic           [AC_NUM-1:0][RING_WIN-1:0]             ring_ecc_q;
+  logic           [AC_NUM-1:0][RING_WIN-1:0]             ring_station_known_q;
+  logic           [AC_NUM-1:0][RING_WIN-1:0][ STA_W-1:0] ring_station_q;
+  logic           [AC_NUM-1:0][RING_WIN-1:0][  SN_W-1:0] ring_air_sn_q;
+  tx_status_e     [AC_NUM-1:0][RING_WIN-1:0]             ring_status_q;
+  logic           [         WIN_SIZE-1:0]            passed_s3;
+  logic           [         WIN_SIZE-1:0]            cpl_ok_mask_s3;
+  logic           [         WIN_SIZE-1:0]            cpl_drop_mask_s3;
+  logic           [       QUEUE_ID_W-1:0]            retry_session;
 
   // Write-stage results
   logic           [         WIN_SIZE-1:0]            ok_mask_s3_q;
@@ -425,27 +435,63 @@ module clm_tx_ba
 
   // Complete a ring frame with no response as TXS_ECC when the framer read an uncorrectable word
   assign ring_ecc_hit = !ca_out.txq.is_session && (ca_out.status == TXS_GROUP_SENT) &&
-      ring_ecc_q[ca_out.txq.session[1:0]];
+      ring_ecc_q[ca_out.txq.session[1:0]][ca_out.ssn[RING_WIN_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_ecc_q <= '0;
     end else if (agg_pop && !agg_out.txq.is_session && (agg_out.kind == TBA_EV_SENT)) begin
-      ring_ecc_q[agg_out.txq.session[1:0]] <= (agg_out.status == TXS_ECC);
+      ring_ecc_q[agg_out.txq.session[1:0]][agg_out.ssn[RING_WIN_W-1:0]] <=
+          (agg_out.status == TXS_ECC);
     end
   end
 
-  // Keep the station of each ring's frame for its completion. A ring holds one frame at a time,
-  // and its next frame is recorded only after the completion of the one before has been taken.
+  // Keep the station and flow SN of each ring frame for its completion and retries. A ring
+  // frame's place is taken again only by a plan, which the scoreboard serves once every
+  // completion before it has been read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_station_known_q <= '0;
       ring_station_q <= '0;
+      ring_air_sn_q <= '0;
     end else if (agg_tba_new_valid && !agg_tba_new_txq.is_session) begin
-      ring_station_known_q[agg_tba_new_txq.session[1:0]] <= agg_tba_new_station_known;
-      ring_station_q[agg_tba_new_txq.session[1:0]] <= agg_tba_new_station;
+      ring_station_known_q[agg_tba_new_txq.session[1:0]][agg_tba_new_sn[RING_WIN_W-1:0]] <=
+          agg_tba_new_station_known;
+      ring_station_q[agg_tba_new_txq.session[1:0]][agg_tba_new_sn[RING_WIN_W-1:0]] <=
+          agg_tba_new_station;
+      ring_air_sn_q[agg_tba_new_txq.session[1:0]][agg_tba_new_sn[RING_WIN_W-1:0]] <=
+          agg_tba_new_air_sn;
     end
   end
+
+  // Keep the status of each resolved ring frame until the window passes it, because ring
+  // frames complete in ring order and a frame can resolve behind one still on air
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_status_q <= '0;
+    end else if (s3_q.valid && is_ring_s3) begin
+      for (int i = 0; i < WIN_SIZE; i++) begin
+        if (ok_mask_s3_q[i] || drop_mask_s3_q[i]) begin
+          ring_status_q[s3_q.session[1:0]][i%RING_WIN] <= ok_mask_s3_q[i] ? ok_status_s3_q :
+              drop_status_s3_q;
+        end
+      end
+    end
+  end
+
+  // Complete ring frames as the window passes them, and session MPDUs as they resolve
+  always_comb begin
+    for (int i = 0; i < WIN_SIZE; i++) begin
+      cpl_ok_mask_s3[i] = is_ring_s3 ? (s3_q.valid && passed_s3[i] &&
+          (word_s3_q.entries[i].state == ENTRY_ACKED)) : ok_mask_s3_q[i];
+      cpl_drop_mask_s3[i] = is_ring_s3 ? (s3_q.valid && passed_s3[i] &&
+          (word_s3_q.entries[i].state == ENTRY_DROPPED)) : drop_mask_s3_q[i];
+    end
+  end
+
+  // Offer the flow SN with a ring retry
+  assign tba_agg_retry_air_sn = (retry_session < QUEUE_ID_W'(AC_NUM)) ?
+      ring_air_sn_q[retry_session[1:0]][tba_agg_retry_sn[RING_WIN_W-1:0]] : tba_agg_retry_sn;
 
   // Answer session reads from the write stage
   clm_tba_read #(
@@ -510,7 +556,7 @@ module clm_tx_ba
     end else begin
       word_s1 = '0;
       word_s1.valid = (s1_q.session < QUEUE_ID_W'(AC_NUM));
-      word_s1.win_size = (WIN_W + 1)'(1);
+      word_s1.win_size = word_s1.valid ? (WIN_W + 1)'(RING_WIN) : (WIN_W + 1)'(1);
     end
   end
 
@@ -667,8 +713,9 @@ module clm_tx_ba
   clm_tba_advance u_advance (
       .word_in (word_s3_q),
       .base_ssn(move_base_s3_q),
-      .is_ring (is_ring_s3),
-      .word_out(word_advanced)
+      .is_ring   (is_ring_s3),
+      .word_out  (word_advanced),
+      .passed_out(passed_s3)
   );
 
   clm_tba_offer u_offer (
@@ -737,12 +784,12 @@ module clm_tx_ba
       .clk               (clk),
       .rst_n             (rst_n),
       .tsf_low           (ca_all_tsf[31:0]),
-      .push_valid        ((ok_mask_s3_q | drop_mask_s3_q) != '0),
+      .push_valid        ((cpl_ok_mask_s3 | cpl_drop_mask_s3) != '0),
       .push_session      (s3_q.session),
       .push_station      (station_s3_q),
-      .push_base         (base_s3_q),
-      .push_ok_mask      (ok_mask_s3_q),
-      .push_drop_mask    (drop_mask_s3_q),
+      .push_base         (is_ring_s3 ? move_base_s3_q : base_s3_q),
+      .push_ok_mask      (cpl_ok_mask_s3),
+      .push_drop_mask    (cpl_drop_mask_s3),
       .push_ok_status    (ok_status_s3_q),
       .push_drop_status  (drop_status_s3_q),
       .push_retries      (retries_s3_q),
@@ -754,6 +801,8 @@ module clm_tx_ba
       .rec_rd_data       (rec_rd_data),
       .ring_station_known(ring_station_known_q),
       .ring_station      (ring_station_q),
+      .ring_air_sn       (ring_air_sn_q),
+      .ring_status       (ring_status_q),
       .tba_dma_cpl_valid (tba_dma_cpl_valid),
       .tba_dma_cpl       (tba_dma_cpl),
       .dma_tba_cpl_ready (dma_tba_cpl_ready)
@@ -784,6 +833,7 @@ module clm_tx_ba
       .drop_ready         (drop_ready),
       .tba_agg_retry_valid(tba_agg_retry_valid),
       .tba_agg_retry_sn   (tba_agg_retry_sn),
+      .retry_session      (retry_session),
       .tba_agg_retry_rec  (tba_agg_retry_rec),
       .tba_agg_retry_last (tba_agg_retry_last),
       .agg_tba_retry_ready(agg_tba_retry_ready),
