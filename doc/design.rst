@@ -260,14 +260,39 @@ queue is full, because they complete nothing.
 ``tba_agg_event_idle`` is high while the aggregator's event queue and the
 pipeline are empty and the completion sequencer has handed its last
 completion to the DMA. The planner waits for it before it records a ring frame
-planned behind a drop of the same plan. The drop holds the ring's single entry
-until it merges, and a drop report can wait behind a full completion queue
-while the new record, which never waits, would be ignored.
+planned behind a drop of the same plan, so that the drop has merged before the
+frame's record arrives.
 
-A category ring's frame carries its station with its record (``station`` and
-``station_known``). The scoreboard keeps them per ring, since a ring has one
-frame at a time, and puts them in the completion request, where the station
-counters take them.
+Category ring windows
+^^^^^^^^^^^^^^^^^^^^^
+
+A category ring has a window of ``RING_WIN`` (4) places in the scoreboard,
+numbered like a session's from a window SN that starts at 0 after reset. The
+window SN names the frame in every event, record and retry, and is never sent.
+The frame goes on air with the SN of its flow (``air_sn`` of ``tba_new_t``,
+``tba_retry_t`` and ``pln_rec_t``), which the builder writes into the header. A
+session MPDU has one SN, which fills both fields.
+
+The scoreboard keeps, per ring and window place, the frame's flow SN, station,
+``station_known``, the uncorrectable-word mark of its last transmission and
+its status once resolved. These are written with the record and read by the
+completion sequencer and the retry stream. A place is taken again only by a
+new record, and new records come only from a plan, which the scoreboard
+serves once the completion sequencer is idle, so no place is overwritten
+before its completion has been read.
+
+A session MPDU is completed as soon as it resolves. A ring frame is completed
+when the window moves past it, with the status kept for its place, so ring
+completions leave in ring order also when a frame resolves behind one still
+waiting for its ACK (a ring frame dropped as too long while the frame before
+it is on air). The window gives the planner room as for a session, one frame
+per plan, and an ACK acknowledges the single MPDU at its window SN. A ring
+timeout charges the frame in flight only.
+
+A merge of a category ring that fails or drops a frame marks a waiting plan of
+that ring stale, as for a session, and the discarded frames return as unsent
+retries. A frame planned ahead of a lost ACK is therefore planned again after
+the retried frame, from its record.
 
 When the framer reads an uncorrectable staging word in a category-ring frame,
 it reports the frame as sent a second time, with status ``TXS_ECC``, at the end

@@ -227,9 +227,10 @@ Category rings in bursts
 Sending a category ring's frames as TXOP continuations, with the next frames
 fetched and staged while one waits for its ACK, changes the architecture, so
 its plan was reviewed in the same way before it was built. The fix of the
-drop race and the station of ring completions were reviewed with it. The
-burst itself is not built yet, so a category ring still sends one frame at a
-time, and the rows below that need it say so.
+drop race and the station of ring completions were reviewed with it. A
+category ring now keeps a window of four frames in the scoreboard, numbered
+apart from the flow SNs sent on air, and its frames are completed in ring
+order as the window passes them.
 
 .. list-table::
    :header-rows: 1
@@ -283,10 +284,13 @@ time, and the rows below that need it say so.
      - serious
      - A ring retry reads its first descriptor again by the record's
        descriptor index and takes no new descriptor, so the descriptors
-       carried for later frames keep their order. This is the rule for a
-       single frame today, and the burst keeps it.
-     - ``tx_agg`` unit test, ring retry cases. The burst cases are not
-       written yet
+       carried for later frames keep their order. A frame planned ahead of
+       the lost ACK is discarded with its plan through the stale-plan path and
+       comes back as an unsent retry behind the lost frame, read again by its
+       own record in the same way.
+     - ``tx_agg`` unit test, ring retry cases. The ``clm_tx_ba`` unit test
+       ``ring burst`` (a lost ACK with a frame planned behind it returns
+       both, in ring order). The top-level test ``ring_burst_lost_ack``
    * - RB-5
      - The completion ring halts on a write error while resolved ring frames
        wait in the window for their completions, and the host restarts it.

@@ -630,17 +630,27 @@ MPDU is written. The consumer index of a transmit ring, read from its
 register, advances past a slot once the completions of its MPDU and of every
 earlier slot of that ring are written.
 
-A category ring has one MPDU in flight at a time. Its next MPDU is planned
-from the consumer index, after the completion of the MPDU before it is
-written, so you can post several frames behind one producer index write and
-they are sent and completed in ring order. This holds behind a frame that is
-completed without being sent (``TXS_TOO_LONG`` or ``TXS_FETCH_ERROR``) too.
-While the transmit completion ring is full, the next frame of that ring is not
-sent until you consume an entry and the drop's completion is written. Only the
-read that plans a ring's next MPDU waits for the consumer index. The block
-reads the descriptors of an MPDU it has already planned again, to build or
-retry it, at any time until that MPDU's completion is written, even while the
-write of the completion before it is still awaiting its response. A category ring contends for the
+A category ring sends its frames in ring order, one at a time on air, and
+stages the next while the one before waits for its ACK. The block reads a
+ring's descriptors ahead of its consumer index and holds at most four frames
+of a ring that are not yet completed. When the ACK of a frame comes inside a
+TXOP and the next frame of the ring is staged and fits the time left, that
+frame is sent SIFS after the ACK, so frames posted behind one producer index
+write share one TXOP within its limit. A frame that solicits no response
+(``group`` or ``no_ack``) ends the TXOP at its transmit end, and the frame
+after it contends again. A frame whose ACK is lost is sent again before any
+later frame of its ring, and a later frame that was staged meanwhile is
+planned again after it, without the Retry bit.
+
+The completions of a category ring are written in ring order, also for a frame
+completed without being sent (``TXS_TOO_LONG`` or ``TXS_FETCH_ERROR``) behind
+one that is still waiting for its ACK. So the consumer index moves past each
+slot in order, and you can post several frames behind one producer index
+write. While the transmit completion ring is full, a frame planned in the same
+plan behind a drop is not sent until you consume an entry and the drop's
+completion is written. The block reads the descriptors of a frame it has
+already planned again, to build or retry it, at any time until that frame's
+completion is written. A category ring contends for the
 medium while any slot from its consumer index up to its producer index is not
 completed. A session ring contends while it holds descriptors that the block
 has not yet read.

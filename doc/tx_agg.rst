@@ -58,8 +58,8 @@ committed only once the drop's report has been taken and the scoreboard shows
 for as long as the drop's completion waits for room in the completion ring. The record of a failed descriptor that continues an MSDU
 covers that MSDU from its first descriptor and carries its cookie, and the
 record of a lone failed descriptor or of an orphan MSDU carries cookie 0. A
-session fault takes the next SN, and a ring fault takes SN 0 and spends no
-counter. Any other fault ends the plan before the MSDU that holds it, the rest
+fault takes the next window SN of its queue. A ring fault names no flow, so it
+spends no flow counter and is recorded with flow SN 0. Any other fault ends the plan before the MSDU that holds it, the rest
 of the burst is kept for the next plan of the queue, and the descriptor is read
 again then. The plan keeps the MPDUs completed before the fault.
 
@@ -81,23 +81,25 @@ is not reported empty. Once the report is taken, the planner plans the
 category again with the same request, so the frame is tried again while
 channel access still waits for its plan.
 
-This read and the builder's read of a planned MPDU's descriptors are marked
-``planned``. The DMA answers them at any index of a category ring, while it
-answers carried and new descriptors of a category ring only from the ring's
-consumer index. So a frame planned behind a drop is built even when the drop's
-completion write has not yet moved the consumer index.
+The DMA answers every descriptor read of a category ring at any index, so a
+ring plan reads ahead of the consumer index. The next frame of a ring is
+planned and staged while the frame before it is still in its exchange, from
+the descriptors carried by the plan before, and a frame planned behind a drop
+is built before the drop's completion write has moved the consumer index.
 
 Each ring record carries the station of the frame's first descriptor for the
 station counters. It is marked unknown for a frame that solicits no response
 (``group`` or ``no_ack``) and for a failed descriptor whose MSDU's first
 descriptor was never read.
 
-A category ring frame takes its SN from a counter of its own flow. QoS data
+A category ring frame takes the next SN of its ring's window from the
+scoreboard's room, as a session MPDU does, and is sent with an SN from a
+counter of its own flow, which the plan record carries in ``air_sn``. QoS data
 counts per station and TID, and every other frame (data and management)
 counts on one shared counter. The counters of a station restart at 0 when its
 entry is written valid after being invalid or never written since reset, and
 a write that leaves a valid entry valid (a new rate, for example) keeps them.
-A ring frame dropped as too long spends its SN like a sent one.
+A ring frame dropped as too long spends its flow SN like a sent one.
 
 Each plan reads the state of its key slot from the crypto unit once the
 station entry is known. A session plan uses the station's pairwise slot

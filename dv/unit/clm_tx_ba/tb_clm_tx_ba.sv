@@ -24,6 +24,9 @@ module tb_clm_tx_ba;
     int unsigned sn;
     tx_status_e  status;
     int unsigned retries;
+    int unsigned air_sn;
+    bit          known;
+    int unsigned station;
   } cpl_exp_t;
 
   logic clk = 1'b0;
@@ -61,6 +64,7 @@ module tb_clm_tx_ba;
   logic                            new_valid;
   queue_t                          new_txq;
   logic         [        SN_W-1:0] new_sn;
+  logic         [        SN_W-1:0] new_air_sn;
   mpdu_rec_t                       new_rec;
   logic                            key_valid;
   logic                            key_ready;
@@ -72,6 +76,7 @@ module tb_clm_tx_ba;
   logic                            plan_ready;
   logic                            retry_valid;
   logic         [        SN_W-1:0] retry_sn;
+  logic         [        SN_W-1:0] retry_air_sn;
   mpdu_rec_t                       retry_rec;
   logic                            retry_last;
   logic                            retry_ready;
@@ -119,6 +124,7 @@ module tb_clm_tx_ba;
       .agg_tba_new_valid     (new_valid),
       .agg_tba_new_txq       (new_txq),
       .agg_tba_new_sn        (new_sn),
+      .agg_tba_new_air_sn    (new_air_sn),
       .agg_tba_new_rec       (new_rec),
       .agg_tba_key_valid     (key_valid),
       .tba_agg_key_ready     (key_ready),
@@ -130,6 +136,7 @@ module tb_clm_tx_ba;
       .tba_agg_plan_req_ready(plan_ready),
       .tba_agg_retry_valid   (retry_valid),
       .tba_agg_retry_sn      (retry_sn),
+      .tba_agg_retry_air_sn  (retry_air_sn),
       .tba_agg_retry_rec     (retry_rec),
       .tba_agg_retry_last    (retry_last),
       .agg_tba_retry_ready   (retry_ready),
@@ -168,9 +175,10 @@ module tb_clm_tx_ba;
   bit           m_bar_wait         [QUEUES];
   bit           m_bar_lost         [QUEUES];
   longint       m_hold_since       [QUEUES];
-  bit           m_ring_ecc         [QUEUES];
-  bit           m_ring_known       [QUEUES];
-  int unsigned  m_ring_station     [QUEUES];
+  bit           m_ring_ecc         [QUEUES] [SN_MOD];
+  bit           m_ring_known       [QUEUES] [SN_MOD];
+  int unsigned  m_ring_station     [QUEUES] [SN_MOD];
+  tx_status_e   m_ring_status      [QUEUES] [SN_MOD];
   model_state_e m_state            [QUEUES] [SN_MOD];
   int unsigned  m_retries          [QUEUES] [SN_MOD];
   int unsigned  m_sent             [QUEUES] [SN_MOD];
@@ -197,6 +205,11 @@ module tb_clm_tx_ba;
     return q < AC_NUM;
   endfunction
 
+  // Flow SN of a ring frame, apart from its window SN, and the window SN itself for a session
+  function automatic int unsigned air_of(input int unsigned q, input int unsigned sn);
+    return is_ring(q) ? ((sn * 37 + q * 5 + 11) % SN_MOD) : sn;
+  endfunction
+
   function automatic int unsigned limit_of(input int unsigned q);
     int unsigned limit;
     limit = is_ring(q) ? cfg.short_retry_limit : cfg.long_retry_limit;
@@ -212,7 +225,7 @@ module tb_clm_tx_ba;
   function automatic void model_reset();
     for (int q = 0; q < QUEUES; q++) begin
       m_valid[q] = is_ring(q);
-      m_win[q] = 1;
+      m_win[q] = is_ring(q) ? RING_WIN : 1;
       m_ssn[q] = 0;
       m_next[q] = 0;
       m_bar_due[q] = 0;
@@ -220,9 +233,9 @@ module tb_clm_tx_ba;
       m_bar_wait[q] = 0;
       m_bar_lost[q] = 0;
       m_hold_since[q] = 0;
-      m_ring_ecc[q] = 0;
       m_cpl[q].delete();
       for (int s = 0; s < SN_MOD; s++) begin
+        m_ring_ecc[q][s] = 0;
         m_state[q][s]   = M_IDLE;
         m_retries[q][s] = 0;
         m_sent[q][s]    = 0;
@@ -284,12 +297,28 @@ module tb_clm_tx_ba;
         e.sn = sn;
         e.status = (m_state[q][sn] == M_ACKED) ? ok_status : drop_status;
         e.retries = (m_sent[q][sn] == 0) ? 0 : m_sent[q][sn] - 1;
-        m_cpl[q].push_back(e);
+        e.air_sn = sn;
+        e.known = 0;
+        e.station = 0;
+        // A ring frame completes only as the window passes it, in ring order
+        if (is_ring(q)) m_ring_status[q][sn] = e.status;
+        else m_cpl[q].push_back(e);
         if (e.status inside {TXS_RETRY_LIMIT, TXS_LIFETIME}) m_drop_events++;
       end
     end
     passed_drop = 0;
     while (m_ssn[q] != m_next[q] && m_state[q][m_ssn[q]] inside {M_ACKED, M_DROPPED}) begin
+      if (is_ring(q)) begin
+        cpl_exp_t e;
+        sn = m_ssn[q];
+        e.sn = sn;
+        e.status = m_ring_status[q][sn];
+        e.retries = (m_sent[q][sn] == 0) ? 0 : m_sent[q][sn] - 1;
+        e.air_sn = air_of(q, sn);
+        e.known = m_ring_known[q][sn];
+        e.station = m_ring_station[q][sn];
+        m_cpl[q].push_back(e);
+      end
       if (m_state[q][m_ssn[q]] == M_DROPPED) passed_drop = 1;
       m_state[q][m_ssn[q]] = M_IDLE;
       m_retries[q][m_ssn[q]] = 0;
@@ -309,12 +338,7 @@ module tb_clm_tx_ba;
   endfunction
 
   function automatic void model_new(input int unsigned q, input int unsigned sn);
-    if (is_ring(q)) begin
-      m_ssn[q]  = sn;
-      m_next[q] = mod_sn(sn + 1);
-    end else begin
-      m_next[q] = mod_sn(sn + 1);
-    end
+    m_next[q] = mod_sn(sn + 1);
     m_state[q][sn]   = M_QUEUED;
     m_retries[q][sn] = 0;
     m_sent[q][sn]    = 0;
@@ -328,7 +352,7 @@ module tb_clm_tx_ba;
     model_hold_check(q);
     prior   = m_state[q];
     was_due = m_bar_due[q];
-    if (is_ring(q) && kind == TBA_EV_SENT) m_ring_ecc[q] = (status == TXS_ECC);
+    if (is_ring(q) && kind == TBA_EV_SENT) m_ring_ecc[q][sn] = (status == TXS_ECC);
     if (in_window(q, sn) &&
         m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED, M_UNSENT, M_LATE}) begin
       case (kind)
@@ -384,7 +408,7 @@ module tb_clm_tx_ba;
       m_bar_lost[q]  = 0;
     end
     // A ring frame with no response completes as TXS_ECC after an uncorrectable staging word
-    if (status == TXS_GROUP_SENT && is_ring(q) && m_ring_ecc[q]) status = TXS_ECC;
+    if (status == TXS_GROUP_SENT && is_ring(q) && m_ring_ecc[q][ba]) status = TXS_ECC;
     model_finish(q, prior, (status inside {TXS_GROUP_SENT, TXS_ECC}) ? status : TXS_OK,
                  TXS_RETRY_LIMIT, 1'b0);
   endfunction
@@ -554,12 +578,13 @@ module tb_clm_tx_ba;
     new_valid = 1'b1;
     new_txq = qof(q);
     new_sn = SN_W'(sn);
+    new_air_sn = SN_W'(air_of(q, sn));
     new_rec = r;
     new_station_known = is_ring(q) && (sn % 5 != 0);
     new_station = STA_W'(q * 11 + sn);
     if (is_ring(q)) begin
-      m_ring_known[q] = new_station_known;
-      m_ring_station[q] = int'(new_station);
+      m_ring_known[q][sn] = new_station_known;
+      m_ring_station[q][sn] = int'(new_station);
     end
     model_new(q, sn);
   endtask
@@ -677,7 +702,7 @@ module tb_clm_tx_ba;
         cpl_exp_t e;
         e = m_cpl[q].pop_front();
         check(
-            int'(cpl.cpl.sn) == e.sn && cpl.cpl.status == e.status &&
+            int'(cpl.cpl.sn) == e.air_sn && cpl.cpl.status == e.status &&
               int'(cpl.cpl.retries) == e.retries && cpl.desc_index == desc_of(
             q, e.sn) && int'(cpl.cpl.ring) == q, $sformatf(
             "completion q %0d: sn %0d status %0d retries %0d, expected %0d %0d %0d",
@@ -685,12 +710,12 @@ module tb_clm_tx_ba;
             cpl.cpl.sn,
             cpl.cpl.status,
             cpl.cpl.retries,
-            e.sn,
+            e.air_sn,
             e.status,
             e.retries
             ));
-        check(cpl.station_known == (is_ring(q) && m_ring_known[q]) &&
-                (!cpl.station_known || int'(cpl.station) == m_ring_station[q]), $sformatf(
+        check(cpl.station_known == e.known && (!cpl.station_known ||
+                int'(cpl.station) == e.station), $sformatf(
               "completion q %0d sn %0d: station %0d known %0d", q, cpl.cpl.sn, cpl.station,
               cpl.station_known));
       end
@@ -803,8 +828,6 @@ module tb_clm_tx_ba;
     due = m_bar_due[q] && !m_bar_lost[q];
     if (!m_valid[q] || due) begin
       exp_room = 0;
-    end else if (is_ring(q)) begin
-      exp_room = (m_ssn[q] == m_next[q]) ? 1 : 0;
     end else begin
       exp_room = m_win[q] - mod_sn(m_next[q] - m_ssn[q]);
     end
@@ -850,6 +873,8 @@ module tb_clm_tx_ba;
         check(
             got < exp_sn.size() && int'(retry_sn) == exp_sn[got] && retry_rec.desc_index == desc_of(
             q, retry_sn), $sformatf("retry %0d of q %0d: sn %0d", got, q, retry_sn));
+        check(int'(retry_air_sn) == air_of(q, retry_sn), $sformatf(
+              "retry of q %0d sn %0d: flow SN %0d", q, retry_sn, retry_air_sn));
         check(retry_rec.on_air == (m_sent[q][retry_sn] != 0), $sformatf(
               "retry of q %0d sn %0d: on_air %0b", q, retry_sn, retry_rec.on_air));
         check(retry_rec.key.pn_valid == m_pn_valid[q][retry_sn] && (!retry_rec.key.pn_valid ||
@@ -863,10 +888,8 @@ module tb_clm_tx_ba;
           ));
     check(int'(room_count) == exp_room, $sformatf(
           "q %0d: room %0d, expected %0d", q, room_count, exp_room));
-    if (!is_ring(q)) begin
-      check(int'(room_sn) == exp_next, $sformatf(
-            "q %0d: room SN %0d, expected %0d", q, room_sn, exp_next));
-    end
+    check(int'(room_sn) == exp_next, $sformatf(
+          "q %0d: room SN %0d, expected %0d", q, room_sn, exp_next));
     room = exp_room;
     next_sn = exp_next;
     // The retried MPDUs of this plan, for the exchange that follows
@@ -887,6 +910,7 @@ module tb_clm_tx_ba;
     new_valid = 1'b0;
     new_txq = '0;
     new_sn = '0;
+    new_air_sn = '0;
     new_rec = '0;
     new_station_known = 1'b0;
     new_station = '0;
@@ -1006,25 +1030,88 @@ module tb_clm_tx_ba;
   task automatic test_rings();
     int unsigned room;
     int unsigned next_sn;
+    int unsigned sn;
     $display("test rings: ACK, retries to the limit, group frame");
     plan(1, room, next_sn);
-    check(room == 1, "ring has room for one frame");
-    send_new(1, 77, -1);
-    send_agg(1, TBA_EV_SENT, 77, TXS_OK);
-    send_bitmap(1, 77, 64'h1, TXS_OK);
+    check(room == RING_WIN, "ring has room for its window");
+    send_new(1, next_sn, -1);
+    send_agg(1, TBA_EV_SENT, next_sn, TXS_OK);
+    send_bitmap(1, next_sn, 64'h1, TXS_OK);
     settle();
-    send_new(2, 5, -1);
+    plan(2, room, next_sn);
+    send_new(2, next_sn, -1);
     for (int n = 0; n < int'(cfg.short_retry_limit); n++) begin
-      plan(2, room, next_sn);
-      send_agg(2, TBA_EV_SENT, 5, TXS_OK);
+      plan(2, room, sn);
+      send_agg(2, TBA_EV_SENT, next_sn, TXS_OK);
       send_timeout(2);
       settle();
     end
-    plan(2, room, next_sn);
-    check(room == 1 && plan_retries.size() == 0, "ring frame dropped at the retry limit");
-    send_new(3, 9, -1);
-    send_agg(3, TBA_EV_SENT, 9, TXS_OK);
-    send_bitmap(3, 9, 64'h1, TXS_GROUP_SENT);
+    plan(2, room, sn);
+    check(room == RING_WIN && plan_retries.size() == 0, "ring frame dropped at the retry limit");
+    plan(3, room, next_sn);
+    send_new(3, next_sn, -1);
+    send_agg(3, TBA_EV_SENT, next_sn, TXS_OK);
+    send_bitmap(3, next_sn, 64'h1, TXS_GROUP_SENT);
+    settle();
+  endtask
+
+  // Frames of one ring planned behind the one in flight complete in ring order, a lost ACK
+  // retries its frame ahead of them, and a drop behind a frame in flight waits for it
+  task automatic test_ring_burst();
+    int unsigned room;
+    int unsigned base;
+    int unsigned sn;
+    int unsigned seen;
+    $display("test ring burst: frames behind the one in flight, in ring order");
+    plan(3, room, base);
+    check(room == RING_WIN, "ring has room for its window");
+    send_new(3, base, -1);
+    send_agg(3, TBA_EV_SENT, base, TXS_OK);
+    plan(3, room, sn);
+    check(room == RING_WIN - 1 && sn == mod_sn(base + 1), "room behind the frame in flight");
+    send_new(3, mod_sn(base + 1), -1);
+    send_new(3, mod_sn(base + 2), -1);
+    seen = cpl_seen;
+    send_agg(3, TBA_EV_ERROR, mod_sn(base + 2), TXS_TOO_LONG);
+    release_inputs();
+    repeat (40) tick();
+    check(m_cpl[3].size() == 0 && cpl_seen == seen, "no ring completion ahead of the frame on air");
+    send_timeout(3);
+    send_agg(3, TBA_EV_UNSENT, mod_sn(base + 1), TXS_OK);
+    plan(3, room, sn);
+    check(plan_retries.size() == 2 && plan_retries[0] == base &&
+          plan_retries[1] == mod_sn(base + 1), "lost frame retried first, in ring order");
+    send_agg(3, TBA_EV_SENT, base, TXS_OK);
+    send_bitmap(3, base, 64'h1, TXS_OK);
+    settle();
+    send_agg(3, TBA_EV_SENT, mod_sn(base + 1), TXS_OK);
+    send_bitmap(3, mod_sn(base + 1), 64'h1, TXS_OK);
+    settle();
+    plan(3, room, sn);
+    check(room == RING_WIN && sn == mod_sn(base + 3), "ring window empty after the burst");
+
+    // A ring frame sent as zero-length delimiters is charged by its late report alone, and
+    // the ACK timeout of that exchange charges it nothing more
+    send_new(3, sn, -1);
+    send_agg(3, TBA_EV_LATE, sn, TXS_OK);
+    send_timeout(3);
+    settle();
+    check(m_retries[3][sn] == 1, "late ring frame charged once for its exchange");
+    plan(3, room, base);
+    check(plan_retries.size() == 1 && plan_retries[0] == sn, "late ring frame offered again");
+    send_agg(3, TBA_EV_SENT, sn, TXS_OK);
+    send_bitmap(3, sn, 64'h1, TXS_OK);
+    settle();
+    sn = m_next[3];
+
+    // Fill the window, then no room
+    for (int k = 0; k < RING_WIN; k++) send_new(3, mod_sn(sn + k), -1);
+    plan(3, room, base);
+    check(room == 0, "no room in a full ring window");
+    for (int k = 0; k < RING_WIN; k++) begin
+      send_agg(3, TBA_EV_SENT, mod_sn(sn + k), TXS_OK);
+      send_bitmap(3, mod_sn(sn + k), 64'h1, TXS_OK);
+    end
     settle();
   endtask
 
@@ -1124,14 +1211,15 @@ module tb_clm_tx_ba;
     settle();
 
     // A category ring frame goes the same way
-    send_new(0, 31, -1);
+    plan(0, room, next_sn);
+    send_new(0, next_sn, -1);
     for (int n = 0; n < int'(cfg.short_retry_limit); n++) begin
       plan(0, room, next_sn);
       send_rts_fail(0);
       settle();
     end
     plan(0, room, next_sn);
-    check(room == 1 && plan_retries.size() == 0, "ring frame dropped at the short limit");
+    check(room == RING_WIN && plan_retries.size() == 0, "ring frame dropped at the short limit");
 
     // An MPDU in flight is not charged by a later RTS failure
     plan(q, room, next_sn);
@@ -1277,24 +1365,40 @@ module tb_clm_tx_ba;
   endtask
 
   task automatic test_group_ecc();
+    int unsigned sn;
+    int unsigned unicast;
     $display("test group ecc: a group frame with an uncorrectable word completes as TXS_ECC");
-    send_new(3, 40, -1);
-    send_agg(3, TBA_EV_SENT, 40, TXS_OK);
-    send_agg(3, TBA_EV_SENT, 40, TXS_ECC);
-    send_bitmap(3, 40, 64'h1, TXS_GROUP_SENT);
+    sn = m_next[3];
+    send_new(3, sn, -1);
+    send_agg(3, TBA_EV_SENT, sn, TXS_OK);
+    send_agg(3, TBA_EV_SENT, sn, TXS_ECC);
+    send_bitmap(3, sn, 64'h1, TXS_GROUP_SENT);
     settle();
 
     // The next frame of the ring is sent whole, and a lost ACK retries the unicast one
-    send_new(3, 41, -1);
-    send_agg(3, TBA_EV_SENT, 41, TXS_OK);
-    send_bitmap(3, 41, 64'h1, TXS_GROUP_SENT);
-    send_new(2, 7, -1);
-    send_agg(2, TBA_EV_SENT, 7, TXS_OK);
-    send_agg(2, TBA_EV_SENT, 7, TXS_ECC);
+    sn = m_next[3];
+    send_new(3, sn, -1);
+    send_agg(3, TBA_EV_SENT, sn, TXS_OK);
+    send_bitmap(3, sn, 64'h1, TXS_GROUP_SENT);
+    unicast = m_next[2];
+    send_new(2, unicast, -1);
+    send_agg(2, TBA_EV_SENT, unicast, TXS_OK);
+    send_agg(2, TBA_EV_SENT, unicast, TXS_ECC);
     send_timeout(2);
     settle();
-    send_agg(2, TBA_EV_SENT, 7, TXS_OK);
-    send_bitmap(2, 7, 64'h1, TXS_OK);
+    send_agg(2, TBA_EV_SENT, unicast, TXS_OK);
+    send_bitmap(2, unicast, 64'h1, TXS_OK);
+    settle();
+
+    // A group frame with a bad word behind a clean one keeps its own mark
+    sn = m_next[3];
+    send_new(3, sn, -1);
+    send_new(3, mod_sn(sn + 1), -1);
+    send_agg(3, TBA_EV_SENT, sn, TXS_OK);
+    send_agg(3, TBA_EV_SENT, mod_sn(sn + 1), TXS_OK);
+    send_agg(3, TBA_EV_SENT, mod_sn(sn + 1), TXS_ECC);
+    send_bitmap(3, sn, 64'h1, TXS_GROUP_SENT);
+    send_bitmap(3, mod_sn(sn + 1), 64'h1, TXS_GROUP_SENT);
     settle();
   endtask
 
@@ -1433,10 +1537,10 @@ module tb_clm_tx_ba;
     longint unsigned deadline;
     $display("test ring drop held: the frame behind a drop waits for the drop's completion");
     plan(0, room, next_sn);
-    check(room == 1, "ring has room for one frame");
+    check(room == RING_WIN, "ring has room for its window");
     force cpl_ready = 1'b0;
-    send_new(0, 300, -1);
-    send_agg(0, TBA_EV_ERROR, 300, TXS_TOO_LONG);
+    send_new(0, next_sn, -1);
+    send_agg(0, TBA_EV_ERROR, next_sn, TXS_TOO_LONG);
     release_inputs();
     repeat (200) tick();
     check(!agg_idle, "scoreboard idle while the drop's completion waits");
@@ -1444,12 +1548,12 @@ module tb_clm_tx_ba;
     deadline = cycle + 2000;
     while (!agg_idle && cycle < deadline) tick();
     check(agg_idle, "scoreboard never idle after the completion ring opened");
-    send_new(0, 301, -1);
-    send_agg(0, TBA_EV_SENT, 301, TXS_OK);
-    send_bitmap(0, 301, 64'h1, TXS_OK);
+    send_new(0, mod_sn(next_sn + 1), -1);
+    send_agg(0, TBA_EV_SENT, mod_sn(next_sn + 1), TXS_OK);
+    send_bitmap(0, mod_sn(next_sn + 1), 64'h1, TXS_OK);
     settle();
     plan(0, room, next_sn);
-    check(room == 1, "ring free after the frame behind the drop");
+    check(room == RING_WIN, "ring free after the frame behind the drop");
   endtask
 
   task automatic test_event_ready();
@@ -1680,9 +1784,8 @@ module tb_clm_tx_ba;
       plan(q, room, next_sn);
       count = (room < 8) ? room : 8;
       count = rand_below(count + 1);
-      if (is_ring(q) && room == 1 && m_ssn[q] == m_next[q]) begin
-        next_sn = rand_below(SN_MOD);
-        count   = 1;
+      if (is_ring(q) && count > 2) begin
+        count = 2;
       end
       sent = plan_retries;
       for (int k = 0; k < int'(count); k++) begin
@@ -2040,6 +2143,7 @@ module tb_clm_tx_ba;
     cfg.long_retry_limit = 8'd4;
     test_back_to_back();
     test_rings();
+    test_ring_burst();
     test_lifetime();
     test_bar_timeout();
     test_rts_fail();

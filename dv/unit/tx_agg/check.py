@@ -278,11 +278,17 @@ def expected_plan(c, ring_sn):
             break
     if open_m:
         commit(open_m)
-    sn = c["room_next"] if session else ring_sn
+    # Every MPDU takes the next SN of its queue's window, and a ring frame is sent with the next
+    # SN of its flow, which a failed descriptor does not spend
+    sn = c["room_next"]
+    air = c["room_next"] if session else ring_sn
     for m in dropped + plan:
         if not m["retry"]:
             m["sn"] = sn % 4096
             sn += 1
+            m["air"] = 0 if m.get("fault") and not session else air % 4096
+            if session or not m.get("fault"):
+                air += 1
     return plan, dropped
 
 
@@ -395,8 +401,8 @@ def check_mpdu(c, body, m, duration, errors, name, pn=None):
     if body[4:10] != a1 or body[10:16] != OWN or body[16:22] != a3:
         errors.append(f"{name}: addresses {body[4:22].hex()}")
     sc = struct.unpack("<H", body[22:24])[0]
-    if sc != m["sn"] << 4:
-        errors.append(f"{name}: sequence control {sc:04x}, want SN {m['sn']}")
+    if sc != m.get("air", m["sn"]) << 4:
+        errors.append(f"{name}: sequence control {sc:04x}, want SN {m.get('air', m['sn'])}")
     qos = body[24]
     if qos_data and qos != (c["tid"] | (0x80 if amsdu else 0) | (0x20 if c["group"] else 0)):
         errors.append(f"{name}: QoS control {qos:02x}")

@@ -523,11 +523,15 @@ module tb_tx_agg;
           room.next_sn = room.next_sn + SN_W'(extra);
           room.count = room.count - (WIN_W + 1)'(extra);
         end
-      end else if (retries_of.exists(0)) begin
-        foreach (retries_of[0][i]) begin
-          retry_beats.push_back(retries_of[0][i]);
+      end else begin
+        // A ring numbers its frames in its window as a session does
+        if (room_of.exists(0)) room = room_of[0];
+        if (retries_of.exists(0)) begin
+          foreach (retries_of[0][i]) begin
+            retry_beats.push_back(retries_of[0][i]);
+          end
+          retries_of.delete(0);
         end
-        retries_of.delete(0);
       end
       last_beat.last = 1'b1;
       retry_beats.push_back(last_beat);
@@ -537,6 +541,7 @@ module tb_tx_agg;
     if (rst_n && agg_tba_new_valid && agg_tba_new.txq.is_session) begin
       automatic tba_retry_t rec = '0;
       rec.sn = agg_tba_new.sn;
+      rec.air_sn = agg_tba_new.air_sn;
       rec.rec = agg_tba_new.rec;
       new_of[agg_tba_new.txq.session][agg_tba_new.sn] = rec;
     end
@@ -1242,6 +1247,7 @@ module tb_tx_agg;
         rebuild_mode = 32'(a[0]);
         retry = '0;
         retry.sn = SN_W'(a[1]);
+        retry.air_sn = SN_W'(a[1]);
         retry.rec.desc_index = 16'(a[2]);
         retry.rec.msdus = 6'(a[3]);
         retry.rec.mpdu_len = MPDU_LEN_W'(a[4]);
@@ -1256,6 +1262,7 @@ module tb_tx_agg;
                     a[5], a[6], a[7], a[8], a[9]);
         retry = '0;
         retry.sn = SN_W'(a[0]);
+        retry.air_sn = SN_W'(a[0]);
         retry.rec.desc_index = 16'(a[1]);
         retry.rec.msdus = 6'(a[2]);
         retry.rec.mpdu_len = MPDU_LEN_W'(a[3]);
