@@ -294,6 +294,18 @@ that ring stale, as for a session, and the discarded frames return as unsent
 retries. A frame planned ahead of a lost ACK is therefore planned again after
 the retried frame, from its record.
 
+A write of a category ring's table entry makes the DMA step the ring's restart
+count and send ``dma_ring_restart_valid`` with the ring and the new count to
+the scoreboard and the planner. The scoreboard then clears the ring's window
+and moves its window SNs on by 64, so that the records, events and answers of
+frames planned before the write fall outside the window and are ignored. It
+reports the clear as a failed merge, which discards a waiting plan of the ring.
+The planner marks the descriptors it carries for the ring as lost and starts
+the ring's next plan from the new ring. Every transmit completion request
+carries the ring's restart count as the scoreboard knew it when the frame was
+completed (``ring_epoch``), and the DMA moves a category ring's consumer index
+only for a completion of the current count.
+
 When the framer reads an uncorrectable staging word in a category-ring frame,
 it reports the frame as sent a second time, with status ``TXS_ECC``, at the end
 of the MPDU. A frame that solicits no response then completes with

@@ -298,15 +298,26 @@ order as the window passes them.
      - The waiting completions stay queued and are written from slot 0 after
        the restart, in ring order, as the specification gives for every
        transmit completion. The burst adds no other state that the halt
-       touches.
-     - none yet for a category ring
+       touches. Resolved ring frames wait in the ring's window until the
+       completion sequencer takes them, and the ring plans nothing new once
+       its four places are full.
+     - The top-level test ``ring_cpl_halt`` (completion slot 2 answers
+       DECERR under an eight-frame AC_VO burst, the last five completions
+       follow from slot 0 after the restart)
    * - RB-6
      - The host rewrites a category ring's table entry while one of its
        frames is in flight.
      - minor
-     - Open. The outcome is to be specified with the burst, together with
-       clearing the ring's scoreboard entries and carried descriptors.
-     - none yet
+     - The write restarts the ring. Frames of the old ring whose completion
+       is not queued get none: the scoreboard clears the ring's window and
+       moves its window SNs on by 64, so records and answers of frames
+       planned before the write fall outside it, the planner forgets the
+       descriptors it carried for the ring, and a waiting plan of the ring is
+       discarded. Completions already queued are written but carry the ring's
+       restart count, and the DMA moves the consumer index only for a
+       completion of the current count.
+     - The top-level test ``ring_rewrite`` (the AC_VO entry written at a new
+       base with two frames while an eight-frame burst is on air)
    * - RB-7
      - A unicast QoS frame with the no-ack policy to station 3 counts for no
        station.
@@ -319,6 +330,18 @@ order as the window passes them.
        delimiters. The late report charges a retry, and the ACK timeout
        charges a second one and doubles CW.
      - minor
-     - Open. It holds for a single ring frame today. One charge per exchange
-       is to be specified with the burst.
-     - none yet
+     - The late report charges the frame, and the ACK timeout of the same
+       exchange finds it late and charges nothing more, as for a session MPDU.
+       The timeout doubles CW once, as for every exchange without a response.
+     - The ``clm_tx_ba`` unit test ``ring burst`` (a late ring frame and the
+       ACK timeout of its PPDU count one retry)
+   * - RB-9
+     - A ring frame is dropped as too long while the frame before it waits
+       for its ACK. Completed at once, it reaches the completion ring ahead of
+       the earlier frame and moves the consumer index past it.
+     - serious
+     - A ring frame is completed only when the window moves past it, with
+       the status kept for its window place, so ring completions leave in
+       ring order.
+     - The ``clm_tx_ba`` unit test ``ring burst`` (a drop behind the frame on
+       air completes after it)

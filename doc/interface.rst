@@ -920,6 +920,17 @@ field          bits      meaning
 A ring must be disabled (``valid`` clear) before its base or size is changed,
 and its indices restart at zero when it is enabled.
 
+A write of a category ring's entry restarts the ring, whether it disables the
+ring or enables it, and both indices restart at zero. The block gives up every
+frame of the old ring whose completion it has not yet queued when it takes the
+write, and writes no completion for it. It discards the descriptors it has read
+ahead and a plan of the ring that has not started. A frame already on air ends
+its exchange, and its answer is ignored. Completions already queued are still
+written to the completion ring and leave the new ring's hardware index alone.
+To restart a ring without losing frames, wait until its hardware index equals
+your producer index. Otherwise, treat every slot of the old ring after the last
+completion you read as not sent.
+
 Key table (``TBL_KEY`` and ``TBL_KEY_CTRL``): the index names a key slot.
 Slot 2 x station + key ID holds the pairwise key of a station for key ID 0
 or 1, and slots 2 x stations to 2 x stations + 3 hold the four group keys
@@ -1036,6 +1047,7 @@ block ack from another station or TID while one is due       ignored, the exchan
 BlockAckReq and MPDUs of one session in one PPDU             applied in the order they were received
 host buffer ring empty at a delimiter                        a data or management MPDU is dropped, not acknowledged, counted
 buffer ring table write with buffers fetched or in flight    those buffers are never written, reserved MPDUs use the new ring
+category ring table write with frames not yet completed      frames without a queued completion get none, the ring starts at 0
 completion ring full                                         the block waits for the host, receive buffers run out first
 receive completion while the station counters are busy       the completion waits, as `Counters`_ describes
 key slot write and PN take in one cycle                      the write first, the take gets the new PN and generation

@@ -951,6 +951,8 @@ task automatic run_test(input string name);
     "ring_burst_lost_ack": fork test_ring_burst_lost_ack(); join
     "ring_drop_cpl_full": fork test_ring_drop_cpl_full(); join
     "ring_refetch_err": fork test_ring_refetch_err(); join
+    "ring_rewrite": fork test_ring_rewrite(); join
+    "ring_cpl_halt": fork test_ring_cpl_halt(); join
     "rx_late_start": fork test_rx_late_start(); join
     "tx_retry_bit": fork test_tx_retry_bit(); join
     "tx_retries_field": fork test_tx_retries_field(); join

@@ -138,3 +138,134 @@ task automatic test_ring_refetch_err();
   dump_region("tx_cpl.txt", TX_CPL_BASE, 4 * 16);
   progress($sformatf("%0d PSDUs sent, %0d responses", u_phy.psdus_sent, u_phy.responses_sent));
 endtask
+
+// Collect the first-pass transmit completions written so far
+task automatic collect_completions(output tx_cpl_t cpls[$]);
+  tx_cpl_t cpl;
+  cpls.delete();
+  cpl = peek128(TX_CPL_BASE);
+  while (cpl.phase == 1'b1 && cpls.size() < 32) begin
+    cpls.push_back(cpl);
+    cpl = peek128(TX_CPL_BASE + 16 * cpls.size());
+  end
+endtask
+
+// The host writes the AC_VO ring entry again, at a new base, while frames of the old ring are
+// in flight and read ahead
+task automatic test_ring_rewrite();
+  localparam logic [AXI_ADDR_W-1:0] NEW_BASE = TX_RING_BASE + 'h8000;
+  localparam logic [AXI_ADDR_W-1:0] NEW_BUF = TX_BUF_BASE + 'h80_0000;
+  localparam int unsigned NEW_FRAMES = 2;
+  phy_rate_t rate;
+  logic [127:0] entry;
+  dma_ring_rd_t state;
+  tx_cpl_t cpls[$];
+  int unsigned old_done;
+  int unsigned new_done;
+  int unsigned total;
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  watchdog_cycles = 2000000;
+  burst_setup("ring_rewrite", rate, 5);
+  queue_logged(AC_VO, TX_RING_BASE, BURST_SIZE_EXP, 1, BURST_TID, KIND_QOS_DATA, 0, BURST_FRAMES,
+               1500, 32'hD000_0000);
+  progress("eight frames on AC_VO, the ring entry written again once the second is on air");
+  reg_write(ring_host_reg(AC_VO), 32'(BURST_FRAMES));
+  repeat (2) @(posedge clk iff mac_phy_txstart_valid);
+
+  // Restart the ring at a new base with two frames of its own
+  for (int i = 0; i < NEW_FRAMES; i++) begin
+    tx_desc_t desc;
+    desc = make_desc(1, BURST_TID, NEW_BUF + AXI_ADDR_W'(i) * 'h1000, 300, 32'hD100_0000 + i,
+                     1'b0);
+    write_desc(NEW_BASE, BURST_SIZE_EXP, i, desc);
+  end
+  ring_setup(AC_VO, NEW_BASE, BURST_SIZE_EXP);
+  reg_write(ring_host_reg(AC_VO), 32'(NEW_FRAMES));
+  progress("AC_VO restarted with two frames");
+
+  // Wait for the new ring's completions, then for any straggler
+  for (int wait_us = 0; wait_us < 3000; wait_us += 50) begin
+    collect_completions(cpls);
+    new_done = 0;
+    foreach (cpls[i]) if (cpls[i].cookie[31:24] == 8'hD1) new_done++;
+    if (new_done == NEW_FRAMES) break;
+    repeat (50 * CYC_PER_US) @(posedge clk);
+  end
+  repeat (300 * CYC_PER_US) @(posedge clk);
+  collect_completions(cpls);
+  dump_region("tx_cpl.txt", TX_CPL_BASE, 16 * cpls.size());
+
+  // Old frames complete only as a leading run of the old ring, new ones in their own order
+  old_done = 0;
+  new_done = 0;
+  total = cpls.size();
+  foreach (cpls[i]) begin
+    progress($sformatf("completion %0d: cookie %h status %0d", i, cpls[i].cookie, cpls[i].status));
+    if (cpls[i].cookie[31:24] == 8'hD0) begin
+      expect_equal($sformatf("old frame completion %0d in ring order", i), cpls[i].cookie,
+                   32'hD000_0000 + old_done);
+      old_done++;
+    end else begin
+      expect_equal($sformatf("new frame completion %0d in ring order", i), cpls[i].cookie,
+                   32'hD100_0000 + new_done);
+      expect_equal($sformatf("new frame completion %0d status", i), cpls[i].status, TXS_OK);
+      expect_equal($sformatf("new frame completion %0d ring", i), int'(cpls[i].ring), AC_VO);
+      new_done++;
+    end
+  end
+  expect_equal("new frames completed", new_done, NEW_FRAMES);
+  if (old_done > RING_WIN) fail($sformatf("%0d old frames completed after the write", old_done));
+  table_read(TBL_RING, AC_VO, entry);
+  state = dma_ring_rd_t'(entry);
+  expect_equal("AC_VO hardware index after the restart", state.hw_index, 16'(NEW_FRAMES));
+  expect_equal("AC_VO host index after the restart", state.host_index, 16'(NEW_FRAMES));
+  progress($sformatf("%0d old and %0d new completions, %0d PSDUs sent", old_done, new_done,
+                     u_phy.psdus_sent));
+endtask
+
+// The transmit completion ring halts at a write error while AC_VO frames wait behind it, and
+// the host restarts it
+task automatic test_ring_cpl_halt();
+  localparam int unsigned FAIL_SLOT = 2;
+  phy_rate_t rate;
+  logic [127:0] entry;
+  dma_ring_rd_t state;
+  tx_cpl_t cpls[$];
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  watchdog_cycles = 3000000;
+  burst_setup("ring_cpl_halt", rate, 5);
+  u_mem.set_error_range(TX_CPL_BASE + 16 * FAIL_SLOT, TX_CPL_BASE + 16 * FAIL_SLOT + 15,
+                        AXI_RESP_DECERR);
+  queue_logged(AC_VO, TX_RING_BASE, BURST_SIZE_EXP, 1, BURST_TID, KIND_QOS_DATA, 0, BURST_FRAMES,
+               1500, 32'hD200_0000);
+  progress("eight frames on AC_VO, completion slot 2 answers DECERR");
+  reg_write(ring_host_reg(AC_VO), 32'(BURST_FRAMES));
+  repeat (2000 * CYC_PER_US) @(posedge clk);
+  table_read(TBL_RING, TABLE_RING_TX_CPL, entry);
+  state = dma_ring_rd_t'(entry);
+  expect_equal("transmit completion ring halted", state.halted, 1'b1);
+  collect_completions(cpls);
+  expect_equal("completions before the halt", cpls.size(), FAIL_SLOT);
+  progress($sformatf("%0d PSDUs sent while the completion ring is halted", u_phy.psdus_sent));
+
+  // Clear the ring and restart it, and the waiting completions follow from slot 0
+  u_mem.set_error_range('1, '0, AXI_RESP_SLVERR);
+  for (int i = 0; i < 32; i++) begin
+    for (int k = 0; k < 16; k += 4) u_mem.poke_word32(TX_CPL_BASE + 16 * i + k, 32'd0);
+  end
+  ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 5);
+  progress("completion ring restarted");
+  wait_completions(TX_CPL_BASE, BURST_FRAMES - FAIL_SLOT - 1, 1000000, "completions after restart");
+  repeat (200 * CYC_PER_US) @(posedge clk);
+  collect_completions(cpls);
+  dump_region("tx_cpl.txt", TX_CPL_BASE, 16 * cpls.size());
+  expect_equal("completions after the restart", cpls.size(), BURST_FRAMES - FAIL_SLOT - 1);
+  foreach (cpls[i]) begin
+    expect_equal($sformatf("completion %0d after the restart in ring order", i), cpls[i].cookie,
+                 32'hD200_0000 + FAIL_SLOT + 1 + i);
+    expect_equal($sformatf("completion %0d after the restart status", i), cpls[i].status, TXS_OK);
+  end
+  table_read(TBL_RING, AC_VO, entry);
+  state = dma_ring_rd_t'(entry);
+  expect_equal("AC_VO hardware index", state.hw_index, 16'(BURST_FRAMES));
+endtask

@@ -49,6 +49,12 @@ module clm_dma_ring
     input  logic [RING_INDEX_W-1:0] cpl_ring_done_index,
     input  logic [        SN_W-1:0] cpl_ring_done_sn,
     input  logic [             5:0] cpl_ring_done_msdus,
+    input  logic                    cpl_ring_done_epoch,
+
+    // Category ring restarts by a table write
+    output logic                    dma_ring_restart_valid,
+    output logic [             1:0] dma_ring_restart_ring,
+    output logic                    dma_ring_restart_epoch,
 
     // Queue events toward channel access
     output logic         dma_ca_qevent_valid,
@@ -91,6 +97,10 @@ module clm_dma_ring
   localparam int unsigned WORD_W = $bits(ring_word_t);
 
   logic           [    TX_RINGS-1:0] ring_valid_q;
+  logic           [      AC_NUM-1:0] epoch_q;
+  logic                              epoch_s0;
+  logic                              epoch_s1;
+  logic                              restart_s1;
 
   ring_op_e                          op_s0;
   logic                              op_valid_s0;
@@ -162,6 +172,7 @@ module clm_dma_ring
     index_s0 = top_ring_doorbell_index;
     sn_s0 = cpl_ring_done_sn;
     msdus_s0 = cpl_ring_done_msdus;
+    epoch_s0 = cpl_ring_done_epoch;
     ring_top_setup_ready = 1'b0;
     ring_top_read_ready = 1'b0;
     ring_cpl_done_ready = 1'b0;
@@ -210,6 +221,7 @@ module clm_dma_ring
       index_s1 <= index_s0;
       sn_s1 <= sn_s0;
       msdus_s1 <= msdus_s0;
+      epoch_s1 <= epoch_s0;
       data_s1 <= top_ring_setup_data;
       fetch_s1 <= agg_ring_fetch;
       other_s1 <= top_ring_read_other;
@@ -309,7 +321,8 @@ module clm_dma_ring
       end
       OP_DONE, OP_STEP: begin
         if (!session_ring_s1) begin
-          if ((op_s1 == OP_DONE) && (consumer_step_s1[RING_INDEX_W-1] == 1'b0)) begin
+          if ((op_s1 == OP_DONE) && (consumer_step_s1[RING_INDEX_W-1] == 1'b0) &&
+              (epoch_s1 == epoch_q[ring_s1[1:0]])) begin
             next_word_s1.consumer = index_s1;
           end
         end else begin
@@ -368,6 +381,26 @@ module clm_dma_ring
       default: return AC_BE;
     endcase
   endfunction
+
+  // Count the restarts of each category ring. A completion of a frame read before the last
+  // restart is still written, but leaves the new ring's consumer index alone.
+  assign restart_s1 = op_valid_s1 && (op_s1 == OP_SETUP) && (32'(ring_s1) < AC_NUM);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+      dma_ring_restart_valid <= 1'b0;
+      dma_ring_restart_ring <= '0;
+      dma_ring_restart_epoch <= 1'b0;
+    end else begin
+      dma_ring_restart_valid <= restart_s1;
+      if (restart_s1) begin
+        epoch_q[ring_s1[1:0]] <= !epoch_q[ring_s1[1:0]];
+        dma_ring_restart_ring <= ring_s1[1:0];
+        dma_ring_restart_epoch <= !epoch_q[ring_s1[1:0]];
+      end
+    end
+  end
 
   // Keep valid flags in flops
   always_ff @(posedge clk or negedge rst_n) begin

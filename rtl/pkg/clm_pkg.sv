@@ -726,6 +726,7 @@ package clm_pkg;
     logic [MPDU_LEN_W-1:0] mpdu_len;  // MAC header to FCS, for the station counters
     logic                  station_known;  // category ring frame counted for station
     logic [STA_W-1:0]      station;
+    logic                  ring_epoch;     // category ring restarts seen when it resolved
     tx_cpl_t               cpl;
   } tx_cpl_req_t;
 

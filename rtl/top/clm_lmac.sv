@@ -183,6 +183,9 @@ module clm_lmac
   // Channel access and plans
   logic                             dma_ca_qevent_valid;
   queue_event_t                     dma_ca_qevent;
+  logic                             dma_ring_restart_valid;
+  logic                       [1:0] dma_ring_restart_ring;
+  logic                             dma_ring_restart_epoch;
   logic                             tba_ca_qevent_valid;
   queue_event_t                     tba_ca_qevent;
   logic                             tba_ca_bar_valid;
@@ -659,6 +662,8 @@ module clm_lmac
       .tba_agg_merge_valid     (tba_agg_merge_valid),
       .tba_agg_merge_failed    (tba_agg_merge_failed),
       .tba_agg_merge           (tba_agg_merge),
+      .dma_agg_ring_restart_valid(dma_ring_restart_valid),
+      .dma_agg_ring_restart_ring(dma_ring_restart_ring),
       .agg_dma_desc_req_valid  (agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready  (dma_agg_desc_req_ready),
       .agg_dma_desc_req        (agg_dma_desc_req),
@@ -773,6 +778,9 @@ module clm_lmac
       .tba_agg_event_idle    (tba_agg_event_idle),
       .ca_tba_event_valid    (ca_tba_event_valid),
       .ca_tba_event          (ca_tba_event),
+      .dma_tba_ring_restart_valid(dma_ring_restart_valid),
+      .dma_tba_ring_restart_ring(dma_ring_restart_ring),
+      .dma_tba_ring_restart_epoch(dma_ring_restart_epoch),
       .tba_ca_qevent_valid   (tba_ca_qevent_valid),
       .tba_ca_qevent         (tba_ca_qevent),
       .tba_ca_bar_valid      (tba_ca_bar_valid),
@@ -939,6 +947,9 @@ module clm_lmac
       .dma_reg_cnt_mic_short (dma_reg_cnt_mic_short),
       .dma_ca_qevent_valid   (dma_ca_qevent_valid),
       .dma_ca_qevent         (dma_ca_qevent),
+      .dma_ring_restart_valid(dma_ring_restart_valid),
+      .dma_ring_restart_ring (dma_ring_restart_ring),
+      .dma_ring_restart_epoch(dma_ring_restart_epoch),
       .agg_dma_desc_req_valid(agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready(dma_agg_desc_req_ready),
       .agg_dma_desc_req      (agg_dma_desc_req),

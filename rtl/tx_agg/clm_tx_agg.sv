@@ -61,6 +61,8 @@ module clm_tx_agg
     input  logic       tba_agg_merge_valid,
     input  logic       tba_agg_merge_failed,
     input  queue_t     tba_agg_merge,
+    input  logic       dma_agg_ring_restart_valid,
+    input  logic [1:0] dma_agg_ring_restart_ring,
 
     // Host DMA
     output logic      agg_dma_desc_req_valid,
@@ -338,6 +340,8 @@ module clm_tx_agg
       .reg_all_cfg           (reg_all_cfg),
       .reg_agg_tbl_wr_valid  (tbl_wr_valid),
       .agg_reg_tbl_wr_ready  (tbl_wr_ready),
+      .dma_agg_ring_restart_valid(dma_agg_ring_restart_valid && active_q),
+      .dma_agg_ring_restart_ring(dma_agg_ring_restart_ring),
       .reg_agg_tbl_wr        (reg_agg_tbl_wr),
       .reg_agg_tbl_rd_valid  (tbl_rd_valid),
       .reg_agg_tbl_rd_index  (reg_agg_tbl_rd_index),

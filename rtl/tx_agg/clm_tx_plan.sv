@@ -27,6 +27,10 @@ module clm_tx_plan
     output logic       [KEY_SLOT_W-1:0] agg_cry_key_slot,
     input  key_state_t                  cry_agg_key_state,
 
+    // Category ring restarts
+    input logic       dma_agg_ring_restart_valid,
+    input logic [1:0] dma_agg_ring_restart_ring,
+
     // Plan requests
     input  logic                   ca_agg_plan_req_valid,
     output logic                   agg_ca_plan_req_ready,
@@ -95,6 +99,8 @@ module clm_tx_plan
   logic                                queue_rd_en;
   logic           [$clog2(QUEUES)-1:0] queue_rd_addr;
   pln_carry_t                          queue_rd_entry;
+  pln_carry_t                          carry_entry;
+  logic           [            AC_NUM-1:0] carry_lost_q;
   logic                                queue_wr_en;
   pln_carry_t                          queue_wr_data;
 
@@ -314,7 +320,7 @@ module clm_tx_plan
       .pln_desc_txq          (req_q.txq),
       .pln_desc_ring_retry   (ring_retry_q),
       .pln_desc_ring_index   (ring_retry_index_q),
-      .pln_desc_carry        (queue_rd_entry),
+      .pln_desc_carry        (carry_entry),
       .pln_desc_amsdu        (amsdu_mode_q),
       .pln_desc_sec_len      (sec_len_q),
       .pln_desc_msdu_done    (grow_open || start_open || too_long || fault_drop),
@@ -655,6 +661,24 @@ module clm_tx_plan
 
   // Save the descriptors left for the next plan of this queue
   assign queue_wr_en = (state_q == PL_DONE);
+
+  // Forget the descriptors carried for a category ring whose table entry was written, because
+  // they belong to the old ring. The plan that reads its carry next starts from the new ring.
+  assign carry_entry = (!req_q.txq.is_session && carry_lost_q[req_q.txq.session[1:0]]) ? '0 :
+                       queue_rd_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_lost_q <= '0;
+    end else begin
+      if ((state_q == PL_TABLES) && !req_q.txq.is_session) begin
+        carry_lost_q[req_q.txq.session[1:0]] <= 1'b0;
+      end
+      if (dma_agg_ring_restart_valid) begin
+        carry_lost_q[dma_agg_ring_restart_ring] <= 1'b1;
+      end
+    end
+  end
 
   // Charge a ring retry whose descriptor refetch failed, because its station is not known. The
   // scoreboard counts a retry, and drops it with a fetch error at the limit, once an earlier drop

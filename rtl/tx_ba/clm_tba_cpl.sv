@@ -13,6 +13,7 @@ module clm_tba_cpl
     // Resolved MPDUs of one event
     input  logic                              push_valid,
     input  logic       [ QUEUE_ID_W-1:0]      push_session,
+    input  logic                              push_epoch,
     input  logic       [      STA_W-1:0]      push_station,
     input  logic       [       SN_W-1:0]      push_base,
     input  logic       [   WIN_SIZE-1:0]      push_ok_mask,
@@ -43,6 +44,7 @@ module clm_tba_cpl
 
   typedef struct packed {
     logic [QUEUE_ID_W-1:0]    session;
+    logic                     epoch;
     logic [STA_W-1:0]         station;
     logic [SN_W-1:0]          base;
     logic [WIN_SIZE-1:0]      ok_mask;
@@ -76,6 +78,7 @@ module clm_tba_cpl
 
   assign push_job = '{
           session: push_session,
+          epoch: push_epoch,
           station: push_station,
           base: push_base,
           ok_mask: push_ok_mask,
@@ -182,6 +185,7 @@ module clm_tba_cpl
       tba_dma_cpl.cpl.retries <= job.retries[index_q];
       tba_dma_cpl.cpl.status <= job.ok_mask[index_q] ? job.ok_status : job.drop_status;
       tba_dma_cpl.cpl.sn <= sn_q;
+      tba_dma_cpl.ring_epoch <= job.epoch;
       // Name the session's station as the MPDUs resolved, ahead of any rewrite of the entry
       if (job.session >= QUEUE_ID_W'(AC_NUM)) begin
         tba_dma_cpl.station <= job.station;

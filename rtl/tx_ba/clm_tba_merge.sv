@@ -17,6 +17,7 @@ module clm_tba_merge
     input  logic                               op_drop,
     input  logic                               op_expire,
     input  logic                               op_sweep,
+    input  logic                               op_flush,
     input  tx_sess_entry_t                     setup_entry,
     input  logic           [    SN_W-1:0]      event_sn,
     input  logic           [WIN_SIZE-1:0]      event_bits,
@@ -290,7 +291,7 @@ module clm_tba_merge
   end
 
   // Assemble the new word, leaving the window move to the next stage
-  assign ssn_set = op_setup;
+  assign ssn_set = op_setup || op_flush;
 
   always_comb begin
     word_out = word_in;
@@ -338,6 +339,13 @@ module clm_tba_merge
       if (bar_released) begin
         word_out.bar_wait = 1'b0;
       end
+    end
+
+    // Empty a restarted ring past every SN planned before
+    if (op_flush) begin
+      word_out.ssn = word_in.next_sn + SN_W'(WIN_SIZE);
+      word_out.next_sn = word_in.next_sn + SN_W'(WIN_SIZE);
+      word_out.entries = '0;
     end
 
     // Replace the word at set-up

@@ -56,6 +56,11 @@ module clm_tx_ba
     input  logic       ca_tba_event_valid,
     input  tba_event_t ca_tba_event,
 
+    // Category ring restarts
+    input logic       dma_tba_ring_restart_valid,
+    input logic [1:0] dma_tba_ring_restart_ring,
+    input logic       dma_tba_ring_restart_epoch,
+
     // Channel access
     output logic         tba_ca_qevent_valid,
     output queue_event_t tba_ca_qevent,
@@ -97,7 +102,8 @@ module clm_tx_ba
     OP_PLAN,
     OP_SWEEP,
     OP_READ,
-    OP_UNSENT
+    OP_UNSENT,
+    OP_FLUSH
   } op_e;
 
   typedef struct packed {
@@ -109,6 +115,7 @@ module clm_tx_ba
     tx_status_e            status;
     logic                  block_ack;
     logic                  in_range;
+    logic                  epoch;
     tx_sess_entry_t        setup;
   } stage_t;
 
@@ -191,6 +198,11 @@ module clm_tx_ba
   logic           [         WIN_SIZE-1:0]            cpl_ok_mask_s3;
   logic           [         WIN_SIZE-1:0]            cpl_drop_mask_s3;
   logic           [       QUEUE_ID_W-1:0]            retry_session;
+  logic           [           AC_NUM-1:0]            flush_pending_q;
+  logic           [           AC_NUM-1:0]            flush_epoch_q;
+  logic           [           AC_NUM-1:0]            ring_epoch_q;
+  logic                                              flush_valid;
+  logic           [                  1:0]            flush_ring;
 
   // Write-stage results
   logic           [         WIN_SIZE-1:0]            ok_mask_s3_q;
@@ -326,7 +338,8 @@ module clm_tx_ba
   );
 
   function automatic logic may_complete(input logic valid, input op_e op);
-    return valid && !(op inside {OP_SETUP, OP_NEW, OP_SENT, OP_PLAN, OP_READ, OP_UNSENT});
+    return valid && !(op inside {OP_SETUP, OP_NEW, OP_SENT, OP_PLAN, OP_READ, OP_UNSENT,
+        OP_FLUSH});
   endfunction
 
   // Issue only what the completion queue can take
@@ -374,6 +387,11 @@ module clm_tx_ba
       issue.op = OP_READ;
       issue.session = QUEUE_ID_W'(read_session) + QUEUE_ID_W'(AC_NUM);
       issue.in_range = read_in_range;
+    end else if (flush_valid) begin
+      issue.valid = 1'b1;
+      issue.op = OP_FLUSH;
+      issue.session = QUEUE_ID_W'(flush_ring);
+      issue.epoch = flush_epoch_q[flush_ring];
     end else if (new_out_valid) begin
       issue.valid = 1'b1;
       new_pop = 1'b1;
@@ -429,6 +447,39 @@ module clm_tx_ba
         issue.sn = SN_W'(life_expire_index);
       end else begin
         issue.valid = 1'b0;
+      end
+    end
+  end
+
+  // Clear a category ring's window after a write of its ring table entry. Its frames are left
+  // without completions, and the window SNs move on by a whole window, so that the records and
+  // events of a plan made before the write fall outside it.
+  always_comb begin
+    flush_valid = 1'b0;
+    flush_ring = '0;
+    for (int r = AC_NUM - 1; r >= 0; r--) begin
+      if (flush_pending_q[r]) begin
+        flush_valid = 1'b1;
+        flush_ring = 2'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pending_q <= '0;
+      flush_epoch_q <= '0;
+      ring_epoch_q <= '0;
+    end else begin
+      if (issue.valid && (issue.op == OP_FLUSH)) begin
+        flush_pending_q[flush_ring] <= 1'b0;
+      end
+      if (dma_tba_ring_restart_valid) begin
+        flush_pending_q[dma_tba_ring_restart_ring] <= 1'b1;
+        flush_epoch_q[dma_tba_ring_restart_ring] <= dma_tba_ring_restart_epoch;
+      end
+      if (s3_q.valid && (s3_q.op == OP_FLUSH)) begin
+        ring_epoch_q[s3_q.session[1:0]] <= s3_q.epoch;
       end
     end
   end
@@ -658,6 +709,7 @@ module clm_tx_ba
       .op_drop          (s2_q.valid && (s2_q.op == OP_DROP)),
       .op_expire        (s2_q.valid && (s2_q.op == OP_EXPIRE)),
       .op_sweep         (s2_q.valid && (s2_q.op == OP_SWEEP) && word_s2.valid),
+      .op_flush         (s2_q.valid && (s2_q.op == OP_FLUSH)),
       .setup_entry      (s2_q.setup),
       .event_sn         (s2_q.sn),
       .event_bits       (s2_q.bits),
@@ -786,6 +838,7 @@ module clm_tx_ba
       .tsf_low           (ca_all_tsf[31:0]),
       .push_valid        ((cpl_ok_mask_s3 | cpl_drop_mask_s3) != '0),
       .push_session      (s3_q.session),
+      .push_epoch        (ring_epoch_q[s3_q.session[1:0]]),
       .push_station      (station_s3_q),
       .push_base         (is_ring_s3 ? move_base_s3_q : base_s3_q),
       .push_ok_mask      (cpl_ok_mask_s3),
@@ -910,10 +963,10 @@ module clm_tx_ba
           ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL, OP_LATE, OP_UNSENT, OP_ERROR,
           OP_DROP, OP_SETUP}) || ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
       tba_agg_merge_valid <= s3_q.valid && word_s3_q.valid &&
-          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL}) ||
+          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL, OP_FLUSH}) ||
           ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
       tba_agg_merge_failed <= (retry_mask_s3_q != '0) || (charge_mask_s3_q != '0) ||
-          (drop_mask_s3_q != '0);
+          (drop_mask_s3_q != '0) || (s3_q.op == OP_FLUSH);
     end
   end
 

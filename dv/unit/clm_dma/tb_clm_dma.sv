@@ -79,6 +79,27 @@ module tb_clm_dma
   logic         [      RING_W-1:0] dma_reg_err_ring;
   logic                            dma_ca_qevent_valid;
   queue_event_t                    dma_ca_qevent;
+  logic                            dma_ring_restart_valid;
+  logic                      [1:0] dma_ring_restart_ring;
+  logic                            dma_ring_restart_epoch;
+
+  // Follow the restarts of each category ring, as the scoreboard does
+  bit                              ring_epoch                [AC_NUM];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (ring_epoch[r]) ring_epoch[r] <= 1'b0;
+    end else if (dma_ring_restart_valid) begin
+      ring_epoch[dma_ring_restart_ring] <= dma_ring_restart_epoch;
+    end
+  end
+
+  function automatic tx_cpl_req_t with_epoch(input tx_cpl_req_t c);
+    tx_cpl_req_t r;
+    r = c;
+    if (!c.txq.is_session) r.ring_epoch = ring_epoch[c.txq.session[1:0]];
+    return r;
+  endfunction
   logic                            agg_dma_desc_req_valid;
   logic                            dma_agg_desc_req_ready;
   desc_req_t                       agg_dma_desc_req;
@@ -163,6 +184,9 @@ module tb_clm_dma
       .dma_reg_cnt_mic_short(dma_reg_cnt_mic_short),
       .dma_ca_qevent_valid(dma_ca_qevent_valid),
       .dma_ca_qevent(dma_ca_qevent),
+      .dma_ring_restart_valid(dma_ring_restart_valid),
+      .dma_ring_restart_ring(dma_ring_restart_ring),
+      .dma_ring_restart_epoch(dma_ring_restart_epoch),
       .agg_dma_desc_req_valid(agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready(dma_agg_desc_req_ready),
       .agg_dma_desc_req(agg_dma_desc_req),
@@ -1013,7 +1037,7 @@ module tb_clm_dma
         sent.push_back(c);
         @(negedge clk);
         tba_dma_cpl_valid = 1'b1;
-        tba_dma_cpl = c;
+        tba_dma_cpl = with_epoch(c);
         do @(posedge clk); while (!dma_tba_cpl_ready);
         tba_dma_cpl_valid <= 1'b0;
       end
@@ -1055,7 +1079,7 @@ module tb_clm_dma
       c.msdus = 6'd3;
       @(negedge clk);
       tba_dma_cpl_valid = 1'b1;
-      tba_dma_cpl = c;
+      tba_dma_cpl = with_epoch(c);
       do @(posedge clk); while (!dma_tba_cpl_ready);
       tba_dma_cpl_valid <= 1'b0;
       index += 3;
@@ -1085,7 +1109,7 @@ module tb_clm_dma
         begin
           @(negedge clk);
           tba_dma_cpl_valid = 1'b1;
-          tba_dma_cpl = c;
+          tba_dma_cpl = with_epoch(c);
           do @(posedge clk); while (!dma_tba_cpl_ready);
           tba_dma_cpl_valid <= 1'b0;
           taken = 1'b1;
@@ -1152,7 +1176,7 @@ module tb_clm_dma
       c.cpl.cookie = 32'(i);
       @(negedge clk);
       tba_dma_cpl_valid = 1'b1;
-      tba_dma_cpl = c;
+      tba_dma_cpl = with_epoch(c);
       do @(posedge clk); while (!dma_tba_cpl_ready);
       tba_dma_cpl_valid <= 1'b0;
       done[i] = 1'b1;
@@ -1448,7 +1472,7 @@ module tb_clm_dma
       sent.push_back(c);
       @(negedge clk);
       tba_dma_cpl_valid = 1'b1;
-      tba_dma_cpl = c;
+      tba_dma_cpl = with_epoch(c);
       do @(posedge clk); while (!dma_tba_cpl_ready);
       tba_dma_cpl_valid <= 1'b0;
       if (($urandom % 2) == 0) tick($urandom % 30);

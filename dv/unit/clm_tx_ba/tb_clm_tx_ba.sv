@@ -65,6 +65,9 @@ module tb_clm_tx_ba;
   queue_t                          new_txq;
   logic         [        SN_W-1:0] new_sn;
   logic         [        SN_W-1:0] new_air_sn;
+  logic                            ring_restart_valid = 1'b0;
+  logic         [             1:0] ring_restart_ring = '0;
+  logic                            ring_restart_epoch = 1'b0;
   mpdu_rec_t                       new_rec;
   logic                            key_valid;
   logic                            key_ready;
@@ -151,6 +154,9 @@ module tb_clm_tx_ba;
       .tba_agg_event_idle    (agg_idle),
       .ca_tba_event_valid    (ca_valid),
       .ca_tba_event          (ca_event),
+      .dma_tba_ring_restart_valid(ring_restart_valid),
+      .dma_tba_ring_restart_ring(ring_restart_ring),
+      .dma_tba_ring_restart_epoch(ring_restart_epoch),
       .tba_ca_qevent_valid   (qevent_valid),
       .tba_ca_qevent         (qevent),
       .tba_ca_bar_valid      (bar_valid),
@@ -1809,6 +1815,11 @@ module tb_clm_tx_ba;
 
       outcome = rand_below(100);
       if (outcome < 15 || sent.size() == 0) begin
+        // A timeout with nothing on air answers a BlockAckReq, so let a due one go out first
+        if (m_bar.size() != 0) begin
+          release_inputs();
+          wait_bars();
+        end
         send_timeout(q);
       end else if (is_ring(q)) begin
         send_bitmap(q, sent[0], 64'h1, TXS_OK);

@@ -65,6 +65,8 @@ module tb_tx_agg;
   logic                              tba_agg_merge_valid;
   logic                              tba_agg_merge_failed;
   queue_t                            tba_agg_merge;
+  logic                              dma_agg_ring_restart_valid = 1'b0;
+  logic                        [1:0] dma_agg_ring_restart_ring = '0;
   logic                              tba_agg_event_ready;
   logic                              tba_agg_event_idle;
   logic            [     AC_NUM-1:0] agg_ca_plan_hold;
@@ -281,6 +283,8 @@ module tb_tx_agg;
       .tba_agg_merge_valid(1'b0),
       .tba_agg_merge_failed(1'b0),
       .tba_agg_merge('0),
+      .dma_agg_ring_restart_valid(1'b0),
+      .dma_agg_ring_restart_ring('0),
       .agg_ca_plan_hold(),
       .agg_dma_desc_req_valid(small_agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready('0),
