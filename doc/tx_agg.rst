@@ -67,7 +67,9 @@ Descriptors read past the trim point are not lost. The planner keeps, per
 queue, the index of the first unplanned descriptor and the number already
 read, and reads those again (``refetch``) before asking for new ones. A
 category ring gives one MPDU per plan, and its station is the one named in
-the MPDU's first descriptor.
+the MPDU's first descriptor. A write of a category ring's table entry
+(``dma_agg_ring_restart_valid``) marks the descriptors carried for that ring as
+lost, and the ring's next plan reads from the start of the new ring.
 
 A category ring plan also asks the scoreboard for its failed frames first.
 When the scoreboard returns one, the plan holds that frame alone, with its SN

@@ -718,7 +718,10 @@ module clm_tx_plan
 
   // Report a plan in progress, and one whose retries are read and which is not yet written
   assign pln_str_active = (state_q != PL_IDLE);
-  assign pln_str_busy = state_q inside {PL_RETRY, PL_NEW_REQ, PL_NEW, PL_CLOSE, PL_AT_PSDU, PL_DONE};
+  // A ring plan counts from its table read, so that a restart of the ring met after the plan
+  // has taken its carried descriptors still discards it
+  assign pln_str_busy = (state_q inside {PL_RETRY, PL_NEW_REQ, PL_NEW, PL_CLOSE, PL_AT_PSDU, PL_DONE}) ||
+                        (!req_q.txq.is_session && (state_q != PL_IDLE));
   assign pln_str_busy_ac = req_q.ac;
   assign pln_str_busy_txq = req_q.txq;
 

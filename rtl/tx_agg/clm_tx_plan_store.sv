@@ -517,7 +517,8 @@ module clm_tx_plan_store
       for (int unsigned a = 0; a < AC_NUM; a++) begin
         if (pln_str_hdr_valid && (pln_str_hdr_ac == ac_e'(a))) begin
           key_pending_q[a] <= 1'b0;
-        end else if (cry_agg_key_write_valid && pln_str_busy && (pln_str_busy_ac == ac_e'(a))) begin
+        end else if (cry_agg_key_write_valid && pln_str_busy && pln_str_busy_txq.is_session &&
+                     (pln_str_busy_ac == ac_e'(a))) begin
           key_pending_q[a] <= 1'b1;
         end else if (!pln_str_busy) begin
           key_pending_q[a] <= 1'b0;

@@ -27,6 +27,7 @@ module tb_clm_tx_ba;
     int unsigned air_sn;
     bit          known;
     int unsigned station;
+    bit          epoch;
   } cpl_exp_t;
 
   logic clk = 1'b0;
@@ -185,6 +186,7 @@ module tb_clm_tx_ba;
   bit           m_ring_known       [QUEUES] [SN_MOD];
   int unsigned  m_ring_station     [QUEUES] [SN_MOD];
   tx_status_e   m_ring_status      [QUEUES] [SN_MOD];
+  bit           m_ring_epoch       [AC_NUM];
   model_state_e m_state            [QUEUES] [SN_MOD];
   int unsigned  m_retries          [QUEUES] [SN_MOD];
   int unsigned  m_sent             [QUEUES] [SN_MOD];
@@ -250,6 +252,7 @@ module tb_clm_tx_ba;
     end
     m_bar.delete();
     m_bar_ssn.delete();
+    foreach (m_ring_epoch[r]) m_ring_epoch[r] = 0;
     m_retry_events = 0;
     m_drop_events  = 0;
   endfunction
@@ -323,6 +326,7 @@ module tb_clm_tx_ba;
         e.air_sn = air_of(q, sn);
         e.known = m_ring_known[q][sn];
         e.station = m_ring_station[q][sn];
+        e.epoch = m_ring_epoch[q];
         m_cpl[q].push_back(e);
       end
       if (m_state[q][m_ssn[q]] == M_DROPPED) passed_drop = 1;
@@ -720,6 +724,8 @@ module tb_clm_tx_ba;
             e.status,
             e.retries
             ));
+        check(!is_ring(q) || (cpl.ring_epoch == e.epoch), $sformatf(
+              "completion q %0d sn %0d: restart count %0d", q, cpl.cpl.sn, cpl.ring_epoch));
         check(cpl.station_known == e.known && (!cpl.station_known ||
                 int'(cpl.station) == e.station), $sformatf(
               "completion q %0d sn %0d: station %0d known %0d", q, cpl.cpl.sn, cpl.station,
@@ -1058,6 +1064,43 @@ module tb_clm_tx_ba;
     send_new(3, next_sn, -1);
     send_agg(3, TBA_EV_SENT, next_sn, TXS_OK);
     send_bitmap(3, next_sn, 64'h1, TXS_GROUP_SENT);
+    settle();
+  endtask
+
+  // Restart a category ring as a write of its table entry does
+  task automatic send_restart(input int unsigned q);
+    drive_begin();
+    ring_restart_valid = 1'b1;
+    ring_restart_ring = 2'(q);
+    ring_restart_epoch = !m_ring_epoch[q];
+    m_ring_epoch[q] = !m_ring_epoch[q];
+    for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) m_state[q][mod_sn(m_ssn[q] + k)] = M_IDLE;
+    m_next[q] = mod_sn(m_next[q] + 64);
+    m_ssn[q] = m_next[q];
+    @(negedge clk);
+    ring_restart_valid = 1'b0;
+  endtask
+
+  // A restarted ring gives up its frames without completions, ignores the answers to them, and
+  // numbers its next frames past every SN planned before
+  task automatic test_ring_restart();
+    int unsigned room;
+    int unsigned base;
+    int unsigned sn;
+    $display("test ring restart: a ring table write clears the ring's window");
+    plan(1, room, base);
+    send_new(1, base, -1);
+    send_new(1, mod_sn(base + 1), -1);
+    send_agg(1, TBA_EV_SENT, base, TXS_OK);
+    send_agg(1, TBA_EV_ERROR, mod_sn(base + 1), TXS_TOO_LONG);
+    send_restart(1);
+    send_bitmap(1, base, 64'h1, TXS_OK);
+    settle();
+    plan(1, room, sn);
+    check(room == RING_WIN && sn == mod_sn(base + 64), "restarted ring empty, SNs moved on");
+    send_new(1, sn, -1);
+    send_agg(1, TBA_EV_SENT, sn, TXS_OK);
+    send_bitmap(1, sn, 64'h1, TXS_OK);
     settle();
   endtask
 
@@ -2155,6 +2198,7 @@ module tb_clm_tx_ba;
     test_back_to_back();
     test_rings();
     test_ring_burst();
+    test_ring_restart();
     test_lifetime();
     test_bar_timeout();
     test_rts_fail();
