@@ -1097,7 +1097,7 @@ module tb_clm_tx_ba;
     send_bitmap(1, base, 64'h1, TXS_OK);
     settle();
     plan(1, room, sn);
-    check(room == RING_WIN && sn == mod_sn(base + 64), "restarted ring empty, SNs moved on");
+    check(room == RING_WIN && sn == mod_sn(base + 2 + 64), "restarted ring empty, SNs moved on");
     send_new(1, sn, -1);
     send_agg(1, TBA_EV_SENT, sn, TXS_OK);
     send_bitmap(1, sn, 64'h1, TXS_OK);
