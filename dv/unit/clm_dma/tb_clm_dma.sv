@@ -928,11 +928,11 @@ module tb_clm_dma
     desc_request(1, 0, 8, 1'b0);
     expect_descs(1, RING_BE_BASE, 6, 0, 8, "ring 1 first burst");
 
-    $display("phase: category ring fetches held away from the consumer index");
+    $display("phase: category ring fetches ahead of the consumer index");
     desc_request(1, 0, 8, 1'b0);
-    expect_empty("ring 1 new fetch before a completion");
+    expect_descs(1, RING_BE_BASE, 6, 8, 8, "ring 1 new fetch before a completion");
     desc_request(1, 3, 5, 1'b1);
-    expect_empty("ring 1 refetch before a completion");
+    expect_descs(1, RING_BE_BASE, 6, 3, 5, "ring 1 refetch before a completion");
     desc_request(1, 3, 5, 1'b1, 1'b1);
     expect_descs(1, RING_BE_BASE, 6, 3, 5, "ring 1 re-read of a planned MPDU before a completion");
     desc_request(1, 0, 8, 1'b1);
