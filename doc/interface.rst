@@ -636,7 +636,10 @@ ring's descriptors ahead of its consumer index and holds at most four frames
 of a ring that are not yet completed. When the ACK of a frame comes inside a
 TXOP and the next frame of the ring is staged and fits the time left, that
 frame is sent SIFS after the ACK, so frames posted behind one producer index
-write share one TXOP within its limit. A frame that solicits no response
+write share one TXOP within its limit. The next frame is planned for the TXOP
+time left once the exchange in progress has ended, from the win to the end of
+the response that the exchange allows for, and it is sent only if its own
+exchange fits in what then remains. A frame that solicits no response
 (``group`` or ``no_ack``) ends the TXOP at its transmit end, and the frame
 after it contends again. A frame whose ACK is lost is sent again before any
 later frame of its ring, and a later frame that was staged meanwhile is
@@ -927,6 +930,9 @@ write, and writes no completion for it. It discards the descriptors it has read
 ahead and a plan of the ring that has not started. A frame already on air ends
 its exchange, and its answer is ignored. Completions already queued are still
 written to the completion ring and leave the new ring's hardware index alone.
+The block tells them apart by a count of the ring's entry writes that wraps at
+256, so make fewer than 256 writes of one ring's entry while a completion of
+the ring waits for room in the completion ring.
 To restart a ring without losing frames, wait until its hardware index equals
 your producer index. Otherwise, treat every slot of the old ring after the last
 completion you read as not sent.

@@ -42,7 +42,7 @@ module clm_dma
     // Category ring restarts
     output logic       dma_ring_restart_valid,
     output logic [1:0] dma_ring_restart_ring,
-    output logic       dma_ring_restart_epoch,
+    output logic [RING_EPOCH_W-1:0] dma_ring_restart_epoch,
 
     // Transmit aggregator
     input  logic      agg_dma_desc_req_valid,
@@ -120,7 +120,7 @@ module clm_dma
 );
 
   localparam int unsigned TX_RINGS = AC_NUM + (SMALL_BUILD ? 16 : 256);
-  localparam int unsigned TX_SIDE_W = 1 + RING_W + RING_INDEX_W + SN_W + 6;
+  localparam int unsigned TX_SIDE_W = RING_EPOCH_W + RING_W + RING_INDEX_W + SN_W + 6;
   localparam int unsigned CLIENT_DESC = 0;
   localparam int unsigned CLIENT_TX_DATA = 1;
   localparam int unsigned CLIENT_RX_RING = 2;
@@ -315,11 +315,11 @@ module clm_dma
       .ring_desc_job_size_exp(job_size_exp),
       .cpl_ring_done_valid(tx_done_valid),
       .ring_cpl_done_ready(tx_done_ready),
-      .cpl_ring_done_ring(tx_done_side[TX_SIDE_W-2-:RING_W]),
+      .cpl_ring_done_ring(tx_done_side[TX_SIDE_W-RING_EPOCH_W-1-:RING_W]),
       .cpl_ring_done_index(tx_done_side[SN_W+6+:RING_INDEX_W]),
       .cpl_ring_done_sn(tx_done_side[6+:SN_W]),
       .cpl_ring_done_msdus(tx_done_side[5:0]),
-      .cpl_ring_done_epoch(tx_done_side[TX_SIDE_W-1]),
+      .cpl_ring_done_epoch(tx_done_side[TX_SIDE_W-1-:RING_EPOCH_W]),
       .dma_ring_restart_valid(dma_ring_restart_valid),
       .dma_ring_restart_ring(dma_ring_restart_ring),
       .dma_ring_restart_epoch(dma_ring_restart_epoch),

@@ -49,12 +49,12 @@ module clm_dma_ring
     input  logic [RING_INDEX_W-1:0] cpl_ring_done_index,
     input  logic [        SN_W-1:0] cpl_ring_done_sn,
     input  logic [             5:0] cpl_ring_done_msdus,
-    input  logic                    cpl_ring_done_epoch,
+    input  logic [RING_EPOCH_W-1:0] cpl_ring_done_epoch,
 
     // Category ring restarts by a table write
     output logic                    dma_ring_restart_valid,
     output logic [             1:0] dma_ring_restart_ring,
-    output logic                    dma_ring_restart_epoch,
+    output logic [RING_EPOCH_W-1:0] dma_ring_restart_epoch,
 
     // Queue events toward channel access
     output logic         dma_ca_qevent_valid,
@@ -97,9 +97,9 @@ module clm_dma_ring
   localparam int unsigned WORD_W = $bits(ring_word_t);
 
   logic           [    TX_RINGS-1:0] ring_valid_q;
-  logic           [      AC_NUM-1:0] epoch_q;
-  logic                              epoch_s0;
-  logic                              epoch_s1;
+  logic           [      AC_NUM-1:0][RING_EPOCH_W-1:0] epoch_q;
+  logic           [RING_EPOCH_W-1:0] epoch_s0;
+  logic           [RING_EPOCH_W-1:0] epoch_s1;
   logic                              restart_s1;
 
   ring_op_e                          op_s0;
@@ -391,13 +391,13 @@ module clm_dma_ring
       epoch_q <= '0;
       dma_ring_restart_valid <= 1'b0;
       dma_ring_restart_ring <= '0;
-      dma_ring_restart_epoch <= 1'b0;
+      dma_ring_restart_epoch <= '0;
     end else begin
       dma_ring_restart_valid <= restart_s1;
       if (restart_s1) begin
-        epoch_q[ring_s1[1:0]] <= !epoch_q[ring_s1[1:0]];
+        epoch_q[ring_s1[1:0]] <= epoch_q[ring_s1[1:0]] + 1'b1;
         dma_ring_restart_ring <= ring_s1[1:0];
-        dma_ring_restart_epoch <= !epoch_q[ring_s1[1:0]];
+        dma_ring_restart_epoch <= epoch_q[ring_s1[1:0]] + 1'b1;
       end
     end
   end

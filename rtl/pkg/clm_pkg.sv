@@ -18,6 +18,10 @@ package clm_pkg;
   localparam int unsigned RING_WIN = 4;
   localparam int unsigned RING_WIN_W = 2;
 
+  // Restart count of a category ring, wide enough that no count comes back while a completion
+  // can wait for room in the completion ring
+  localparam int unsigned RING_EPOCH_W = 8;
+
   // Key slots: 2 x station + key ID, then four group slots
   localparam int unsigned KEY_SLOT_W = 9;
   localparam int unsigned KEY_GEN_W = 8;
@@ -726,7 +730,7 @@ package clm_pkg;
     logic [MPDU_LEN_W-1:0] mpdu_len;  // MAC header to FCS, for the station counters
     logic                  station_known;  // category ring frame counted for station
     logic [STA_W-1:0]      station;
-    logic                  ring_epoch;     // category ring restarts seen when it resolved
+    logic [RING_EPOCH_W-1:0] ring_epoch;   // category ring restarts seen when it resolved
     tx_cpl_t               cpl;
   } tx_cpl_req_t;
 

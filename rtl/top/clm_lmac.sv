@@ -185,7 +185,7 @@ module clm_lmac
   queue_event_t                     dma_ca_qevent;
   logic                             dma_ring_restart_valid;
   logic                       [1:0] dma_ring_restart_ring;
-  logic                             dma_ring_restart_epoch;
+  logic            [RING_EPOCH_W-1:0] dma_ring_restart_epoch;
   logic                             tba_ca_qevent_valid;
   queue_event_t                     tba_ca_qevent;
   logic                             tba_ca_bar_valid;

@@ -101,6 +101,7 @@ module clm_tx_plan
   pln_carry_t                          queue_rd_entry;
   pln_carry_t                          carry_entry;
   logic           [            AC_NUM-1:0] carry_lost_q;
+  logic                                restart_hit_q;
   logic                                queue_wr_en;
   pln_carry_t                          queue_wr_data;
 
@@ -325,6 +326,7 @@ module clm_tx_plan
       .pln_desc_sec_len      (sec_len_q),
       .pln_desc_msdu_done    (grow_open || start_open || too_long || fault_drop),
       .pln_desc_fault_drop   (fault_drop),
+      .pln_desc_frame_open   (!station_known_q),
       .pln_dma_desc_req_valid(pln_dma_desc_req_valid),
       .dma_pln_desc_req_ready(dma_pln_desc_req_ready),
       .pln_dma_desc_req      (pln_dma_desc_req),
@@ -433,20 +435,20 @@ module clm_tx_plan
       .pln_rec_lifetime_us      (sess_q.lifetime_us),
       .rec_pln_sn               (new_sn),
       .rec_pln_air_sn           (new_air_sn),
-      .pln_rec_commit_valid     (commit_valid),
+      .pln_rec_commit_valid     (commit_valid && !restart_hit_q),
       .pln_rec_commit           (commit_rec),
       .pln_rec_commit_cookie    (open_cookie_q),
       .pln_rec_station_known    (rec_station_known),
       .pln_rec_station          (rec_station),
       .pln_rec_drop_first_seen  (msdu_q.first_seen),
-      .pln_rec_drop_valid       (too_long || fault_drop),
+      .pln_rec_drop_valid       ((too_long || fault_drop) && !restart_hit_q),
       .pln_rec_drop_fault       (fault_drop),
       .pln_rec_drop_index       (msdu_q.index),
       .pln_rec_drop_cookie      (msdu_q.cookie),
       .pln_rec_drop_descs       (msdu_q.descs),
       .pln_rec_drop_len         (fault_drop ? MPDU_LEN_W'(0) : msdu_q.single_len),
       .rec_pln_drop_pending     (drop_pending),
-      .pln_rec_lost_valid       (ring_lost),
+      .pln_rec_lost_valid       (ring_lost && !restart_hit_q),
       .pln_rec_lost_sn          (ring_retry_sn_q),
       .agg_tba_new_valid        (agg_tba_new_valid),
       .agg_tba_new              (agg_tba_new),
@@ -660,7 +662,7 @@ module clm_tx_plan
                           (drop_pending || !tba_pln_event_idle);
 
   // Save the descriptors left for the next plan of this queue
-  assign queue_wr_en = (state_q == PL_DONE);
+  assign queue_wr_en = (state_q == PL_DONE) && !restart_hit_q;
 
   // Forget the descriptors carried for a category ring whose table entry was written, because
   // they belong to the old ring. The plan that reads its carry next starts from the new ring.
@@ -680,13 +682,27 @@ module clm_tx_plan
     end
   end
 
+  // Give up a plan of a ring restarted while it is planned. Its carried descriptors and room
+  // may predate the restart, so it records nothing, is not written and is planned again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_hit_q <= 1'b0;
+    end else if (sess_rd_en) begin
+      restart_hit_q <= 1'b0;
+    end else if (dma_agg_ring_restart_valid && (state_q != PL_IDLE) && !req_q.txq.is_session &&
+                 (req_q.txq.session[1:0] == dma_agg_ring_restart_ring)) begin
+      restart_hit_q <= 1'b1;
+    end
+  end
+
   // Charge a ring retry whose descriptor refetch failed, because its station is not known. The
   // scoreboard counts a retry, and drops it with a fetch error at the limit, once an earlier drop
   // has been reported.
   assign ring_lost = (state_q == PL_CLOSE) && ring_retry_q && !station_known_q && !drop_pending;
 
   // Hand the finished plan to its buffer
-  assign pln_str_hdr_valid = (state_q == PL_DONE) && (count_q != '0) && !ring_lost_q;
+  assign pln_str_hdr_valid = (state_q == PL_DONE) && (count_q != '0) && !ring_lost_q &&
+                             !restart_hit_q;
   assign pln_str_hdr_ac = req_q.ac;
 
   always_comb begin
@@ -725,7 +741,8 @@ module clm_tx_plan
   assign pln_str_busy_ac = req_q.ac;
   assign pln_str_busy_txq = req_q.txq;
 
-  assign again_set = (state_q == PL_DONE) && (ring_lost_q || ((count_q == '0) && drop_wait_q));
+  assign again_set = (state_q == PL_DONE) &&
+                     (ring_lost_q || restart_hit_q || ((count_q == '0) && drop_wait_q));
   assign pln_str_empty_valid = (state_q == PL_DONE) && (count_q == '0) && !again_set;
   assign pln_str_empty_ac = req_q.ac;
 

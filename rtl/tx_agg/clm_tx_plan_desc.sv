@@ -20,6 +20,7 @@ module clm_tx_plan_desc
     input logic       [ 5:0] pln_desc_sec_len,
     input logic              pln_desc_msdu_done,
     input logic              pln_desc_fault_drop,
+    input logic              pln_desc_frame_open,
 
     // Descriptor reads
     output logic      pln_dma_desc_req_valid,
@@ -239,7 +240,7 @@ module clm_tx_plan_desc
       end
       if (desc_take) begin
         desc_seen_q <= 1'b1;
-        if (desc.first && !pln_desc_txq.is_session) begin
+        if (desc.first && !pln_desc_txq.is_session && pln_desc_frame_open) begin
           unanswered_q <= desc.group || desc.no_ack;
         end
         if (!desc_seen_q && !pln_desc_ring_retry) begin

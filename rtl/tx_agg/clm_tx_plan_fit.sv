@@ -79,7 +79,7 @@ module clm_tx_plan_fit
   // Check the window room, then every limit. An MSDU of 16,384 octets or more fits no MPDU.
   assign fit_pln_room_ok = pln_fit_session ?
       ((pln_fit_new_count + (pln_fit_open_valid ? 1 : 0)) < pln_fit_room_count) :
-      !pln_fit_open_valid;
+      (!pln_fit_open_valid && (pln_fit_new_count < pln_fit_room_count));
 
   assign fit_pln_grow_ok = pln_fit_open_valid && pln_fit_amsdu && !pln_fit_msdu_huge &&
       ({1'b0, pln_fit_open_descs} + {1'b0, pln_fit_msdu_descs} <= 5'(MPDU_DESC_MAX)) &&

@@ -208,11 +208,15 @@ module clm_tx_plan_store
     end
   end
 
-  // Report plans whose first MPDU is staged
+  // Report plans whose first MPDU is staged. A category ring's next frame also waits for the
+  // merge of the answer to the ring's frame before it, which may fail that frame and then
+  // discard this plan, so that the ring's frames go on air in ring order.
   always_comb begin
     for (int unsigned a = 0; a < AC_NUM; a++) begin
       agg_ca_plan_valid[a] = built_q[a] && !started_q[a] && !stale_q[a] &&
-                             (stage_q[a][0] != STAGE_WAIT);
+                             (stage_q[a][0] != STAGE_WAIT) &&
+                             !(await_q && (await_ac_q == ac_e'(a)) && !await_txq_q.is_session &&
+                               (hdr_q[a].info.txq == await_txq_q));
       agg_ca_plan_info[a] = hdr_q[a].info;
     end
   end
@@ -590,7 +594,8 @@ module clm_tx_plan_store
       await_ac_q <= AC_BK;
       await_txq_q <= '0;
     end else begin
-      if (frm_pln_done_valid && hdr_q[feed_ac_q].info.needs_ba) begin
+      if (frm_pln_done_valid && (hdr_q[feed_ac_q].info.needs_ba ||
+                                 hdr_q[feed_ac_q].info.needs_ack)) begin
         await_q <= 1'b1;
         await_ac_q <= feed_ac_q;
         await_txq_q <= hdr_q[feed_ac_q].info.txq;

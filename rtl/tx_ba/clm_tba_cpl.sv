@@ -13,7 +13,7 @@ module clm_tba_cpl
     // Resolved MPDUs of one event
     input  logic                              push_valid,
     input  logic       [ QUEUE_ID_W-1:0]      push_session,
-    input  logic                              push_epoch,
+    input  logic       [RING_EPOCH_W-1:0]     push_epoch,
     input  logic       [      STA_W-1:0]      push_station,
     input  logic       [       SN_W-1:0]      push_base,
     input  logic       [   WIN_SIZE-1:0]      push_ok_mask,
@@ -44,7 +44,7 @@ module clm_tba_cpl
 
   typedef struct packed {
     logic [QUEUE_ID_W-1:0]    session;
-    logic                     epoch;
+    logic [RING_EPOCH_W-1:0]  epoch;
     logic [STA_W-1:0]         station;
     logic [SN_W-1:0]          base;
     logic [WIN_SIZE-1:0]      ok_mask;

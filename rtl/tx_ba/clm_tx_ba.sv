@@ -59,7 +59,7 @@ module clm_tx_ba
     // Category ring restarts
     input logic       dma_tba_ring_restart_valid,
     input logic [1:0] dma_tba_ring_restart_ring,
-    input logic       dma_tba_ring_restart_epoch,
+    input logic [RING_EPOCH_W-1:0] dma_tba_ring_restart_epoch,
 
     // Channel access
     output logic         tba_ca_qevent_valid,
@@ -115,7 +115,7 @@ module clm_tx_ba
     tx_status_e            status;
     logic                  block_ack;
     logic                  in_range;
-    logic                  epoch;
+    logic [RING_EPOCH_W-1:0] epoch;
     tx_sess_entry_t        setup;
   } stage_t;
 
@@ -199,8 +199,8 @@ module clm_tx_ba
   logic           [         WIN_SIZE-1:0]            cpl_drop_mask_s3;
   logic           [       QUEUE_ID_W-1:0]            retry_session;
   logic           [           AC_NUM-1:0]            flush_pending_q;
-  logic           [           AC_NUM-1:0]            flush_epoch_q;
-  logic           [           AC_NUM-1:0]            ring_epoch_q;
+  logic           [AC_NUM-1:0][RING_EPOCH_W-1:0]      flush_epoch_q;
+  logic           [AC_NUM-1:0][RING_EPOCH_W-1:0]      ring_epoch_q;
   logic                                              flush_valid;
   logic           [                  1:0]            flush_ring;
 

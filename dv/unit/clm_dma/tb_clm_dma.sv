@@ -81,14 +81,14 @@ module tb_clm_dma
   queue_event_t                    dma_ca_qevent;
   logic                            dma_ring_restart_valid;
   logic                      [1:0] dma_ring_restart_ring;
-  logic                            dma_ring_restart_epoch;
+  logic           [RING_EPOCH_W-1:0] dma_ring_restart_epoch;
 
   // Follow the restarts of each category ring, as the scoreboard does
-  bit                              ring_epoch                [AC_NUM];
+  logic           [RING_EPOCH_W-1:0] ring_epoch              [AC_NUM];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      foreach (ring_epoch[r]) ring_epoch[r] <= 1'b0;
+      foreach (ring_epoch[r]) ring_epoch[r] <= '0;
     end else if (dma_ring_restart_valid) begin
       ring_epoch[dma_ring_restart_ring] <= dma_ring_restart_epoch;
     end

@@ -27,7 +27,7 @@ module tb_clm_tx_ba;
     int unsigned air_sn;
     bit          known;
     int unsigned station;
-    bit          epoch;
+    int unsigned epoch;
   } cpl_exp_t;
 
   logic clk = 1'b0;
@@ -68,7 +68,7 @@ module tb_clm_tx_ba;
   logic         [        SN_W-1:0] new_air_sn;
   logic                            ring_restart_valid = 1'b0;
   logic         [             1:0] ring_restart_ring = '0;
-  logic                            ring_restart_epoch = 1'b0;
+  logic         [RING_EPOCH_W-1:0] ring_restart_epoch = '0;
   mpdu_rec_t                       new_rec;
   logic                            key_valid;
   logic                            key_ready;
@@ -186,7 +186,7 @@ module tb_clm_tx_ba;
   bit           m_ring_known       [QUEUES] [SN_MOD];
   int unsigned  m_ring_station     [QUEUES] [SN_MOD];
   tx_status_e   m_ring_status      [QUEUES] [SN_MOD];
-  bit           m_ring_epoch       [AC_NUM];
+  int unsigned  m_ring_epoch       [AC_NUM];
   model_state_e m_state            [QUEUES] [SN_MOD];
   int unsigned  m_retries          [QUEUES] [SN_MOD];
   int unsigned  m_sent             [QUEUES] [SN_MOD];
@@ -724,7 +724,7 @@ module tb_clm_tx_ba;
             e.status,
             e.retries
             ));
-        check(!is_ring(q) || (cpl.ring_epoch == e.epoch), $sformatf(
+        check(!is_ring(q) || (int'(cpl.ring_epoch) == e.epoch), $sformatf(
               "completion q %0d sn %0d: restart count %0d", q, cpl.cpl.sn, cpl.ring_epoch));
         check(cpl.station_known == e.known && (!cpl.station_known ||
                 int'(cpl.station) == e.station), $sformatf(
@@ -1072,8 +1072,8 @@ module tb_clm_tx_ba;
     drive_begin();
     ring_restart_valid = 1'b1;
     ring_restart_ring = 2'(q);
-    ring_restart_epoch = !m_ring_epoch[q];
-    m_ring_epoch[q] = !m_ring_epoch[q];
+    m_ring_epoch[q] = (m_ring_epoch[q] + 1) % (1 << RING_EPOCH_W);
+    ring_restart_epoch = RING_EPOCH_W'(m_ring_epoch[q]);
     for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) m_state[q][mod_sn(m_ssn[q] + k)] = M_IDLE;
     m_next[q] = mod_sn(m_next[q] + 64);
     m_ssn[q] = m_next[q];
