@@ -345,3 +345,50 @@ order as the window passes them.
        ring order.
      - The ``clm_tx_ba`` unit test ``ring burst`` (a drop behind the frame on
        air completes after it)
+   * - RB-10
+     - The host disables and enables a category ring while a completion of
+       the old ring waits for room in the completion ring. A one-bit restart
+       count comes back to the value the completion carries, and its write
+       moves the new ring's hardware index.
+     - serious
+     - The restart count has eight bits, and the specification asks for fewer
+       than 256 writes of one ring's entry while a completion of it waits.
+     - none yet
+   * - RB-11
+     - A ring restart lands after a ring plan has read its carried descriptors
+       and before the scoreboard serves its request. The plan then refetches
+       an old index from the new ring inside the new window.
+     - serious
+     - A plan of a ring restarted after its start records nothing, writes no
+       header and no carry, and is planned again with its own request.
+     - none yet
+   * - RB-12
+     - Completions wait, so the answer to ring frame k merges late. The next
+       frame starts before a lost ACK of k has failed it, or its report merges
+       before the ACK of k and is charged by it.
+     - serious
+     - The plan store awaits the merge of the answer to a ring PPDU that
+       needs an ACK, and does not offer the ring's next plan until then.
+     - none yet
+   * - RB-13
+     - A ring plan reads a burst holding a unicast and a group frame. The
+       plan takes its response flags from the last first descriptor of the
+       burst, not from its own frame.
+     - serious
+     - The flags are taken only from the first descriptor of the plan's own
+       frame.
+     - none yet
+   * - RB-14
+     - Three drops fill a ring's window behind a frame waiting for its ACK.
+       The next ring plan opens a frame anyway, whose record takes the place
+       of the frame in flight.
+     - serious
+     - A ring plan opens a frame only while the window has room.
+     - none yet
+   * - RB-15
+     - An RTS of ring frame k gets no CTS while later frames of the ring wait
+       in its window. Every waiting frame is charged, and a frame to another
+       station can reach the limit without being sent.
+     - serious
+     - Open. A ring RTS failure is to charge only the frame of its plan.
+     - none yet
