@@ -1395,6 +1395,17 @@ module tb_tx_agg;
             end
           end
         end
+        // Merge the answer to a ring frame, as the scoreboard does after its ACK, which the
+        // ring's next plan waits for
+        if (!empty_seen && !did_reset && !txq.is_session) begin
+          @(negedge clk);
+          tba_agg_merge_valid = 1'b1;
+          tba_agg_merge_failed = 1'b0;
+          tba_agg_merge = txq;
+          @(negedge clk);
+          tba_agg_merge_valid = 1'b0;
+        end
+
         // Let the builder finish and return every block
         while (blocks_used != 0 || u_dut.bld_str_busy) begin
           @(posedge clk);
