@@ -934,6 +934,18 @@ module tb_tx_agg;
     end
   endtask
 
+  // Merge the answer to a ring frame, as the scoreboard does after its ACK
+  task automatic answer_ring(input queue_t q);
+    if (!q.is_session) begin
+      @(negedge clk);
+      tba_agg_merge_valid = 1'b1;
+      tba_agg_merge_failed = 1'b0;
+      tba_agg_merge = q;
+      @(negedge clk);
+      tba_agg_merge_valid = 1'b0;
+    end
+  endtask
+
   // Start a ready plan and wait for its transmit end
   task automatic send_plan(input ac_e ac, input int unsigned index);
     int unsigned ends_at_start = txends;
@@ -1291,8 +1303,10 @@ module tb_tx_agg;
         slow_base  = data_reqs_seen;
         plan_pair(prev_req, ca_agg_plan_req);
         send_plan(prev_ac, cases_done);
+        answer_ring(prev_req.txq);
         cases_done++;
         send_plan(plan_ac, cases_done);
+        answer_ring(ca_agg_plan_req.txq);
         cases_done++;
         while (blocks_used != 0 || u_dut.bld_str_busy) @(posedge clk);
         $display("tb: cases %0d and %0d planned together, done at cycle %0d", cases_done - 1,
@@ -1395,15 +1409,9 @@ module tb_tx_agg;
             end
           end
         end
-        // Merge the answer to a ring frame, as the scoreboard does after its ACK, which the
-        // ring's next plan waits for
-        if (!empty_seen && !did_reset && !txq.is_session) begin
-          @(negedge clk);
-          tba_agg_merge_valid = 1'b1;
-          tba_agg_merge_failed = 1'b0;
-          tba_agg_merge = txq;
-          @(negedge clk);
-          tba_agg_merge_valid = 1'b0;
+        // The ring's next plan waits for the answer to this one
+        if (!empty_seen && !did_reset) begin
+          answer_ring(txq);
         end
 
         // Let the builder finish and return every block
