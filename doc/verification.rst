@@ -366,6 +366,14 @@ test                       case
 ``ring_refetch_err``       a non-HT AC_VO frame whose ACK is lost and whose descriptor then
                            answers SLVERR. It is not sent again, completes with
                            ``TXS_FETCH_ERROR`` and no retry, and the frame behind it is sent
+``ring_rewrite``           the AC_VO entry written again at a new base with two frames once
+                           the second of eight frames is on air. Old frames complete only
+                           as a leading run in ring order, the new frames complete once
+                           with ``TXS_OK`` in ring order, and the hardware index reads 2
+``ring_cpl_halt``          completion slot 2 answers DECERR under an eight-frame AC_VO
+                           burst. The ring halts after two completions, and after the host
+                           clears and restarts it the last five follow from slot 0 in ring
+                           order
 ``rx_late_start``          the peer starts a second A-MPDU 32 cycles after the first ends.
                            No transmit request rises while it is on air, and one block ack
                            for both A-MPDUs starts within 640 cycles of its end
