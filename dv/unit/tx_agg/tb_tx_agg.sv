@@ -65,6 +65,8 @@ module tb_tx_agg;
   logic                              tba_agg_merge_valid;
   logic                              tba_agg_merge_failed;
   queue_t                            tba_agg_merge;
+  logic                              dma_agg_ring_restart_valid = 1'b0;
+  logic                        [1:0] dma_agg_ring_restart_ring = '0;
   logic                              tba_agg_event_ready;
   logic                              tba_agg_event_idle;
   logic            [     AC_NUM-1:0] agg_ca_plan_hold;
@@ -281,6 +283,8 @@ module tb_tx_agg;
       .tba_agg_merge_valid(1'b0),
       .tba_agg_merge_failed(1'b0),
       .tba_agg_merge('0),
+      .dma_agg_ring_restart_valid(1'b0),
+      .dma_agg_ring_restart_ring('0),
       .agg_ca_plan_hold(),
       .agg_dma_desc_req_valid(small_agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready('0),
@@ -523,11 +527,15 @@ module tb_tx_agg;
           room.next_sn = room.next_sn + SN_W'(extra);
           room.count = room.count - (WIN_W + 1)'(extra);
         end
-      end else if (retries_of.exists(0)) begin
-        foreach (retries_of[0][i]) begin
-          retry_beats.push_back(retries_of[0][i]);
+      end else begin
+        // A ring numbers its frames in its window as a session does
+        if (room_of.exists(0)) room = room_of[0];
+        if (retries_of.exists(0)) begin
+          foreach (retries_of[0][i]) begin
+            retry_beats.push_back(retries_of[0][i]);
+          end
+          retries_of.delete(0);
         end
-        retries_of.delete(0);
       end
       last_beat.last = 1'b1;
       retry_beats.push_back(last_beat);
@@ -537,6 +545,7 @@ module tb_tx_agg;
     if (rst_n && agg_tba_new_valid && agg_tba_new.txq.is_session) begin
       automatic tba_retry_t rec = '0;
       rec.sn = agg_tba_new.sn;
+      rec.air_sn = agg_tba_new.air_sn;
       rec.rec = agg_tba_new.rec;
       new_of[agg_tba_new.txq.session][agg_tba_new.sn] = rec;
     end
@@ -925,6 +934,18 @@ module tb_tx_agg;
     end
   endtask
 
+  // Merge the answer to a ring frame, as the scoreboard does after its ACK
+  task automatic answer_ring(input queue_t q);
+    if (!q.is_session) begin
+      @(negedge clk);
+      tba_agg_merge_valid = 1'b1;
+      tba_agg_merge_failed = 1'b0;
+      tba_agg_merge = q;
+      @(negedge clk);
+      tba_agg_merge_valid = 1'b0;
+    end
+  endtask
+
   // Start a ready plan and wait for its transmit end
   task automatic send_plan(input ac_e ac, input int unsigned index);
     int unsigned ends_at_start = txends;
@@ -1242,6 +1263,7 @@ module tb_tx_agg;
         rebuild_mode = 32'(a[0]);
         retry = '0;
         retry.sn = SN_W'(a[1]);
+        retry.air_sn = SN_W'(a[1]);
         retry.rec.desc_index = 16'(a[2]);
         retry.rec.msdus = 6'(a[3]);
         retry.rec.mpdu_len = MPDU_LEN_W'(a[4]);
@@ -1256,6 +1278,7 @@ module tb_tx_agg;
                     a[5], a[6], a[7], a[8], a[9]);
         retry = '0;
         retry.sn = SN_W'(a[0]);
+        retry.air_sn = SN_W'(a[0]);
         retry.rec.desc_index = 16'(a[1]);
         retry.rec.msdus = 6'(a[2]);
         retry.rec.mpdu_len = MPDU_LEN_W'(a[3]);
@@ -1280,8 +1303,10 @@ module tb_tx_agg;
         slow_base  = data_reqs_seen;
         plan_pair(prev_req, ca_agg_plan_req);
         send_plan(prev_ac, cases_done);
+        answer_ring(prev_req.txq);
         cases_done++;
         send_plan(plan_ac, cases_done);
+        answer_ring(ca_agg_plan_req.txq);
         cases_done++;
         while (blocks_used != 0 || u_dut.bld_str_busy) @(posedge clk);
         $display("tb: cases %0d and %0d planned together, done at cycle %0d", cases_done - 1,
@@ -1384,6 +1409,11 @@ module tb_tx_agg;
             end
           end
         end
+        // The ring's next plan waits for the answer to this one
+        if (!empty_seen && !did_reset) begin
+          answer_ring(txq);
+        end
+
         // Let the builder finish and return every block
         while (blocks_used != 0 || u_dut.bld_str_busy) begin
           @(posedge clk);
