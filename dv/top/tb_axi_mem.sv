@@ -46,6 +46,11 @@ module tb_axi_mem
   logic [AXI_ADDR_W-1:0] error_lo = '1;
   logic [AXI_ADDR_W-1:0] error_hi = '0;
 
+  // Read bursts that start inside this range are answered after slow_latency cycles
+  logic [AXI_ADDR_W-1:0] slow_lo = '1;
+  logic [AXI_ADDR_W-1:0] slow_hi = '0;
+  int unsigned slow_latency = 0;
+
   // Read error ranges answered beat by beat, so one descriptor or ring entry
   // of a longer burst can fail alone
   typedef struct {
@@ -247,6 +252,9 @@ module tb_axi_mem
         check_burst(mac_mem_ar, "read");
         burst.ax   = mac_mem_ar;
         burst.due  = cycle + longint'($urandom_range(latency_max, latency_min));
+        if (mac_mem_ar.addr >= slow_lo && mac_mem_ar.addr <= slow_hi) begin
+          burst.due = cycle + longint'(slow_latency);
+        end
         burst.resp = pick_resp(mac_mem_ar.addr);
         read_q[mac_mem_ar.id].push_back(burst);
         reads_taken++;

@@ -850,6 +850,7 @@ endtask
 `include "tb_tests_tx_life.svh"
 `include "tb_tests_tx_silent.svh"
 `include "tb_tests_ring_burst.svh"
+`include "tb_tests_ring_txop.svh"
 `include "tb_tests_late_start.svh"
 `include "tb_tests_nav.svh"
 `include "tb_tests_frame_kinds.svh"
@@ -951,6 +952,15 @@ task automatic run_test(input string name);
     "ring_burst_lost_ack": fork test_ring_burst_lost_ack(); join
     "ring_drop_cpl_full": fork test_ring_drop_cpl_full(); join
     "ring_refetch_err": fork test_ring_refetch_err(); join
+    "ring_burst_retry_mid": fork test_ring_burst_retry_mid(); join
+    "ring_burst_drop_race": fork test_ring_burst_drop_race(); join
+    "ring_burst_txop_split": fork test_ring_burst_txop_split(); join
+    "ring_burst_group_mix": fork test_ring_burst_group_mix(); join
+    "ring_group_empty": fork test_ring_group_empty(); join
+    "ring_burst_key_write": fork test_ring_burst_key_write(); join
+    "ring_nonht_rekey": fork test_ring_nonht_rekey(); join
+    "ring_lifetime": fork test_ring_lifetime(); join
+    "ring_burst_ring_write": fork test_ring_burst_ring_write(); join
     "rx_late_start": fork test_rx_late_start(); join
     "tx_retry_bit": fork test_tx_retry_bit(); join
     "tx_retries_field": fork test_tx_retries_field(); join
