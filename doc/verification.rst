@@ -377,6 +377,50 @@ test                       case
                            the transmissions and statuses match the originator model
 =========================  ==================================================================
 
+The category ring burst tests below log every frame they queue, every
+completion the host takes and every slot it hands back. ``dv/top/ring_model.py``
+walks the frames in ring order and gives each its transmissions, flow SN,
+Retry bit, Duration and completion, and checks the TXOPs from the air-time
+model: a continuation starts SIFS after the ACK of the frame before, never
+after a lost ACK or a frame that solicits no response, a TXOP of more than one
+frame ends within ``TXOP_LIMIT`` (first preamble to the end of the last ACK),
+and a TXOP ends after an ACK only when the next frame and its ACK do not fit
+the time left. No completion slot may be written before the host hands back
+its previous entry.
+
+==========================  ==================================================================
+test                        case
+==========================  ==================================================================
+``ring_burst_retry_mid``    ten frames on AC_VO on TIDs 6 and 7, the ACKs of PSDUs 2, 5 and 6
+                            lost, so one frame is sent twice and one three times, each
+                            before every later frame
+``ring_burst_drop_race``    a burst of eight with two failed descriptor reads and a chain past
+                            11,454 octets, started with three slots free in a 16-entry
+                            completion ring that the host then holds full for 300 µs
+``ring_burst_txop_split``   twelve frames of 200 to 2,304 octets at VHT-MCS 4 against a
+                            300 µs TXOP limit, one of them past the limit alone
+``ring_burst_group_mix``    three group frames and a no-ack frame among six acknowledged ones,
+                            one ACK lost
+``ring_group_empty``        a group frame whose buffer reads fail for 200 µs and one whose
+                            data comes 40 µs late; a group frame completes
+                            ``TXS_GROUP_SENT`` only after it went out whole, once
+``ring_burst_key_write``    eight CCMP-128 frames, the pairwise slot rewritten while the third
+                            waits for its lost ACK; nothing goes out under the old key after
+                            the write, first transmissions under each key take its PNs in ring
+                            order, and the frame on air before the write completes
+                            ``TXS_KEY_REPLACED``
+``ring_nonht_rekey``        four protected frames at 24 Mb/s staged behind a busy medium, the
+                            pairwise slot and the group slot (to GCMP-256) rewritten before
+                            the medium frees; none goes out under its old key
+``ring_lifetime``           AC_VO frames with a ring lifetime of 300 µs behind a medium busy
+                            for 1,000 µs and behind a silent peer complete ``TXS_LIFETIME``
+                            and are not requested after their lifetime plus the sweep bound;
+                            frames inside their lifetime go out as usual
+``ring_burst_ring_write``   the AC_VO ring entry written invalid in mid-burst and valid again
+                            at a new base; nothing completes twice and the new ring's frames
+                            go out and complete in ring order
+==========================  ==================================================================
+
 Corner cases
 ------------
 
