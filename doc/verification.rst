@@ -412,8 +412,8 @@ test                        case
 ``ring_nonht_rekey``        four protected frames at 24 Mb/s staged behind a busy medium, the
                             pairwise slot and the group slot (to GCMP-256) rewritten before
                             the medium frees; none goes out under its old key
-``ring_lifetime``           AC_VO frames with a ring lifetime of 300 µs behind a medium busy
-                            for 1,000 µs and behind a silent peer complete ``TXS_LIFETIME``
+``ring_lifetime``           AC_VO frames with a ring lifetime of 1,000 µs behind a medium busy
+                            for 2,500 µs and behind a silent peer complete ``TXS_LIFETIME``
                             and are not requested after their lifetime plus the sweep bound;
                             frames inside their lifetime go out as usual
 ``ring_burst_ring_write``   the AC_VO ring entry written invalid in mid-burst and valid again

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Check a category ring whose table entry is disabled in mid-burst and enabled
-again at a new base: nothing completes twice or is lost from the new ring, and
-the new ring's frames go out and complete in ring order"""
+again at a new base: the write gives up every old frame without a queued
+completion, nothing of the old ring goes out after it, and the new ring's
+frames go out and complete in ring order"""
 
 import os
 import sys
@@ -17,6 +18,7 @@ def main(out_dir, name="ring_burst_ring_write"):
     try:
         run = rm.Run(out_dir, report)
         disable = int(ta.info_value(run.words, "disable"))
+        disable_start = int(ta.info_value(run.words, "disable_start"))
         enable = int(ta.info_value(run.words, "enable"))
         first_new = int(ta.info_value(run.words, "first_new"))
     except (OSError, ValueError, KeyError) as exc:
@@ -45,14 +47,34 @@ def main(out_dir, name="ring_burst_ring_write"):
         if len(cs) > 1:
             report.error(f"cookie {cookie:08x} completed {len(cs)} times")
 
-    # Frames of the old ring: at most one completion each, and what the run did with them
+    # Frames of the old ring: the completed ones are a prefix in ring order, each acknowledged
+    # before the write, and no frame of the old ring is requested once the write was taken
+    completed = []
     for f in old:
         ms = sends.get(f.index, [])
         cs = by_cookie.get(f.cookie, [])
         after = [m.psdu for m in ms if m.request > disable]
         report.note(f"old frame {f.index}: {len(ms)} transmissions ({len(after)} requested after "
-                    f"the disable), completions "
+                    f"the write), completions "
                     f"{[rm.STATUS_NAMES.get(c['status'], c['status']) for c in cs]}")
+        if after:
+            report.error(f"old frame {f.index} requested in PSDUs {after}, after the ring entry "
+                         f"write was taken at {disable_start} to {disable}")
+        if not cs:
+            continue
+        completed.append(f.index)
+        if cs[0]["status"] != rm.TXS_OK:
+            report.error(f"old frame {f.index} completed {rm.STATUS_NAMES.get(cs[0]['status'])}, "
+                         f"model OK or no completion")
+        acked = [m for m in ms if run.answer(run.psdus[m.psdu]) is not None
+                 and run.answer(run.psdus[m.psdu]) < disable]
+        if not acked:
+            report.error(f"old frame {f.index} completed, yet no ACK of it ended before the "
+                         f"write at {disable}")
+    if completed != list(range(len(completed))):
+        report.error(f"old frames completed {completed}, not a prefix of the ring")
+    report.note(f"old frames completed before the write: {completed}, given up: "
+                f"{[f.index for f in old if f.index not in completed]}")
 
     # Frames of the new ring: each sent once after the enable and completed OK in ring order
     cookies = [c["cookie"] for c in run.cpls if c["cookie"] in {f.cookie for f in new}]

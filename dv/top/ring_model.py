@@ -435,6 +435,9 @@ def check_protected_ring(out_dir, name, packing=False):
 
     # Retry only on a frame on air before, PN kept under one key, never again after a rekey
     for index, ss in sends.items():
+        if not run.frames[index].solicits and len(ss) > 1:
+            report.error(f"frame {index} solicits no response, yet went out whole {len(ss)} "
+                         f"times, in PSDUs {[s.psdu.index for s in ss]}")
         for k, s in enumerate(ss):
             if s.hdr.retry != (k > 0):
                 report.error(f"{s.where} (frame {index}): Retry {int(s.hdr.retry)}, model "

@@ -414,7 +414,7 @@ endfunction
 // Frames that wait past the AC_VO ring's lifetime behind a busy medium and behind a silent
 // peer, with frames inside their lifetime before and after
 task automatic test_ring_lifetime();
-  localparam int unsigned LIFETIME_US = 300;
+  localparam int unsigned LIFETIME_US = 1000;
   phy_rate_t rate;
   rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
   watchdog_cycles = 4000000;
@@ -427,13 +427,13 @@ task automatic test_ring_lifetime();
   read_first_cycle.delete();
   read_watch_on = 1'b1;
 
-  // Three frames behind a medium busy for 1,000 us
+  // Three frames behind a medium busy for 2,500 us
   rb_phase(1);
   u_phy.cca_external = 1;
   for (int i = 0; i < 3; i++) rb_queue(AC_VO, rb_frame(400 + 100 * i, 4'd6));
-  progress("medium busy for 1,000 us, three frames on AC_VO with a lifetime of 300 us");
+  progress("medium busy for 2,500 us, three frames on AC_VO with a lifetime of 1,000 us");
   reg_write(ring_host_reg(AC_VO), 32'(rb_slots[AC_VO]));
-  repeat (1000 * CYC_PER_US) @(posedge clk);
+  repeat (2500 * CYC_PER_US) @(posedge clk);
   if (u_phy.psdus_sent != 0) fail("PSDU sent while the medium was busy");
   u_phy.cca_external = 0;
   rb_take(rb_frames, 1'b1, 600000, "frames past their lifetime", 300000);
@@ -451,7 +451,7 @@ task automatic test_ring_lifetime();
   for (int i = 0; i < 2; i++) rb_queue(AC_VO, rb_frame(300, 4'd6));
   progress("two frames to a silent peer, retry limit 15");
   reg_write(ring_host_reg(AC_VO), 32'(rb_slots[AC_VO]));
-  rb_take(rb_frames, 1'b1, 1000000, "frames retried past their lifetime", 400000);
+  rb_take(rb_frames, 1'b1, 2000000, "frames retried past their lifetime", 800000);
   u_phy.peer_answers = 1'b1;
 
   // Two more once the peer answers again
