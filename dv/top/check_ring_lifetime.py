@@ -79,17 +79,18 @@ def main(out_dir, name="ring_lifetime"):
         if phase in (2, 4) and len(ms) != 1:
             report.error(f"frame {f.index} on air {len(ms)} times, model once")
 
-    # No transmission requested after the lifetime ends
+    # No PPDU starts after the lifetime of its frame has ended, since a waiting plan is
+    # withdrawn in the microsecond its first MPDU expires
     for f in run.frames:
         if f.slot not in reads:
             report.error(f"frame {f.index}: no read of its descriptor in slot {f.slot} seen")
             continue
         expiry = reads[f.slot] + lifetime_cyc
         for m in sends.get(f.index, []):
-            if m.request > expiry + READ_SLACK_CYC + sweep_cyc:
+            if m.request > expiry + READ_SLACK_CYC:
                 report.error(f"frame {f.index} requested in PSDU {m.psdu} "
                              f"{m.request - expiry} cycles after its lifetime ended, bound "
-                             f"{READ_SLACK_CYC + sweep_cyc}")
+                             f"{READ_SLACK_CYC}")
         report.note(f"frame {f.index} (phase {phase_of(f)}): descriptor read at {reads[f.slot]}, "
                     f"lifetime ends at {expiry}, {len(sends.get(f.index, []))} transmissions")
 
