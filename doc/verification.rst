@@ -414,9 +414,8 @@ test                        case
                             the medium frees; none goes out under its old key
 ``ring_lifetime``           AC_VO frames with a ring lifetime of 1,000 µs behind a medium busy
                             for 2,500 µs and behind a silent peer complete ``TXS_LIFETIME``
-                            and are not requested after their lifetime, and no later than the
-                            sweep bound after it they complete;
-                            frames inside their lifetime go out as usual
+                            within the sweep bound of their lifetime's end and are never
+                            requested after it; frames inside their lifetime go out as usual
 ``ring_burst_ring_write``   the AC_VO ring entry written invalid in mid-burst and valid again
                             at a new base; nothing completes twice and the new ring's frames
                             go out and complete in ring order
