@@ -39,6 +39,10 @@ FAULT_SLOW = 4
 CPL_BASE = 0x40_0000
 ACK_MATCH_SLACK_CYC = 64
 
+# The TXOP budget runs from the win, and the preamble of a TXOP's first PPDU may
+# start up to 32 cycles after the slot boundary of the win
+WIN_TO_PREAMBLE_CYC = 32
+
 
 @dataclass
 class RingFrame:
@@ -301,7 +305,7 @@ def check_txops(run, packing=True):
         if nxt["solicits"]:
             need += at.SIFS_CYC + response_cycles(nxt["psdu"].rate, run.basic_rates)
         fit_end = last["answer"] + at.SIFS_CYC + need
-        if run.txop_cyc and fit_end - start <= run.txop_cyc:
+        if run.txop_cyc and fit_end - start + WIN_TO_PREAMBLE_CYC <= run.txop_cyc:
             report.error(f"TXOP {t} ends after PSDU {last['psdu'].index}, yet frame "
                          f"{nxt['frame'].index} (PSDU {nxt['psdu'].index}) fits in it: "
                          f"{(fit_end - start) / at.CYC_PER_US:.1f} us of "
