@@ -274,3 +274,18 @@ it reports the frame as sent a second time, with status ``TXS_ECC``, at the end
 of the MPDU. A frame that solicits no response then completes with
 ``TXS_ECC`` at its transmit end instead of ``TXS_GROUP_SENT``. A frame that
 solicits an ACK is retried as before.
+
+A ring frame that solicits no response is completed with ``TXS_GROUP_SENT``
+only when it went on air in the PPDU that ended. The scoreboard keeps, for
+each ring, whether the last report of the ring's frame was a transmission
+(``TBA_EV_SENT``). When it was not, because the frame went as zero-length
+delimiters or its non-HT PPDU was not started, the end of that PPDU is merged
+as an unanswered exchange. That returns the frame for retry without a second
+charge, since its late report has charged the attempt already.
+
+A non-HT PPDU that the framer does not start ends with a transmit end flagged
+``withdrawn`` and without ``ctrl``. Channel access then leaves its exchange
+without a success or a failure, so the contention window stays as it was, and
+draws a new backoff. It reports nothing to the scoreboard, because the
+framer's report of the MPDU has already charged it and returned it for
+retry.

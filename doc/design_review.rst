@@ -265,18 +265,31 @@ time, and the rows below that need it say so.
        the host rewrites the slot before its turn. A non-HT PPDU has no
        delimiters to send in its place.
      - serious
-     - Not part of this change. The framer's generation check must act
-       before TXSTART for a non-HT PPDU. It belongs to the key checks of the
-       builder and framer.
-     - none yet
+     - The framer takes and checks the MPDU of a non-HT PPDU before it raises
+       TXSTART. An MPDU staged under another slot state, or not staged whole,
+       is not sent and its PPDU is not started, so no start reaches the PHY.
+       The MPDU is charged one attempt against the short limit and is built
+       again under the present slot state in its next plan. Channel access
+       ends the exchange without a success or a failure: the TXOP ends, the
+       contention window is kept, a new backoff is drawn, and the TXOP stays
+       counted. A write after the start request finds the PPDU started.
+     - the top-level test ``crypto_group_rekey_nonht``. The ``tx_framer``
+       unit test, non-HT plans that fail their checks, and the
+       ``clm_chan_access`` unit test, a non-HT PPDU that is not started
    * - RB-3
      - A group frame is sent as zero-length delimiters (late, failed read or
        replaced key) and still completes with ``TXS_GROUP_SENT``.
      - serious
-     - Not part of this change, since it holds for a single group frame
-       today. A group frame that went out empty must be sent again or
-       completed with an error status.
-     - none yet
+     - A frame that solicits no response completes with ``TXS_GROUP_SENT``
+       only at the end of a PPDU that carried it whole. The scoreboard merges
+       the end of a ring PPDU whose frame was not on air in it as an
+       unanswered exchange, so the frame stays for retry with the one attempt
+       its late report charged, is sent again without Retry, and completes
+       with ``TXS_FETCH_ERROR`` or ``TXS_RETRY_LIMIT`` at the short limit. A
+       single frame was already left for retry, because it had never been on
+       air, but the rule no longer depends on that.
+     - the top-level tests ``tx_group_empty`` and ``crypto_group_rekey``, and
+       the ``clm_tx_ba`` unit test, group frames not on air in their PPDU
    * - RB-4
      - Frames k+1 to k+3 are read ahead when the ACK of k is lost. The plan
        did not say how k is read again with the read pointer past it.

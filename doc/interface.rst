@@ -124,7 +124,8 @@ When the peer starts a new PPDU inside that SIFS, the owed response is
 withdrawn and the new PPDU is answered as usual, within 640 cycles of its own
 receive end. A withdrawn RTS or BlockAckReq contends again with its contention
 window and retry counts unchanged. A data PPDU is not withdrawn once its
-request is raised.
+request is raised. The request of a non-HT data PPDU is raised only after its
+MPDU has passed the checks given under `PSDU contents`_.
 
 The block never raises a request with ``sifs_start`` clear while
 ``phy_mac_cca_busy`` is high or its NAV is not zero, except that a transmit
@@ -207,6 +208,20 @@ An MPDU that is not whole in staging when its turn comes, or whose buffer read
 failed, is replaced by zero-length delimiters with EOF clear for the whole
 length of its subframe. The declared PSDU length therefore always holds.
 
+A non-HT PPDU has no delimiters, so it is sent only whole. Its MPDU is checked
+before the start request is raised, against its staging state, its buffer
+reads and its key slot (see `Protected MPDUs`_). When the MPDU fails any of
+these checks, the PPDU is not started, and the MPDU is handled as one sent as
+zero-length delimiters. No request reaches the PHY and no octet of the PPDU is
+sent. Channel access then ends the exchange without a transmission:
+
+* the TXOP ends, and no continuation follows;
+* the category keeps its contention window and retry counts, and draws a new
+  backoff from that window;
+* the TXOP stays counted in ``CNT_TXOP_WON``, and ``CNT_LATE_START`` does not
+  count the PPDU;
+* the ring keeps the PPDU time charged to its deficit at the start.
+
 Control frames are sent as non-HT PPDUs. Their lengths are 14 octets (ACK,
 CTS), 20 (RTS), 24 (BlockAckReq) and 32 (compressed block ack).
 
@@ -269,7 +284,8 @@ long retry limit and a category ring frame to the short one (``RETRY``, where
 * when it is sent in a PPDU whose ACK or block ack does not report it, or that
   gets no response;
 * when it is sent as zero-length delimiters, because its data was late or its
-  buffer read failed;
+  buffer read failed, or when its non-HT PPDU is not started for these
+  reasons;
 * when an RTS for its plan gets no CTS, against the short limit;
 * when a PPDU or a BlockAckReq of its session gets no block ack while the MPDU
   waits unacknowledged in the window, also when it was not in that PPDU.
@@ -279,6 +295,15 @@ as zero-length delimiters is charged for them, and the answer to that PPDU, a
 block ack or none, charges it nothing more. Its last attempt is then the late
 or failed read, so an MPDU whose reads fail on every attempt completes with
 ``TXS_FETCH_ERROR``.
+
+A category ring frame that solicits no response (``group`` or ``no_ack`` in
+its first descriptor) completes with ``TXS_GROUP_SENT`` at the transmit end of
+the PPDU that carried it whole. A frame that went as zero-length delimiters,
+or whose non-HT PPDU was not started, is not completed by that PPDU. It is
+charged one attempt against the short limit, as above, and is sent again
+without Retry in a later PPDU. At the limit it completes with
+``TXS_FETCH_ERROR`` or ``TXS_RETRY_LIMIT`` by the rule above, so the host is
+never told that a frame went out that did not.
 
 An MPDU whose attempts reach its limit is completed with ``TXS_RETRY_LIMIT``,
 or with ``TXS_FETCH_ERROR`` when the last attempt was a failed read. Because
@@ -366,6 +391,14 @@ sent as zero-length delimiters and handled as above. Every later MPDU of that
 PPDU is not built in it either, so no MPDU of the session takes a PN under the
 new key before every never-sent MPDU with a lower SN has taken its own. A PN
 take that meets a slot write is discarded, and that PN value is never sent.
+
+The framer reaches the MPDU of a non-HT PPDU before the start request of that
+PPDU is raised. An MPDU that fails the check there is not sent at all, and its
+PPDU is not started, as `PSDU contents`_ describes. A category ring frame
+staged under one key is therefore never sent after a write of its slot that
+came before its start request. The request is raised at the earliest in the
+cycle after the check, and a slot write in that cycle or later finds the PPDU
+started, so the frame goes out as it was built.
 
 PHY receive
 -----------
@@ -736,13 +769,13 @@ with ``last`` set. The first descriptor carries the addressing and flags for
 the whole MSDU. The MSDU body starts at its LLC header, and the block builds the
 802.11 header. For a management frame the buffer holds the frame body.
 
-=================  ========  ==========================================================
+=================  ========  =====================================================================
 field              bits      meaning
-=================  ========  ==========================================================
+=================  ========  =====================================================================
 ``first``          1         first descriptor of an MSDU
 ``last``           2         last descriptor of an MSDU
 ``kind``           4:3       0 QoS data, 1 data without QoS, 2 management
-``group``          5         group-addressed frame, completed at its transmit end
+``group``          5         group-addressed frame, completed at the end of the PPDU that sends it
 ``no_ack``         6         no-ack policy
 ``ht_control``     7         add an HT Control field
 ``buf_addr``       47:8      buffer address
@@ -754,7 +787,7 @@ field              bits      meaning
 ``key_id``         129:128   group key ID (0 to 3) of a group-addressed frame
 ``sa``             191:144   source address, for A-MSDU subframes
 ``cookie``         255:224   returned in the completion
-=================  ========  ==========================================================
+=================  ========  =====================================================================
 
 Other bits are reserved and must be zero. Octet ``k`` of the descriptor in
 memory is bits ``8k+7:8k``.
@@ -778,9 +811,9 @@ field          bits      meaning
 ``tsf_low``    127:96    TSF bits 31:0 at completion
 =============  ========  ===============================================
 
-=====================  =====  =============================================
+=====================  =====  ===================================================
 status                 code   meaning
-=====================  =====  =============================================
+=====================  =====  ===================================================
 ``TXS_OK``             0      acknowledged
 ``TXS_RETRY_LIMIT``    1      dropped at the retry limit
 ``TXS_LIFETIME``       2      dropped past its lifetime
@@ -788,8 +821,8 @@ status                 code   meaning
 ``TXS_KEY_REPLACED``   4      key replaced after the MPDU was on air
 ``TXS_ECC``            5      group frame sent with an uncorrectable word
 ``TXS_TOO_LONG``       6      exceeds the PPDU limit alone
-``TXS_GROUP_SENT``     7      group frame sent, no acknowledgement expected
-=====================  =====  =============================================
+``TXS_GROUP_SENT``     7      frame sent whole, no acknowledgement expected
+=====================  =====  ===================================================
 
 Receive buffer entry
 ^^^^^^^^^^^^^^^^^^^^
@@ -832,9 +865,9 @@ The buffer of an unprotected MPDU receives the whole MPDU, FCS included, so
 ``RXS_REPLAY``, ``RXS_KEY_OLD`` and ``RXS_NO_KEY`` no data is valid, and for
 ``RXS_ECC`` the buffer may hold part of the MPDU or nothing.
 
-===================  =====  =============================================
+===================  =====  ===================================================
 status               code   meaning
-===================  =====  =============================================
+===================  =====  ===================================================
 ``RXS_OK``           0      delivered
 ``RXS_WRITE_ERR``    1      the data write was answered SLVERR or DECERR
 ``RXS_MIC``          2      MIC failure
@@ -846,7 +879,7 @@ status               code   meaning
 ``RXS_NO_KEY``       8      protected, with no valid key slot
 ``RXS_UNPROTECTED``  9      unprotected data from a station with a pairwise key
 ``RXS_RING_ERR``     10     buffer ring entry read failed, no MPDU
-===================  =====  =============================================
+===================  =====  ===================================================
 
 Tables
 ------
@@ -1008,9 +1041,9 @@ below are common to both directions.
 Where requests meet
 -------------------
 
-===========================================================  =========================================================================
+===========================================================  ============================================================================================
 case                                                         outcome
-===========================================================  =========================================================================
+===========================================================  ============================================================================================
 hardware sets an interrupt status bit as the host clears it  the bit stays set
 counter increment and host read in one cycle                 the read returns the old value and the increment is kept
 counter increment and host clear in one cycle                the increment is counted after the clear
@@ -1032,11 +1065,11 @@ key slot write and PN take in one cycle                      the write first, th
 key slot write and replay check waiting                      the write first, checks wait 18 cycles while the counters clear
 key slot write while a frame of that slot is in an engine    the frame keeps the key it read at its start and reports its generation
 key slot write while a session plan of the slot waits        the plan is planned again, its staged MPDUs are never sent
-key slot write as the framer reaches a staged MPDU of it     the write first, the MPDU goes out as zero-length delimiters
+key slot write as the framer reaches a staged MPDU of it     the write first, the MPDU goes out as zero-length delimiters, or not at all in a non-HT PPDU
 key slot write as the builder takes a PN of that slot        the write first, the PN is discarded and the MPDU is left for retry
 key slot read and PN take in one cycle                       the read first, it returns the PN the take then gets
 key slot write that would bring its generation back a lap    the write waits until a period start allows it, the busy bit stays set
-===========================================================  =========================================================================
+===========================================================  ============================================================================================
 
 Reset
 -----
@@ -1055,20 +1088,20 @@ disabled and every register holds its reset value.
 Errors
 ------
 
-==========================================  ===========================================================================
+==========================================  ========================================================================================================
 event                                       outcome at the ports
-==========================================  ===========================================================================
+==========================================  ========================================================================================================
 bad delimiter CRC, signature or length      resynchronization, counted
 bad FCS                                     no bitmap bit, no buffer used, counted
 PHY error or receive end in mid-MPDU        the MPDU is dropped and counted
 no staging space or host buffer             the MPDU is dropped, not acknowledged, counted
 duplicate, old SN, slot still held          duplicate acknowledged, none stored, refusal not acknowledged
 receive data write SLVERR or DECERR         completion with ``RXS_WRITE_ERR``, other queues go on
-transmit data read SLVERR or DECERR         zero-length delimiters and a retry, ``TXS_FETCH_ERROR`` at the retry limit
+transmit data read SLVERR or DECERR         zero-length delimiters (no non-HT PPDU) and a retry, ``TXS_FETCH_ERROR`` at the retry limit
 descriptor read SLVERR or DECERR            completion with ``TXS_FETCH_ERROR`` for that slot, DESC_ERR, the ring goes on
 receive buffer ring read SLVERR or DECERR   completion with ``RXS_RING_ERR`` for that slot, DESC_ERR, the ring goes on
 completion write error                      that completion ring halts with CPL_WR_ERR, other rings go on
-host data late                              zero-length delimiters, the MPDU is retried
+host data late                              zero-length delimiters (no non-HT PPDU), the MPDU is retried
 CTS timeout                                 each waiting MPDU counts a retry against the short limit, CW doubled
 ACK or block-ack timeout                    each MPDU on air counts a retry, each other waiting session MPDU an attempt, CW doubled, BlockAckReq due
 BlockAckReq unanswered                      CW doubled, each waiting MPDU an attempt, the BlockAckReq is sent again BAR_TIMEOUT later
@@ -1076,4 +1109,4 @@ block ack from another TA or TID            ignored and counted, the response ti
 retry limit or lifetime                     completion with ``TXS_RETRY_LIMIT`` or ``TXS_LIFETIME``, BlockAckReq due
 uncorrectable transmit staging word         FCS forced bad and the MPDU retried, group frame completed with ``TXS_ECC``
 uncorrectable receive staging word          completion with ``RXS_ECC``, also for a bad header word
-==========================================  ===========================================================================
+==========================================  ========================================================================================================

@@ -254,8 +254,14 @@ Framing
 -------
 
 The framer sends responses first, then RTS or BlockAckReq from channel access,
-then the started plan. TXSTART is offered at once and the PSDU is prefetched
-behind it. The ``sifs_start`` flag of a plan's TXVECTOR is the one channel
+then the started plan. TXSTART of a VHT plan is offered at once and the PSDU
+is prefetched behind it. A non-HT plan holds one MPDU and has no delimiter to
+send in its place, so its TXSTART is offered only after the framer has taken
+that MPDU's record and the plan buffers have checked its staging state and key
+slot. When the MPDU is not staged whole or fails the check, the framer offers
+no TXSTART, reports the MPDU as usual and ends the plan at once with a
+transmit end flagged ``withdrawn``, which channel access takes as an exchange
+that sent nothing. The ``sifs_start`` flag of a plan's TXVECTOR is the one channel
 access gives with the start, so a plan built for a TXOP continuation and
 started after a new contention opens its own TXOP. Data reach the PHY only
 when 32 words are queued or the whole PSDU is, and from then on a word is
@@ -272,7 +278,8 @@ boundary, staging words reach the PHY shifted by 0 or 4 octets only. An MPDU
 that is not yet staged, or whose fetch failed, is replaced by one
 zero-length delimiter for each 4 octets of its subframe, so the declared
 length holds. After the last MPDU, EOF delimiters fill the PSDU and its last
-0 to 3 octets are zero. A non-HT PSDU is one MPDU without a delimiter.
+0 to 3 octets are zero. A non-HT PSDU is one MPDU without a delimiter, and it
+is sent only whole.
 
 An uncorrectable staging word inverts the FCS of its MPDU. Each MPDU is
 reported on ``agg_tba_event_valid`` with its SN when the framer reaches it:
@@ -347,7 +354,9 @@ built in Python with scapy and zlib. It covers every tail length, blocks
 chained over several staging blocks, EOF padding with a partial last word,
 late and failed MPDUs, a forced bad FCS, non-HT MPDUs, each control frame, a
 response ahead of a waiting start, and 100 random A-MPDUs, with the PHY
-pulling in bursts.
+pulling in bursts. Non-HT plans whose MPDU is late, failed its read or lost
+its key must end with a withdrawn transmit end, their scoreboard report and no
+TXSTART, and the framer must send the next plan as usual.
 
 The whole-unit test (``tx_agg``) uses simple models of the scoreboard, host
 DMA, staging and the air-time unit. Its checker plans each case again in

@@ -264,6 +264,11 @@ test                          case
                               once with ``TXS_GROUP_SENT`` and ``retries`` 0
 ``crypto_group_rekey_gcmp``   the same with the slot rewritten under GCMP-256, so the frame
                               goes out 8 octets longer than it was staged
+``crypto_group_rekey_nonht``  the same at the non-HT rate of 24 Mb/s. No PPDU is started for
+                              the frame staged under the old key, so every PSDU holds one
+                              whole frame under the new key, the three in ring order with its
+                              first three PNs. ``CNT_TXOP_WON`` counts four TXOPs and
+                              ``CNT_LATE_START`` none
 ============================  ==================================================================
 
 Transmit under host latency
@@ -366,6 +371,14 @@ test                       case
 ``ring_refetch_err``       a non-HT AC_VO frame whose ACK is lost and whose descriptor then
                            answers SLVERR. It is not sent again, completes with
                            ``TXS_FETCH_ERROR`` and no retry, and the frame behind it is sent
+``tx_group_empty``         three group frames on a VHT AC_VO ring and three on a non-HT
+                           AC_BE ring at a retry limit of 3. The first read of slot 0 and
+                           every read of slot 1 answer SLVERR. On AC_VO slot 0 goes once as
+                           zero-length delimiters and then whole, and slot 1 goes three times
+                           as zero-length delimiters. On AC_BE no PPDU is started for a failed
+                           read. Slots 0 and 2 complete with ``TXS_GROUP_SENT``, slot 1 with
+                           ``TXS_FETCH_ERROR``, all with ``retries`` 0, and no frame goes on
+                           air with Retry set
 ``rx_late_start``          the peer starts a second A-MPDU 32 cycles after the first ends.
                            No transmit request rises while it is on air, and one block ack
                            for both A-MPDUs starts within 640 cycles of its end

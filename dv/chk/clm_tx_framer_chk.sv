@@ -22,7 +22,8 @@ module clm_tx_framer_chk
     input logic      [           1:0] seq_token_dwords,
     input logic      [PSDU_LEN_W-2:0] seq_dwords_left,
     input logic                       seq_withdraw,
-    input logic                       seq_launch_late
+    input logic                       seq_launch_late,
+    input logic                       seq_nonht_untaken
 );
 
   logic                  in_ppdu_q;
@@ -95,6 +96,11 @@ module clm_tx_framer_chk
                    seq_withdraw && mac_phy_txstart_valid |-> seq_launch_late)
   else $error("transmit start withdrawn in time");
 
+  // A non-HT plan asks for its start only once its MPDU has passed the checks
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mac_phy_txstart_valid |-> !seq_nonht_untaken)
+  else $error("non-HT start raised before its MPDU was checked");
+
   // The landing FIFO has room for every read
   assert property (@(posedge clk) disable iff (!rst_n) stg_agg_rd_valid |-> data_fifo_in_ready)
   else $error("staging read landed in a full FIFO");
@@ -136,5 +142,6 @@ bind clm_tx_framer clm_tx_framer_chk u_tx_framer_chk (
     .seq_token_dwords     (u_seq.token_dwords),
     .seq_dwords_left      (u_seq.dwords_left_q),
     .seq_withdraw         (u_seq.withdraw),
-    .seq_launch_late      (u_seq.launch_late)
+    .seq_launch_late      (u_seq.launch_late),
+    .seq_nonht_untaken    (!u_seq.ppdu_ctrl_q && !u_seq.ppdu_vht_q && (u_seq.mpdus_left_q != '0))
 );

@@ -968,6 +968,8 @@ task automatic run_test(input string name);
     "tx_plain_then_key": fork test_tx_plain_then_key(); join
     "crypto_group_rekey": fork test_crypto_group_rekey(CRYPTO_CCMP); join
     "crypto_group_rekey_gcmp": fork test_crypto_group_rekey(CRYPTO_GCMP); join
+    "crypto_group_rekey_nonht": fork test_crypto_group_rekey(CRYPTO_CCMP, 1'b1); join
+    "tx_group_empty": fork test_tx_group_empty(); join
     "stress_mix": fork test_stress_mix(); join
     "stress_rx": fork test_stress_rx(); join
     default: fail($sformatf("unknown test %s", name));

@@ -1,15 +1,20 @@
 // Crypto tests: category ring frames and key writes
 
 // A protected group frame staged on AC_BE behind a busy medium, its group slot rewritten with the
-// cipher given before it goes on air, and two more frames queued behind it on the same ring
-task automatic test_crypto_group_rekey(input logic cipher);
+// cipher given before it goes on air, and two more frames queued behind it on the same ring. A
+// non-HT station rate sends the frames as non-HT PPDUs.
+task automatic test_crypto_group_rekey(input logic cipher, input bit nonht = 1'b0);
   localparam int unsigned FRAMES = 3;
   localparam logic [1:0] GROUP_KEY_ID = 2'd2;
+  localparam logic [15:0] CNT_LATE_START = 16'h052C;
+  localparam logic [15:0] CNT_TXOP_WON_BE = 16'h0604;
   phy_rate_t rate;
   keys_slot_t entry;
   keys_slot_t fresh;
   int unsigned slot;
-  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  logic [31:0] late_starts;
+  logic [31:0] txops_won;
+  rate = nonht ? nonht_rate(4'd4) : vht_rate(7, 2, BW_40, 1'b1, 1'b1);
   watchdog_cycles = 4000000;
   apply_reset($urandom_range(40, 8));
   crypto_clear_files();
@@ -46,4 +51,10 @@ task automatic test_crypto_group_rekey(input logic cipher);
   fresh.tx_pn = 48'd5000 + 48'(FRAMES);
   fresh.key_gen = 4'd2;
   keys_check_slot(fresh, "after the group frames");
+
+  // Record what channel access counted for the exchange that sent nothing
+  reg_read(CNT_LATE_START, late_starts);
+  reg_read(CNT_TXOP_WON_BE, txops_won);
+  write_info($sformatf("late_starts %0d txops_won %0d", late_starts, txops_won));
+  progress($sformatf("CNT_LATE_START %0d, CNT_TXOP_WON(AC_BE) %0d", late_starts, txops_won));
 endtask

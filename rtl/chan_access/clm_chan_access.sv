@@ -391,7 +391,11 @@ module clm_chan_access
 
       ST_DATA_TX: begin
         if (agg_ca_txend_valid && !agg_ca_txend.ctrl) begin
-          if (agg_ca_txend.aborted) begin
+          // End the exchange of a non-HT PPDU that the framer did not start. The contention
+          // window is kept, because nothing went on air, and a new backoff is drawn.
+          if (agg_ca_txend.withdrawn) begin
+            state_next = ST_END;
+          end else if (agg_ca_txend.aborted) begin
             fail_now = 1'b1;
             fail_long = x_long_q;
             event_valid = 1'b1;
@@ -659,7 +663,7 @@ module clm_chan_access
     count_next.session_timeout = event_valid && ((event_next.kind == TBA_EV_TIMEOUT) ||
         (event_next.kind == TBA_EV_RTS_FAIL));
     count_next.session_timeout_txq = event_next.txq;
-    count_next.late_start = withdrawn;
+    count_next.late_start = withdrawn && agg_ca_txend.ctrl;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -127,6 +127,8 @@ module clm_tx_framer_seq
   logic                                 launch_late;
   logic                                 launch_take;
   logic                                 withdraw;
+  logic                                 record_launch;
+  logic                                 record_void;
   ctrl_frame_t                          ctrl_sel;
   logic                                 record_take;
   logic                                 token_push;
@@ -241,6 +243,11 @@ module clm_tx_framer_seq
   assign frm_pln_mpdu_ready = record_take;
   assign mpdu_vht = ppdu_vht_q;
 
+  // Start a non-HT PPDU only once its MPDU has passed the staging and key checks. It has no
+  // delimiter to send in place of the MPDU, so a frame that fails them is not started at all.
+  assign record_launch = record_take && !mpdu_vht && (pln_frm_mpdu.state == MPDU_STAGED);
+  assign record_void = record_take && !mpdu_vht && (pln_frm_mpdu.state != MPDU_STAGED);
+
   // Form the token of this cycle
   assign credit_ok = ppdu_ctrl_q || (outstanding_q < CREDIT_W'(DATA_DEPTH));
   assign word_is_last = (word_index_q == word_last_q);
@@ -279,7 +286,7 @@ module clm_tx_framer_seq
       end
       SEQ_ZERO: begin
         token.kind   = TOK_FILL;
-        token.fill   = mpdu_vht ? {zero_delim_dword, zero_delim_dword} : '0;
+        token.fill   = {zero_delim_dword, zero_delim_dword};
         token_dwords = (zero_left_q == ZERO_W'(1)) ? 2'd1 : 2'd2;
         token_push   = 1'b1;
       end
@@ -337,7 +344,9 @@ module clm_tx_framer_seq
         if (ppdu_ctrl_q || (mpdus_left_q == '0)) begin
           state_next = (dwords_left_q != '0) ? SEQ_EOF : SEQ_END;
         end else if (record_take) begin
-          if (pln_frm_mpdu.state != MPDU_STAGED) begin
+          if (record_void) begin
+            state_next = SEQ_IDLE;
+          end else if (pln_frm_mpdu.state != MPDU_STAGED) begin
             state_next = SEQ_ZERO;
           end else if (mpdu_vht) begin
             state_next = SEQ_DELIM;
@@ -476,8 +485,7 @@ module clm_tx_framer_seq
         tail_bytes_q <= {1'b0, record_body_len[2:0] - 3'd1} + 4'd1;
         block_q <= pln_frm_mpdu.first_block;
         block_word_q <= '0;
-        zero_left_q <= mpdu_vht ? ZERO_W'((pln_frm_mpdu.mpdu_len + MPDU_LEN_W'(7)) >> 2) :
-                                  ZERO_W'((pln_frm_mpdu.mpdu_len + MPDU_LEN_W'(3)) >> 2);
+        zero_left_q <= ZERO_W'((pln_frm_mpdu.mpdu_len + MPDU_LEN_W'(7)) >> 2);
       end else if (token_taken) begin
         if (state_q == SEQ_WORDS) begin
           word_index_q <= word_index_q + MPDU_WORD_W'(1);
@@ -523,6 +531,8 @@ module clm_tx_framer_seq
     end else if (start_ctrl_rsp || start_ctrl_ca) begin
       txstart_pending_q <= !start_late;
     end else if (start_plan) begin
+      txstart_pending_q <= (pln_frm_start.txvector.rate.format == FMT_VHT);
+    end else if (record_launch) begin
       txstart_pending_q <= 1'b1;
     end else if (phy_mac_txstart_ready || withdraw) begin
       txstart_pending_q <= 1'b0;
@@ -599,14 +609,14 @@ module clm_tx_framer_seq
           end
         endcase
       end
-      agg_ca_txend_valid <= ((state_q == SEQ_END) && txend_seen_q) || withdraw;
-      frm_pln_done_valid <= (state_q == SEQ_END) && txend_seen_q && !ppdu_ctrl_q;
-      if (((state_q == SEQ_END) && txend_seen_q) || withdraw) begin
+      agg_ca_txend_valid <= ((state_q == SEQ_END) && txend_seen_q) || withdraw || record_void;
+      frm_pln_done_valid <= ((state_q == SEQ_END) && txend_seen_q && !ppdu_ctrl_q) || record_void;
+      if (((state_q == SEQ_END) && txend_seen_q) || withdraw || record_void) begin
         agg_ca_txend.ac <= ppdu_ac_q;
         agg_ca_txend.ctrl <= ppdu_ctrl_q;
         agg_ca_txend.ctrl_kind <= ppdu_ctrl_kind_q;
         agg_ca_txend.aborted <= 1'b0;
-        agg_ca_txend.withdrawn <= withdraw;
+        agg_ca_txend.withdrawn <= withdraw || record_void;
       end
     end
   end

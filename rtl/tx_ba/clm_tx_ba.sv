@@ -128,6 +128,8 @@ module clm_tx_ba
   logic           [           AC_NUM-1:0]            ring_station_known_q;
   logic           [           AC_NUM-1:0][STA_W-1:0] ring_station_q;
   logic                                              ring_ecc_hit;
+  logic           [           AC_NUM-1:0]            ring_aired_q;
+  logic                                              ring_void_hit;
   logic                                              agg_in_ready;
   logic                                              new_out_valid;
   new_event_t                                        new_out;
@@ -389,7 +391,7 @@ module clm_tx_ba
       if (ca_out_valid) begin
         ca_pop = 1'b1;
         case (ca_out.kind)
-          TBA_EV_BITMAP, TBA_EV_BLOCK_ACK: issue.op = OP_BITMAP;
+          TBA_EV_BITMAP, TBA_EV_BLOCK_ACK: issue.op = ring_void_hit ? OP_TIMEOUT : OP_BITMAP;
           TBA_EV_RTS_FAIL: issue.op = OP_RTS_FAIL;
           default: issue.op = OP_TIMEOUT;
         endcase
@@ -432,6 +434,20 @@ module clm_tx_ba
       ring_ecc_q <= '0;
     end else if (agg_pop && !agg_out.txq.is_session && (agg_out.kind == TBA_EV_SENT)) begin
       ring_ecc_q[agg_out.txq.session[1:0]] <= (agg_out.status == TXS_ECC);
+    end
+  end
+
+  // Merge the end of a ring PPDU with no response as an unanswered exchange when the ring's
+  // frame did not go on air in it. A frame sent as zero-length delimiters, or not started, is
+  // then left for retry and never completes with TXS_GROUP_SENT.
+  assign ring_void_hit = !ca_out.txq.is_session && (ca_out.status == TXS_GROUP_SENT) &&
+      !ring_aired_q[ca_out.txq.session[1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_aired_q <= '0;
+    end else if (agg_pop && !agg_out.txq.is_session) begin
+      ring_aired_q[agg_out.txq.session[1:0]] <= (agg_out.kind == TBA_EV_SENT);
     end
   end
 

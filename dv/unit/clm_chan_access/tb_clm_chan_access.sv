@@ -307,6 +307,7 @@ module tb_clm_chan_access;
     bit              rts;
     int unsigned     length;
     longint unsigned done;
+    bit              unstarted;
   } start_rec_t;
 
   start_rec_t      starts             [     $];
@@ -320,6 +321,7 @@ module tb_clm_chan_access;
   longint unsigned req_cycles         [     $];
   bit              cts_respond = 1'b1;
   bit              withdraw_next_ctrl = 1'b0;
+  int unsigned     unstart_ppdus = 0;
   int unsigned     ctrl_withdrawn = 0;
   int unsigned     ctrl_sent = 0;
   ctrl_frame_t     last_ctrl;
@@ -422,10 +424,28 @@ module tb_clm_chan_access;
     rec.rts = start.with_rts;
     rec.length = len;
     rec.done = 0;
+    rec.unstarted = (unstart_ppdus != 0);
     if (!rec.sifs) begin
       txop_start = rec.cycle;
     end
     starts.push_back(rec);
+
+    // End a non-HT PPDU at once, as the framer does when its MPDU fails the checks. Nothing goes
+    // on air and the plan stays for a retry.
+    if (rec.unstarted) begin
+      unstart_ppdus--;
+      wait_cycles(4);
+      txend_valid <= 1'b1;
+      txend.ac <= ac;
+      txend.ctrl <= 1'b0;
+      txend.aborted <= 1'b0;
+      txend.withdrawn <= 1'b1;
+      starts[starts.size()-1].done = cycle + 1;
+      tick();
+      txend_valid <= 1'b0;
+      answered = 1'b0;
+      return;
+    end
     airtime[q] += ppdu_of(len);
     if (plans_left[q] != 0) begin
       plans_left[q]--;
@@ -1697,6 +1717,44 @@ module tb_clm_chan_access;
     check(count_timeout[AC_BE] == 0 && count_foreign[AC_BE] == 0, "the ACK counted as foreign");
   endtask
 
+  task automatic test_unstarted();
+    int unsigned q;
+    int unsigned aifs;
+    $display("test unstarted: a non-HT data PPDU the framer does not start");
+    cfg = base_cfg();
+    cfg.edca[AC_BE].cwmax_exp = 4'd4;
+    reset_all();
+    quiet_after = 1'b0;
+    aifs = aifs_of(2);
+    q = 1;
+    plan_ba[q] = 1'b0;
+    plan_ack[q] = 1'b1;
+    plan_length[q] = 300;
+    unstart_ppdus = 4;
+    add_work(q, AC_BE, 1);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(5, 2_000_000);
+    wait_phy_idle();
+    wait_cycles(150 * CYC_PER_US);
+
+    // Each retry contends from AIFS with the window kept at CWmin, so it starts at once
+    for (int i = 1; i < starts.size(); i++) begin
+      longint unsigned gap;
+      gap = starts[i].cycle - starts[i-1].done;
+      check(!starts[i].sifs && gap >= aifs && gap < aifs + SLOT_CYC / 2, $sformatf(
+            "start %0d: %0d cycles after the end of the one before, AIFS %0d", i, gap, aifs));
+    end
+    check(starts.size() == 5 && !starts[4].unstarted, "the fifth start is sent");
+    check(events.size() == 1 && events[0].kind == TBA_EV_BITMAP, $sformatf(
+          "%0d scoreboard events, only the ACK of the sent PPDU expected", events.size()));
+    check(count_late == 0 && count_timeout[AC_BE] == 0, $sformatf(
+          "%0d late starts and %0d response timeouts counted", count_late,
+          count_timeout[AC_BE]));
+    check(count_txop[AC_BE] == 5, $sformatf("%0d TXOPs won for 5 starts", count_txop[AC_BE]));
+    quiet_after = 1'b1;
+  endtask
+
   // Check the medium at every start the device makes
   always @(posedge clk) begin
     if (rst_n && start_valid && !start.sifs_start) begin
@@ -1857,6 +1915,7 @@ module tb_clm_chan_access;
     test_backoff_uniform();
     test_foreign();
     test_single();
+    test_unstarted();
     test_late_work();
     test_own_response();
     test_owed_response();

@@ -169,6 +169,7 @@ module tb_clm_tx_ba;
   bit           m_bar_lost         [QUEUES];
   longint       m_hold_since       [QUEUES];
   bit           m_ring_ecc         [QUEUES];
+  bit           m_ring_aired       [QUEUES];
   bit           m_ring_known       [QUEUES];
   int unsigned  m_ring_station     [QUEUES];
   model_state_e m_state            [QUEUES] [SN_MOD];
@@ -221,6 +222,7 @@ module tb_clm_tx_ba;
       m_bar_lost[q] = 0;
       m_hold_since[q] = 0;
       m_ring_ecc[q] = 0;
+      m_ring_aired[q] = 0;
       m_cpl[q].delete();
       for (int s = 0; s < SN_MOD; s++) begin
         m_state[q][s]   = M_IDLE;
@@ -329,6 +331,7 @@ module tb_clm_tx_ba;
     prior   = m_state[q];
     was_due = m_bar_due[q];
     if (is_ring(q) && kind == TBA_EV_SENT) m_ring_ecc[q] = (status == TXS_ECC);
+    if (is_ring(q)) m_ring_aired[q] = (kind == TBA_EV_SENT);
     if (in_window(q, sn) &&
         m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED, M_UNSENT, M_LATE}) begin
       case (kind)
@@ -586,7 +589,13 @@ module tb_clm_tx_ba;
     ca_event.ssn = SN_W'(ba);
     ca_event.bitmap = bitmap;
     ca_event.status = status;
-    model_bitmap(q, ba, bitmap, status, 1'b0);
+    // A ring frame with no response whose last report was not a transmission did not go on
+    // air, so the end of its PPDU is an unanswered exchange
+    if (is_ring(q) && status == TXS_GROUP_SENT && !m_ring_aired[q]) begin
+      model_timeout(q);
+    end else begin
+      model_bitmap(q, ba, bitmap, status, 1'b0);
+    end
   endtask
 
   task automatic send_block_ack(input int unsigned q, input int unsigned ba,
@@ -1296,6 +1305,46 @@ module tb_clm_tx_ba;
     send_agg(2, TBA_EV_SENT, 7, TXS_OK);
     send_bitmap(2, 7, 64'h1, TXS_OK);
     settle();
+  endtask
+
+  task automatic test_group_void();
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test group void: a group frame not on air in its PPDU is retried, not completed");
+
+    // Sent as zero-length delimiters, with the end of its PPDU naming the ring's last SN
+    send_new(3, 60, -1);
+    send_agg(3, TBA_EV_LATE, 60, TXS_OK);
+    send_bitmap(3, 41, 64'h1, TXS_GROUP_SENT);
+    settle();
+    plan(3, room, next_sn);
+    check(plan_retries.size() == 1, "group frame sent empty is offered again");
+    send_agg(3, TBA_EV_SENT, 60, TXS_OK);
+    send_bitmap(3, 60, 64'h1, TXS_GROUP_SENT);
+    settle();
+
+    // On air once, then sent empty with the end naming its own SN
+    send_new(3, 61, -1);
+    send_agg(3, TBA_EV_SENT, 61, TXS_OK);
+    send_timeout(3);
+    send_agg(3, TBA_EV_LATE, 61, TXS_OK);
+    send_bitmap(3, 61, 64'h1, TXS_GROUP_SENT);
+    settle();
+    plan(3, room, next_sn);
+    check(plan_retries.size() == 1, "group frame on air before and then sent empty is offered");
+    send_agg(3, TBA_EV_SENT, 61, TXS_OK);
+    send_bitmap(3, 61, 64'h1, TXS_GROUP_SENT);
+    settle();
+
+    // Failed reads to the short limit complete once with TXS_FETCH_ERROR
+    send_new(3, 62, -1);
+    for (int n = 0; n < int'(cfg.short_retry_limit); n++) begin
+      send_agg(3, TBA_EV_LATE, 62, TXS_FETCH_ERROR);
+      send_bitmap(3, 61, 64'h1, TXS_GROUP_SENT);
+      settle();
+    end
+    plan(3, room, next_sn);
+    check(room == 1 && plan_retries.size() == 0, "group frame dropped at the retry limit");
   endtask
 
   // Merge block acks of one session in consecutive cycles, each moving the window, so every
@@ -2050,6 +2099,7 @@ module tb_clm_tx_ba;
     test_unsent();
     test_merge_failed();
     test_group_ecc();
+    test_group_void();
     test_forward_move();
     test_bar_full();
     test_life_replace();

@@ -151,18 +151,21 @@ def main():
     expected_events = []
     expected_frees = []
     checked_octets = 0
+    for case in ends_order:
+        if case["type"] != "plan":
+            continue
+        for m in case["mpdus"]:
+            # A failed buffer read is retried as a late MPDU that keeps its status
+            kind = {0: EV_SENT, 1: EV_LATE, 2: EV_ERROR}[m["state"]]
+            if kind == EV_ERROR and m["status"] == TXS_FETCH_ERROR:
+                kind = EV_LATE
+            status = m["status"] if m["state"] == 2 else 0
+            expected_events.append((kind, m["sn"], status, case["session"]))
+            expected_frees.extend(m["blocks"])
     for i, (case, got) in enumerate(zip(order, ppdus)):
         if case["type"] == "plan":
             want, bad_fcs = expected_plan(case)
             want_fmt = case["fmt"]
-            for m in case["mpdus"]:
-                # A failed buffer read is retried as a late MPDU that keeps its status
-                kind = {0: EV_SENT, 1: EV_LATE, 2: EV_ERROR}[m["state"]]
-                if kind == EV_ERROR and m["status"] == TXS_FETCH_ERROR:
-                    kind = EV_LATE
-                status = m["status"] if m["state"] == 2 else 0
-                expected_events.append((kind, m["sn"], status, case["session"]))
-                expected_frees.extend(m["blocks"])
         else:
             want, bad_fcs = expected_ctrl(case), []
             want_fmt = FMT_NON_HT

@@ -102,8 +102,11 @@ def plan_case(w, fmt, mpdus, extra, name, duration=None, ac=1, session=3):
         length = len(m["octets"]) + 4
         w.lines.append(f"MPDU {m['state']} {m['sn']} {length} {int(m['retry'])} {blocks[0]} "
                        f"{m.get('status', 0)}")
+    # A non-HT frame that is not staged whole has no delimiters to stand in for it, so its
+    # PPDU is never started and only its end is reported, as withdrawn
+    unstarted = fmt == FMT_NON_HT and mpdus[0]["state"] != STATE_STAGED
     return {"type": "plan", "name": name, "fmt": fmt, "psdu": psdu, "duration": duration,
-            "session": session,
+            "session": session, "withdrawn": unstarted,
             "mpdus": [{"octets": m["octets"].hex(), "state": m["state"], "sn": m["sn"],
                        "retry": m["retry"], "unc": m.get("unc_word") is not None,
                        "status": m.get("status", 0), "blocks": m["blocks"]} for m in mpdus]}
@@ -194,6 +197,16 @@ def main():
             ms.append(mpdu((sn0 + i) % 4096, body, state, rng.random() < 0.3, unc, status))
         extra = rng.choice([0, 1, 2, 3, 4, 5, 11, 64, 301])
         group(w, [plan_case(w, FMT_VHT, ms, extra, f"random_{n}")])
+
+    print("gen: non-HT frames that fail their staging or key checks")
+    group(w, [plan_case(w, FMT_NON_HT, [mpdu(57, 300, STATE_LATE)], 0, "nonht_key_late")])
+    group(w, [plan_case(w, FMT_NON_HT, [mpdu(58, 900, STATE_FAILED, status=TXS_FETCH_ERROR)], 0,
+                        "nonht_fetch_error", ac=0, session=2)])
+    group(w, [plan_case(w, FMT_NON_HT, [mpdu(59, 64, STATE_FAILED, status=TXS_KEY_REPLACED)],
+                        0, "nonht_key_replaced")])
+    group(w, [plan_case(w, FMT_NON_HT, [mpdu(60, 700)], 0, "nonht_after_unstarted")])
+    group(w, [plan_case(w, FMT_NON_HT, [mpdu(61, 200, STATE_LATE)], 0, "nonht_unstarted_sim"),
+              ctrl_case(w, "ack", CTRL_SRC_RSP, "nonht_unstarted_ack")], simultaneous=True)
 
     (out / "cmds.txt").write_text("\n".join(w.lines + ["END"]) + "\n")
     (out / "cases.json").write_text(json.dumps(w.cases, indent=1))
