@@ -286,6 +286,8 @@ charge, since its late report has charged the attempt already.
 A non-HT PPDU that the framer does not start ends with a transmit end flagged
 ``withdrawn`` and without ``ctrl``. Channel access then leaves its exchange
 without a success or a failure, so the contention window stays as it was, and
-draws a new backoff. It reports nothing to the scoreboard, because the
+draws a new backoff. The backoff unit counts the medium as idle from the win
+until the framer raises the start, so that backoff keeps the slot grid of the
+idle medium. Channel access reports nothing to the scoreboard, because the
 framer's report of the MPDU has already charged it and returned it for
 retry.

@@ -217,7 +217,8 @@ sent. Channel access then ends the exchange without a transmission:
 
 * the TXOP ends, and no continuation follows;
 * the category keeps its contention window and retry counts, and draws a new
-  backoff from that window;
+  backoff from that window, which counts on the slot grid of the medium
+  because the medium has stayed idle;
 * the TXOP stays counted in ``CNT_TXOP_WON``, and ``CNT_LATE_START`` does not
   count the PPDU;
 * the ring keeps the PPDU time charged to its deficit at the start.

@@ -97,8 +97,7 @@ module clm_tx_framer_chk
   else $error("transmit start withdrawn in time");
 
   // A non-HT plan asks for its start only once its MPDU has passed the checks
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   mac_phy_txstart_valid |-> !seq_nonht_untaken)
+  assert property (@(posedge clk) disable iff (!rst_n) mac_phy_txstart_valid |-> !seq_nonht_untaken)
   else $error("non-HT start raised before its MPDU was checked");
 
   // The landing FIFO has room for every read

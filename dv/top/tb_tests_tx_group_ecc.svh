@@ -71,20 +71,18 @@ endtask
 task automatic empty_run(input int unsigned ring, input int unsigned done_before);
   logic [AXI_ADDR_W-1:0] once;
   logic [AXI_ADDR_W-1:0] always_bad;
-  int unsigned errors_before;
   longint start;
   once = empty_buffer(ring, 0);
   always_bad = empty_buffer(ring, 1);
   u_mem.add_read_error(once, once + EMPTY_LEN - 1, AXI_RESP_SLVERR);
   u_mem.add_read_error(always_bad, always_bad + EMPTY_LEN - 1, AXI_RESP_SLVERR);
-  errors_before = u_mem.read_errors_sent;
   progress($sformatf("ring %0d: the first read of slot 0 and every read of slot 1 fail", ring));
   reg_write(ring_host_reg(ring), 32'(EMPTY_FRAMES));
 
-  // Let slot 0 read correctly once its first read has failed
+  // Let slot 0 read correctly once the first beat of its first read has failed
   start = cycle;
-  while (u_mem.read_errors_sent == errors_before && cycle - start < 400000) @(posedge clk);
-  if (u_mem.read_errors_sent == errors_before) fail($sformatf("ring %0d: no read failed", ring));
+  while (u_mem.error_bursts_at(once) == 0 && cycle - start < 400000) @(posedge clk);
+  if (u_mem.error_bursts_at(once) == 0) fail($sformatf("ring %0d: slot 0 was not read", ring));
   u_mem.clear_read_errors();
   u_mem.add_read_error(always_bad, always_bad + EMPTY_LEN - 1, AXI_RESP_SLVERR);
   progress($sformatf("ring %0d: slot 0 reads correctly from now on", ring));

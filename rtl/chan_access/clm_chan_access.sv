@@ -203,7 +203,10 @@ module clm_chan_access
   // Decode the medium
   assign medium_free = !phy_mac_cca_busy && !rsp_ca_nav_busy && !rsp_ca_resp_busy &&
       !dag_ca_rx_busy && !own_tx_busy;
-  assign medium_idle = medium_free && (state_q inside {ST_CONTEND, ST_NEXT, ST_END});
+  // Count the medium idle from the win until the framer raises its start, so that an exchange
+  // that sends nothing keeps the slot grid of the idle medium
+  assign medium_idle = medium_free &&
+      (state_q inside {ST_CONTEND, ST_WIN, ST_DATA_TX, ST_NEXT, ST_END});
   assign contend = (agg_ca_plan_valid | bar_pending) & {AC_NUM{reg_all_cfg.tx_enable}};
 
   clm_ca_backoff u_backoff (

@@ -1738,12 +1738,17 @@ module tb_clm_chan_access;
     wait_phy_idle();
     wait_cycles(150 * CYC_PER_US);
 
-    // Each retry contends from AIFS with the window kept at CWmin, so it starts at once
+    // The medium stays idle, so each retry keeps the slot grid of the first start, and with the
+    // window kept at CWmin it starts at the next boundary
     for (int i = 1; i < starts.size(); i++) begin
       longint unsigned gap;
       gap = starts[i].cycle - starts[i-1].done;
-      check(!starts[i].sifs && gap >= aifs && gap < aifs + SLOT_CYC / 2, $sformatf(
-            "start %0d: %0d cycles after the end of the one before, AIFS %0d", i, gap, aifs));
+      check(!starts[i].sifs && grid_slots(starts[i].cycle, idle_since, aifs) >= 0, $sformatf(
+            "start %0d at %0d is off the slot grid of the medium idle since %0d", i,
+            starts[i].cycle, idle_since));
+      check(gap <= SLOT_CYC + 16, $sformatf(
+            "start %0d: %0d cycles after the end of the one before, a slot is %0d", i, gap,
+            SLOT_CYC));
     end
     check(starts.size() == 5 && !starts[4].unstarted, "the fifth start is sent");
     check(events.size() == 1 && events[0].kind == TBA_EV_BITMAP, $sformatf(
