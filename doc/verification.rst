@@ -378,7 +378,9 @@ test                       case
                            as zero-length delimiters. On AC_BE no PPDU is started for a failed
                            read. Slots 0 and 2 complete with ``TXS_GROUP_SENT``, slot 1 with
                            ``TXS_FETCH_ERROR``, all with ``retries`` 0, and no frame goes on
-                           air with Retry set
+                           air with Retry set. A unicast frame in AC_VO slot 3, read in one
+                           descriptor burst with slot 2, must not change how slot 2 is
+                           answered, and completes with ``TXS_OK``
 ``rx_late_start``          the peer starts a second A-MPDU 32 cycles after the first ends.
                            No transmit request rises while it is on air, and one block ack
                            for both A-MPDUs starts within 640 cycles of its end

@@ -14,17 +14,19 @@ from model import trafficcheck as tc  # noqa: E402
 TXS_GROUP_SENT = 7
 
 
-def ring_model(ring, vht, limit):
+def ring_model(vht, limit):
     """PSDUs of one ring in send order ("empty" or a slot), and its completions. Slot 0 fails
     its first read, slot 1 every read and slot 2 none. A failed read costs one attempt against
     the short limit and goes as zero-length delimiters in a VHT PPDU, while a non-HT PPDU is not
-    started for it. Only a frame on air completes with TXS_GROUP_SENT."""
+    started for it. Only a frame on air completes with TXS_GROUP_SENT. The VHT ring has a
+    unicast slot 3, which the peer acknowledges."""
     psdus = []
     psdus += ["empty"] if vht else []
     psdus += [0]
     psdus += ["empty"] * limit if vht else []
-    psdus += [2]
+    psdus += [2, 3] if vht else [2]
     cpls = [(0, TXS_GROUP_SENT), (1, ta.TXS_FETCH_ERROR), (2, TXS_GROUP_SENT)]
+    cpls += [(3, ta.TXS_OK)] if vht else []
     return psdus, cpls
 
 
@@ -46,18 +48,22 @@ def main(out_dir):
     slot_of = {cookie: m["index"] for cookie, m in msdus.items()}
     ring_of = {cookie: m["ring"] for cookie, m in msdus.items()}
 
-    # Every frame on air is a queued group frame, sent once without Retry and with Duration 0
+    # Every frame on air is a queued frame sent once without Retry. A group frame solicits no
+    # response and carries Duration 0, and the unicast one solicits an ACK.
     for f in frames:
         cookie = owner.get(f.body)
         if cookie is None:
             report.error(f"PSDU {f.psdu} carries no queued frame")
             continue
-        if f.hdr.ra != fr.BROADCAST:
+        group = slot_of[cookie] < 3
+        if group and f.hdr.ra != fr.BROADCAST:
             report.error(f"PSDU {f.psdu}: RA {f.hdr.ra.hex()}, model the broadcast address")
         if f.hdr.retry:
             report.error(f"PSDU {f.psdu}: Retry set, the frame was never on air before")
-        if f.hdr.duration != 0:
+        if group and f.hdr.duration != 0:
             report.error(f"PSDU {f.psdu}: Duration {f.hdr.duration}, model 0")
+        if not group and f.hdr.duration == 0:
+            report.error(f"PSDU {f.psdu}: unicast frame with Duration 0")
 
     # Name each PSDU by the frame it carries, or as zero-length delimiters only
     seen = {ring: [] for ring in rings}
@@ -82,7 +88,7 @@ def main(out_dir):
 
     # Compare each ring with the model
     for ring, vht in rings.items():
-        want_psdus, want_cpls = ring_model(ring, vht, limit)
+        want_psdus, want_cpls = ring_model(vht, limit)
         report.note(f"ring {ring} ({'VHT' if vht else 'non-HT'}): PSDUs {seen[ring]}")
         if seen[ring] != want_psdus:
             report.error(f"ring {ring}: PSDUs {seen[ring]}, model {want_psdus}")
@@ -97,8 +103,8 @@ def main(out_dir):
         if once != 1 or always != limit:
             report.error(f"ring {ring}: {once} failed reads of slot 0 and {always} of slot 1, "
                          f"model 1 and {limit}")
-    if len(cpls) != 2 * 3:
-        report.error(f"{len(cpls)} completions, model 6")
+    if len(cpls) != 7:
+        report.error(f"{len(cpls)} completions, model 7")
     if late_starts != 0:
         report.error(f"CNT_LATE_START {late_starts}, model 0")
     return report.finish()

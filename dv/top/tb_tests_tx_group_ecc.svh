@@ -39,7 +39,8 @@ task automatic test_tx_group_ecc();
   dump_region("tx_cpl.txt", TX_CPL_BASE, 2 * 16);
 endtask
 
-// Group frames whose buffer reads fail: the first read of slot 0 and every read of slot 1
+// Group frames whose buffer reads fail: the first read of slot 0 and every read of slot 1. Slot
+// 3, where there is one, is a unicast frame read in one burst with slot 2.
 localparam int unsigned EMPTY_FRAMES = 3;
 localparam int unsigned EMPTY_LEN = 200;
 localparam logic [AXI_ADDR_W-1:0] EMPTY_RING_BASE = TX_RING_BASE + 'h6000;
@@ -49,16 +50,19 @@ function automatic logic [AXI_ADDR_W-1:0] empty_buffer(input int unsigned ring,
   return TX_BUF_BASE + AXI_ADDR_W'(ring * 1024 + slot) * 'h1000;
 endfunction
 
-// Queue the group frames of one ring and log them for the check
-task automatic empty_queue(input int unsigned ring, input int unsigned station);
+// Queue the frames of one ring and log them for the check
+task automatic empty_queue(input int unsigned ring, input int unsigned station,
+                           input int unsigned frames);
   int fd;
   fd = $fopen({out_dir, "/tx_msdus.txt"}, "a");
-  for (int i = 0; i < EMPTY_FRAMES; i++) begin
+  for (int i = 0; i < frames; i++) begin
     tx_desc_t desc;
     desc = make_desc(station, 4'd0, empty_buffer(ring, i), EMPTY_LEN,
                      32'hE000_0000 + 32'(ring << 8) + 32'(i), 1'b0);
-    desc.group = 1'b1;
-    desc.da = 48'hFF_FF_FF_FF_FF_FF;
+    if (i < EMPTY_FRAMES) begin
+      desc.group = 1'b1;
+      desc.da = 48'hFF_FF_FF_FF_FF_FF;
+    end
     write_desc(EMPTY_RING_BASE + AXI_ADDR_W'(ring) * 'h400, 4, i, desc);
     $fwrite(fd, "MSDU %0d %0d %h ", i, EMPTY_LEN, desc.cookie);
     for (int k = 0; k < EMPTY_LEN; k++) $fwrite(fd, "%02h", u_mem.peek_byte(desc.buf_addr + k));
@@ -68,7 +72,8 @@ task automatic empty_queue(input int unsigned ring, input int unsigned station);
 endtask
 
 // Send one ring's frames with the read errors in place, and wait for their completions
-task automatic empty_run(input int unsigned ring, input int unsigned done_before);
+task automatic empty_run(input int unsigned ring, input int unsigned frames,
+                         input int unsigned done_before);
   logic [AXI_ADDR_W-1:0] once;
   logic [AXI_ADDR_W-1:0] always_bad;
   longint start;
@@ -77,7 +82,7 @@ task automatic empty_run(input int unsigned ring, input int unsigned done_before
   u_mem.add_read_error(once, once + EMPTY_LEN - 1, AXI_RESP_SLVERR);
   u_mem.add_read_error(always_bad, always_bad + EMPTY_LEN - 1, AXI_RESP_SLVERR);
   progress($sformatf("ring %0d: the first read of slot 0 and every read of slot 1 fail", ring));
-  reg_write(ring_host_reg(ring), 32'(EMPTY_FRAMES));
+  reg_write(ring_host_reg(ring), 32'(frames));
 
   // Let slot 0 read correctly once the first beat of its first read has failed
   start = cycle;
@@ -86,7 +91,7 @@ task automatic empty_run(input int unsigned ring, input int unsigned done_before
   u_mem.clear_read_errors();
   u_mem.add_read_error(always_bad, always_bad + EMPTY_LEN - 1, AXI_RESP_SLVERR);
   progress($sformatf("ring %0d: slot 0 reads correctly from now on", ring));
-  wait_completions(TX_CPL_BASE, done_before + EMPTY_FRAMES, 1000000,
+  wait_completions(TX_CPL_BASE, done_before + frames, 1000000,
                    $sformatf("ring %0d completions", ring), 400000);
   repeat (100 * CYC_PER_US) @(posedge clk);
   u_mem.clear_read_errors();
@@ -94,7 +99,8 @@ task automatic empty_run(input int unsigned ring, input int unsigned done_before
                        u_mem.error_bursts_at(once), ring, u_mem.error_bursts_at(always_bad)));
 endtask
 
-// Group frames sent empty on a VHT ring (AC_VO) and not started on a non-HT ring (AC_BE)
+// Group frames sent empty on a VHT ring (AC_VO), with a unicast frame behind them, and not
+// started on a non-HT ring (AC_BE)
 task automatic test_tx_group_empty();
   localparam logic [15:0] CNT_LATE_START = 16'h052C;
   logic [31:0] late_starts;
@@ -111,14 +117,14 @@ task automatic test_tx_group_empty();
   fd = $fopen({out_dir, "/tx_msdus.txt"}, "w");
   $fclose(fd);
   write_info("tx_group_empty retry_limit 3 vht_ring 3 nonht_ring 1");
-  empty_queue(AC_VO, 1);
-  empty_queue(AC_BE, 2);
+  empty_queue(AC_VO, 1, EMPTY_FRAMES + 1);
+  empty_queue(AC_BE, 2, EMPTY_FRAMES);
 
-  empty_run(AC_VO, 0);
-  empty_run(AC_BE, EMPTY_FRAMES);
+  empty_run(AC_VO, EMPTY_FRAMES + 1, 0);
+  empty_run(AC_BE, EMPTY_FRAMES, EMPTY_FRAMES + 1);
 
   reg_read(CNT_LATE_START, late_starts);
   write_info($sformatf("late_starts %0d", late_starts));
-  dump_region("tx_cpl.txt", TX_CPL_BASE, 2 * EMPTY_FRAMES * 16);
+  dump_region("tx_cpl.txt", TX_CPL_BASE, (2 * EMPTY_FRAMES + 1) * 16);
   progress($sformatf("%0d PSDUs sent, CNT_LATE_START %0d", u_phy.psdus_sent, late_starts));
 endtask

@@ -239,7 +239,9 @@ module clm_tx_plan_desc
       end
       if (desc_take) begin
         desc_seen_q <= 1'b1;
-        if (desc.first && !pln_desc_txq.is_session) begin
+        // Take the response policy from the plan's own first descriptor. Later descriptors of the
+        // burst belong to the frames behind it.
+        if (desc.first && !pln_desc_txq.is_session && !desc_seen_q) begin
           unanswered_q <= desc.group || desc.no_ack;
         end
         if (!desc_seen_q && !pln_desc_ring_retry) begin
