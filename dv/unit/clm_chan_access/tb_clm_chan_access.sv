@@ -450,7 +450,10 @@ module tb_clm_chan_access;
     if (plans_left[q] != 0) begin
       plans_left[q]--;
     end
+    // Hand the start to the PHY, which takes it at once, as the framer does
+    phy_txstart_valid <= 1'b1;
     tick();
+    phy_txstart_valid <= 1'b0;
     if (plan_ack[q] || plan_single[q]) begin
       sent_valid <= 1'b1;
       sent.kind  <= TBA_EV_SENT;
@@ -460,6 +463,7 @@ module tb_clm_chan_access;
     tick();
     sent_valid <= 1'b0;
     wait_cycles(ppdu_of(len) - 2);
+    phy_txend <= 1'b1;
     txend_valid <= 1'b1;
     txend.ac <= ac;
     txend.ctrl <= 1'b0;
@@ -467,6 +471,7 @@ module tb_clm_chan_access;
     txend.withdrawn <= 1'b0;
     starts[starts.size()-1].done = cycle + 1;
     tick();
+    phy_txend <= 1'b0;
     txend_valid <= 1'b0;
     if (plans_left[q] == 0) begin
       dma_qevent_valid <= 1'b1;
