@@ -57,8 +57,10 @@ task automatic empty_queue(input int unsigned ring, input int unsigned station,
   fd = $fopen({out_dir, "/tx_msdus.txt"}, "a");
   for (int i = 0; i < frames; i++) begin
     tx_desc_t desc;
-    desc = make_desc(station, 4'd0, empty_buffer(ring, i), EMPTY_LEN,
-                     32'hE000_0000 + 32'(ring << 8) + 32'(i), 1'b0);
+    // Take a TID of the ring's category, and a cookie whose low octet, which seeds the buffer
+    // contents, differs between the rings
+    desc = make_desc(station, (ring == AC_VO) ? 4'd6 : 4'd0, empty_buffer(ring, i), EMPTY_LEN,
+                     32'hE000_0000 + 32'(ring << 4) + 32'(i), 1'b0);
     if (i < EMPTY_FRAMES) begin
       desc.group = 1'b1;
       desc.da = 48'hFF_FF_FF_FF_FF_FF;
@@ -66,7 +68,7 @@ task automatic empty_queue(input int unsigned ring, input int unsigned station,
     write_desc(EMPTY_RING_BASE + AXI_ADDR_W'(ring) * 'h400, 4, i, desc);
     $fwrite(fd, "MSDU %0d %0d %h ", i, EMPTY_LEN, desc.cookie);
     for (int k = 0; k < EMPTY_LEN; k++) $fwrite(fd, "%02h", u_mem.peek_byte(desc.buf_addr + k));
-    $fwrite(fd, " %0d %0d 0\n", ring, station);
+    $fwrite(fd, " %0d %0d %0d\n", ring, station, desc.tid);
   end
   $fclose(fd);
 endtask
