@@ -227,9 +227,10 @@ Category rings in bursts
 Sending a category ring's frames as TXOP continuations, with the next frames
 fetched and staged while one waits for its ACK, changes the architecture, so
 its plan was reviewed in the same way before it was built. The fix of the
-drop race and the station of ring completions were reviewed with it. The
-burst itself is not built yet, so a category ring still sends one frame at a
-time, and the rows below that need it say so.
+drop race and the station of ring completions were reviewed with it. A
+category ring now keeps a window of four frames in the scoreboard, numbered
+apart from the flow SNs sent on air, and its frames are completed in ring
+order as the window passes them.
 
 .. list-table::
    :header-rows: 1
@@ -296,10 +297,13 @@ time, and the rows below that need it say so.
      - serious
      - A ring retry reads its first descriptor again by the record's
        descriptor index and takes no new descriptor, so the descriptors
-       carried for later frames keep their order. This is the rule for a
-       single frame today, and the burst keeps it.
-     - ``tx_agg`` unit test, ring retry cases. The burst cases are not
-       written yet
+       carried for later frames keep their order. A frame planned ahead of
+       the lost ACK is discarded with its plan through the stale-plan path and
+       comes back as an unsent retry behind the lost frame, read again by its
+       own record in the same way.
+     - ``tx_agg`` unit test, ring retry cases. The ``clm_tx_ba`` unit test
+       ``ring burst`` (a lost ACK with a frame planned behind it returns
+       both, in ring order). The top-level test ``ring_burst_lost_ack``
    * - RB-5
      - The completion ring halts on a write error while resolved ring frames
        wait in the window for their completions, and the host restarts it.
@@ -307,15 +311,26 @@ time, and the rows below that need it say so.
      - The waiting completions stay queued and are written from slot 0 after
        the restart, in ring order, as the specification gives for every
        transmit completion. The burst adds no other state that the halt
-       touches.
-     - none yet for a category ring
+       touches. Resolved ring frames wait in the ring's window until the
+       completion sequencer takes them, and the ring plans nothing new once
+       its four places are full.
+     - The top-level test ``ring_cpl_halt`` (completion slot 2 answers
+       DECERR under an eight-frame AC_VO burst, the last five completions
+       follow from slot 0 after the restart)
    * - RB-6
      - The host rewrites a category ring's table entry while one of its
        frames is in flight.
      - minor
-     - Open. The outcome is to be specified with the burst, together with
-       clearing the ring's scoreboard entries and carried descriptors.
-     - none yet
+     - The write restarts the ring. Frames of the old ring whose completion
+       is not queued get none: the scoreboard clears the ring's window and
+       moves its window SNs on by 64, so records and answers of frames
+       planned before the write fall outside it, the planner forgets the
+       descriptors it carried for the ring, and a waiting plan of the ring is
+       discarded. Completions already queued are written but carry the ring's
+       restart count, and the DMA moves the consumer index only for a
+       completion of the current count.
+     - The top-level test ``ring_rewrite`` (the AC_VO entry written at a new
+       base with two frames while an eight-frame burst is on air)
    * - RB-7
      - A unicast QoS frame with the no-ack policy to station 3 counts for no
        station.
@@ -328,6 +343,65 @@ time, and the rows below that need it say so.
        delimiters. The late report charges a retry, and the ACK timeout
        charges a second one and doubles CW.
      - minor
-     - Open. It holds for a single ring frame today. One charge per exchange
-       is to be specified with the burst.
+     - The late report charges the frame, and the ACK timeout of the same
+       exchange finds it late and charges nothing more, as for a session MPDU.
+       The timeout doubles CW once, as for every exchange without a response.
+     - The ``clm_tx_ba`` unit test ``ring burst`` (a late ring frame and the
+       ACK timeout of its PPDU count one retry)
+   * - RB-9
+     - A ring frame is dropped as too long while the frame before it waits
+       for its ACK. Completed at once, it reaches the completion ring ahead of
+       the earlier frame and moves the consumer index past it.
+     - serious
+     - A ring frame is completed only when the window moves past it, with
+       the status kept for its window place, so ring completions leave in
+       ring order.
+     - The ``clm_tx_ba`` unit test ``ring burst`` (a drop behind the frame on
+       air completes after it)
+   * - RB-10
+     - The host disables and enables a category ring while a completion of
+       the old ring waits for room in the completion ring. A one-bit restart
+       count comes back to the value the completion carries, and its write
+       moves the new ring's hardware index.
+     - serious
+     - The restart count has eight bits, and the specification asks for fewer
+       than 256 writes of one ring's entry while a completion of it waits.
+     - none yet
+   * - RB-11
+     - A ring restart lands after a ring plan has read its carried descriptors
+       and before the scoreboard serves its request. The plan then refetches
+       an old index from the new ring inside the new window.
+     - serious
+     - A plan of a ring restarted after its start records nothing, writes no
+       header and no carry, and is planned again with its own request.
+     - none yet
+   * - RB-12
+     - Completions wait, so the answer to ring frame k merges late. The next
+       frame starts before a lost ACK of k has failed it, or its report merges
+       before the ACK of k and is charged by it.
+     - serious
+     - The plan store awaits the merge of the answer to a ring PPDU that
+       needs an ACK, and does not offer the ring's next plan until then.
+     - none yet
+   * - RB-13
+     - A ring plan reads a burst holding a unicast and a group frame. The
+       plan takes its response flags from the last first descriptor of the
+       burst, not from its own frame.
+     - serious
+     - The flags are taken only from the first descriptor of the plan's own
+       frame.
+     - none yet
+   * - RB-14
+     - Three drops fill a ring's window behind a frame waiting for its ACK.
+       The next ring plan opens a frame anyway, whose record takes the place
+       of the frame in flight.
+     - serious
+     - A ring plan opens a frame only while the window has room.
+     - none yet
+   * - RB-15
+     - An RTS of ring frame k gets no CTS while later frames of the ring wait
+       in its window. Every waiting frame is charged, and a frame to another
+       station can reach the limit without being sent.
+     - serious
+     - Open. A ring RTS failure is to charge only the frame of its plan.
      - none yet

@@ -664,17 +664,30 @@ MPDU is written. The consumer index of a transmit ring, read from its
 register, advances past a slot once the completions of its MPDU and of every
 earlier slot of that ring are written.
 
-A category ring has one MPDU in flight at a time. Its next MPDU is planned
-from the consumer index, after the completion of the MPDU before it is
-written, so you can post several frames behind one producer index write and
-they are sent and completed in ring order. This holds behind a frame that is
-completed without being sent (``TXS_TOO_LONG`` or ``TXS_FETCH_ERROR``) too.
-While the transmit completion ring is full, the next frame of that ring is not
-sent until you consume an entry and the drop's completion is written. Only the
-read that plans a ring's next MPDU waits for the consumer index. The block
-reads the descriptors of an MPDU it has already planned again, to build or
-retry it, at any time until that MPDU's completion is written, even while the
-write of the completion before it is still awaiting its response. A category ring contends for the
+A category ring sends its frames in ring order, one at a time on air, and
+stages the next while the one before waits for its ACK. The block reads a
+ring's descriptors ahead of its consumer index and holds at most four frames
+of a ring that are not yet completed. When the ACK of a frame comes inside a
+TXOP and the next frame of the ring is staged and fits the time left, that
+frame is sent SIFS after the ACK, so frames posted behind one producer index
+write share one TXOP within its limit. The next frame is planned for the TXOP
+time left once the exchange in progress has ended, from the win to the end of
+the response that the exchange allows for, and it is sent only if its own
+exchange fits in what then remains. A frame that solicits no response
+(``group`` or ``no_ack``) ends the TXOP at its transmit end, and the frame
+after it contends again. A frame whose ACK is lost is sent again before any
+later frame of its ring, and a later frame that was staged meanwhile is
+planned again after it, without the Retry bit.
+
+The completions of a category ring are written in ring order, also for a frame
+completed without being sent (``TXS_TOO_LONG`` or ``TXS_FETCH_ERROR``) behind
+one that is still waiting for its ACK. So the consumer index moves past each
+slot in order, and you can post several frames behind one producer index
+write. While the transmit completion ring is full, a frame planned in the same
+plan behind a drop is not sent until you consume an entry and the drop's
+completion is written. The block reads the descriptors of a frame it has
+already planned again, to build or retry it, at any time until that frame's
+completion is written. A category ring contends for the
 medium while any slot from its consumer index up to its producer index is not
 completed. A session ring contends while it holds descriptors that the block
 has not yet read.
@@ -944,6 +957,20 @@ field          bits      meaning
 A ring must be disabled (``valid`` clear) before its base or size is changed,
 and its indices restart at zero when it is enabled.
 
+A write of a category ring's entry restarts the ring, whether it disables the
+ring or enables it, and both indices restart at zero. The block gives up every
+frame of the old ring whose completion it has not yet queued when it takes the
+write, and writes no completion for it. It discards the descriptors it has read
+ahead and a plan of the ring that has not started. A frame already on air ends
+its exchange, and its answer is ignored. Completions already queued are still
+written to the completion ring and leave the new ring's hardware index alone.
+The block tells them apart by a count of the ring's entry writes that wraps at
+256, so make fewer than 256 writes of one ring's entry while a completion of
+the ring waits for room in the completion ring.
+To restart a ring without losing frames, wait until its hardware index equals
+your producer index. Otherwise, treat every slot of the old ring after the last
+completion you read as not sent.
+
 Key table (``TBL_KEY`` and ``TBL_KEY_CTRL``): the index names a key slot.
 Slot 2 x station + key ID holds the pairwise key of a station for key ID 0
 or 1, and slots 2 x stations to 2 x stations + 3 hold the four group keys
@@ -1060,6 +1087,7 @@ block ack from another station or TID while one is due       ignored, the exchan
 BlockAckReq and MPDUs of one session in one PPDU             applied in the order they were received
 host buffer ring empty at a delimiter                        a data or management MPDU is dropped, not acknowledged, counted
 buffer ring table write with buffers fetched or in flight    those buffers are never written, reserved MPDUs use the new ring
+category ring table write with frames not yet completed      frames without a queued completion get none, the ring starts at 0
 completion ring full                                         the block waits for the host, receive buffers run out first
 receive completion while the station counters are busy       the completion waits, as `Counters`_ describes
 key slot write and PN take in one cycle                      the write first, the take gets the new PN and generation

@@ -381,6 +381,14 @@ test                       case
                            air with Retry set. A unicast frame in AC_VO slot 3, read in one
                            descriptor burst with slot 2, must not change how slot 2 is
                            answered, and completes with ``TXS_OK``
+``ring_rewrite``           the AC_VO entry written again at a new base with two frames once
+                           the second of eight frames is on air. Old frames complete only
+                           as a leading run in ring order, the new frames complete once
+                           with ``TXS_OK`` in ring order, and the hardware index reads 2
+``ring_cpl_halt``          completion slot 2 answers DECERR under an eight-frame AC_VO
+                           burst. The ring halts after two completions, and after the host
+                           clears and restarts it the last five follow from slot 0 in ring
+                           order
 ``rx_late_start``          the peer starts a second A-MPDU 32 cycles after the first ends.
                            No transmit request rises while it is on air, and one block ack
                            for both A-MPDUs starts within 640 cycles of its end

@@ -49,6 +49,12 @@ module clm_dma_ring
     input  logic [RING_INDEX_W-1:0] cpl_ring_done_index,
     input  logic [        SN_W-1:0] cpl_ring_done_sn,
     input  logic [             5:0] cpl_ring_done_msdus,
+    input  logic [RING_EPOCH_W-1:0] cpl_ring_done_epoch,
+
+    // Category ring restarts by a table write
+    output logic                    dma_ring_restart_valid,
+    output logic [             1:0] dma_ring_restart_ring,
+    output logic [RING_EPOCH_W-1:0] dma_ring_restart_epoch,
 
     // Queue events toward channel access
     output logic         dma_ca_qevent_valid,
@@ -91,6 +97,10 @@ module clm_dma_ring
   localparam int unsigned WORD_W = $bits(ring_word_t);
 
   logic           [    TX_RINGS-1:0] ring_valid_q;
+  logic           [      AC_NUM-1:0][RING_EPOCH_W-1:0] epoch_q;
+  logic           [RING_EPOCH_W-1:0] epoch_s0;
+  logic           [RING_EPOCH_W-1:0] epoch_s1;
+  logic                              restart_s1;
 
   ring_op_e                          op_s0;
   logic                              op_valid_s0;
@@ -126,8 +136,6 @@ module clm_dma_ring
   logic           [RING_INDEX_W-1:0] avail_s1;
   logic           [             3:0] count_s1;
   logic           [RING_INDEX_W-1:0] consumer_step_s1;
-  logic           [RING_INDEX_W-1:0] fetch_start_s1;
-  logic                              fetch_held_s1;
   logic                              work_old_s1;
   logic                              work_new_s1;
   logic                              next_valid_s1;
@@ -164,6 +172,7 @@ module clm_dma_ring
     index_s0 = top_ring_doorbell_index;
     sn_s0 = cpl_ring_done_sn;
     msdus_s0 = cpl_ring_done_msdus;
+    epoch_s0 = cpl_ring_done_epoch;
     ring_top_setup_ready = 1'b0;
     ring_top_read_ready = 1'b0;
     ring_cpl_done_ready = 1'b0;
@@ -212,6 +221,7 @@ module clm_dma_ring
       index_s1 <= index_s0;
       sn_s1 <= sn_s0;
       msdus_s1 <= msdus_s0;
+      epoch_s1 <= epoch_s0;
       data_s1 <= top_ring_setup_data;
       fetch_s1 <= agg_ring_fetch;
       other_s1 <= top_ring_read_other;
@@ -268,15 +278,6 @@ module clm_dma_ring
   assign setup_entry_s1 = ring_entry_t'(data_s1[$bits(ring_entry_t)-1:0]);
   assign session_entry_s1 = tx_sess_entry_t'(data_s1[$bits(tx_sess_entry_t)-1:0]);
 
-  // Hold a category ring fetch that does not start at the consumer index. The transmit
-  // scoreboard keeps one MPDU of a category ring at a time, so its next MPDU is planned only
-  // once the completion of the one before has been written. A re-read of a planned MPDU is
-  // never held: it may come after the completion before it is taken and before that write's
-  // response moves the consumer index, and nothing would ask for it again.
-  assign fetch_start_s1 = fetch_s1.refetch ? fetch_s1.index : word_s1.fetch;
-  assign fetch_held_s1 = !session_ring_s1 && !fetch_s1.planned &&
-                         (fetch_start_s1 != word_s1.consumer);
-
   // Clip a new fetch to the descriptors the host has posted
   always_comb begin
     if (fetch_s1.refetch) begin
@@ -286,7 +287,7 @@ module clm_dma_ring
     end else begin
       count_s1 = fetch_s1.count;
     end
-    if (!valid_s1 || fetch_held_s1) begin
+    if (!valid_s1) begin
       count_s1 = '0;
     end
   end
@@ -320,7 +321,8 @@ module clm_dma_ring
       end
       OP_DONE, OP_STEP: begin
         if (!session_ring_s1) begin
-          if ((op_s1 == OP_DONE) && (consumer_step_s1[RING_INDEX_W-1] == 1'b0)) begin
+          if ((op_s1 == OP_DONE) && (consumer_step_s1[RING_INDEX_W-1] == 1'b0) &&
+              (epoch_s1 == epoch_q[ring_s1[1:0]])) begin
             next_word_s1.consumer = index_s1;
           end
         end else begin
@@ -379,6 +381,26 @@ module clm_dma_ring
       default: return AC_BE;
     endcase
   endfunction
+
+  // Count the restarts of each category ring. A completion of a frame read before the last
+  // restart is still written, but leaves the new ring's consumer index alone.
+  assign restart_s1 = op_valid_s1 && (op_s1 == OP_SETUP) && (32'(ring_s1) < AC_NUM);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+      dma_ring_restart_valid <= 1'b0;
+      dma_ring_restart_ring <= '0;
+      dma_ring_restart_epoch <= '0;
+    end else begin
+      dma_ring_restart_valid <= restart_s1;
+      if (restart_s1) begin
+        epoch_q[ring_s1[1:0]] <= epoch_q[ring_s1[1:0]] + 1'b1;
+        dma_ring_restart_ring <= ring_s1[1:0];
+        dma_ring_restart_epoch <= epoch_q[ring_s1[1:0]] + 1'b1;
+      end
+    end
+  end
 
   // Keep valid flags in flops
   always_ff @(posedge clk or negedge rst_n) begin

@@ -183,6 +183,9 @@ module clm_lmac
   // Channel access and plans
   logic                             dma_ca_qevent_valid;
   queue_event_t                     dma_ca_qevent;
+  logic                             dma_ring_restart_valid;
+  logic                       [1:0] dma_ring_restart_ring;
+  logic            [RING_EPOCH_W-1:0] dma_ring_restart_epoch;
   logic                             tba_ca_qevent_valid;
   queue_event_t                     tba_ca_qevent;
   logic                             tba_ca_bar_valid;
@@ -659,6 +662,8 @@ module clm_lmac
       .tba_agg_merge_valid     (tba_agg_merge_valid),
       .tba_agg_merge_failed    (tba_agg_merge_failed),
       .tba_agg_merge           (tba_agg_merge),
+      .dma_agg_ring_restart_valid(dma_ring_restart_valid),
+      .dma_agg_ring_restart_ring(dma_ring_restart_ring),
       .agg_dma_desc_req_valid  (agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready  (dma_agg_desc_req_ready),
       .agg_dma_desc_req        (agg_dma_desc_req),
@@ -746,6 +751,7 @@ module clm_lmac
       .agg_tba_new_valid     (agg_tba_new_valid),
       .agg_tba_new_txq       (agg_tba_new.txq),
       .agg_tba_new_sn        (agg_tba_new.sn),
+      .agg_tba_new_air_sn    (agg_tba_new.air_sn),
       .agg_tba_new_rec       (agg_tba_new.rec),
       .agg_tba_new_station_known(agg_tba_new.station_known),
       .agg_tba_new_station   (agg_tba_new.station),
@@ -757,6 +763,7 @@ module clm_lmac
       .tba_agg_plan_req_ready(tba_agg_plan_req_ready),
       .tba_agg_retry_valid   (tba_agg_retry_valid),
       .tba_agg_retry_sn      (tba_agg_retry.sn),
+      .tba_agg_retry_air_sn  (tba_agg_retry.air_sn),
       .tba_agg_retry_rec     (tba_agg_retry.rec),
       .tba_agg_retry_last    (tba_agg_retry.last),
       .agg_tba_retry_ready   (agg_tba_retry_ready),
@@ -771,6 +778,9 @@ module clm_lmac
       .tba_agg_event_idle    (tba_agg_event_idle),
       .ca_tba_event_valid    (ca_tba_event_valid),
       .ca_tba_event          (ca_tba_event),
+      .dma_tba_ring_restart_valid(dma_ring_restart_valid),
+      .dma_tba_ring_restart_ring(dma_ring_restart_ring),
+      .dma_tba_ring_restart_epoch(dma_ring_restart_epoch),
       .tba_ca_qevent_valid   (tba_ca_qevent_valid),
       .tba_ca_qevent         (tba_ca_qevent),
       .tba_ca_bar_valid      (tba_ca_bar_valid),
@@ -937,6 +947,9 @@ module clm_lmac
       .dma_reg_cnt_mic_short (dma_reg_cnt_mic_short),
       .dma_ca_qevent_valid   (dma_ca_qevent_valid),
       .dma_ca_qevent         (dma_ca_qevent),
+      .dma_ring_restart_valid(dma_ring_restart_valid),
+      .dma_ring_restart_ring (dma_ring_restart_ring),
+      .dma_ring_restart_epoch(dma_ring_restart_epoch),
       .agg_dma_desc_req_valid(agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready(dma_agg_desc_req_ready),
       .agg_dma_desc_req      (agg_dma_desc_req),
