@@ -1464,15 +1464,15 @@ module tb_clm_tx_ba;
     int unsigned room;
     int unsigned next_sn;
     int unsigned sn;
-    int unsigned before;
+    int unsigned last_sn;
     $display("test group void: a group frame not on air in its PPDU is retried, not completed");
 
     // Sent as zero-length delimiters, with the end of its PPDU naming the ring's last SN
-    before = mod_sn(m_next[3] - 1);
+    last_sn = mod_sn(m_next[3] - 1);
     sn = m_next[3];
     send_new(3, sn, -1);
     send_agg(3, TBA_EV_LATE, sn, TXS_OK);
-    send_bitmap(3, before, 64'h1, TXS_GROUP_SENT);
+    send_bitmap(3, last_sn, 64'h1, TXS_GROUP_SENT);
     settle();
     plan(3, room, next_sn);
     check(plan_retries.size() == 1, "group frame sent empty is offered again");
@@ -1495,12 +1495,12 @@ module tb_clm_tx_ba;
     settle();
 
     // Failed reads to the short limit complete once with TXS_FETCH_ERROR
-    before = sn;
+    last_sn = sn;
     sn = m_next[3];
     send_new(3, sn, -1);
     for (int n = 0; n < int'(cfg.short_retry_limit); n++) begin
       send_agg(3, TBA_EV_LATE, sn, TXS_FETCH_ERROR);
-      send_bitmap(3, before, 64'h1, TXS_GROUP_SENT);
+      send_bitmap(3, last_sn, 64'h1, TXS_GROUP_SENT);
       settle();
     end
     plan(3, room, next_sn);
