@@ -203,7 +203,10 @@ module clm_chan_access
   // Decode the medium
   assign medium_free = !phy_mac_cca_busy && !rsp_ca_nav_busy && !rsp_ca_resp_busy &&
       !dag_ca_rx_busy && !own_tx_busy;
-  assign medium_idle = medium_free && (state_q inside {ST_CONTEND, ST_NEXT, ST_END});
+  // Count the medium idle from the win until the framer raises its start, so that an exchange
+  // that sends nothing keeps the slot grid of the idle medium
+  assign medium_idle = medium_free &&
+      (state_q inside {ST_CONTEND, ST_WIN, ST_DATA_TX, ST_NEXT, ST_END});
   assign contend = (agg_ca_plan_valid | bar_pending) & {AC_NUM{reg_all_cfg.tx_enable}};
 
   clm_ca_backoff u_backoff (
@@ -391,7 +394,11 @@ module clm_chan_access
 
       ST_DATA_TX: begin
         if (agg_ca_txend_valid && !agg_ca_txend.ctrl) begin
-          if (agg_ca_txend.aborted) begin
+          // End the exchange of a non-HT PPDU that the framer did not start. The contention
+          // window is kept, because nothing went on air, and a new backoff is drawn.
+          if (agg_ca_txend.withdrawn) begin
+            state_next = ST_END;
+          end else if (agg_ca_txend.aborted) begin
             fail_now = 1'b1;
             fail_long = x_long_q;
             event_valid = 1'b1;
@@ -659,7 +666,7 @@ module clm_chan_access
     count_next.session_timeout = event_valid && ((event_next.kind == TBA_EV_TIMEOUT) ||
         (event_next.kind == TBA_EV_RTS_FAIL));
     count_next.session_timeout_txq = event_next.txq;
-    count_next.late_start = withdrawn;
+    count_next.late_start = withdrawn && agg_ca_txend.ctrl;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

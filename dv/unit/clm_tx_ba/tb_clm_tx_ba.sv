@@ -187,6 +187,7 @@ module tb_clm_tx_ba;
   int unsigned  m_ring_station     [QUEUES] [SN_MOD];
   tx_status_e   m_ring_status      [QUEUES] [SN_MOD];
   int unsigned  m_ring_epoch       [AC_NUM];
+  bit           m_ring_aired       [QUEUES];
   model_state_e m_state            [QUEUES] [SN_MOD];
   int unsigned  m_retries          [QUEUES] [SN_MOD];
   int unsigned  m_sent             [QUEUES] [SN_MOD];
@@ -241,6 +242,7 @@ module tb_clm_tx_ba;
       m_bar_wait[q] = 0;
       m_bar_lost[q] = 0;
       m_hold_since[q] = 0;
+      m_ring_aired[q] = 0;
       m_cpl[q].delete();
       for (int s = 0; s < SN_MOD; s++) begin
         m_ring_ecc[q][s] = 0;
@@ -363,6 +365,7 @@ module tb_clm_tx_ba;
     prior   = m_state[q];
     was_due = m_bar_due[q];
     if (is_ring(q) && kind == TBA_EV_SENT) m_ring_ecc[q][sn] = (status == TXS_ECC);
+    if (is_ring(q)) m_ring_aired[q] = (kind == TBA_EV_SENT);
     if (in_window(q, sn) &&
         m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED, M_UNSENT, M_LATE}) begin
       case (kind)
@@ -621,7 +624,13 @@ module tb_clm_tx_ba;
     ca_event.ssn = SN_W'(ba);
     ca_event.bitmap = bitmap;
     ca_event.status = status;
-    model_bitmap(q, ba, bitmap, status, 1'b0);
+    // A ring frame with no response whose last report was not a transmission did not go on
+    // air, so the end of its PPDU is an unanswered exchange
+    if (is_ring(q) && status == TXS_GROUP_SENT && !m_ring_aired[q]) begin
+      model_timeout(q);
+    end else begin
+      model_bitmap(q, ba, bitmap, status, 1'b0);
+    end
   endtask
 
   task automatic send_block_ack(input int unsigned q, input int unsigned ba,
@@ -1451,6 +1460,53 @@ module tb_clm_tx_ba;
     settle();
   endtask
 
+  task automatic test_group_void();
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned sn;
+    int unsigned last_sn;
+    $display("test group void: a group frame not on air in its PPDU is retried, not completed");
+
+    // Sent as zero-length delimiters, with the end of its PPDU naming the ring's last SN
+    last_sn = mod_sn(m_next[3] - 1);
+    sn = m_next[3];
+    send_new(3, sn, -1);
+    send_agg(3, TBA_EV_LATE, sn, TXS_OK);
+    send_bitmap(3, last_sn, 64'h1, TXS_GROUP_SENT);
+    settle();
+    plan(3, room, next_sn);
+    check(plan_retries.size() == 1, "group frame sent empty is offered again");
+    send_agg(3, TBA_EV_SENT, sn, TXS_OK);
+    send_bitmap(3, sn, 64'h1, TXS_GROUP_SENT);
+    settle();
+
+    // On air once, then sent empty with the end naming its own SN
+    sn = m_next[3];
+    send_new(3, sn, -1);
+    send_agg(3, TBA_EV_SENT, sn, TXS_OK);
+    send_timeout(3);
+    send_agg(3, TBA_EV_LATE, sn, TXS_OK);
+    send_bitmap(3, sn, 64'h1, TXS_GROUP_SENT);
+    settle();
+    plan(3, room, next_sn);
+    check(plan_retries.size() == 1, "group frame on air before and then sent empty is offered");
+    send_agg(3, TBA_EV_SENT, sn, TXS_OK);
+    send_bitmap(3, sn, 64'h1, TXS_GROUP_SENT);
+    settle();
+
+    // Failed reads to the short limit complete once with TXS_FETCH_ERROR
+    last_sn = sn;
+    sn = m_next[3];
+    send_new(3, sn, -1);
+    for (int n = 0; n < int'(cfg.short_retry_limit); n++) begin
+      send_agg(3, TBA_EV_LATE, sn, TXS_FETCH_ERROR);
+      send_bitmap(3, last_sn, 64'h1, TXS_GROUP_SENT);
+      settle();
+    end
+    plan(3, room, next_sn);
+    check(plan_retries.size() == 0, "group frame dropped at the retry limit");
+  endtask
+
   // Merge block acks of one session in consecutive cycles, each moving the window, so every
   // merge takes the word forwarded before the previous move
   task automatic test_forward_move();
@@ -2209,6 +2265,7 @@ module tb_clm_tx_ba;
     test_unsent();
     test_merge_failed();
     test_group_ecc();
+    test_group_void();
     test_forward_move();
     test_bar_full();
     test_life_replace();
