@@ -108,6 +108,7 @@ signal                                     type                meaning
 ``tba_agg_event_idle``                     level               every event merged and every completion taken
 ``tba_agg_merge_valid``                    session             a merge for the session
 ``tba_agg_merge_failed``                   level               the merge failed an MPDU, rebuild the waiting plan
+``tba_agg_merge_answer``                   level               the merge is of a response or its timeout
 ``tba_dma_cpl_valid/ready``                ``tx_cpl_req_t``    acked or dropped MPDU to complete
 ``tba_ca_bar_valid/ready``                 ``bar_req_t``       a BlockAckReq is due for a session
 ``agg_dma_desc_req_valid/ready``           ``desc_req_t``      descriptor burst read
@@ -234,9 +235,12 @@ clear, and the aggregator sends it without the Retry bit. A failed MPDU stays
 failed. ``tba_agg_merge_failed`` is set with a merge that failed or dropped at
 least one MPDU.
 
-The planner passes the session's lifetime in the ``expiry_us`` field of each new
-record (``no_expiry`` set for none), and the scoreboard adds TSF bits 15:0 as it
-writes the record. It also records in ``sec_words`` the security header and
+The planner passes the lifetime of the session, or of the category ring, in
+the ``expiry_us`` field of each new record (``no_expiry`` set for none), and
+the scoreboard adds TSF bits 15:0 as it writes the record. The record sweep,
+the retry stream and the lifetime drop treat ring records as they treat session
+records. A ring frame dropped at its lifetime moves the ring's window past it,
+so the ring's next record is taken. It also records in ``sec_words`` the security header and
 MIC octets included in ``mpdu_len``, in 8-octet units. A session retry is
 planned with ``mpdu_len`` less those octets plus the octets of its slot as the
 plan finds it, so an MPDU whose slot was first written or changed cipher

@@ -287,18 +287,22 @@ completes its whole window after at most limit exchanges, even while
 BlockAckReqs hold back its data. ``CNT_RETRY`` counts the attempts of the first
 three kinds only.
 
-The lifetime of a session MPDU starts when the block first reads its
-descriptors to plan it, and lasts ``lifetime_us`` of the session entry, where
-0 means no lifetime and a value above 32,767 is taken as 32,767. Category ring
-frames have no lifetime. Lifetimes are timed on TSF bits 15:0, so a TSF write
-moves every running lifetime with it. An MPDU whose lifetime has ended is
-completed with ``TXS_LIFETIME`` and is never sent again. The block finds it
-when its session is planned and by a sweep that visits every waiting MPDU
-within 2,000 cycles in the small build and 17,000 cycles in the large one,
-while no completion or retry is being read. An MPDU that waits for a retry is
-dropped, and so is one of a plan that has not started, which is then planned
-again without it. An MPDU of a PPDU that has started is sent, and is dropped
-after its response if that fails it.
+The lifetime of an MPDU starts when the block first reads its descriptors to
+plan it. It lasts ``lifetime_us`` of the session entry for a session MPDU and
+``lifetime_us`` of the ring entry for a category ring frame, where 0 means no
+lifetime and a value above 32,767 is taken as 32,767. Lifetimes are timed on
+TSF bits 15:0, so a TSF write moves every running lifetime with it. An MPDU
+whose lifetime has ended is completed with ``TXS_LIFETIME`` and is never sent
+again, so no PPDU starts after the lifetime of one of its MPDUs has ended. A
+plan that has not started is withdrawn in the microsecond in which the first
+of its MPDUs reaches the end of its lifetime, and is planned again without the
+expired ones, which are completed as the plan is made. An MPDU that waits for
+a retry with no plan is found by a sweep that visits every waiting MPDU within
+2,000 cycles in the small build and 17,000 cycles in the large one, while no
+completion or retry is being read, so its completion can come that much after
+its lifetime ends. An MPDU of a PPDU that has started is sent, and is dropped
+after its response if that fails it. The later frames of a category ring go
+on in ring order behind a frame dropped at its lifetime.
 
 When the window of a session moves past a dropped MPDU, a BlockAckReq with the
 new SSN is due, so that the peer releases the MPDUs it holds behind the gap.
@@ -899,16 +903,19 @@ rings, 4 to 4 + sessions less one for session rings, 260 for the transmit
 completion ring, 261 for the receive buffer ring and 262 for the receive
 completion ring. The numbers are the same in both builds.
 
-=============  ========  ==================================================
-field          bits      meaning
-=============  ========  ==================================================
-``size_exp``   3:0       2^size_exp entries, 4 to 15
-``base``       43:4      base address, aligned to the ring's size in octets
-``valid``      44        ring enabled
-=============  ========  ==================================================
+===============  ========  ================================================
+field            bits      meaning
+===============  ========  ================================================
+``size_exp``     3:0       2^size_exp entries, 4 to 15
+``base``         43:4      base address, aligned to the ring's size in octets
+``valid``        44        ring enabled
+``lifetime_us``  60:45     frame lifetime of a category ring, 0 for none
+===============  ========  ================================================
 
 A ring must be disabled (``valid`` clear) before its base or size is changed,
-and its indices restart at zero when it is enabled.
+and its indices restart at zero when it is enabled. Only category rings have a
+lifetime, and every other ring reads it back as zero. A new lifetime applies to
+the frames the block reads after the write.
 
 Key table (``TBL_KEY`` and ``TBL_KEY_CTRL``): the index names a key slot.
 Slot 2 x station + key ID holds the pairwise key of a station for key ID 0

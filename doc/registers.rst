@@ -274,7 +274,7 @@ bits     field                                  meaning
 46       valid                                  the session is in use
 =======  =====================================  ======================================
 
-Ring entry (``ring_entry_t``, 45 bits, with read-only fields):
+Ring entry (``ring_entry_t``, 61 bits, with read-only fields):
 
 =======  ===========  ===========================================================
 bits     field        meaning
@@ -282,6 +282,7 @@ bits     field        meaning
 3:0      size_exp     the ring has 2^size_exp entries, 4 to 15
 43:4     base         ring base address in host memory, 16-octet aligned
 44       valid        the ring is in use
+60:45    lifetime_us  frame lifetime of a category ring (0 for none), zero elsewhere
 79:64    host index   read-only, the last RING_HOST_INDEX value the DMA holds
 95:80    hw index     read-only, the DMA's own index
 96       halted       read-only, a completion write error has halted the ring

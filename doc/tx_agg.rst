@@ -116,6 +116,10 @@ its SN and record, two cycles after the planner commits it, because the record
 is registered again after the SN counter RAM. ``agg_ca_plan_valid`` rises once
 the plan's first MPDU is staged, or has failed.
 
+The planner also keeps the ``lifetime_us`` field of each category ring's table
+entry. It takes a ring entry write in any cycle, because a ring plan reads the
+lifetime once, as it commits its frame.
+
 Station table
 -------------
 
@@ -132,9 +136,16 @@ the same cycle as a write to the same entry returns the new entry.
 Plan rebuild
 ------------
 
-A plan is rebuilt when a merge fails or drops an MPDU of its session
+A plan is rebuilt when a merge fails or drops an MPDU of its queue
 (``tba_agg_merge_valid`` with ``tba_agg_merge_failed``) while the plan waits
-to start, whether or not it has been offered on ``agg_ca_plan_valid``. The
+to start, whether or not it has been offered on ``agg_ca_plan_valid``. A
+waiting plan is also rebuilt once the first of its MPDUs reaches the end of
+its lifetime. The planner keeps the earliest expiry of the plan, from the
+record of each retry and from TSF bits 15:0 plus the queue's lifetime for each
+new MPDU, which is never later than the expiry the scoreboard records. The plan
+buffers compare it with ``ca_agg_tsf_us`` in every cycle. The rebuilt plan's
+retry stream drops the expired MPDUs with ``TXS_LIFETIME``, and a category
+ring plan is discarded and rebuilt in the same way as a session plan. The
 MPDUs that the ACK or block ack has just failed then go out in the next
 aggregate. A failing merge also marks the plan being planned when its retries
 have already been read. A plan started in the cycle of the merge, and any plan
@@ -178,8 +189,10 @@ merge opened is used at once. Only an empty plan that no merge met is reported
 on ``agg_ca_plan_empty_valid``.
 
 ``agg_ca_plan_hold`` is high for a category while a plan of it is on its way:
-from the end of a session PPDU until the merge of its response reaches the
-aggregator (a later start also ends the wait), while the category's plan is
+from the end of a session PPDU until the merge of its response or its timeout
+reaches the aggregator (``tba_agg_merge_answer``, so a sweep merge of the
+session that lands first does not end the wait, and a later start also ends
+it), while the category's plan is
 discarded or asked for again, while the planner works for the category,
 while the first MPDU of a new plan is not yet staged, and in the first cycle
 of each offer, which channel access needs to register the plan's summary.
@@ -316,6 +329,8 @@ port                             dir    type               meaning
 ``agg_tba_new``                  out    ``tba_new_t``      queue, SN and record of a new MPDU
 ``tba_agg_merge``                in     ``queue_t``        the queue of ``tba_agg_merge_valid``
 ``tba_agg_merge_failed``         in     1                  the merge failed or dropped an MPDU
+``tba_agg_merge_answer``         in     1                  the merge is of a response or its timeout
+``ca_agg_tsf_us``                in     16 bits            TSF bits 15:0, for plan lifetimes
 ``tba_agg_event_ready``          in     1                  room for planner and discard reports
 ``tba_agg_event_idle``           in     1                  every report merged and every completion taken
 ``agg_ca_plan_hold``             out    ``AC_NUM``         a plan of the category is on its way

@@ -347,6 +347,13 @@ test                       case
                            the lifetime, both complete with ``TXS_LIFETIME`` no earlier, a
                            BlockAckReq passes them, and the peer's reorder model releases
                            every other SN in order
+``tx_ring_lifetime``       ten QoS data frames without a session on the AC_BE category ring,
+                           whose entry has a lifetime of 1,000 µs, the peer losing frames 1
+                           and 7 on every transmission. The ring model of
+                           ``dv/model/baseq.py`` replays every transmission: no frame is
+                           requested after its lifetime, a later frame goes only once the
+                           one ahead of it is acknowledged or past its lifetime, and the
+                           completion ring holds the model's completions in ring order
 ``tx_silent_peers``        two sessions to a station that goes silent mid-traffic and one
                            to a station that keeps answering, all on AC_BE. Every MSDU of
                            the silent sessions completes once, within a bound computed from

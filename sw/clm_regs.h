@@ -178,6 +178,8 @@
 #define CLM_RING_BASE_WIDTH           40
 #define CLM_RING_VALID_LSB            44
 #define CLM_RING_VALID_WIDTH          1
+#define CLM_RING_LIFETIME_US_LSB      45
+#define CLM_RING_LIFETIME_US_WIDTH    16
 #define CLM_RING_HOST_INDEX_LSB       64
 #define CLM_RING_HOST_INDEX_WIDTH     16
 #define CLM_RING_HW_INDEX_LSB         80

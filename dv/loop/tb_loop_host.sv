@@ -245,6 +245,7 @@ module tb_loop_host
   task automatic ring_setup(input int unsigned ring, input logic [AXI_ADDR_W-1:0] base,
                             input int unsigned size_exp);
     ring_entry_t entry;
+    entry = '0;
     entry.valid = 1'b1;
     entry.base = base;
     entry.size_exp = 4'(size_exp);

@@ -329,3 +329,70 @@ class Originator:
     def take_completions(self):
         out, self.completions = self.completions, []
         return out
+
+
+# Lifetimes are timed on TSF bits 15:0, so the longest is half that range
+LIFETIME_MAX_US = 32767
+
+
+def lifetime_us(value):
+    """Lifetime of a session or category ring entry in microseconds, None for none."""
+    if value == 0:
+        return None
+    return min(value, LIFETIME_MAX_US)
+
+
+def retry_limit(value):
+    """Retry limit of a RETRY field, where 0 is taken as 1 and a value above 15 as 15."""
+    return min(max(value, 1), 15)
+
+
+@dataclass
+class RingFrame:
+    cookie: object
+    expiry: object = None
+    sends: int = 0
+
+
+class RingOriginator:
+    """Transmit state of one category ring: frames one at a time in ring order, each held to the
+    short retry limit and to the ring's lifetime. Times are in cycles, and an expiry is the cycle
+    at which the frame's lifetime ends."""
+
+    def __init__(self, limit):
+        self.limit = retry_limit(limit)
+        self.frames = []
+        self.completions = []
+
+    def add(self, cookie, expiry):
+        self.frames.append(RingFrame(cookie, expiry))
+
+    def head(self):
+        return self.frames[0] if self.frames else None
+
+    def expired(self, cycle):
+        """True when the head frame's lifetime has ended by this cycle."""
+        head = self.head()
+        return head is not None and head.expiry is not None and cycle >= head.expiry
+
+    def expire(self):
+        """Complete the head frame past its lifetime."""
+        frame = self.frames.pop(0)
+        self.completions.append(TxCompletion(None, TXS_LIFETIME, max(frame.sends - 1, 0),
+                                             frame.cookie))
+
+    def sent(self, acked):
+        """One transmission of the head frame, acknowledged or not."""
+        frame = self.frames[0]
+        frame.sends += 1
+        if acked:
+            self.frames.pop(0)
+            self.completions.append(TxCompletion(None, TXS_OK, frame.sends - 1, frame.cookie))
+        elif frame.sends >= self.limit:
+            self.frames.pop(0)
+            self.completions.append(TxCompletion(None, TXS_RETRY_LIMIT, frame.sends - 1,
+                                                 frame.cookie))
+
+    def take_completions(self):
+        out, self.completions = self.completions, []
+        return out

@@ -183,8 +183,31 @@ def test_lossy_exchange():
           f"{sum(1 for s in outcome.values() if s != bq.TXS_OK)} dropped, {rounds} rounds")
 
 
+def test_ring_lifetime():
+    print("category ring frames against the ring's lifetime and the short retry limit")
+    check("lifetime 0 is none", bq.lifetime_us(0), None)
+    check("lifetime above 32,767 is 32,767", bq.lifetime_us(40000), 32767)
+    check("retry limit 0 is 1", bq.retry_limit(0), 1)
+    ring = bq.RingOriginator(limit=3)
+    for cookie, expiry in ((10, 1000), (11, 1000), (12, None), (13, 5000)):
+        ring.add(cookie, expiry)
+    ring.sent(acked=True)
+    ring.sent(acked=False)
+    ring.sent(acked=False)
+    check("head not expired before its lifetime", ring.expired(999), False)
+    check("head expired at its lifetime", ring.expired(1000), True)
+    ring.expire()
+    for _ in range(3):
+        ring.sent(acked=False)
+    ring.sent(acked=True)
+    got = [(c.cookie, c.status, c.retries) for c in ring.take_completions()]
+    check("completions in ring order", got, [(10, bq.TXS_OK, 0), (11, bq.TXS_LIFETIME, 1),
+                                             (12, bq.TXS_RETRY_LIMIT, 2), (13, bq.TXS_OK, 0)])
+
+
 def main():
-    for test in (test_wrap, test_bar_past_buffered, test_dr3, test_lossy_exchange):
+    for test in (test_wrap, test_bar_past_buffered, test_dr3, test_lossy_exchange,
+                 test_ring_lifetime):
         try:
             test()
         except Exception as exc:

@@ -221,13 +221,14 @@ def main():
             name = field.split(" ")[0]
             if name in ("host", "hw", "halted"):
                 check(low >= total, "read-only ring field %s overlaps the entry" % field)
-            elif name == "lifetime_us":
+            elif name == "lifetime_us" and struct != "ring_entry_t":
                 name = "lifetime_us" if struct == "tx_sess_entry_t" else "hole_timeout_us"
                 check(layout[name] == (low, width), "%s.%s at %s" % (struct, name, bits))
             else:
                 check(layout.get(name) == (low, width), "%s.%s at %s, package says %s"
                       % (struct, name, bits, layout.get(name)))
-            macro = prefix + {"lifetime_us": "TIMER", "hole_timeout_us": "TIMER", "host": "HOST_INDEX",
+            timer = "LIFETIME_US" if struct == "ring_entry_t" else "TIMER"
+            macro = prefix + {"lifetime_us": timer, "hole_timeout_us": "TIMER", "host": "HOST_INDEX",
                               "hw": "HW_INDEX"}.get(name, name.upper().replace("RATE.", "RATE_"))
             check(header.get(macro + "_LSB") == low and header.get(macro + "_WIDTH") == width,
                   "%s_LSB/_WIDTH differ from %s" % (macro, bits))

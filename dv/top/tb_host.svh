@@ -201,8 +201,11 @@ class host_api;
   endtask
 
   static task automatic ring_setup(input int unsigned ring, input logic [AXI_ADDR_W-1:0] base,
-                                   input int unsigned size_exp);
+                                   input int unsigned size_exp,
+                                   input logic [15:0] lifetime_us = 16'd0);
     ring_entry_t entry;
+    entry = '0;
+    entry.lifetime_us = lifetime_us;
     entry.valid = 1'b1;
     entry.base = base;
     entry.size_exp = 4'(size_exp);
@@ -439,8 +442,8 @@ task automatic table_read(input table_e table_id, input int unsigned index,
 endtask
 
 task automatic ring_setup(input int unsigned ring, input logic [AXI_ADDR_W-1:0] base,
-                          input int unsigned size_exp);
-  host_api::ring_setup(ring, base, size_exp);
+                          input int unsigned size_exp, input logic [15:0] lifetime_us = 16'd0);
+  host_api::ring_setup(ring, base, size_exp, lifetime_us);
 endtask
 
 task automatic station_setup(input int unsigned index, input logic [47:0] addr,

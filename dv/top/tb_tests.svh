@@ -946,6 +946,7 @@ task automatic run_test(input string name);
     "rx_ring_restart": fork test_rx_ring_restart(); join
     "cnt_category": fork test_cnt_category(); join
     "tx_lifetime_loss": fork test_tx_lifetime_loss(); join
+    "tx_ring_lifetime": fork test_tx_ring_lifetime(); join
     "tx_silent_peers": fork test_tx_silent_peers(); join
     "ring_burst_txop": fork test_ring_burst_txop(); join
     "ring_burst_lost_ack": fork test_ring_burst_lost_ack(); join

@@ -180,3 +180,63 @@ task automatic test_tx_retry_bit();
   dump_region("tx_cpl.txt", TX_CPL_BASE, (FIRST + SECOND) * 16);
   progress($sformatf("%0d PSDUs sent, %0d responses", u_phy.psdus_sent, u_phy.responses_sent));
 endtask
+
+// Category ring frames past the ring's lifetime, with frames behind them in ring order
+task automatic test_tx_ring_lifetime();
+  localparam int unsigned FIRST = 2;
+  localparam int unsigned SECOND = 8;
+  localparam int unsigned THIRD = 10;
+  localparam int unsigned RING_EXP = 4;
+  localparam logic [15:0] LIFETIME_US = 16'd1000;
+  phy_rate_t rate;
+  logic [127:0] raw;
+  ring_entry_t entry;
+  int fd;
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  watchdog_cycles = 4000000;
+  apply_reset($urandom_range(40, 8));
+  basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
+  reg_write(REG_RETRY_LIMIT, 32'h0000_0F0F);
+  station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
+  ring_setup(AC_BE, TX_RING_BASE, RING_EXP, LIFETIME_US);
+  ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 8);
+  fd = $fopen({out_dir, "/tx_msdus.txt"}, "w");
+  $fwrite(fd, "INFO mac %h peer %h tid 0 rate %h\n", u_phy.mac_addr, u_phy.peer_addr, rate);
+  $fclose(fd);
+  write_info($sformatf("tx_ring_lifetime mac %h peer %h ring %0d lifetime_us %0d retry_limit 15",
+                       u_phy.mac_addr, u_phy.peer_addr, AC_BE, LIFETIME_US));
+
+  // Read the lifetime back from the ring entry
+  table_read(TBL_RING, AC_BE, raw);
+  entry = ring_entry_t'(raw[$bits(ring_entry_t)-1:0]);
+  expect_equal("ring lifetime read back", entry.lifetime_us, LIFETIME_US);
+
+  // QoS data without a session, whose SNs count from 0 in ring order
+  u_phy.peer_lose_sns = '{1, 7};
+  write_info("lost 1 7");
+  queue_logged(AC_BE, TX_RING_BASE, RING_EXP, 1, 4'd0, KIND_QOS_DATA, 0, THIRD, 600,
+               32'hE800_0000);
+  read_watch_base = TX_RING_BASE;
+  read_watch_slots = 1 << RING_EXP;
+  read_first_cycle.delete();
+  read_watch_on = 1'b1;
+
+  // Ring the later frames once the lost one has been planned, so that their lifetimes start
+  // only when it has gone
+  progress("AC_BE ring lifetime 1,000 us, frames 1 and 7 lost on every transmission");
+  reg_write(ring_host_reg(AC_BE), 32'(FIRST));
+  wait_completions(TX_CPL_BASE, 1, 1000000, "first frame");
+  repeat (50 * CYC_PER_US) @(posedge clk);
+  reg_write(ring_host_reg(AC_BE), 32'(SECOND));
+  wait_completions(TX_CPL_BASE, SECOND, 3000000, "first two doorbells", 1000000);
+  progress("two more frames after the drops");
+  reg_write(ring_host_reg(AC_BE), 32'(THIRD));
+  wait_completions(TX_CPL_BASE, THIRD, 1000000, "all completions", 600000);
+
+  // Let the ACK of the last frame finish
+  repeat (300 * CYC_PER_US) @(posedge clk);
+  read_watch_on = 1'b0;
+  dump_first_reads("desc_reads.txt");
+  dump_region("tx_cpl.txt", TX_CPL_BASE, THIRD * 16);
+  progress($sformatf("%0d PSDUs sent, %0d responses", u_phy.psdus_sent, u_phy.responses_sent));
+endtask

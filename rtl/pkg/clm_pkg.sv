@@ -335,9 +335,10 @@ package clm_pkg;
 
   // Host ring entry (transmit, receive buffer and completion rings)
   typedef struct packed {
+    logic [15:0]           lifetime_us;  // category rings: frame lifetime, 0 for none
     logic                  valid;
     logic [AXI_ADDR_W-1:0] base;
-    logic [3:0]            size_exp;  // 2^size_exp entries, 4 to 15
+    logic [3:0]            size_exp;     // 2^size_exp entries, 4 to 15
   } ring_entry_t;
 
   typedef enum logic [2:0] {
@@ -797,7 +798,7 @@ package clm_pkg;
     logic                    halted;
     logic [RING_INDEX_W-1:0] hw_index;
     logic [RING_INDEX_W-1:0] host_index;
-    logic [18:0]             reserved0;
+    logic [2:0]              reserved0;
     ring_entry_t             ring;
   } dma_ring_rd_t;
 

@@ -222,6 +222,7 @@ module clm_lmac
   tba_event_t                       agg_tba_event;
   logic                             tba_agg_merge_valid;
   logic                             tba_agg_merge_failed;
+  logic                             tba_agg_merge_answer;
   queue_t                           tba_agg_merge;
   logic                             tba_agg_event_ready;
   logic                             tba_agg_event_idle;
@@ -615,6 +616,7 @@ module clm_lmac
       .clk                     (clk),
       .rst_n                   (core_rst_n),
       .reg_all_cfg             (reg_all_cfg),
+      .ca_agg_tsf_us           (ca_all_tsf[15:0]),
       .reg_agg_tbl_wr_valid    (reg_agg_tbl_wr_valid),
       .agg_reg_tbl_wr_ready    (agg_reg_tbl_wr_ready),
       .reg_agg_tbl_wr          (reg_agg_tbl_wr),
@@ -658,6 +660,7 @@ module clm_lmac
       .tba_agg_event_idle      (tba_agg_event_idle),
       .tba_agg_merge_valid     (tba_agg_merge_valid),
       .tba_agg_merge_failed    (tba_agg_merge_failed),
+      .tba_agg_merge_answer    (tba_agg_merge_answer),
       .tba_agg_merge           (tba_agg_merge),
       .agg_dma_desc_req_valid  (agg_dma_desc_req_valid),
       .dma_agg_desc_req_ready  (dma_agg_desc_req_ready),
@@ -764,6 +767,7 @@ module clm_lmac
       .tba_agg_room_count    (tba_agg_room.count),
       .tba_agg_merge_valid   (tba_agg_merge_valid),
       .tba_agg_merge_failed  (tba_agg_merge_failed),
+      .tba_agg_merge_answer  (tba_agg_merge_answer),
       .tba_agg_merge         (tba_agg_merge),
       .agg_tba_event_valid   (agg_tba_event_valid),
       .agg_tba_event         (agg_tba_event),

@@ -9,6 +9,7 @@ module clm_tx_agg
     input logic clk,
     input logic rst_n,
     input cfg_t reg_all_cfg,
+    input logic [15:0] ca_agg_tsf_us,
 
     // Tables
     input  logic                      reg_agg_tbl_wr_valid,
@@ -60,6 +61,7 @@ module clm_tx_agg
     input  logic       tba_agg_event_idle,
     input  logic       tba_agg_merge_valid,
     input  logic       tba_agg_merge_failed,
+    input  logic       tba_agg_merge_answer,
     input  queue_t     tba_agg_merge,
 
     // Host DMA
@@ -336,6 +338,7 @@ module clm_tx_agg
       .clk                   (clk),
       .rst_n                 (rst_n),
       .reg_all_cfg           (reg_all_cfg),
+      .ca_pln_tsf_us         (ca_agg_tsf_us),
       .reg_agg_tbl_wr_valid  (tbl_wr_valid),
       .agg_reg_tbl_wr_ready  (tbl_wr_ready),
       .reg_agg_tbl_wr        (reg_agg_tbl_wr),
@@ -395,6 +398,7 @@ module clm_tx_agg
   clm_tx_plan_store u_store (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .ca_str_tsf_us          (ca_agg_tsf_us),
       .pln_str_rec_wr_valid   (pln_str_rec_wr_valid),
       .pln_str_rec_wr_ac      (pln_str_rec_wr_ac),
       .pln_str_rec_wr_index   (pln_str_rec_wr_index),
@@ -440,6 +444,7 @@ module clm_tx_agg
       .cry_agg_key_write_valid(cry_agg_key_write_valid),
       .cry_agg_key_write_slot (cry_agg_key_write_slot),
       .tba_agg_merge_failed   (tba_agg_merge_failed),
+      .tba_agg_merge_answer   (tba_agg_merge_answer),
       .tba_agg_merge          (tba_agg_merge),
       .pln_str_active         (pln_str_active),
       .pln_str_busy           (pln_str_busy),

@@ -93,12 +93,14 @@ package clm_tx_agg_pkg;
     plan_info_t            info;
     logic [STA_W-1:0]      station;
     logic [47:0]           ra;
-    logic                  key_protect;  // the plan's key slot is valid
-    logic                  key_data;     // data frames, checked against their slot
+    logic                  key_protect;   // the plan's key slot is valid
+    logic                  key_data;      // data frames, checked against their slot
     logic                  key_gcmp;
-    logic [KEY_GEN_W-1:0]  key_gen;      // slot generation when planned
+    logic [KEY_GEN_W-1:0]  key_gen;       // slot generation when planned
     logic [KEY_SLOT_W-1:0] key_slot;
     logic [1:0]            key_id;
+    logic                  expiry_valid;  // an MPDU of the plan has a lifetime
+    logic [15:0]           expiry_us;     // TSF bits 15:0 at which the first of them expires
   } pln_hdr_t;
 
   // Descriptors not yet planned, per queue

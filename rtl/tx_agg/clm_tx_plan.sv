@@ -9,6 +9,7 @@ module clm_tx_plan
     input logic clk,
     input logic rst_n,
     input cfg_t reg_all_cfg,
+    input logic [15:0] ca_pln_tsf_us,
 
     // Tables
     input  logic                      reg_agg_tbl_wr_valid,
@@ -116,6 +117,8 @@ module clm_tx_plan
   logic           [         STA_W-1:0] station_q;
   logic                                lookup_take;
   logic                                reg_rd_take;
+  logic                                ring_wr;
+  logic           [              15:0] ring_lifetime_us;
 
   // Air-time results
   time_phase_e                         time_phase;
@@ -205,8 +208,19 @@ module clm_tx_plan
   pln_rec_t                            resize_rec;
   logic           [         LEN_W-1:0] resize_sub;
 
-  // Keep the station, session and queue tables
-  assign agg_reg_tbl_wr_ready = (state_q == PL_IDLE) && !ca_agg_plan_req_valid;
+  // Lifetime of the queue and the earliest expiry of the plan
+  logic           [              15:0] tsf_us_q;
+  logic           [              15:0] lifetime_us;
+  logic           [              15:0] new_expiry_us;
+  logic           [              15:0] expiry_in_us;
+  logic                                expiry_take;
+  logic                                expiry_valid_q;
+  logic           [              15:0] expiry_us_q;
+
+  // Keep the station, session and queue tables. A ring lifetime is taken in any cycle, because
+  // a ring plan reads it once, as its frame is committed.
+  assign ring_wr = reg_agg_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_RING);
+  assign agg_reg_tbl_wr_ready = ring_wr || ((state_q == PL_IDLE) && !ca_agg_plan_req_valid);
 
   // Answer register reads while idle, and control-frame lookups in any cycle the planner leaves
   // the station port free. Both are answered one cycle later on the register read answer.
@@ -240,7 +254,9 @@ module clm_tx_plan
       .tbl_pln_queue(queue_rd_entry),
       .pln_tbl_queue_wr_valid(queue_wr_en),
       .pln_tbl_queue_wr_index(queue_index_q),
-      .pln_tbl_queue_wr(queue_wr_data)
+      .pln_tbl_queue_wr(queue_wr_data),
+      .pln_tbl_ring_index(req_q.txq.session[1:0]),
+      .tbl_pln_ring_lifetime_us(ring_lifetime_us)
   );
 
   // Read the tables at the start. A drop still waiting to be reported holds the next plan, so
@@ -422,7 +438,7 @@ module clm_tx_plan
       .pln_rec_lookup_valid     (sn_lookup),
       .pln_rec_lookup_desc      (desc),
       .pln_rec_session_sn       (next_sn_q + SN_W'(new_count_q)),
-      .pln_rec_lifetime_us      (sess_q.lifetime_us),
+      .pln_rec_lifetime_us      (lifetime_us),
       .rec_pln_sn               (new_sn),
       .pln_rec_commit_valid     (commit_valid),
       .pln_rec_commit           (commit_rec),
@@ -644,6 +660,39 @@ module clm_tx_plan
     end
   end
 
+  // Take the lifetime of the session or of the category ring. A lifetime is at most half the
+  // 16-bit TSF range, so that an expiry compares across the wrap.
+  always_comb begin
+    lifetime_us = req_q.txq.is_session ? sess_q.lifetime_us : ring_lifetime_us;
+    if (lifetime_us[15]) begin
+      lifetime_us = 16'h7FFF;
+    end
+  end
+
+  // Keep the earliest expiry of the plan's MPDUs, so the plan buffer can withdraw a plan that
+  // waits past it. A new MPDU's record takes the TSF a few cycles later, so its expiry here is
+  // never the later one.
+  assign new_expiry_us = tsf_us_q + lifetime_us;
+  assign expiry_take = (retry_take && retry_ok && !retry_beat_q.rec.no_expiry) ||
+                       (commit_valid && !commit_rec.retry && (lifetime_us != '0));
+  assign expiry_in_us = commit_rec.retry ? retry_beat_q.rec.expiry_us : new_expiry_us;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tsf_us_q <= '0;
+      expiry_valid_q <= 1'b0;
+      expiry_us_q <= '0;
+    end else begin
+      tsf_us_q <= ca_pln_tsf_us;
+      if (sess_rd_en) begin
+        expiry_valid_q <= 1'b0;
+      end else if (expiry_take && (!expiry_valid_q || expiry_in_us - expiry_us_q >= 16'h8000)) begin
+        expiry_valid_q <= 1'b1;
+        expiry_us_q <= expiry_in_us;
+      end
+    end
+  end
+
   // Hold a ring frame planned behind a drop until the scoreboard has merged the drop and taken
   // its completion. The ring's single entry is busy until then, and the scoreboard would
   // ignore the frame's record, which the drop's report can trail when completions are short.
@@ -687,6 +736,8 @@ module clm_tx_plan
     pln_str_hdr.key_data = key_data_q;
     pln_str_hdr.key_slot = key_slot_q;
     pln_str_hdr.key_id = key_id_q;
+    pln_str_hdr.expiry_valid = expiry_valid_q;
+    pln_str_hdr.expiry_us = expiry_us_q;
   end
 
   // Report a plan in progress, and one whose retries are read and which is not yet written

@@ -64,7 +64,6 @@ module clm_tx_plan_record
   tx_status_e            drop_status_q;
   tba_event_e            drop_kind_q;
   logic                  ring_fault;
-  logic       [    15:0] lifetime_us;
 
   // Take category ring SNs per station and TID for QoS data, else from one shared counter. A
   // failed ring descriptor names no flow, so it spends no SN and is recorded with SN 0.
@@ -91,11 +90,8 @@ module clm_tx_plan_record
       .sn_pln_spent            (ring_sn_spent)
   );
 
-  // Pass the session's lifetime in the expiry field, which the scoreboard turns into a TSF time.
-  // A lifetime is at most half the 16-bit TSF range, so that it compares across the wrap.
-  assign lifetime_us = pln_rec_lifetime_us[15] ? 16'h7FFF : pln_rec_lifetime_us;
-
-  // Record every new MPDU with the scoreboard
+  // Record every new MPDU with the scoreboard, its lifetime in the expiry field, which the
+  // scoreboard turns into a TSF time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       new_valid_q <= 1'b0;
@@ -112,8 +108,8 @@ module clm_tx_plan_record
         new_q.rec.cookie <= pln_rec_drop_cookie;
         new_q.rec.msdus <= 6'(pln_rec_drop_descs);
         new_q.rec.mpdu_len <= pln_rec_drop_len;
-        new_q.rec.expiry_us <= lifetime_us;
-        new_q.rec.no_expiry <= !pln_rec_txq.is_session || (lifetime_us == '0);
+        new_q.rec.expiry_us <= pln_rec_lifetime_us;
+        new_q.rec.no_expiry <= (pln_rec_lifetime_us == '0);
         new_q.station_known <= pln_rec_station_known && pln_rec_drop_first_seen;
         new_q.station <= pln_rec_station;
       end else if (pln_rec_commit_valid && !pln_rec_commit.retry) begin
@@ -125,8 +121,8 @@ module clm_tx_plan_record
         new_q.rec.msdus <= 6'(pln_rec_commit.descs);
         new_q.rec.mpdu_len <= pln_rec_commit.mpdu_len;
         new_q.rec.sec_words <= pln_rec_commit.sec_words;
-        new_q.rec.expiry_us <= lifetime_us;
-        new_q.rec.no_expiry <= !pln_rec_txq.is_session || (lifetime_us == '0);
+        new_q.rec.expiry_us <= pln_rec_lifetime_us;
+        new_q.rec.no_expiry <= (pln_rec_lifetime_us == '0);
         new_q.station_known <= pln_rec_station_known;
         new_q.station <= pln_rec_station;
       end

@@ -4,8 +4,9 @@ module clm_tx_plan_store
   import clm_pkg::*;
   import clm_tx_agg_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] ca_str_tsf_us,
 
     // Planner writes
     input  logic                        pln_str_rec_wr_valid,
@@ -63,6 +64,7 @@ module clm_tx_plan_store
     input  logic                          cry_agg_key_write_valid,
     input  logic       [  KEY_SLOT_W-1:0] cry_agg_key_write_slot,
     input  logic                          tba_agg_merge_failed,
+    input  logic                          tba_agg_merge_answer,
     input  queue_t                        tba_agg_merge,
     input  logic                          pln_str_active,
     input  logic                          pln_str_busy,
@@ -169,6 +171,8 @@ module clm_tx_plan_store
   logic                                                             merge_busy_hit;
   logic                                                             merge_busy_failed;
   logic         [      AC_NUM-1:0]                                  key_hit;
+  logic         [      AC_NUM-1:0]                                  expire_hit;
+  logic         [            15:0]                                  tsf_us_q;
   logic         [      AC_NUM-1:0]                                  key_pending_q;
   logic                                                             replan;
   ac_e                                                              disc_ac;
@@ -486,13 +490,26 @@ module clm_tx_plan_store
     end
   end
 
-  // Mark a waiting plan of the merged session stale, offered or not, when the merge failed an
+  // Mark a waiting plan of the merged queue stale, offered or not, when the merge failed an
   // MPDU. A failing merge that meets a plan still being planned after its retries were read marks
   // that plan stale as soon as it is written. A plan started in the merge cycle goes on unchanged.
+  // A waiting plan is also marked once the first of its MPDUs is past its lifetime, because the
+  // lifetime sweep can take thousands of cycles to reach it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tsf_us_q <= '0;
+    end else begin
+      tsf_us_q <= ca_str_tsf_us;
+    end
+  end
+
   always_comb begin
     for (int unsigned a = 0; a < AC_NUM; a++) begin
-      merge_hit[a] = tba_agg_merge_valid && tba_agg_merge_failed && tba_agg_merge.is_session &&
-                     built_q[a] &&
+      logic [15:0] age;
+      age = tsf_us_q - hdr_q[a].expiry_us;
+      expire_hit[a] = built_q[a] && !started_q[a] && !stale_q[a] && hdr_q[a].expiry_valid &&
+                      !age[15] && !(start_take && (ca_agg_start.ac == ac_e'(a)));
+      merge_hit[a] = tba_agg_merge_valid && tba_agg_merge_failed && built_q[a] &&
                      !started_q[a] && !stale_q[a] &&
                      (hdr_q[a].info.txq == tba_agg_merge) &&
                      !(start_take && (ca_agg_start.ac == ac_e'(a)));
@@ -500,8 +517,8 @@ module clm_tx_plan_store
                    hdr_q[a].info.txq.is_session && hdr_q[a].key_data &&
                    (hdr_q[a].key_slot == cry_agg_key_write_slot) &&
                    !(start_take && (ca_agg_start.ac == ac_e'(a)));
-      skip_mark[a] = merge_hit[a] || key_hit[a];
-      stale_set[a] = merge_hit[a] || key_hit[a] ||
+      skip_mark[a] = merge_hit[a] || key_hit[a] || expire_hit[a];
+      stale_set[a] = merge_hit[a] || key_hit[a] || expire_hit[a] ||
                      (pln_str_hdr_valid && (pln_str_hdr_ac == ac_e'(a)) &&
                       (pending_failed_q[a] || key_pending_q[a] ||
                        ((merge_busy_failed || cry_agg_key_write_valid) &&
@@ -580,9 +597,10 @@ module clm_tx_plan_store
   // still wait for the plan it asked for
   assign str_pln_rebuild = rebuild_q;
 
-  // Await the merge of the response to a session PPDU. Any later start ends the wait, so a merge
-  // that never comes (a session torn down meanwhile) holds nothing for long.
-  assign await_hit = tba_agg_merge_valid && (tba_agg_merge == await_txq_q);
+  // Await the merge of the response to a session PPDU, or of its timeout. A sweep merge of the
+  // session that lands first does not end the wait. Any later start ends it, so a merge that
+  // never comes (a session torn down meanwhile) holds nothing for long.
+  assign await_hit = tba_agg_merge_valid && tba_agg_merge_answer && (tba_agg_merge == await_txq_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -35,7 +35,11 @@ module clm_tx_plan_tables
     output pln_carry_t                      tbl_pln_queue,
     input  logic                            pln_tbl_queue_wr_valid,
     input  logic       [$clog2(QUEUES)-1:0] pln_tbl_queue_wr_index,
-    input  pln_carry_t                      pln_tbl_queue_wr
+    input  pln_carry_t                      pln_tbl_queue_wr,
+
+    // Lifetime of a category ring
+    input  logic [ 1:0] pln_tbl_ring_index,
+    output logic [15:0] tbl_pln_ring_lifetime_us
 );
 
   localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUES);
@@ -43,34 +47,54 @@ module clm_tx_plan_tables
   localparam int unsigned STATION_W = $clog2(STATIONS);
   localparam int unsigned ENTRY_W = $bits(sta_entry_t);
 
-  logic                           sta_wr;
-  logic                           sta_wr_in_build;
-  logic                           sta_rd_en;
-  logic       [    STATION_W-1:0] sta_rd_addr;
-  logic       [     STATIONS-1:0] sta_written_q;
-  logic                           reg_rd_in_build;
-  logic                           reg_rd_valid_q;
-  logic                           reg_rd_hit_q;
-  logic                           reg_rd_forward_q;
-  logic       [      ENTRY_W-1:0] reg_rd_forward_data_q;
-  logic       [      ENTRY_W-1:0] reg_rd_entry;
-  sta_entry_t                     sta_wr_entry;
-  logic                           sess_wr;
-  logic       [   TBL_DATA_W-1:0] sta_rd_data;
-  logic       [   TBL_DATA_W-1:0] sess_rd_data;
-  pln_carry_t                     queue_rd_data;
-  logic       [     STATIONS-1:0] sta_valid_q;
-  logic       [     SESS_MAX-1:0] sess_valid_q;
-  logic       [       QUEUES-1:0] queue_known_q;
-  logic       [        STA_W-1:0] sta_index_q;
-  logic       [       SESS_W-1:0] sess_index_q;
-  logic       [QUEUE_INDEX_W-1:0] queue_index_q;
+  logic                            sta_wr;
+  logic                            sta_wr_in_build;
+  logic                            sta_rd_en;
+  logic        [    STATION_W-1:0] sta_rd_addr;
+  logic        [     STATIONS-1:0] sta_written_q;
+  logic                            reg_rd_in_build;
+  logic                            reg_rd_valid_q;
+  logic                            reg_rd_hit_q;
+  logic                            reg_rd_forward_q;
+  logic        [      ENTRY_W-1:0] reg_rd_forward_data_q;
+  logic        [      ENTRY_W-1:0] reg_rd_entry;
+  sta_entry_t                      sta_wr_entry;
+  logic                            sess_wr;
+  logic        [   TBL_DATA_W-1:0] sta_rd_data;
+  logic        [   TBL_DATA_W-1:0] sess_rd_data;
+  pln_carry_t                      queue_rd_data;
+  logic        [     STATIONS-1:0] sta_valid_q;
+  logic        [     SESS_MAX-1:0] sess_valid_q;
+  logic        [       QUEUES-1:0] queue_known_q;
+  logic        [        STA_W-1:0] sta_index_q;
+  logic        [       SESS_W-1:0] sess_index_q;
+  logic        [QUEUE_INDEX_W-1:0] queue_index_q;
+  logic                            ring_wr;
+  ring_entry_t                     ring_wr_entry;
+  logic        [             15:0] ring_lifetime_q       [AC_NUM];
 
   // Ignore station indices outside the build rather than folding them onto real entries
   assign sta_wr_in_build = (reg_agg_tbl_wr.index < TBL_INDEX_W'(STATIONS));
   assign sta_wr_entry = sta_entry_t'(reg_agg_tbl_wr.data[ENTRY_W-1:0]);
   assign sta_wr = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_STATION) && sta_wr_in_build;
   assign sess_wr = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_TX_SESS);
+
+  // Keep the lifetime of each category ring
+  assign ring_wr_entry = ring_entry_t'(reg_agg_tbl_wr.data[$bits(ring_entry_t)-1:0]);
+  assign ring_wr = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_RING) &&
+                   (reg_agg_tbl_wr.index < TBL_INDEX_W'(AC_NUM));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned a = 0; a < AC_NUM; a++) begin
+        ring_lifetime_q[a] <= '0;
+      end
+    end else if (ring_wr) begin
+      ring_lifetime_q[reg_agg_tbl_wr.index[1:0]] <= ring_wr_entry.lifetime_us;
+    end
+  end
+
+  assign tbl_pln_ring_lifetime_us = ring_lifetime_q[pln_tbl_ring_index];
 
   // Share the station read port, the planner first
   assign reg_rd_in_build = (pln_tbl_reg_rd_index < TBL_INDEX_W'(STATIONS));

@@ -44,6 +44,7 @@ module clm_tx_ba
     output logic      [  WIN_W:0] tba_agg_room_count,
     output logic                  tba_agg_merge_valid,
     output logic                  tba_agg_merge_failed,
+    output logic                  tba_agg_merge_answer,
     output queue_t                tba_agg_merge,
 
     // Events
@@ -855,6 +856,7 @@ module clm_tx_ba
       tba_ca_qevent_valid  <= 1'b0;
       tba_agg_merge_valid  <= 1'b0;
       tba_agg_merge_failed <= 1'b0;
+      tba_agg_merge_answer <= 1'b0;
     end else begin
       tba_ca_qevent_valid <= s3_q.valid && word_s3_q.valid &&
           ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL, OP_LATE, OP_UNSENT, OP_ERROR,
@@ -864,6 +866,7 @@ module clm_tx_ba
           ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
       tba_agg_merge_failed <= (retry_mask_s3_q != '0) || (charge_mask_s3_q != '0) ||
           (drop_mask_s3_q != '0);
+      tba_agg_merge_answer <= s3_q.op inside {OP_BITMAP, OP_TIMEOUT};
     end
   end
 

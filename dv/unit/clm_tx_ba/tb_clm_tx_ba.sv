@@ -79,6 +79,7 @@ module tb_clm_tx_ba;
   logic         [         WIN_W:0] room_count;
   logic                            merge_valid;
   logic                            merge_failed;
+  logic                            merge_answer;
   logic                            agg_ready;
   logic                            agg_idle;
   queue_t                          merge;
@@ -137,6 +138,7 @@ module tb_clm_tx_ba;
       .tba_agg_room_count    (room_count),
       .tba_agg_merge_valid   (merge_valid),
       .tba_agg_merge_failed  (merge_failed),
+      .tba_agg_merge_answer  (merge_answer),
       .tba_agg_merge         (merge),
       .agg_tba_event_valid   (agg_valid),
       .agg_tba_event         (agg_event),

@@ -64,6 +64,8 @@ module tb_tx_agg;
   tba_event_t                        agg_tba_event;
   logic                              tba_agg_merge_valid;
   logic                              tba_agg_merge_failed;
+  logic                              tba_agg_merge_answer;
+  logic            [           15:0] ca_agg_tsf_us;
   queue_t                            tba_agg_merge;
   logic                              tba_agg_event_ready;
   logic                              tba_agg_event_idle;
@@ -238,6 +240,7 @@ module tb_tx_agg;
       .clk(clk),
       .rst_n(rst_n),
       .reg_all_cfg(reg_all_cfg),
+      .ca_agg_tsf_us(16'd0),
       .reg_agg_tbl_wr_valid(small_reg_agg_tbl_wr_valid),
       .agg_reg_tbl_wr_ready(small_agg_reg_tbl_wr_ready),
       .reg_agg_tbl_wr(small_reg_agg_tbl_wr),
@@ -280,6 +283,7 @@ module tb_tx_agg;
       .tba_agg_event_idle(1'b1),
       .tba_agg_merge_valid(1'b0),
       .tba_agg_merge_failed(1'b0),
+      .tba_agg_merge_answer(1'b0),
       .tba_agg_merge('0),
       .agg_ca_plan_hold(),
       .agg_dma_desc_req_valid(small_agg_dma_desc_req_valid),
@@ -977,10 +981,12 @@ module tb_tx_agg;
     $fdisplay(fout, "MERGE %0d", recorded);
     tba_agg_merge_valid = 1'b1;
     tba_agg_merge_failed = 1'b1;
+    tba_agg_merge_answer = 1'b1;
     tba_agg_merge = '{is_session: 1'b1, session: SESS_W'(session)};
     @(negedge clk);
     tba_agg_merge_valid  = 1'b0;
     tba_agg_merge_failed = 1'b0;
+    tba_agg_merge_answer = 1'b0;
   endtask
 
   // Read the command file and run each case
@@ -1060,7 +1066,9 @@ module tb_tx_agg;
     room = '0;
     tba_agg_merge_valid = 1'b0;
     tba_agg_merge_failed = 1'b0;
+    tba_agg_merge_answer = 1'b0;
     tba_agg_merge = '0;
+    ca_agg_tsf_us = '0;
     rebuild_mode = 0;
     rekey_due = 1'b0;
     desc_error_on = 1'b0;
@@ -1246,6 +1254,7 @@ module tb_tx_agg;
         retry.rec.msdus = 6'(a[3]);
         retry.rec.mpdu_len = MPDU_LEN_W'(a[4]);
         retry.rec.on_air = 1'b1;
+        retry.rec.no_expiry = 1'b1;
         rebuild_retries = {retry};
       end else if (cmd == "WAKE") begin
         n = $sscanf(line, "WAKE %d", a[0]);
@@ -1260,6 +1269,7 @@ module tb_tx_agg;
         retry.rec.msdus = 6'(a[2]);
         retry.rec.mpdu_len = MPDU_LEN_W'(a[3]);
         retry.rec.on_air = 1'b1;
+        retry.rec.no_expiry = 1'b1;
         // A retry may carry the PN of its first build and its security octets
         if (n == 10) begin
           retry.rec.on_air = a[4][0];
