@@ -14,6 +14,14 @@ package clm_pkg;
   localparam int unsigned WIN_SIZE = 64;
   localparam int unsigned WIN_W = 6;
 
+  // Frames of one category ring held by the transmit scoreboard at a time
+  localparam int unsigned RING_WIN = 4;
+  localparam int unsigned RING_WIN_W = 2;
+
+  // Restart count of a category ring, wide enough that no count comes back while a completion
+  // can wait for room in the completion ring
+  localparam int unsigned RING_EPOCH_W = 8;
+
   // Key slots: 2 x station + key ID, then four group slots
   localparam int unsigned KEY_SLOT_W = 9;
   localparam int unsigned KEY_GEN_W = 8;
@@ -723,6 +731,7 @@ package clm_pkg;
     logic [MPDU_LEN_W-1:0] mpdu_len;  // MAC header to FCS, for the station counters
     logic                  station_known;  // category ring frame counted for station
     logic [STA_W-1:0]      station;
+    logic [RING_EPOCH_W-1:0] ring_epoch;   // category ring restarts seen when it resolved
     tx_cpl_t               cpl;
   } tx_cpl_req_t;
 
@@ -867,6 +876,7 @@ package clm_pkg;
   typedef struct packed {
     logic            last;  // end of the retries, no MPDU in this beat
     logic [SN_W-1:0] sn;
+    logic [SN_W-1:0] air_sn;  // SN sent on air, a flow SN for a category ring frame
     mpdu_rec_t       rec;
   } tba_retry_t;
 
@@ -878,6 +888,7 @@ package clm_pkg;
   typedef struct packed {
     queue_t           txq;
     logic [SN_W-1:0]  sn;
+    logic [SN_W-1:0]  air_sn;
     mpdu_rec_t        rec;
     logic             station_known;  // category ring frame counted for station
     logic [STA_W-1:0] station;

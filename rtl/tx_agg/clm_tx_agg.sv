@@ -63,6 +63,8 @@ module clm_tx_agg
     input  logic       tba_agg_merge_failed,
     input  logic       tba_agg_merge_answer,
     input  queue_t     tba_agg_merge,
+    input  logic       dma_agg_ring_restart_valid,
+    input  logic [1:0] dma_agg_ring_restart_ring,
 
     // Host DMA
     output logic      agg_dma_desc_req_valid,
@@ -341,6 +343,8 @@ module clm_tx_agg
       .ca_pln_tsf_us         (ca_agg_tsf_us),
       .reg_agg_tbl_wr_valid  (tbl_wr_valid),
       .agg_reg_tbl_wr_ready  (tbl_wr_ready),
+      .dma_agg_ring_restart_valid(dma_agg_ring_restart_valid && active_q),
+      .dma_agg_ring_restart_ring(dma_agg_ring_restart_ring),
       .reg_agg_tbl_wr        (reg_agg_tbl_wr),
       .reg_agg_tbl_rd_valid  (tbl_rd_valid),
       .reg_agg_tbl_rd_index  (reg_agg_tbl_rd_index),

@@ -28,6 +28,10 @@ module clm_tx_plan
     output logic       [KEY_SLOT_W-1:0] agg_cry_key_slot,
     input  key_state_t                  cry_agg_key_state,
 
+    // Category ring restarts
+    input logic       dma_agg_ring_restart_valid,
+    input logic [1:0] dma_agg_ring_restart_ring,
+
     // Plan requests
     input  logic                   ca_agg_plan_req_valid,
     output logic                   agg_ca_plan_req_ready,
@@ -96,6 +100,9 @@ module clm_tx_plan
   logic                                queue_rd_en;
   logic           [$clog2(QUEUES)-1:0] queue_rd_addr;
   pln_carry_t                          queue_rd_entry;
+  pln_carry_t                          carry_entry;
+  logic           [            AC_NUM-1:0] carry_lost_q;
+  logic                                restart_hit_q;
   logic                                queue_wr_en;
   pln_carry_t                          queue_wr_data;
 
@@ -149,6 +156,7 @@ module clm_tx_plan
   logic                                sta_wr_taken;
   sta_entry_t                          station_wr_entry;
   logic           [          SN_W-1:0] new_sn;
+  logic           [          SN_W-1:0] new_air_sn;
   logic                                stop_q;
   logic                                alone_q;
   logic                                ring_retry_q;
@@ -329,11 +337,12 @@ module clm_tx_plan
       .pln_desc_txq          (req_q.txq),
       .pln_desc_ring_retry   (ring_retry_q),
       .pln_desc_ring_index   (ring_retry_index_q),
-      .pln_desc_carry        (queue_rd_entry),
+      .pln_desc_carry        (carry_entry),
       .pln_desc_amsdu        (amsdu_mode_q),
       .pln_desc_sec_len      (sec_len_q),
       .pln_desc_msdu_done    (grow_open || start_open || too_long || fault_drop),
       .pln_desc_fault_drop   (fault_drop),
+      .pln_desc_frame_open   (!station_known_q),
       .pln_dma_desc_req_valid(pln_dma_desc_req_valid),
       .dma_pln_desc_req_ready(dma_pln_desc_req_ready),
       .pln_dma_desc_req      (pln_dma_desc_req),
@@ -372,6 +381,7 @@ module clm_tx_plan
       .pln_mpd_new_count       (new_count_q),
       .pln_mpd_room_count      (room_count_q),
       .pln_mpd_new_sn          (new_sn),
+      .pln_mpd_new_air_sn      (new_air_sn),
       .pln_mpd_drop_pending    (drop_pending),
       .pln_mpd_fit_plain       (fit_plain),
       .pln_mpd_fit_rts         (fit_rts),
@@ -440,20 +450,21 @@ module clm_tx_plan
       .pln_rec_session_sn       (next_sn_q + SN_W'(new_count_q)),
       .pln_rec_lifetime_us      (lifetime_us),
       .rec_pln_sn               (new_sn),
-      .pln_rec_commit_valid     (commit_valid),
+      .rec_pln_air_sn           (new_air_sn),
+      .pln_rec_commit_valid     (commit_valid && !restart_hit_q),
       .pln_rec_commit           (commit_rec),
       .pln_rec_commit_cookie    (open_cookie_q),
       .pln_rec_station_known    (rec_station_known),
       .pln_rec_station          (rec_station),
       .pln_rec_drop_first_seen  (msdu_q.first_seen),
-      .pln_rec_drop_valid       (too_long || fault_drop),
+      .pln_rec_drop_valid       ((too_long || fault_drop) && !restart_hit_q),
       .pln_rec_drop_fault       (fault_drop),
       .pln_rec_drop_index       (msdu_q.index),
       .pln_rec_drop_cookie      (msdu_q.cookie),
       .pln_rec_drop_descs       (msdu_q.descs),
       .pln_rec_drop_len         (fault_drop ? MPDU_LEN_W'(0) : msdu_q.single_len),
       .rec_pln_drop_pending     (drop_pending),
-      .pln_rec_lost_valid       (ring_lost),
+      .pln_rec_lost_valid       (ring_lost && !restart_hit_q),
       .pln_rec_lost_sn          (ring_retry_sn_q),
       .agg_tba_new_valid        (agg_tba_new_valid),
       .agg_tba_new              (agg_tba_new),
@@ -626,7 +637,7 @@ module clm_tx_plan
       end
 
       // Spend an SN on a dropped MSDU
-      if ((too_long || fault_drop) && req_q.txq.is_session) begin
+      if (too_long || fault_drop) begin
         new_count_q <= new_count_q + 1'b1;
       end
 
@@ -700,7 +711,38 @@ module clm_tx_plan
                           (drop_pending || !tba_pln_event_idle);
 
   // Save the descriptors left for the next plan of this queue
-  assign queue_wr_en = (state_q == PL_DONE);
+  assign queue_wr_en = (state_q == PL_DONE) && !restart_hit_q;
+
+  // Forget the descriptors carried for a category ring whose table entry was written, because
+  // they belong to the old ring. The plan that reads its carry next starts from the new ring.
+  assign carry_entry = (!req_q.txq.is_session && carry_lost_q[req_q.txq.session[1:0]]) ? '0 :
+                       queue_rd_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_lost_q <= '0;
+    end else begin
+      if ((state_q == PL_TABLES) && !req_q.txq.is_session) begin
+        carry_lost_q[req_q.txq.session[1:0]] <= 1'b0;
+      end
+      if (dma_agg_ring_restart_valid) begin
+        carry_lost_q[dma_agg_ring_restart_ring] <= 1'b1;
+      end
+    end
+  end
+
+  // Give up a plan of a ring restarted while it is planned. Its carried descriptors and room
+  // may predate the restart, so it records nothing, is not written and is planned again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_hit_q <= 1'b0;
+    end else if (sess_rd_en) begin
+      restart_hit_q <= 1'b0;
+    end else if (dma_agg_ring_restart_valid && (state_q != PL_IDLE) && !req_q.txq.is_session &&
+                 (req_q.txq.session[1:0] == dma_agg_ring_restart_ring)) begin
+      restart_hit_q <= 1'b1;
+    end
+  end
 
   // Charge a ring retry whose descriptor refetch failed, because its station is not known. The
   // scoreboard counts a retry, and drops it with a fetch error at the limit, once an earlier drop
@@ -708,7 +750,8 @@ module clm_tx_plan
   assign ring_lost = (state_q == PL_CLOSE) && ring_retry_q && !station_known_q && !drop_pending;
 
   // Hand the finished plan to its buffer
-  assign pln_str_hdr_valid = (state_q == PL_DONE) && (count_q != '0) && !ring_lost_q;
+  assign pln_str_hdr_valid = (state_q == PL_DONE) && (count_q != '0) && !ring_lost_q &&
+                             !restart_hit_q;
   assign pln_str_hdr_ac = req_q.ac;
 
   always_comb begin
@@ -742,12 +785,15 @@ module clm_tx_plan
 
   // Report a plan in progress, and one whose retries are read and which is not yet written
   assign pln_str_active = (state_q != PL_IDLE);
-  assign pln_str_busy = req_q.txq.is_session &&
-                        (state_q inside {PL_RETRY, PL_NEW_REQ, PL_NEW, PL_CLOSE, PL_AT_PSDU, PL_DONE});
+  // A ring plan counts from its table read, so that a restart of the ring met after the plan
+  // has taken its carried descriptors still discards it
+  assign pln_str_busy = (state_q inside {PL_RETRY, PL_NEW_REQ, PL_NEW, PL_CLOSE, PL_AT_PSDU, PL_DONE}) ||
+                        (!req_q.txq.is_session && (state_q != PL_IDLE));
   assign pln_str_busy_ac = req_q.ac;
   assign pln_str_busy_txq = req_q.txq;
 
-  assign again_set = (state_q == PL_DONE) && (ring_lost_q || ((count_q == '0) && drop_wait_q));
+  assign again_set = (state_q == PL_DONE) &&
+                     (ring_lost_q || restart_hit_q || ((count_q == '0) && drop_wait_q));
   assign pln_str_empty_valid = (state_q == PL_DONE) && (count_q == '0) && !again_set;
   assign pln_str_empty_ac = req_q.ac;
 

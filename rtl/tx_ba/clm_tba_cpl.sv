@@ -13,6 +13,7 @@ module clm_tba_cpl
     // Resolved MPDUs of one event
     input  logic                              push_valid,
     input  logic       [ QUEUE_ID_W-1:0]      push_session,
+    input  logic       [RING_EPOCH_W-1:0]     push_epoch,
     input  logic       [      STA_W-1:0]      push_station,
     input  logic       [       SN_W-1:0]      push_base,
     input  logic       [   WIN_SIZE-1:0]      push_ok_mask,
@@ -29,9 +30,11 @@ module clm_tba_cpl
     input  logic                             rec_rd_grant,
     input  mpdu_rec_t                        rec_rd_data,
 
-    // Station of each category ring's frame
-    input logic [AC_NUM-1:0]            ring_station_known,
-    input logic [AC_NUM-1:0][STA_W-1:0] ring_station,
+    // Category ring frames by window place
+    input logic       [AC_NUM-1:0][RING_WIN-1:0]            ring_station_known,
+    input logic       [AC_NUM-1:0][RING_WIN-1:0][STA_W-1:0] ring_station,
+    input logic       [AC_NUM-1:0][RING_WIN-1:0][ SN_W-1:0] ring_air_sn,
+    input tx_status_e [AC_NUM-1:0][RING_WIN-1:0]            ring_status,
 
     // Completions toward the DMA
     output logic        tba_dma_cpl_valid,
@@ -41,6 +44,7 @@ module clm_tba_cpl
 
   typedef struct packed {
     logic [QUEUE_ID_W-1:0]    session;
+    logic [RING_EPOCH_W-1:0]  epoch;
     logic [STA_W-1:0]         station;
     logic [SN_W-1:0]          base;
     logic [WIN_SIZE-1:0]      ok_mask;
@@ -74,6 +78,7 @@ module clm_tba_cpl
 
   assign push_job = '{
           session: push_session,
+          epoch: push_epoch,
           station: push_station,
           base: push_base,
           ok_mask: push_ok_mask,
@@ -180,12 +185,15 @@ module clm_tba_cpl
       tba_dma_cpl.cpl.retries <= job.retries[index_q];
       tba_dma_cpl.cpl.status <= job.ok_mask[index_q] ? job.ok_status : job.drop_status;
       tba_dma_cpl.cpl.sn <= sn_q;
+      tba_dma_cpl.ring_epoch <= job.epoch;
       // Name the session's station as the MPDUs resolved, ahead of any rewrite of the entry
       if (job.session >= QUEUE_ID_W'(AC_NUM)) begin
         tba_dma_cpl.station <= job.station;
       end else begin
-        tba_dma_cpl.station_known <= ring_station_known[job.session[1:0]];
-        tba_dma_cpl.station <= ring_station[job.session[1:0]];
+        tba_dma_cpl.cpl.status <= ring_status[job.session[1:0]][sn_q[RING_WIN_W-1:0]];
+        tba_dma_cpl.cpl.sn <= ring_air_sn[job.session[1:0]][sn_q[RING_WIN_W-1:0]];
+        tba_dma_cpl.station_known <= ring_station_known[job.session[1:0]][sn_q[RING_WIN_W-1:0]];
+        tba_dma_cpl.station <= ring_station[job.session[1:0]][sn_q[RING_WIN_W-1:0]];
       end
     end
   end

@@ -26,6 +26,7 @@ module clm_tx_ba
     input  logic                  agg_tba_new_valid,
     input  queue_t                agg_tba_new_txq,
     input  logic      [ SN_W-1:0] agg_tba_new_sn,
+    input  logic      [ SN_W-1:0] agg_tba_new_air_sn,
     input  mpdu_rec_t             agg_tba_new_rec,
     input  logic                  agg_tba_new_station_known,
     input  logic      [STA_W-1:0] agg_tba_new_station,
@@ -37,6 +38,7 @@ module clm_tx_ba
     output logic                  tba_agg_plan_req_ready,
     output logic                  tba_agg_retry_valid,
     output logic      [ SN_W-1:0] tba_agg_retry_sn,
+    output logic      [ SN_W-1:0] tba_agg_retry_air_sn,
     output mpdu_rec_t             tba_agg_retry_rec,
     output logic                  tba_agg_retry_last,
     input  logic                  agg_tba_retry_ready,
@@ -54,6 +56,11 @@ module clm_tx_ba
     output logic       tba_agg_event_idle,
     input  logic       ca_tba_event_valid,
     input  tba_event_t ca_tba_event,
+
+    // Category ring restarts
+    input logic       dma_tba_ring_restart_valid,
+    input logic [1:0] dma_tba_ring_restart_ring,
+    input logic [RING_EPOCH_W-1:0] dma_tba_ring_restart_epoch,
 
     // Channel access
     output logic         tba_ca_qevent_valid,
@@ -96,7 +103,8 @@ module clm_tx_ba
     OP_PLAN,
     OP_SWEEP,
     OP_READ,
-    OP_UNSENT
+    OP_UNSENT,
+    OP_FLUSH
   } op_e;
 
   typedef struct packed {
@@ -108,6 +116,7 @@ module clm_tx_ba
     tx_status_e            status;
     logic                  block_ack;
     logic                  in_range;
+    logic [RING_EPOCH_W-1:0] epoch;
     tx_sess_entry_t        setup;
   } stage_t;
 
@@ -125,9 +134,6 @@ module clm_tx_ba
   tba_event_t                                        agg_out;
   logic                                              agg_pop;
   logic                                              agg_no_cpl;
-  logic           [           AC_NUM-1:0]            ring_ecc_q;
-  logic           [           AC_NUM-1:0]            ring_station_known_q;
-  logic           [           AC_NUM-1:0][STA_W-1:0] ring_station_q;
   logic                                              ring_ecc_hit;
   logic                                              agg_in_ready;
   logic                                              new_out_valid;
@@ -182,6 +188,22 @@ module clm_tx_ba
   tx_status_e                                        drop_status;
   logic           [         WIN_SIZE-1:0][      3:0] retries;
   logic                                              is_ring_s2;
+
+  // Category ring frames, one entry per window place
+  logic           [AC_NUM-1:0][RING_WIN-1:0]             ring_ecc_q;
+  logic           [AC_NUM-1:0][RING_WIN-1:0]             ring_station_known_q;
+  logic           [AC_NUM-1:0][RING_WIN-1:0][ STA_W-1:0] ring_station_q;
+  logic           [AC_NUM-1:0][RING_WIN-1:0][  SN_W-1:0] ring_air_sn_q;
+  tx_status_e     [AC_NUM-1:0][RING_WIN-1:0]             ring_status_q;
+  logic           [         WIN_SIZE-1:0]            passed_s3;
+  logic           [         WIN_SIZE-1:0]            cpl_ok_mask_s3;
+  logic           [         WIN_SIZE-1:0]            cpl_drop_mask_s3;
+  logic           [       QUEUE_ID_W-1:0]            retry_session;
+  logic           [           AC_NUM-1:0]            flush_pending_q;
+  logic           [AC_NUM-1:0][RING_EPOCH_W-1:0]      flush_epoch_q;
+  logic           [AC_NUM-1:0][RING_EPOCH_W-1:0]      ring_epoch_q;
+  logic                                              flush_valid;
+  logic           [                  1:0]            flush_ring;
 
   // Write-stage results
   logic           [         WIN_SIZE-1:0]            ok_mask_s3_q;
@@ -317,7 +339,8 @@ module clm_tx_ba
   );
 
   function automatic logic may_complete(input logic valid, input op_e op);
-    return valid && !(op inside {OP_SETUP, OP_NEW, OP_SENT, OP_PLAN, OP_READ, OP_UNSENT});
+    return valid && !(op inside {OP_SETUP, OP_NEW, OP_SENT, OP_PLAN, OP_READ, OP_UNSENT,
+        OP_FLUSH});
   endfunction
 
   // Issue only what the completion queue can take
@@ -365,6 +388,11 @@ module clm_tx_ba
       issue.op = OP_READ;
       issue.session = QUEUE_ID_W'(read_session) + QUEUE_ID_W'(AC_NUM);
       issue.in_range = read_in_range;
+    end else if (flush_valid) begin
+      issue.valid = 1'b1;
+      issue.op = OP_FLUSH;
+      issue.session = QUEUE_ID_W'(flush_ring);
+      issue.epoch = flush_epoch_q[flush_ring];
     end else if (new_out_valid) begin
       issue.valid = 1'b1;
       new_pop = 1'b1;
@@ -424,29 +452,98 @@ module clm_tx_ba
     end
   end
 
+  // Clear a category ring's window after a write of its ring table entry. Its frames are left
+  // without completions, and the window SNs move on by a whole window, so that the records and
+  // events of a plan made before the write fall outside it.
+  always_comb begin
+    flush_valid = 1'b0;
+    flush_ring = '0;
+    for (int r = AC_NUM - 1; r >= 0; r--) begin
+      if (flush_pending_q[r]) begin
+        flush_valid = 1'b1;
+        flush_ring = 2'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pending_q <= '0;
+      flush_epoch_q <= '0;
+      ring_epoch_q <= '0;
+    end else begin
+      if (issue.valid && (issue.op == OP_FLUSH)) begin
+        flush_pending_q[flush_ring] <= 1'b0;
+      end
+      if (dma_tba_ring_restart_valid) begin
+        flush_pending_q[dma_tba_ring_restart_ring] <= 1'b1;
+        flush_epoch_q[dma_tba_ring_restart_ring] <= dma_tba_ring_restart_epoch;
+      end
+      if (s3_q.valid && (s3_q.op == OP_FLUSH)) begin
+        ring_epoch_q[s3_q.session[1:0]] <= s3_q.epoch;
+      end
+    end
+  end
+
   // Complete a ring frame with no response as TXS_ECC when the framer read an uncorrectable word
   assign ring_ecc_hit = !ca_out.txq.is_session && (ca_out.status == TXS_GROUP_SENT) &&
-      ring_ecc_q[ca_out.txq.session[1:0]];
+      ring_ecc_q[ca_out.txq.session[1:0]][ca_out.ssn[RING_WIN_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_ecc_q <= '0;
     end else if (agg_pop && !agg_out.txq.is_session && (agg_out.kind == TBA_EV_SENT)) begin
-      ring_ecc_q[agg_out.txq.session[1:0]] <= (agg_out.status == TXS_ECC);
+      ring_ecc_q[agg_out.txq.session[1:0]][agg_out.ssn[RING_WIN_W-1:0]] <=
+          (agg_out.status == TXS_ECC);
     end
   end
 
-  // Keep the station of each ring's frame for its completion. A ring holds one frame at a time,
-  // and its next frame is recorded only after the completion of the one before has been taken.
+  // Keep the station and flow SN of each ring frame for its completion and retries. A ring
+  // frame's place is taken again only by a plan, which the scoreboard serves once every
+  // completion before it has been read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_station_known_q <= '0;
       ring_station_q <= '0;
+      ring_air_sn_q <= '0;
     end else if (agg_tba_new_valid && !agg_tba_new_txq.is_session) begin
-      ring_station_known_q[agg_tba_new_txq.session[1:0]] <= agg_tba_new_station_known;
-      ring_station_q[agg_tba_new_txq.session[1:0]] <= agg_tba_new_station;
+      ring_station_known_q[agg_tba_new_txq.session[1:0]][agg_tba_new_sn[RING_WIN_W-1:0]] <=
+          agg_tba_new_station_known;
+      ring_station_q[agg_tba_new_txq.session[1:0]][agg_tba_new_sn[RING_WIN_W-1:0]] <=
+          agg_tba_new_station;
+      ring_air_sn_q[agg_tba_new_txq.session[1:0]][agg_tba_new_sn[RING_WIN_W-1:0]] <=
+          agg_tba_new_air_sn;
     end
   end
+
+  // Keep the status of each resolved ring frame until the window passes it, because ring
+  // frames complete in ring order and a frame can resolve behind one still on air
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_status_q <= '0;
+    end else if (s3_q.valid && is_ring_s3) begin
+      for (int i = 0; i < WIN_SIZE; i++) begin
+        if (ok_mask_s3_q[i] || drop_mask_s3_q[i]) begin
+          ring_status_q[s3_q.session[1:0]][i%RING_WIN] <= ok_mask_s3_q[i] ? ok_status_s3_q :
+              drop_status_s3_q;
+        end
+      end
+    end
+  end
+
+  // Complete ring frames as the window passes them, and session MPDUs as they resolve
+  always_comb begin
+    for (int i = 0; i < WIN_SIZE; i++) begin
+      cpl_ok_mask_s3[i] = is_ring_s3 ? (s3_q.valid && passed_s3[i] &&
+          (word_s3_q.entries[i].state == ENTRY_ACKED)) : ok_mask_s3_q[i];
+      cpl_drop_mask_s3[i] = is_ring_s3 ? (s3_q.valid && passed_s3[i] &&
+          (word_s3_q.entries[i].state == ENTRY_DROPPED)) : drop_mask_s3_q[i];
+    end
+  end
+
+  // Offer the flow SN with a ring retry
+  assign tba_agg_retry_air_sn = (retry_session < QUEUE_ID_W'(AC_NUM)) ?
+      ring_air_sn_q[retry_session[1:0]][tba_agg_retry_sn[RING_WIN_W-1:0]] : tba_agg_retry_sn;
 
   // Answer session reads from the write stage
   clm_tba_read #(
@@ -511,7 +608,7 @@ module clm_tx_ba
     end else begin
       word_s1 = '0;
       word_s1.valid = (s1_q.session < QUEUE_ID_W'(AC_NUM));
-      word_s1.win_size = (WIN_W + 1)'(1);
+      word_s1.win_size = word_s1.valid ? (WIN_W + 1)'(RING_WIN) : (WIN_W + 1)'(1);
     end
   end
 
@@ -613,6 +710,7 @@ module clm_tx_ba
       .op_drop          (s2_q.valid && (s2_q.op == OP_DROP)),
       .op_expire        (s2_q.valid && (s2_q.op == OP_EXPIRE)),
       .op_sweep         (s2_q.valid && (s2_q.op == OP_SWEEP) && word_s2.valid),
+      .op_flush         (s2_q.valid && (s2_q.op == OP_FLUSH)),
       .setup_entry      (s2_q.setup),
       .event_sn         (s2_q.sn),
       .event_bits       (s2_q.bits),
@@ -668,8 +766,9 @@ module clm_tx_ba
   clm_tba_advance u_advance (
       .word_in (word_s3_q),
       .base_ssn(move_base_s3_q),
-      .is_ring (is_ring_s3),
-      .word_out(word_advanced)
+      .is_ring   (is_ring_s3),
+      .word_out  (word_advanced),
+      .passed_out(passed_s3)
   );
 
   clm_tba_offer u_offer (
@@ -738,12 +837,13 @@ module clm_tx_ba
       .clk               (clk),
       .rst_n             (rst_n),
       .tsf_low           (ca_all_tsf[31:0]),
-      .push_valid        ((ok_mask_s3_q | drop_mask_s3_q) != '0),
+      .push_valid        ((cpl_ok_mask_s3 | cpl_drop_mask_s3) != '0),
       .push_session      (s3_q.session),
+      .push_epoch        (ring_epoch_q[s3_q.session[1:0]]),
       .push_station      (station_s3_q),
-      .push_base         (base_s3_q),
-      .push_ok_mask      (ok_mask_s3_q),
-      .push_drop_mask    (drop_mask_s3_q),
+      .push_base         (is_ring_s3 ? move_base_s3_q : base_s3_q),
+      .push_ok_mask      (cpl_ok_mask_s3),
+      .push_drop_mask    (cpl_drop_mask_s3),
       .push_ok_status    (ok_status_s3_q),
       .push_drop_status  (drop_status_s3_q),
       .push_retries      (retries_s3_q),
@@ -755,6 +855,8 @@ module clm_tx_ba
       .rec_rd_data       (rec_rd_data),
       .ring_station_known(ring_station_known_q),
       .ring_station      (ring_station_q),
+      .ring_air_sn       (ring_air_sn_q),
+      .ring_status       (ring_status_q),
       .tba_dma_cpl_valid (tba_dma_cpl_valid),
       .tba_dma_cpl       (tba_dma_cpl),
       .dma_tba_cpl_ready (dma_tba_cpl_ready)
@@ -785,6 +887,7 @@ module clm_tx_ba
       .drop_ready         (drop_ready),
       .tba_agg_retry_valid(tba_agg_retry_valid),
       .tba_agg_retry_sn   (tba_agg_retry_sn),
+      .retry_session      (retry_session),
       .tba_agg_retry_rec  (tba_agg_retry_rec),
       .tba_agg_retry_last (tba_agg_retry_last),
       .agg_tba_retry_ready(agg_tba_retry_ready),
@@ -862,10 +965,10 @@ module clm_tx_ba
           ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL, OP_LATE, OP_UNSENT, OP_ERROR,
           OP_DROP, OP_SETUP}) || ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
       tba_agg_merge_valid <= s3_q.valid && word_s3_q.valid &&
-          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL}) ||
+          ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL, OP_FLUSH}) ||
           ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
       tba_agg_merge_failed <= (retry_mask_s3_q != '0) || (charge_mask_s3_q != '0) ||
-          (drop_mask_s3_q != '0);
+          (drop_mask_s3_q != '0) || (s3_q.op == OP_FLUSH);
       tba_agg_merge_answer <= s3_q.op inside {OP_BITMAP, OP_TIMEOUT};
     end
   end
