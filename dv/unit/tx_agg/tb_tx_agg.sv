@@ -944,9 +944,11 @@ module tb_tx_agg;
       @(negedge clk);
       tba_agg_merge_valid = 1'b1;
       tba_agg_merge_failed = 1'b0;
+      tba_agg_merge_answer = 1'b1;
       tba_agg_merge = q;
       @(negedge clk);
       tba_agg_merge_valid = 1'b0;
+      tba_agg_merge_answer = 1'b0;
     end
   endtask
 
