@@ -380,8 +380,12 @@ order as the window passes them.
        frame starts before a lost ACK of k has failed it, or its report merges
        before the ACK of k and is charged by it.
      - serious
-     - The plan store awaits the merge of the answer to a ring PPDU that
-       needs an ACK, and does not offer the ring's next plan until then.
+     - Part fixed. The plan store awaits the merge of the answer to a ring
+       PPDU that needs an ACK, and does not offer the ring's next plan until
+       then. Open: the wait ends at a start of any category and is replaced at
+       the end of the next PPDU, and a frame that solicits no response is not
+       waited for. The wait is to be kept per ring and end only at a merge of
+       that ring.
      - none yet
    * - RB-13
      - A ring plan reads a burst holding a unicast and a group frame. The
@@ -390,7 +394,7 @@ order as the window passes them.
      - serious
      - The flags are taken only from the first descriptor of the plan's own
        frame.
-     - none yet
+     - The top-level test ``ring_burst_group_mix``
    * - RB-14
      - Three drops fill a ring's window behind a frame waiting for its ACK.
        The next ring plan opens a frame anyway, whose record takes the place
@@ -404,4 +408,23 @@ order as the window passes them.
        station can reach the limit without being sent.
      - serious
      - Open. A ring RTS failure is to charge only the frame of its plan.
+     - none yet
+   * - RB-16
+     - A station is rekeyed while the ring frame behind the one on air is
+       staged under the old generation. A ring plan is not planned again on a
+       key write, so the frame goes out as zero-length delimiters, or at a
+       non-HT rate is not started, and is charged an attempt.
+     - minor
+     - Open, as specified for ring plans. Discarding a waiting ring plan of
+       the written slot, as for a session, would rebuild the frame under the
+       new key without the charge.
+     - ``ring_burst_key_write`` and ``crypto_group_rekey_nonht`` pass with
+       this rule
+   * - RB-17
+     - The ring lifetime is a field of the ring's table entry, and every
+       write of a category ring's entry restarts the ring, so a change of the
+       lifetime gives up the ring's frames.
+     - minor
+     - Open. Set the lifetime when the ring is set up. A field of its own
+       would let it change without a restart.
      - none yet

@@ -964,8 +964,9 @@ field            bits      meaning
 
 A ring must be disabled (``valid`` clear) before its base or size is changed,
 and its indices restart at zero when it is enabled. Only category rings have a
-lifetime, and every other ring reads it back as zero. A new lifetime applies to
-the frames the block reads after the write.
+lifetime, and every other ring reads it back as zero. Because every write of a
+category ring's entry restarts the ring, as given below, set its lifetime when
+you set the ring up.
 
 A write of a category ring's entry restarts the ring, whether it disables the
 ring or enables it, and both indices restart at zero. The block gives up every
