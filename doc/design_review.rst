@@ -276,7 +276,9 @@ order as the window passes them.
        counted. A write after the start request finds the PPDU started.
      - the top-level test ``crypto_group_rekey_nonht``. The ``tx_framer``
        unit test, non-HT plans that fail their checks, and the
-       ``clm_chan_access`` unit test, a non-HT PPDU that is not started
+       ``clm_chan_access`` unit test, a non-HT PPDU that is not started.
+       The top-level test ``ring_nonht_rekey``, four frames on one ring,
+       fails with the category-ring burst: the ring stops
    * - RB-3
      - A group frame is sent as zero-length delimiters (late, failed read or
        replaced key) and still completes with ``TXS_GROUP_SENT``.

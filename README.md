@@ -272,7 +272,8 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A non-HT frame that fails its staging or key check at the framer costs its category a backoff, a counted TXOP and its ring a deficit charge of the PPDU time, though nothing is sent | the exchange ends after the start was charged; the retry contends again with the contention window kept, on the slot grid of the idle medium |
 | A non-HT data PPDU's TXSTART rises a few cycles after the win, once the framer has checked its MPDU | CCA rising in those cycles is not seen, so such a start can meet a busy medium; a VHT start is registered in the edge that found the medium idle (found by reading) |
 | `tx_ring_lifetime` and `ring_lifetime` fail in both builds (known failures) | a lifetime starts when the MPDU's record is written as it is planned, not at the first read of its descriptors as the specification gives, so ring frames read ahead and carried to a later plan start their lifetime late (up to about 530,000 cycles); sessions have the same gap behind a full window or a trim; keeping the TSF of each read with the carried descriptors would close it, not built |
-| The category-ring tests were run in the large build only in part | `ring_burst_txop`, `tx_group_empty`, `crypto_group_rekey_nonht` and the existing ring and group tests passed there; `ring_burst_lost_ack`, `ring_rewrite`, `ring_cpl_halt`, `host_read_err` and the ring burst tests of the verification plan are listed as known failures of the large build because the final tree was not run there, and CI runs them in the small build |
+| `ring_nonht_rekey` fails in both builds (known failure): four protected non-HT frames on the AC_VO ring, with the key slot written while the first is staged, are never completed and the ring stops | a hang; the test passed on the branch with the non-HT key check alone and fails once the category-ring burst is merged with it; cause not analysed; `crypto_group_rekey_nonht`, one group frame at a time, passes in both builds |
+| `host_read_err` fails in the small build (known failure): the clean AC_BE category ring sends nothing for about 560,000 cycles while the AC_BE session retries its failed buffer read as zero-length PPDUs, and its last two frames complete after the test's bound of 1.5 million cycles per batch | the other clean queues complete at their rate; the same wait shows on the tree without the framer's start change, where the batch ends inside the bound; cause not analysed; the large build passes |
 | A key generation comes back after 256 writes of its slot spread over more than 104.9 ms | an MPDU held that long across exactly 256 writes passes the old-key check; the write wait is asserted (`a_lap_held`), but no test writes a slot 255 times within one period, so it is not exercised |
 | An MPDU whose lifetime ends after its PPDU has started is still sent, and the sweep can drop an MPDU of a started PPDU before the framer reports it sent, so it completes with `TXS_LIFETIME` while on air (found by reading) | a waiting plan is withdrawn in the microsecond its first MPDU expires; an MPDU waiting with no plan is completed by the sweep, which visits each record within 2,000 cycles (small) or 17,000 (large); a lifetime above 32,767 µs is taken as 32,767 because expiry is timed on 16 TSF bits |
 | A TXOP continuation carries a rebuilt plan only if its first MPDU is staged within 616 cycles of the block ack's `phy_mac_rxend` | the rebuild took 399 cycles in `top_large_tx_retry_cont` (merge 16, discard 25 with the planner working beside it, planning to header 120, refetch of the retried MPDU 262, read with a probe bound into the testbench that is not committed); a discard that meets the builder mid-MPDU on the category waits for that MPDU (about 250 cycles), and with a slower host the TXOP ends and the retry leads the next one |
