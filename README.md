@@ -135,8 +135,10 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   the frame before them waits for its ACK and sent in one TXOP, each SIFS after
   the ACK of the one before, within the TXOP limit. A ring keeps a window of
   four frames in the scoreboard, a lost ACK retries that frame before any later
-  one, completions leave in ring order, a ring's frames obey its lifetime, and a
-  write of the ring's entry restarts it. A frame that solicits no response
+  one, completions leave in ring order, a ring has a frame lifetime, and a write
+  of the ring's entry restarts it. The known issues list where this falls short
+  (a lifetime that starts late for frames read ahead, the answer wait under a
+  full completion ring, RTS failures, a non-HT ring after a key write). A frame that solicits no response
   completes with `TXS_GROUP_SENT` only once it went on air whole.
 - Receive deaggregator: delimiter scan with resynchronization on every
   4-octet boundary behind a header check, FCS per MPDU, header parse, address
