@@ -99,16 +99,15 @@ build at `-O0`, except `clm_chan_access`, which names `-O2` in
 used where it is installed.
 
 A `.ci/run` of this tree on a clean clone with an empty HOME passed on 8
-cores of this machine in 24.6 minutes (lint 15 s, `make test` 18.0 minutes
-with 7,164 CPU seconds in its jobs and 162 passed, 0 failed and 2 known
-failures, elab 32 s, formal 93 s with 8 proofs passed, mutants 4.1 minutes
-with 1,438 CPU seconds: 28 killed, 2 proved equivalent, 2 waived). A run with
-`JOBS=2`, on a clean clone with an empty HOME and an empty ccache, held to two
-cores with `taskset` while the other six ran other work, passed in 82.3 minutes
-(`make test` 67.2 minutes with 7,793 CPU seconds, 162 passed, 0 failed and 2
-known failures; mutants 28 killed, 2 proved equivalent, 2 waived). Both runs
-were of the tree before the category-ring bursts, whose tests these figures
-do not include.
+cores of this machine in 24.4 minutes (`make test` 18.0 minutes with 7,283 CPU
+seconds in its jobs and 175 passed, 0 failed and 4 known failures, formal with
+8 proofs passed, mutants 28 killed, 2 proved equivalent, 2 waived). A run with
+`JOBS=2` of the tree before the category-ring bursts, on a clean clone with an
+empty HOME and an empty ccache, held to two cores with `taskset` while the other
+six ran other work, passed in 82.3 minutes (`make test` 67.2 minutes with 7,793
+CPU seconds, 162 passed, 0 failed and 2 known failures; mutants 28 killed, 2
+proved equivalent, 2 waived). The burst tests did not raise the suite's CPU
+seconds above that run's, so a two-core run of this tree was not repeated.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
