@@ -235,9 +235,11 @@ clear, and the aggregator sends it without the Retry bit. A failed MPDU stays
 failed. ``tba_agg_merge_failed`` is set with a merge that failed or dropped at
 least one MPDU.
 
-The planner passes the lifetime of the session, or of the category ring, in
-the ``expiry_us`` field of each new record (``no_expiry`` set for none), and
-the scoreboard adds TSF bits 15:0 as it writes the record. The record sweep,
+The planner passes the expiry of each new record in its ``expiry_us`` field
+(``no_expiry`` set for none), as TSF bits 15:0 of the first read of the
+MPDU's descriptors plus its lifetime. The record sweep reads only records
+written since reset, which it flags in flops, because an unwritten record holds
+no MPDU and its RAM word is unknown in a netlist simulation. The record sweep,
 the retry stream and the lifetime drop treat ring records as they treat session
 records. A ring frame dropped at its lifetime moves the ring's window past it,
 so the ring's next record is taken. It also records in ``sec_words`` the security header and

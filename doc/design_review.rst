@@ -427,6 +427,7 @@ order as the window passes them.
        write of a category ring's entry restarts the ring, so a change of the
        lifetime gives up the ring's frames.
      - minor
-     - Open. Set the lifetime when the ring is set up. A field of its own
-       would let it change without a restart.
-     - none yet
+     - Fixed. Each category ring's lifetime is a register of its own
+       (RING_LIFETIME_BK to RING_LIFETIME_VO), written at any time without a
+       restart, and the ring entry no longer has the field.
+     - ``ring_lifetime``, ``tx_ring_lifetime``, ``clm_regs`` unit bench

@@ -317,9 +317,11 @@ BlockAckReqs hold back its data. ``CNT_RETRY`` counts the attempts of the first
 three kinds only.
 
 The lifetime of an MPDU starts when the block first reads its descriptors to
-plan it. It lasts ``lifetime_us`` of the session entry for a session MPDU and
-``lifetime_us`` of the ring entry for a category ring frame, where 0 means no
-lifetime and a value above 32,767 is taken as 32,767. Lifetimes are timed on
+plan it, also when that read was made for an earlier plan of its queue. It
+lasts ``lifetime_us`` of the session entry for a session MPDU and the
+RING_LIFETIME register of its category for a category ring frame, as each
+holds it when the MPDU is first planned, where 0 means no lifetime and a value
+above 32,767 is taken as 32,767. Lifetimes are timed on
 TSF bits 15:0, so a TSF write moves every running lifetime with it. An MPDU
 whose lifetime has ended is completed with ``TXS_LIFETIME`` and is never sent
 again, so no PPDU starts after the lifetime of one of its MPDUs has ended. A
@@ -959,14 +961,12 @@ field            bits      meaning
 ``size_exp``     3:0       2^size_exp entries, 4 to 15
 ``base``         43:4      base address, aligned to the ring's size in octets
 ``valid``        44        ring enabled
-``lifetime_us``  60:45     frame lifetime of a category ring, 0 for none
 ===============  ========  ================================================
 
 A ring must be disabled (``valid`` clear) before its base or size is changed,
-and its indices restart at zero when it is enabled. Only category rings have a
-lifetime, and every other ring reads it back as zero. Because every write of a
-category ring's entry restarts the ring, as given below, set its lifetime when
-you set the ring up.
+and its indices restart at zero when it is enabled. The frame lifetime of a
+category ring is held in a register of its own (RING_LIFETIME), so you can
+change it without restarting the ring.
 
 A write of a category ring's entry restarts the ring, whether it disables the
 ring or enables it, and both indices restart at zero. The block gives up every

@@ -67,6 +67,10 @@ offset      name                   access  reset         description
 0x0144      EDCA_BE                RW      0x00000A43    EDCA parameters of AC_BE
 0x0148      EDCA_VI                RW      0x0BC00432    EDCA parameters of AC_VI
 0x014C      EDCA_VO                RW      0x05E00322    EDCA parameters of AC_VO
+0x0160      RING_LIFETIME_BK       RW      0x00000000    frame lifetime of the AC_BK category ring
+0x0164      RING_LIFETIME_BE       RW      0x00000000    frame lifetime of the AC_BE category ring
+0x0168      RING_LIFETIME_VI       RW      0x00000000    frame lifetime of the AC_VI category ring
+0x016C      RING_LIFETIME_VO       RW      0x00000000    frame lifetime of the AC_VO category ring
 0x0150      ECC_SCRUB              RW      0x00000100    staging scrub interval in clock cycles
 0x0154      ECC_INJECT             WO      0x00000000    flip one or two bits of the next staging write
 0x0200      TSF_LO                 RW      0x00000000    TSF bits 31:0
@@ -174,6 +178,17 @@ retry limit. Unused bits of every
 configuration register read zero and are ignored on write. The EDCA reset
 values are the standard's defaults for a station.
 
+Category ring lifetimes
+^^^^^^^^^^^^^^^^^^^^^^^
+
+RING_LIFETIME_BK to RING_LIFETIME_VO hold the frame lifetime of each category
+ring in microseconds, in bits 15:0. The value 0, the reset value, means no
+lifetime. You can write them at any time, and a write restarts nothing. A frame
+takes the value held when the block plans it for the first time, and keeps the
+lifetime it was given then. Its lifetime is still timed from the first read of
+its descriptors, as the interface specification gives under Retries and
+lifetime.
+
 TSF
 ^^^
 
@@ -274,7 +289,7 @@ bits     field                                  meaning
 46       valid                                  the session is in use
 =======  =====================================  ======================================
 
-Ring entry (``ring_entry_t``, 61 bits, with read-only fields):
+Ring entry (``ring_entry_t``, 45 bits, with read-only fields):
 
 =======  ===========  ===========================================================
 bits     field        meaning
@@ -282,7 +297,6 @@ bits     field        meaning
 3:0      size_exp     the ring has 2^size_exp entries, 4 to 15
 43:4     base         ring base address in host memory, 16-octet aligned
 44       valid        the ring is in use
-60:45    lifetime_us  frame lifetime of a category ring (0 for none), zero elsewhere
 79:64    host index   read-only, the last RING_HOST_INDEX value the DMA holds
 95:80    hw index     read-only, the DMA's own index
 96       halted       read-only, a completion write error has halted the ring

@@ -120,9 +120,14 @@ its SN and record, two cycles after the planner commits it, because the record
 is registered again after the SN counter RAM. ``agg_ca_plan_valid`` rises once
 the plan's first MPDU is staged, or has failed.
 
-The planner also keeps the ``lifetime_us`` field of each category ring's table
-entry. It takes a ring entry write in any cycle, because a ring plan reads the
-lifetime once, as it commits its frame.
+A new MPDU is timed from the first read of its first descriptor. The planner
+stamps every descriptor with TSF bits 15:0 as its data arrives, and a
+descriptor left for the next plan of its queue keeps its stamp in the queue
+table. A carry holds two stamps, one for its leading descriptors and one for
+those from the last burst read, so a carry that spans a new burst keeps both
+times. The expiry of a new MPDU is the stamp of its first MSDU plus the
+lifetime of its session, or of its category ring from the RING_LIFETIME
+register, as the planner commits it.
 
 Station table
 -------------
@@ -145,8 +150,7 @@ A plan is rebuilt when a merge fails or drops an MPDU of its queue
 to start, whether or not it has been offered on ``agg_ca_plan_valid``. A
 waiting plan is also rebuilt once the first of its MPDUs reaches the end of
 its lifetime. The planner keeps the earliest expiry of the plan, from the
-record of each retry and from TSF bits 15:0 plus the queue's lifetime for each
-new MPDU, which is never later than the expiry the scoreboard records. The plan
+record of each retry and from the expiry it records for each new MPDU. The plan
 buffers compare it with ``ca_agg_tsf_us`` in every cycle. The rebuilt plan's
 retry stream drops the expired MPDUs with ``TXS_LIFETIME``, and a category
 ring plan is discarded and rebuilt in the same way as a session plan. The

@@ -64,6 +64,16 @@
 #define CLM_EDCA_TXOP_LIMIT_SHIFT     16
 #define CLM_EDCA_TXOP_LIMIT_MASK      0xFFFF0000u
 
+/* Category ring frame lifetime in microseconds, 0 for none */
+#define CLM_REG_RING_LIFETIME_BK      0x0160u
+#define CLM_REG_RING_LIFETIME_BE      0x0164u
+#define CLM_REG_RING_LIFETIME_VI      0x0168u
+#define CLM_REG_RING_LIFETIME_VO      0x016Cu
+#define CLM_REG_RING_LIFETIME(ac)     (0x0160u + 4u * (unsigned)(ac))
+
+#define CLM_RING_LIFETIME_US_SHIFT    0
+#define CLM_RING_LIFETIME_US_MASK     0x0000FFFFu
+
 /* Staging ECC: read ECC_LOG first, it pops a record and captures its syndrome */
 #define CLM_REG_ECC_SCRUB             0x0150u
 #define CLM_REG_ECC_INJECT            0x0154u
@@ -178,8 +188,6 @@
 #define CLM_RING_BASE_WIDTH           40
 #define CLM_RING_VALID_LSB            44
 #define CLM_RING_VALID_WIDTH          1
-#define CLM_RING_LIFETIME_US_LSB      45
-#define CLM_RING_LIFETIME_US_WIDTH    16
 #define CLM_RING_HOST_INDEX_LSB       64
 #define CLM_RING_HOST_INDEX_WIDTH     16
 #define CLM_RING_HW_INDEX_LSB         80
@@ -289,6 +297,10 @@
 #define CLM_RESET_EDCA_BE             0x00000A43u
 #define CLM_RESET_EDCA_VI             0x0BC00432u
 #define CLM_RESET_EDCA_VO             0x05E00322u
+#define CLM_RESET_RING_LIFETIME_BK    0x00000000u
+#define CLM_RESET_RING_LIFETIME_BE    0x00000000u
+#define CLM_RESET_RING_LIFETIME_VI    0x00000000u
+#define CLM_RESET_RING_LIFETIME_VO    0x00000000u
 #define CLM_RESET_ECC_SCRUB           0x00000100u
 #define CLM_RESET_IRQ_COAL_TX         0x00000001u
 #define CLM_RESET_IRQ_COAL_RX         0x00000001u

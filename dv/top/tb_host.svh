@@ -201,11 +201,9 @@ class host_api;
   endtask
 
   static task automatic ring_setup(input int unsigned ring, input logic [AXI_ADDR_W-1:0] base,
-                                   input int unsigned size_exp,
-                                   input logic [15:0] lifetime_us = 16'd0);
+                                   input int unsigned size_exp);
     ring_entry_t entry;
     entry = '0;
-    entry.lifetime_us = lifetime_us;
     entry.valid = 1'b1;
     entry.base = base;
     entry.size_exp = 4'(size_exp);
@@ -442,8 +440,13 @@ task automatic table_read(input table_e table_id, input int unsigned index,
 endtask
 
 task automatic ring_setup(input int unsigned ring, input logic [AXI_ADDR_W-1:0] base,
-                          input int unsigned size_exp, input logic [15:0] lifetime_us = 16'd0);
-  host_api::ring_setup(ring, base, size_exp, lifetime_us);
+                          input int unsigned size_exp);
+  host_api::ring_setup(ring, base, size_exp);
+endtask
+
+// Frame lifetime of a category ring, in its own register
+task automatic ring_lifetime_setup(input ac_e ac, input logic [15:0] lifetime_us);
+  reg_write(REG_RING_LIFETIME + 16'(4 * ac), 32'(lifetime_us));
 endtask
 
 task automatic station_setup(input int unsigned index, input logic [47:0] addr,

@@ -396,15 +396,9 @@ task automatic test_ring_nonht_rekey();
   rb_finish(AC_VO);
 endtask
 
-// Category ring entry with a frame lifetime in bits 60:45
+// Frame lifetime of a category ring, written to its register while the ring runs
 task automatic rb_ring_lifetime(input int unsigned ring, input int unsigned lifetime_us);
-  logic [127:0] entry;
-  entry = '0;
-  entry[3:0] = 4'(RB_RING_EXP);
-  entry[43:4] = rb_ring_base(ring);
-  entry[44] = 1'b1;
-  entry[60:45] = 16'(lifetime_us);
-  table_write(TBL_RING, ring, entry);
+  ring_lifetime_setup(ac_e'(ring), 16'(lifetime_us));
 endtask
 
 function automatic void rb_phase(input int unsigned phase);

@@ -189,8 +189,7 @@ task automatic test_tx_ring_lifetime();
   localparam int unsigned RING_EXP = 4;
   localparam logic [15:0] LIFETIME_US = 16'd1000;
   phy_rate_t rate;
-  logic [127:0] raw;
-  ring_entry_t entry;
+  logic [31:0] raw;
   int fd;
   rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
   watchdog_cycles = 4000000;
@@ -198,7 +197,8 @@ task automatic test_tx_ring_lifetime();
   basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
   reg_write(REG_RETRY_LIMIT, 32'h0000_0F0F);
   station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
-  ring_setup(AC_BE, TX_RING_BASE, RING_EXP, LIFETIME_US);
+  ring_setup(AC_BE, TX_RING_BASE, RING_EXP);
+  ring_lifetime_setup(AC_BE, LIFETIME_US);
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 8);
   fd = $fopen({out_dir, "/tx_msdus.txt"}, "w");
   $fwrite(fd, "INFO mac %h peer %h tid 0 rate %h\n", u_phy.mac_addr, u_phy.peer_addr, rate);
@@ -206,10 +206,9 @@ task automatic test_tx_ring_lifetime();
   write_info($sformatf("tx_ring_lifetime mac %h peer %h ring %0d lifetime_us %0d retry_limit 15",
                        u_phy.mac_addr, u_phy.peer_addr, AC_BE, LIFETIME_US));
 
-  // Read the lifetime back from the ring entry
-  table_read(TBL_RING, AC_BE, raw);
-  entry = ring_entry_t'(raw[$bits(ring_entry_t)-1:0]);
-  expect_equal("ring lifetime read back", entry.lifetime_us, LIFETIME_US);
+  // Read the lifetime back from its register
+  reg_read(REG_RING_LIFETIME + 16'(4 * AC_BE), raw);
+  expect_equal("ring lifetime read back", raw[15:0], LIFETIME_US);
 
   // QoS data without a session, whose SNs count from 0 in ring order
   u_phy.peer_lose_sns = '{1, 7};

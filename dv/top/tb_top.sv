@@ -32,6 +32,7 @@ module tb_top
   localparam logic [15:0] REG_RETRY_LIMIT = 16'h011C;
   localparam logic [15:0] REG_MAX_MPDUS = 16'h0120;
   localparam logic [15:0] REG_EDCA_BE = 16'h0144;
+  localparam logic [15:0] REG_RING_LIFETIME = 16'h0160;
   localparam logic [15:0] REG_TBL_TABLE = 16'h0300;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0304;
   localparam logic [15:0] REG_TBL_CMD = 16'h0308;

@@ -140,8 +140,6 @@ module clm_dma
   logic                                            doorbell_tx;
   dma_ring_rd_t                                    read_other;
   dma_ring_rd_t                                    read_data;
-  dma_ring_rd_t                                    read_answer;
-  logic         [      AC_NUM-1:0][          15:0] ring_lifetime_q;
   logic                                            read_valid;
   ring_entry_t                                     wr_entry;
 
@@ -282,25 +280,8 @@ module clm_dma
     endcase
   end
 
-  // Keep the category rings' lifetimes for reading back. The planner applies them, and every
-  // other ring reads its lifetime as zero.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_lifetime_q <= '0;
-    end else if (wr_ring_table && dma_reg_tbl_wr_ready &&
-                 (reg_dma_tbl_wr.index < TBL_INDEX_W'(AC_NUM))) begin
-      ring_lifetime_q[reg_dma_tbl_wr.index[1:0]] <= wr_entry.lifetime_us;
-    end
-  end
-
-  always_comb begin
-    read_answer = read_data;
-    read_answer.ring.lifetime_us = (reg_dma_tbl_rd_index < TBL_INDEX_W'(AC_NUM)) ?
-        ring_lifetime_q[reg_dma_tbl_rd_index[1:0]] : '0;
-  end
-
   assign dma_reg_tbl_rd_valid = read_valid;
-  assign dma_reg_tbl_rd_data  = TBL_DATA_W'(read_answer);
+  assign dma_reg_tbl_rd_data  = TBL_DATA_W'(read_data);
 
   // Transmit ring table
   clm_dma_ring #(

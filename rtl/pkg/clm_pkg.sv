@@ -300,6 +300,7 @@ package clm_pkg;
     logic [15:0]            rx_buf_size;        // octets per host receive buffer
     edca_cfg_t [AC_NUM-1:0] edca;
     logic [15:0]            drr_quantum_us;
+    logic [AC_NUM-1:0][15:0] ring_lifetime_us;  // category ring frame lifetime, 0 for none
   } cfg_t;
 
   typedef enum logic [1:0] {
@@ -343,7 +344,6 @@ package clm_pkg;
 
   // Host ring entry (transmit, receive buffer and completion rings)
   typedef struct packed {
-    logic [15:0]           lifetime_us;  // category rings: frame lifetime, 0 for none
     logic                  valid;
     logic [AXI_ADDR_W-1:0] base;
     logic [3:0]            size_exp;     // 2^size_exp entries, 4 to 15
@@ -807,7 +807,7 @@ package clm_pkg;
     logic                    halted;
     logic [RING_INDEX_W-1:0] hw_index;
     logic [RING_INDEX_W-1:0] host_index;
-    logic [2:0]              reserved0;
+    logic [18:0]             reserved0;
     ring_entry_t             ring;
   } dma_ring_rd_t;
 

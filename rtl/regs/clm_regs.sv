@@ -267,7 +267,8 @@ module clm_regs
           ADDR_BSSID_HI, ADDR_CTRL, ADDR_BASIC_RATES, ADDR_RTS_THRESHOLD, ADDR_RETRY_LIMIT,
           ADDR_MAX_MPDUS, ADDR_ACK_TIMEOUT, ADDR_BA_TIMEOUT, ADDR_BAR_TIMEOUT, ADDR_EIFS,
           ADDR_RX_BUF_SIZE, ADDR_DRR_QUANTUM, ADDR_EDCA_BK, ADDR_EDCA_BE, ADDR_EDCA_VI, ADDR_EDCA_VO,
-          ADDR_ECC_SCRUB, ADDR_ECC_INJECT, ADDR_TSF_LO, ADDR_TSF_HI, ADDR_TBL_TABLE, ADDR_TBL_INDEX,
+          ADDR_RING_LIFETIME_BK, ADDR_RING_LIFETIME_BE, ADDR_RING_LIFETIME_VI,
+          ADDR_RING_LIFETIME_VO, ADDR_ECC_SCRUB, ADDR_ECC_INJECT, ADDR_TSF_LO, ADDR_TSF_HI, ADDR_TBL_TABLE, ADDR_TBL_INDEX,
           ADDR_TBL_CMD, ADDR_TBL_STATUS, ADDR_TBL_DATA0, ADDR_TBL_DATA1, ADDR_TBL_DATA2,
           ADDR_TBL_DATA3, ADDR_IRQ_STATUS, ADDR_IRQ_MASK, ADDR_IRQ_RAW, ADDR_IRQ_ERR_RING,
           ADDR_IRQ_COAL_TX, ADDR_IRQ_COAL_RX, ADDR_ECC_LOG, ADDR_ECC_LOG_SYNDROME,
@@ -615,6 +616,10 @@ module clm_regs
       ADDR_EDCA_BE: read_data = edca_to_word(cfg.edca[AC_BE]);
       ADDR_EDCA_VI: read_data = edca_to_word(cfg.edca[AC_VI]);
       ADDR_EDCA_VO: read_data = edca_to_word(cfg.edca[AC_VO]);
+      ADDR_RING_LIFETIME_BK: read_data = 32'(cfg.ring_lifetime_us[AC_BK]);
+      ADDR_RING_LIFETIME_BE: read_data = 32'(cfg.ring_lifetime_us[AC_BE]);
+      ADDR_RING_LIFETIME_VI: read_data = 32'(cfg.ring_lifetime_us[AC_VI]);
+      ADDR_RING_LIFETIME_VO: read_data = 32'(cfg.ring_lifetime_us[AC_VO]);
       ADDR_ECC_SCRUB: read_data = 32'(ecc_scrub_interval);
       ADDR_ECC_INJECT: read_data = '0;
       ADDR_TSF_LO: read_data = ca_all_tsf[31:0];

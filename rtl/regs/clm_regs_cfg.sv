@@ -69,6 +69,10 @@ module clm_regs_cfg
         cfg_q.edca[AC_VI] <= edca_from_word(top_cfg_write_data[11:0], top_cfg_write_data[31:16]);
         ADDR_EDCA_VO:
         cfg_q.edca[AC_VO] <= edca_from_word(top_cfg_write_data[11:0], top_cfg_write_data[31:16]);
+        ADDR_RING_LIFETIME_BK: cfg_q.ring_lifetime_us[AC_BK] <= top_cfg_write_data[15:0];
+        ADDR_RING_LIFETIME_BE: cfg_q.ring_lifetime_us[AC_BE] <= top_cfg_write_data[15:0];
+        ADDR_RING_LIFETIME_VI: cfg_q.ring_lifetime_us[AC_VI] <= top_cfg_write_data[15:0];
+        ADDR_RING_LIFETIME_VO: cfg_q.ring_lifetime_us[AC_VO] <= top_cfg_write_data[15:0];
         default: ;
       endcase
     end

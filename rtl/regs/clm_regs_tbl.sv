@@ -127,12 +127,6 @@ module clm_regs_tbl
         write_start.cry = 1'b1;
         start_owner = OWNER_CRY;
       end
-      // The planner keeps the lifetimes of the category rings
-      TBL_RING: begin
-        write_start.dma = 1'b1;
-        write_start.agg = (top_tbl_start_index < TBL_INDEX_W'(AC_NUM));
-        start_owner = OWNER_DMA;
-      end
       default: begin
         write_start.dma = 1'b1;
         start_owner = OWNER_DMA;

@@ -104,10 +104,14 @@ package clm_tx_agg_pkg;
     logic [15:0]           expiry_us;     // TSF bits 15:0 at which the first of them expires
   } pln_hdr_t;
 
-  // Descriptors not yet planned, per queue
+  // Descriptors not yet planned, per queue. Each carries the TSF microsecond of its first
+  // read, the first front_count of them front_us and the rest back_us.
   typedef struct packed {
     logic [15:0] index;
     logic [4:0]  count;
+    logic [4:0]  front_count;
+    logic [15:0] front_us;
+    logic [15:0] back_us;
   } pln_carry_t;
 
   // MSDU totals at its latest descriptor, ahead of the limit checks
@@ -121,6 +125,7 @@ package clm_tx_agg_pkg;
     logic [MPDU_LEN_W-1:0] grow_add;    // added to an open A-MSDU
     logic                  oversize;    // past any MPDU length
     logic                  first_seen;  // its first descriptor was read
+    logic [15:0]           read_us;     // TSF microsecond of its first descriptor's first read
   } pln_msdu_t;
 
   // Staging state of a planned MPDU

@@ -124,7 +124,6 @@ module clm_tx_plan
   logic           [         STA_W-1:0] station_q;
   logic                                lookup_take;
   logic                                reg_rd_take;
-  logic                                ring_wr;
   logic           [              15:0] ring_lifetime_us;
 
   // Air-time results
@@ -220,15 +219,15 @@ module clm_tx_plan
   logic           [              15:0] tsf_us_q;
   logic           [              15:0] lifetime_us;
   logic           [              15:0] new_expiry_us;
+  logic           [              15:0] drop_expiry_us;
+  logic           [              15:0] open_read_us_q;
   logic           [              15:0] expiry_in_us;
   logic                                expiry_take;
   logic                                expiry_valid_q;
   logic           [              15:0] expiry_us_q;
 
-  // Keep the station, session and queue tables. A ring lifetime is taken in any cycle, because
-  // a ring plan reads it once, as its frame is committed.
-  assign ring_wr = reg_agg_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_RING);
-  assign agg_reg_tbl_wr_ready = ring_wr || ((state_q == PL_IDLE) && !ca_agg_plan_req_valid);
+  // Keep the station, session and queue tables
+  assign agg_reg_tbl_wr_ready = (state_q == PL_IDLE) && !ca_agg_plan_req_valid;
 
   // Answer register reads while idle, and control-frame lookups in any cycle the planner leaves
   // the station port free. Both are answered one cycle later on the register read answer.
@@ -262,9 +261,7 @@ module clm_tx_plan
       .tbl_pln_queue(queue_rd_entry),
       .pln_tbl_queue_wr_valid(queue_wr_en),
       .pln_tbl_queue_wr_index(queue_index_q),
-      .pln_tbl_queue_wr(queue_wr_data),
-      .pln_tbl_ring_index(req_q.txq.session[1:0]),
-      .tbl_pln_ring_lifetime_us(ring_lifetime_us)
+      .pln_tbl_queue_wr(queue_wr_data)
   );
 
   // Read the tables at the start. A drop still waiting to be reported holds the next plan, so
@@ -330,6 +327,7 @@ module clm_tx_plan
   clm_tx_plan_desc u_desc (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .pln_desc_tsf_us       (tsf_us_q),
       .pln_desc_start        (sess_rd_en),
       .pln_desc_tables       (state_q == PL_TABLES),
       .pln_desc_request      (state_q == PL_NEW_REQ),
@@ -449,6 +447,7 @@ module clm_tx_plan
       .pln_rec_lookup_desc      (desc),
       .pln_rec_session_sn       (next_sn_q + SN_W'(new_count_q)),
       .pln_rec_lifetime_us      (lifetime_us),
+      .pln_rec_expiry_us        ((too_long || fault_drop) ? drop_expiry_us : new_expiry_us),
       .rec_pln_sn               (new_sn),
       .rec_pln_air_sn           (new_air_sn),
       .pln_rec_commit_valid     (commit_valid && !restart_hit_q),
@@ -673,6 +672,8 @@ module clm_tx_plan
 
   // Take the lifetime of the session or of the category ring. A lifetime is at most half the
   // 16-bit TSF range, so that an expiry compares across the wrap.
+  assign ring_lifetime_us = reg_all_cfg.ring_lifetime_us[req_q.txq.session[1:0]];
+
   always_comb begin
     lifetime_us = req_q.txq.is_session ? sess_q.lifetime_us : ring_lifetime_us;
     if (lifetime_us[15]) begin
@@ -680,10 +681,21 @@ module clm_tx_plan
     end
   end
 
+  // Time a new MPDU from the first read of its first descriptor, which may have been made by an
+  // earlier plan of the queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_read_us_q <= '0;
+    end else if (start_open) begin
+      open_read_us_q <= msdu_q.read_us;
+    end
+  end
+
+  assign new_expiry_us  = open_read_us_q + lifetime_us;
+  assign drop_expiry_us = msdu_q.read_us + lifetime_us;
+
   // Keep the earliest expiry of the plan's MPDUs, so the plan buffer can withdraw a plan that
-  // waits past it. A new MPDU's record takes the TSF a few cycles later, so its expiry here is
-  // never the later one.
-  assign new_expiry_us = tsf_us_q + lifetime_us;
+  // waits past it
   assign expiry_take = (retry_take && retry_ok && !retry_beat_q.rec.no_expiry) ||
                        (commit_valid && !commit_rec.retry && (lifetime_us != '0));
   assign expiry_in_us = commit_rec.retry ? retry_beat_q.rec.expiry_us : new_expiry_us;

@@ -4,8 +4,9 @@ module clm_tx_plan_desc
   import clm_pkg::*;
   import clm_tx_agg_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] pln_desc_tsf_us,
 
     // Planner phase and plan settings
     input logic              pln_desc_start,
@@ -46,6 +47,21 @@ module clm_tx_plan_desc
   pln_carry_t                  carry_q;
   logic                        carry_pending_q;
 
+  // First-read times of the plan's descriptors
+  logic       [          15:0] carry_base_q;
+  logic       [           4:0] carry_front_q;
+  logic       [          15:0] carry_front_us_q;
+  logic       [          15:0] carry_back_us_q;
+  logic       [          15:0] beat_in_us;
+  logic                        region_seen_q;
+  logic       [          15:0] last_start_q;
+  logic       [          15:0] last_us_q;
+  logic       [          15:0] prev_start_q;
+  logic       [          15:0] prev_us_q;
+  logic       [          15:0] next_offset;
+  logic       [          15:0] next_us;
+  logic       [          15:0] back_offset;
+
   // MSDU in progress
   logic                        msdu_open_q;
   logic                        msdu_orphan_q;
@@ -54,6 +70,7 @@ module clm_tx_plan_desc
   logic       [          15:0] msdu_len_q;
   logic       [           3:0] msdu_descs_q;
   logic       [           5:0] msdu_hdr_q;
+  logic       [          15:0] msdu_us_q;
   tx_desc_t                    desc_in;
   logic                        beat_in_take;
   logic       [          15:0] msdu_len_now;
@@ -62,6 +79,7 @@ module clm_tx_plan_desc
   logic       [          31:0] msdu_cookie_now;
   logic                        msdu_first_now;
   logic       [           5:0] msdu_hdr_now;
+  logic       [          15:0] msdu_us_now;
   logic                        msdu_orphan_now;
   logic                        beat_in_error;
   logic       [MPDU_LEN_W-1:0] single_len_in;
@@ -69,6 +87,7 @@ module clm_tx_plan_desc
   // Registered beat and burst
   logic                        beat_valid_q;
   desc_rsp_t                   beat_q;
+  logic       [          15:0] beat_us_q;
   pln_msdu_t                   msdu_q;
   tx_desc_t                    desc;
   logic                        desc_take;
@@ -121,6 +140,25 @@ module clm_tx_plan_desc
     end
   end
 
+  // Stamp a new descriptor with the TSF as it arrives, and a carried one with its first read
+  assign beat_in_us = !burst_refetch_q ? pln_desc_tsf_us :
+                      ((dma_pln_desc.index - carry_base_q) < 16'(carry_front_q)) ?
+                      carry_front_us_q : carry_back_us_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_base_q <= '0;
+      carry_front_q <= '0;
+      carry_front_us_q <= '0;
+      carry_back_us_q <= '0;
+    end else if (pln_desc_tables) begin
+      carry_base_q <= pln_desc_carry.index;
+      carry_front_q <= pln_desc_carry.front_count;
+      carry_front_us_q <= pln_desc_carry.front_us;
+      carry_back_us_q <= pln_desc_carry.back_us;
+    end
+  end
+
   // Follow each MSDU through its descriptors as they arrive
   assign desc_in = dma_pln_desc.desc;
   assign beat_in_take = pln_desc_taking && dma_pln_desc_valid && !dma_pln_desc.error;
@@ -138,6 +176,7 @@ module clm_tx_plan_desc
       msdu_len_now = '0;
       msdu_descs_now = msdu_open_q ? msdu_descs_q + 4'd1 : 4'd1;
       msdu_hdr_now = msdu_hdr_q;
+      msdu_us_now = msdu_open_q ? msdu_us_q : beat_in_us;
     end else if (desc_in.first || !msdu_open_q) begin
       msdu_orphan_now = !desc_in.first;
       msdu_index_now = dma_pln_desc.index;
@@ -145,6 +184,7 @@ module clm_tx_plan_desc
       msdu_first_now = desc_in.first;
       msdu_len_now = desc_in.buf_len;
       msdu_descs_now = 4'd1;
+      msdu_us_now = beat_in_us;
       unique case (desc_in.kind)
         KIND_QOS_DATA: msdu_hdr_now = desc_in.ht_control ? 6'd30 : 6'd26;
         default: msdu_hdr_now = 6'd24;
@@ -157,6 +197,7 @@ module clm_tx_plan_desc
       msdu_len_now = msdu_len_q + desc_in.buf_len;
       msdu_descs_now = msdu_descs_q + 4'd1;
       msdu_hdr_now = msdu_hdr_q;
+      msdu_us_now = msdu_us_q;
     end
   end
 
@@ -173,6 +214,7 @@ module clm_tx_plan_desc
       msdu_len_q <= '0;
       msdu_descs_q <= '0;
       msdu_hdr_q <= '0;
+      msdu_us_q <= '0;
     end else if (pln_desc_start || beat_in_error) begin
       msdu_open_q <= 1'b0;
     end else if (beat_in_take) begin
@@ -183,6 +225,7 @@ module clm_tx_plan_desc
       msdu_len_q <= msdu_len_now;
       msdu_descs_q <= msdu_descs_now;
       msdu_hdr_q <= msdu_hdr_now;
+      msdu_us_q <= msdu_us_now;
     end
   end
 
@@ -192,18 +235,21 @@ module clm_tx_plan_desc
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
       beat_q <= '0;
+      beat_us_q <= '0;
       msdu_q <= '0;
       orphan_q <= 1'b0;
     end else begin
       beat_valid_q <= pln_desc_taking && dma_pln_desc_valid;
       if (pln_desc_taking && dma_pln_desc_valid) begin
         beat_q <= dma_pln_desc;
+        beat_us_q <= beat_in_us;
         orphan_q <= msdu_orphan_now;
         msdu_q.len <= msdu_len_now;
         msdu_q.descs <= msdu_descs_now;
         msdu_q.index <= msdu_index_now;
         msdu_q.cookie <= msdu_cookie_now;
         msdu_q.first_seen <= msdu_first_now;
+        msdu_q.read_us <= msdu_us_now;
         msdu_q.single_len <= single_len_in;
         msdu_q.single_sub <= subframe_len(single_len_in);
         msdu_q.grow_add <= MPDU_LEN_W'(14) + MPDU_LEN_W'(msdu_len_now);
@@ -270,6 +316,50 @@ module clm_tx_plan_desc
     end
   end
 
+  // Keep the two latest read regions, so a carry spanning a new burst keeps both times. The
+  // carry's own two regions come first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_seen_q <= 1'b0;
+      prev_start_q <= '0;
+      prev_us_q <= '0;
+      last_start_q <= '0;
+      last_us_q <= '0;
+    end else begin
+      if (pln_desc_tables) begin
+        prev_start_q <= pln_desc_carry.index;
+        prev_us_q <= pln_desc_carry.front_us;
+        last_start_q <= pln_desc_carry.index + 16'(pln_desc_carry.front_count);
+        last_us_q <= (pln_desc_carry.front_count < pln_desc_carry.count) ?
+            pln_desc_carry.back_us : pln_desc_carry.front_us;
+      end
+      if (pln_desc_request && dma_pln_desc_req_ready) begin
+        region_seen_q <= 1'b0;
+      end
+      if (beat_valid_q && !beat_q.empty && !burst_refetch_q && !region_seen_q) begin
+        region_seen_q <= 1'b1;
+        prev_start_q <= last_start_q;
+        prev_us_q <= last_us_q;
+        last_start_q <= beat_q.index;
+        last_us_q <= beat_us_q;
+      end
+    end
+  end
+
+  // Time the first descriptor left over, and the region after it
+  assign next_offset = plan_next_q - carry_base_q;
+  assign back_offset = last_start_q - plan_next_q;
+
+  always_comb begin
+    if (next_offset >= last_start_q - carry_base_q) begin
+      next_us = last_us_q;
+    end else if (next_offset >= prev_start_q - carry_base_q) begin
+      next_us = prev_us_q;
+    end else begin
+      next_us = carry_front_us_q;
+    end
+  end
+
   // Hand the beat and the burst state to the planner
   assign desc_pln_beat_valid = beat_valid_q;
   assign desc_pln_beat = beat_q;
@@ -282,6 +372,16 @@ module clm_tx_plan_desc
   assign desc_pln_burst_more = (burst_got_q + 4'd1 < burst_count_q);
 
   // Save the descriptors left for the next plan of this queue
-  assign desc_pln_queue_wr = {plan_next_q, 5'(known_end_q - plan_next_q)};
+  always_comb begin
+    desc_pln_queue_wr = '0;
+    desc_pln_queue_wr.index = plan_next_q;
+    desc_pln_queue_wr.count = 5'(known_end_q - plan_next_q);
+    desc_pln_queue_wr.front_count = desc_pln_queue_wr.count;
+    desc_pln_queue_wr.front_us = next_us;
+    desc_pln_queue_wr.back_us = last_us_q;
+    if ((back_offset != '0) && (next_offset < last_start_q - carry_base_q)) begin
+      desc_pln_queue_wr.front_count = 5'(back_offset);
+    end
+  end
 
 endmodule

@@ -20,6 +20,7 @@ module clm_tx_plan_record
     input  tx_desc_t            pln_rec_lookup_desc,
     input  logic     [SN_W-1:0] pln_rec_session_sn,
     input  logic     [    15:0] pln_rec_lifetime_us,
+    input  logic     [    15:0] pln_rec_expiry_us,
     output logic     [SN_W-1:0] rec_pln_sn,
     output logic     [SN_W-1:0] rec_pln_air_sn,
 
@@ -93,8 +94,7 @@ module clm_tx_plan_record
       .sn_pln_spent            (ring_sn_spent)
   );
 
-  // Record every new MPDU with the scoreboard, its lifetime in the expiry field, which the
-  // scoreboard turns into a TSF time
+  // Record every new MPDU with the scoreboard
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       new_valid_q <= 1'b0;
@@ -112,7 +112,7 @@ module clm_tx_plan_record
         new_q.rec.cookie <= pln_rec_drop_cookie;
         new_q.rec.msdus <= 6'(pln_rec_drop_descs);
         new_q.rec.mpdu_len <= pln_rec_drop_len;
-        new_q.rec.expiry_us <= pln_rec_lifetime_us;
+        new_q.rec.expiry_us <= pln_rec_expiry_us;
         new_q.rec.no_expiry <= (pln_rec_lifetime_us == '0);
         new_q.station_known <= pln_rec_station_known && pln_rec_drop_first_seen;
         new_q.station <= pln_rec_station;
@@ -126,7 +126,7 @@ module clm_tx_plan_record
         new_q.rec.msdus <= 6'(pln_rec_commit.descs);
         new_q.rec.mpdu_len <= pln_rec_commit.mpdu_len;
         new_q.rec.sec_words <= pln_rec_commit.sec_words;
-        new_q.rec.expiry_us <= pln_rec_lifetime_us;
+        new_q.rec.expiry_us <= pln_rec_expiry_us;
         new_q.rec.no_expiry <= (pln_rec_lifetime_us == '0);
         new_q.station_known <= pln_rec_station_known;
         new_q.station <= pln_rec_station;

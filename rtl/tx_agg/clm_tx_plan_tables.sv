@@ -35,11 +35,7 @@ module clm_tx_plan_tables
     output pln_carry_t                      tbl_pln_queue,
     input  logic                            pln_tbl_queue_wr_valid,
     input  logic       [$clog2(QUEUES)-1:0] pln_tbl_queue_wr_index,
-    input  pln_carry_t                      pln_tbl_queue_wr,
-
-    // Lifetime of a category ring
-    input  logic [ 1:0] pln_tbl_ring_index,
-    output logic [15:0] tbl_pln_ring_lifetime_us
+    input  pln_carry_t                      pln_tbl_queue_wr
 );
 
   localparam int unsigned QUEUE_INDEX_W = $clog2(QUEUES);
@@ -69,32 +65,12 @@ module clm_tx_plan_tables
   logic        [        STA_W-1:0] sta_index_q;
   logic        [       SESS_W-1:0] sess_index_q;
   logic        [QUEUE_INDEX_W-1:0] queue_index_q;
-  logic                            ring_wr;
-  ring_entry_t                     ring_wr_entry;
-  logic        [             15:0] ring_lifetime_q       [AC_NUM];
 
   // Ignore station indices outside the build rather than folding them onto real entries
   assign sta_wr_in_build = (reg_agg_tbl_wr.index < TBL_INDEX_W'(STATIONS));
   assign sta_wr_entry = sta_entry_t'(reg_agg_tbl_wr.data[ENTRY_W-1:0]);
   assign sta_wr = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_STATION) && sta_wr_in_build;
   assign sess_wr = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_TX_SESS);
-
-  // Keep the lifetime of each category ring
-  assign ring_wr_entry = ring_entry_t'(reg_agg_tbl_wr.data[$bits(ring_entry_t)-1:0]);
-  assign ring_wr = pln_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_RING) &&
-                   (reg_agg_tbl_wr.index < TBL_INDEX_W'(AC_NUM));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned a = 0; a < AC_NUM; a++) begin
-        ring_lifetime_q[a] <= '0;
-      end
-    end else if (ring_wr) begin
-      ring_lifetime_q[reg_agg_tbl_wr.index[1:0]] <= ring_wr_entry.lifetime_us;
-    end
-  end
-
-  assign tbl_pln_ring_lifetime_us = ring_lifetime_q[pln_tbl_ring_index];
 
   // Share the station read port, the planner first
   assign reg_rd_in_build = (pln_tbl_reg_rd_index < TBL_INDEX_W'(STATIONS));

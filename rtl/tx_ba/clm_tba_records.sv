@@ -8,7 +8,6 @@ module clm_tba_records
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [15:0] tsf_us,
 
     // New MPDU records
     input logic                       new_valid,
@@ -64,7 +63,6 @@ module clm_tba_records
     if (new_valid) begin
       rec_wr_addr_q <= new_addr;
       rec_wr_data_q <= new_rec;
-      rec_wr_data_q.expiry_us <= tsf_us + new_rec.expiry_us;
     end
   end
 

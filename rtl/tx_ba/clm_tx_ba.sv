@@ -830,7 +830,6 @@ module clm_tx_ba
   ) u_records (
       .clk      (clk),
       .rst_n    (rst_n),
-      .tsf_us   (tsf_us_q),
       .new_valid(agg_tba_new_valid),
       .new_addr ({new_session, agg_tba_new_sn[WIN_W-1:0]}),
       .new_sn   (agg_tba_new_sn),

@@ -1441,8 +1441,7 @@ module tb_clm_dma
     reg_dma_tbl_wr_valid <= 1'b1;
     reg_dma_tbl_wr.table_id <= TBL_RING;
     reg_dma_tbl_wr.index <= TBL_INDEX_W'(3);
-    reg_dma_tbl_wr.data <= 128'(ring_entry_t'{lifetime_us: '0, valid: 1'b1, base: RING_VO_BASE,
-                                                 size_exp: 4'd4});
+    reg_dma_tbl_wr.data <= 128'(ring_entry_t'{valid: 1'b1, base: RING_VO_BASE, size_exp: 4'd4});
     tick();
     check(!dma_reg_tbl_wr_ready, "table write taken in the first cycle after reset");
     tick();

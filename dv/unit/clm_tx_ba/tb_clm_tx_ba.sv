@@ -586,7 +586,7 @@ module tb_clm_tx_ba;
     r.desc_index = desc_of(q, sn);
     r.msdus = 6'(sn % 7 + 1);
     r.mpdu_len = 14'(100 + sn);
-    r.expiry_us = 16'(lifetime);
+    r.expiry_us = 16'(int'(tsf_us) + lifetime);
     r.no_expiry = (lifetime < 0);
     m_expiry[q][sn] = int'(tsf_us) + lifetime;
     m_expires[q][sn] = (lifetime >= 0);
