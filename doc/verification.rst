@@ -366,7 +366,7 @@ test                       case
                            BlockAckReq passes them, and the peer's reorder model releases
                            every other SN in order
 ``tx_ring_lifetime``       ten QoS data frames without a session on the AC_BE category ring,
-                           whose entry has a lifetime of 1,000 µs, the peer losing frames 1
+                           whose RING_LIFETIME_BE holds 1,000 µs, the peer losing frames 1
                            and 7 on every transmission. The ring model of
                            ``dv/model/baseq.py`` replays every transmission: no frame is
                            requested after its lifetime, a later frame goes only once the
