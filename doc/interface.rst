@@ -317,12 +317,12 @@ BlockAckReqs hold back its data. ``CNT_RETRY`` counts the attempts of the first
 three kinds only.
 
 The lifetime of an MPDU starts when the block first reads its descriptors to
-plan it, also when that read was made for an earlier plan of its queue. It
-lasts ``lifetime_us`` of the session entry for a session MPDU and the
-RING_LIFETIME register of its category for a category ring frame, as each
-holds it when the MPDU is first planned, where 0 means no lifetime and a value
-above 32,767 is taken as 32,767. Lifetimes are timed on
-TSF bits 15:0, so a TSF write moves every running lifetime with it. An MPDU
+plan it, also when that read was made for an earlier plan of its queue. Its
+length is taken when the MPDU is first planned, from ``lifetime_us`` of the
+session entry for a session MPDU and from the register of its category
+(RING_LIFETIME_BK to RING_LIFETIME_VO) for a category ring frame. A length of
+0 means no lifetime, and one above 32,767 is taken as 32,767. Lifetimes are
+timed on TSF bits 15:0, so a TSF write moves every running lifetime with it. An MPDU
 whose lifetime has ended is completed with ``TXS_LIFETIME`` and is never sent
 again, so no PPDU starts after the lifetime of one of its MPDUs has ended. A
 plan that has not started is withdrawn in the microsecond in which the first
@@ -965,8 +965,8 @@ field            bits      meaning
 
 A ring must be disabled (``valid`` clear) before its base or size is changed,
 and its indices restart at zero when it is enabled. The frame lifetime of a
-category ring is held in a register of its own (RING_LIFETIME), so you can
-change it without restarting the ring.
+category ring is held in a register of its own (RING_LIFETIME_BK to
+RING_LIFETIME_VO), so you can change it without restarting the ring.
 
 A write of a category ring's entry restarts the ring, whether it disables the
 ring or enables it, and both indices restart at zero. The block gives up every
