@@ -61,7 +61,10 @@ module clm_tx_agg_chk
     input mpdu_state_e                    feed_state,
     input logic                           disc_free_valid,
     input logic                           disc_free_ready,
-    input logic         [            2:0] return_count
+    input logic         [            2:0] return_count,
+    input logic                           agg_ca_txend_valid,
+    input tx_end_t                        agg_ca_txend,
+    input logic                           answer_await
 );
 
   // Held requests stay stable until taken
@@ -179,6 +182,12 @@ module clm_tx_agg_chk
                    feed_take && feed_key_stale |-> (feed_state != MPDU_STAGED))
   else $error("MPDU of a replaced key sent as staged");
 
+  // A data PPDU that was not started has no answer to wait for
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   agg_ca_txend_valid && agg_ca_txend.withdrawn && !agg_ca_txend.ctrl |=>
+                   !answer_await)
+  else $error("answer awaited after a PPDU that was not started");
+
   // A discarded plan's chain stays offered until the walk takes it
   assert property (@(posedge clk) disable iff (!rst_n)
                    disc_free_valid && !disc_free_ready |=> disc_free_valid)
@@ -263,5 +272,8 @@ bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
     .feed_state            (u_store.pln_frm_mpdu.state),
     .disc_free_valid       (u_store.disc_free_valid),
     .disc_free_ready       (u_store.disc_free_ready),
-    .return_count          (u_store.return_count)
+    .return_count          (u_store.return_count),
+    .agg_ca_txend_valid    (agg_ca_txend_valid),
+    .agg_ca_txend          (agg_ca_txend),
+    .answer_await          (u_store.await_q)
 );
