@@ -200,7 +200,9 @@ it), while the category's plan is
 discarded or asked for again, while the planner works for the category,
 while the first MPDU of a new plan is not yet staged, and in the first cycle
 of each offer, which channel access needs to register the plan's summary.
-Channel access waits on it before it continues a TXOP, so a continuation
+A non-HT plan whose PPDU the framer does not start holds nothing, because no
+response or timeout of it ever merges. Channel access waits on the hold before
+it continues a TXOP, so a continuation
 carries the MPDUs that the block ack ending the previous PPDU failed. A continuation must be requested
 within 640 cycles of that block ack's receive end. A rebuild that takes longer
 ends the TXOP, and the rebuilt plan contends again.
