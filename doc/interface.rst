@@ -180,6 +180,13 @@ its plan was asked for keeps the ring in the list even when that plan comes
 back empty. With equal quanta, rings that always have work therefore get the
 same air time, within one quantum and one PPDU.
 
+A ring at the head that sends an MPDU as zero-length delimiters, because its
+data was late or its buffer read failed, gives up the rest of its turn. Its
+next plan has already been asked for when this is known, so that plan is
+still sent, and the ring then moves to the tail with a deficit of zero, or
+with its own deficit when that is negative. The other rings of the category
+therefore send while the failed MPDU waits for its retry.
+
 Data
 ^^^^
 

@@ -3,7 +3,7 @@
 from collections import deque
 
 
-def service_order(queues, quantum):
+def service_order(queues, quantum, late=None):
     """Order in which the queues send their PPDUs.
 
     queues maps a queue name to the air times of its PPDUs, in the order the
@@ -12,17 +12,31 @@ def service_order(queues, quantum):
     while the deficit is above zero, each PPDU taking its air time. A queue
     whose deficit is spent moves to the tail and keeps the remainder, and a
     queue with nothing left leaves the list.
+
+    late maps a queue name to one flag per PPDU, set where that PPDU carries
+    an MPDU as zero-length delimiters. The queue then sends the PPDU after it
+    in the same turn, which was already planned, and moves to the tail with a
+    deficit of at most zero.
     """
+    late = late or {}
     left = {name: deque(times) for name, times in queues.items()}
+    sent = {name: 0 for name in queues}
     deficit = {name: 0 for name in queues}
     active = deque(name for name in queues if left[name])
     order = []
     while active:
         name = active.popleft()
         deficit[name] += quantum
+        yield_next = False
         while deficit[name] > 0 and left[name]:
             deficit[name] -= left[name].popleft()
             order.append(name)
+            if yield_next:
+                deficit[name] = min(deficit[name], 0)
+                break
+            flags = late.get(name, [])
+            yield_next = sent[name] < len(flags) and flags[sent[name]]
+            sent[name] += 1
         if left[name]:
             active.append(name)
     return order

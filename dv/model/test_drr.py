@@ -25,6 +25,13 @@ def main():
         if got != want:
             print(f"ERROR order {got}, want {want}")
             errors += 1
+    # A zero-length MPDU in the first PSDU ends the turn after the second
+    late = {"a": [True, False, False, False]}
+    got = drr.service_order({"a": [60] * 4, "b": [60] * 3}, 300, late)
+    print(f"model: quantum 300, first PSDU late, order {' '.join(got)}")
+    if got != ["a", "a", "b", "b", "b", "a", "a"]:
+        print(f"ERROR order {got} with a late PSDU")
+        errors += 1
     times = {"a": [150, 150], "b": [50] * 6}
     shared = drr.shared_air_time(drr.service_order(times, 100), times)
     print(f"model: shared air time {shared}")

@@ -37,6 +37,7 @@ def main(out_dir):
     # Name the station of every data PPDU by the receiver of its first MPDU
     order = []
     times = {"1": [], "2": []}
+    late = {"1": [], "2": []}
     for psdu in psdus:
         if psdu.rate.fmt != at.FMT_VHT:
             continue
@@ -51,12 +52,13 @@ def main(out_dir):
             continue
         order.append(station)
         times[station].append(at.ppdu_cycles(psdu.rate, psdu.psdu_length))
+        late[station].append(parsed.zero_delimiters > 0)
     print(f"check: {len(order)} data PPDUs, {len(times['1'])} to station 1, "
           f"{len(times['2'])} to station 2")
     print(f"check: sent  {''.join(order)}")
 
     # The model replays each station's own PPDUs and gives the interleaving
-    want = drr.service_order(times, quantum)
+    want = drr.service_order(times, quantum, late)
     print(f"check: model {''.join(want)}")
     if order != want:
         first = next((i for i in range(min(len(order), len(want))) if order[i] != want[i]),

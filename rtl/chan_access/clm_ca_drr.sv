@@ -25,6 +25,10 @@ module clm_ca_drr
     input  logic                   ca_agg_start_valid,
     input  ac_e                    ca_agg_start_ac,
 
+    // MPDUs sent as zero-length delimiters
+    input logic   agg_ca_late_valid,
+    input queue_t agg_ca_late_txq,
+
     // Budget and charge from the exchange
     input logic [AC_NUM-1:0][CYC_W-1:0] budget_cycles,
     input logic [AC_NUM-1:0]            budget_continuation,
@@ -70,6 +74,8 @@ module clm_ca_drr
   logic        [            AC_NUM-1:0]                 requested_q;
   logic        [            AC_NUM-1:0]                 empty_pending_q;
   logic        [            AC_NUM-1:0]                 plan_out_q;
+  logic        [            AC_NUM-1:0]                 late_seen_q;
+  logic        [            AC_NUM-1:0]                 yield_q;
   logic        [         DEFICIT_W-1:0]                 quantum_cycles_q;
 
   // Pick pipeline
@@ -124,6 +130,8 @@ module clm_ca_drr
   logic                                                 append_valid;
   append_t                                              append;
   logic                                                 serve;
+  logic                                                 yield_now;
+  logic        [        QUEUE_ID_W-1:0]                 late_index;
   logic        [         DEFICIT_W-1:0]                 eval_deficit;
   logic                                                 quantum_zero;
 
@@ -303,6 +311,7 @@ module clm_ca_drr
     rotate_valid = 1'b0;
     relist_valid = 1'b0;
     serve = 1'b0;
+    yield_now = 1'b0;
     if (pick_state_q == PICK_EVAL) begin
       if (empty_pending_q[pick_ac_q]) begin
         // Move a head that got work after its plan was asked for to the tail, because the
@@ -310,6 +319,10 @@ module clm_ca_drr
         remove_valid = 1'b1;
         rotate_valid = woken_q[pick_queue_q];
         relist_valid = woken_q[pick_queue_q];
+      end else if (yield_q[pick_ac_q]) begin
+        remove_valid = 1'b1;
+        rotate_valid = 1'b1;
+        yield_now = 1'b1;
       end else if (!eval_deficit[DEFICIT_W-1] && (eval_deficit != '0)) begin
         serve = 1'b1;
       end else begin
@@ -382,11 +395,41 @@ module clm_ca_drr
     end
   end
 
-  // Write back the deficit of a head that moves to the tail
+  // Write back the deficit of a head that moves to the tail. A head that yields gives up what is
+  // left of its turn, because a queue whose data keeps failing would otherwise gain a quantum at
+  // every visit without spending it.
   always_comb begin
     deficit_wr_en   = rotate_valid;
     deficit_wr_addr = pick_queue_q;
-    deficit_wr_data = eval_deficit;
+    deficit_wr_data = (yield_now && !eval_deficit[DEFICIT_W-1]) ? '0 : eval_deficit;
+  end
+
+  // End the turn of a head that sent an MPDU as zero-length delimiters, its data late or its
+  // buffer read failed. The report arrives after the head's next plan was asked for, so it is
+  // taken at that plan's start and the head yields at the pick after it. The other queues of
+  // the category then send while the failed MPDU waits for its retry.
+  assign late_index = queue_index(agg_ca_late_txq);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_seen_q <= '0;
+      yield_q     <= '0;
+    end else begin
+      for (int c = 0; c < AC_NUM; c++) begin
+        if (remove_valid && (remove_ac == ac_e'(c))) begin
+          late_seen_q[c] <= 1'b0;
+          yield_q[c]     <= 1'b0;
+        end else begin
+          if (ca_agg_start_valid && (ca_agg_start_ac == ac_e'(c))) begin
+            yield_q[c]     <= yield_q[c] || late_seen_q[c];
+            late_seen_q[c] <= 1'b0;
+          end
+          if (agg_ca_late_valid && cached_q[c] && (head_q[c] == late_index)) begin
+            late_seen_q[c] <= 1'b1;
+          end
+        end
+      end
+    end
   end
 
   // Keep the deficit of the served head in flops

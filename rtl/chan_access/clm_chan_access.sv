@@ -268,6 +268,8 @@ module clm_chan_access
       .agg_ca_plan_empty      (agg_ca_plan_empty),
       .ca_agg_start_valid     (start_now),
       .ca_agg_start_ac        (xac_q),
+      .agg_ca_late_valid      (agg_tba_event_valid && (agg_tba_event.kind == TBA_EV_LATE)),
+      .agg_ca_late_txq        (agg_tba_event.txq),
       .budget_cycles          (budget_cycles),
       .budget_continuation    (budget_continuation),
       .hold                   (hold_q),

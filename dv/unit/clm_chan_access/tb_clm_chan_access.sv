@@ -187,6 +187,7 @@ module tb_clm_chan_access;
   bit          plan_single   [QUEUES];
   int unsigned plan_station  [QUEUES];
   int unsigned plan_tid      [QUEUES];
+  bit          plan_late     [QUEUES];
   int unsigned plan_countdown[AC_NUM];
   int unsigned plan_queue    [AC_NUM];
   bit          plan_busy     [AC_NUM];
@@ -454,7 +455,13 @@ module tb_clm_chan_access;
     phy_txstart_valid <= 1'b1;
     tick();
     phy_txstart_valid <= 1'b0;
-    if (plan_ack[q] || plan_single[q]) begin
+    if (plan_late[q]) begin
+      plan_late[q] = 1'b0;
+      sent_valid <= 1'b1;
+      sent.kind  <= TBA_EV_LATE;
+      sent.txq   <= qof(q);
+      sent.ssn   <= SN_W'(sn_next);
+    end else if (plan_ack[q] || plan_single[q]) begin
       sent_valid <= 1'b1;
       sent.kind  <= TBA_EV_SENT;
       sent.txq   <= qof(q);
@@ -696,6 +703,7 @@ module tb_clm_chan_access;
       plan_single[q] = 1'b0;
       plan_station[q] = q + 8;
       plan_tid[q] = q % 8;
+      plan_late[q] = 1'b0;
       airtime[q] = 0;
     end
     starts.delete();
@@ -1327,6 +1335,87 @@ module tb_clm_chan_access;
     end
   endfunction
 
+  // Service order when one PPDU of a queue carries a zero-length MPDU. The queue sends the plan
+  // already asked for, then moves to the tail with its deficit cut to zero.
+  function automatic void drr_order_late(
+      input int unsigned order[$], input int unsigned work[QUEUES], input int unsigned quantum,
+      input int late_ppdu[QUEUES], output int unsigned served[$]);
+    int unsigned   list   [     $];
+    int unsigned   left   [QUEUES];
+    int unsigned   sent   [QUEUES];
+    longint signed deficit[QUEUES];
+    list = order;
+    left = work;
+    sent = '{default: 0};
+    deficit = '{default: 0};
+    served.delete();
+    while (list.size() != 0) begin
+      int unsigned q;
+      bit yield_next;
+      q = list.pop_front();
+      deficit[q] += longint'(quantum);
+      yield_next = 1'b0;
+      while (deficit[q] > 0 && left[q] != 0) begin
+        served.push_back(q);
+        left[q]--;
+        deficit[q] -= longint'(ppdu_of(plan_length[q]));
+        if (yield_next) begin
+          if (deficit[q] > 0) deficit[q] = 0;
+          break;
+        end
+        yield_next = (int'(sent[q]) == late_ppdu[q]);
+        sent[q]++;
+      end
+      if (left[q] != 0) begin
+        list.push_back(q);
+      end
+    end
+  endfunction
+
+  task automatic test_drr_yield();
+    int unsigned first;
+    int unsigned second;
+    int unsigned work     [QUEUES];
+    int          late_ppdu[QUEUES];
+    int unsigned served   [     $];
+    int unsigned order    [     $];
+    $display("test drr yield: a queue sends an MPDU as zero-length delimiters");
+    cfg = base_cfg();
+    reset_all();
+    first     = AC_NUM + 2;
+    second    = AC_NUM + 3;
+
+    // Give each queue five PSDUs per quantum and mark the first PSDU of the first queue late
+    work      = '{default: 0};
+    late_ppdu = '{default: -1};
+    order     = '{first, second};
+    foreach (order[i]) plan_length[order[i]] = 3200;
+    work[first] = 8;
+    work[second] = 8;
+    late_ppdu[first] = 0;
+    drr_order_late(order, work, 300 * CYC_PER_US, late_ppdu, served);
+    plan_late[first] = 1'b1;
+    add_work(first, AC_BE, 8);
+    add_work(second, AC_BE, 8);
+    wait_cycles(200);
+    medium_quiet(1);
+
+    // Expect the second queue after two PSDUs of the first
+    wait_starts(served.size(), 3_000_000);
+    wait_phy_idle();
+    wait_cycles(200 * CYC_PER_US);
+    check(starts.size() == served.size(), $sformatf(
+          "%0d starts, expected %0d", starts.size(), served.size()));
+    check(served.size() > 2 && served[2] == second, "second queue served at start 3");
+    for (int n = 0; n < starts.size() && n < served.size(); n++) begin
+      check(starts[n].ac == AC_BE && starts[n].queue == served[n], $sformatf(
+            "start %0d from queue %0d, expected %0d", n, starts[n].queue, served[n]));
+    end
+    $write("  order");
+    foreach (starts[n]) $write(" %0d", starts[n].queue - AC_NUM);
+    $display("");
+  endtask
+
   task automatic test_drr_leave();
     int unsigned first;
     int unsigned second;
@@ -1917,6 +2006,7 @@ module tb_clm_chan_access;
     test_ack_bar();
     test_drr();
     test_drr_leave();
+    test_drr_yield();
     test_carried();
     test_relist();
     test_busy();
