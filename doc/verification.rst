@@ -161,7 +161,8 @@ and the SN of its ring position.
 The PHY model answers both peer addresses, each with its own recipient
 scoreboard. ``check_tx_drr_two.py`` names the station of every data PPDU,
 gives each station's own PPDU times to the reference model
-(``dv/model/drr.py``) and expects the model's service order exactly. It also
+(``dv/model/drr.py``), with a flag on each PPDU that carries a zero-length
+delimiter without EOF, and expects the model's service order exactly. It also
 expects the two air times over the rounds in which both stations had work to
 lie within one quantum and one PPDU of each other.
 
@@ -169,7 +170,8 @@ The channel-access bench covers the same rules with its own planner and
 air-time models. Its cases include an RTS that must leave within 8 cycles of
 the slot boundary, with the plan rebuilt before the win and at the win, a
 queue whose ring is read out while the planner still holds its plans, a
-merge that reaches a session between its plan request and its drop, and a
+merge that reaches a session between its plan request and its drop, a
+queue that yields its turn after an MPDU sent as zero-length delimiters, and a
 TXOP continuation that waits for a plan the aggregator holds, up to the SIFS
 deadline.
 
