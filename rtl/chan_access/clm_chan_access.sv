@@ -108,6 +108,7 @@ module clm_chan_access
   logic                                   x_single_q;
   logic                                   x_long_q;
   logic          [   SN_W-1:0]            ack_sn_q;
+  logic          [   SN_W-1:0]            x_ssn_q;
   logic          [  STA_W-1:0]            x_station_q;
   logic          [  TID_W-1:0]            x_tid_q;
 
@@ -388,6 +389,7 @@ module clm_chan_access
           event_valid = 1'b1;
           event_next.kind = TBA_EV_RTS_FAIL;
           event_next.txq = xplan.txq;
+          event_next.ssn = xplan.ssn;
           state_next = ST_END;
         end
       end
@@ -414,7 +416,7 @@ module clm_chan_access
             success_now       = 1'b1;
             event_valid       = 1'b1;
             event_next.kind   = TBA_EV_BITMAP;
-            event_next.ssn    = ack_sn_q;
+            event_next.ssn    = x_ssn_q;
             event_next.bitmap = 64'h1;
             event_next.status = TXS_GROUP_SENT;
             state_next        = ST_END;
@@ -518,6 +520,7 @@ module clm_chan_access
       x_single_q    <= 1'b0;
       x_long_q      <= 1'b0;
       ack_sn_q      <= '0;
+      x_ssn_q       <= '0;
       x_station_q   <= '0;
       x_tid_q       <= '0;
     end else begin
@@ -536,6 +539,7 @@ module clm_chan_access
         x_long_q <= rts_length_above(xplan.txvector.psdu_length, reg_all_cfg.rts_threshold);
         x_station_q <= xplan.station;
         x_tid_q <= xplan.tid;
+        x_ssn_q <= xplan.ssn;
       end
 
       if (agg_tba_event_valid && (agg_tba_event.kind == TBA_EV_SENT) &&

@@ -513,6 +513,7 @@ package clm_pkg;
     logic [6:0]       mpdus;
     logic [STA_W-1:0] station;      // peer of a session plan
     logic [TID_W-1:0] tid;          // TID of a session plan
+    logic [SN_W-1:0]  ssn;          // first MPDU, the window SN of a ring frame
   } plan_info_t;
 
   // Control frame into the framer (ACK, CTS, block ack, RTS, BlockAckReq)

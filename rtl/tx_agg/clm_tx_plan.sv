@@ -162,6 +162,7 @@ module clm_tx_plan
   logic                                ring_retry_q;
   logic           [              15:0] ring_retry_index_q;
   logic           [          SN_W-1:0] ring_retry_sn_q;
+  logic           [          SN_W-1:0] first_sn_q;
   logic                                ring_lost;
   logic                                ring_lost_q;
 
@@ -594,6 +595,7 @@ module clm_tx_plan
       drop_wait_q <= 1'b0;
       ring_dropped_q <= 1'b0;
       first_len_q <= '0;
+      first_sn_q <= '0;
     end else begin
       if (sess_rd_en) begin
         drop_wait_q <= 1'b0;
@@ -613,6 +615,7 @@ module clm_tx_plan
         count_q <= count_q + 7'd1;
         if (count_q == '0) begin
           first_len_q <= commit_rec.mpdu_len;
+          first_sn_q <= commit_rec.sn;
         end
         ampdu_len_q <= commit_ampdu_len;
         if (!commit_rec.retry) begin
@@ -773,6 +776,7 @@ module clm_tx_plan
     pln_str_hdr.info.mpdus = count_q;
     pln_str_hdr.info.station = station_q;
     pln_str_hdr.info.tid = sess_q.tid;
+    pln_str_hdr.info.ssn = first_sn_q;
     pln_str_hdr.key_protect = key_protect_q;
     pln_str_hdr.key_gcmp = key_gcmp_q;
     pln_str_hdr.key_gen = key_gen_q;

@@ -250,10 +250,13 @@ module clm_tba_merge
       end
     end
 
-    // Charge a missing CTS to every MPDU waiting to go, against the short limit
+    // Charge a missing CTS to every MPDU waiting to go, against the short limit. A category
+    // ring charges only the frame of the RTS, because the later frames of its window can be
+    // to other stations.
     if (op_rts_fail) begin
       for (int i = 0; i < WIN_SIZE; i++) begin
-        if (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT, ENTRY_LATE}) begin
+        if ((entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT, ENTRY_LATE}) &&
+            (!is_ring || (event_in_window && (WIN_W'(i) == event_index)))) begin
           entries[i] = fail_entry(entries[i], short_limit);
           retry_mask[i] = 1'b1;
           if (((entries_before[i].state inside {ENTRY_QUEUED, ENTRY_UNSENT}) ||

@@ -135,7 +135,7 @@ module clm_tx_ba
   logic                                              agg_pop;
   logic                                              agg_no_cpl;
   logic                                              ring_ecc_hit;
-  logic           [           AC_NUM-1:0]            ring_aired_q;
+  logic           [AC_NUM-1:0][RING_WIN-1:0]             ring_aired_q;
   logic                                              ring_void_hit;
   logic                                              agg_in_ready;
   logic                                              new_out_valid;
@@ -502,15 +502,17 @@ module clm_tx_ba
 
   // Merge the end of a ring PPDU with no response as an unanswered exchange when the ring's
   // frame did not go on air in it. A frame sent as zero-length delimiters, or not started, is
-  // then left for retry and never completes with TXS_GROUP_SENT.
+  // then left for retry and never completes with TXS_GROUP_SENT. The record is kept per window
+  // place, because the planner can report another frame of the ring before the PPDU ends.
   assign ring_void_hit = !ca_out.txq.is_session && (ca_out.status == TXS_GROUP_SENT) &&
-      !ring_aired_q[ca_out.txq.session[1:0]];
+      !ring_aired_q[ca_out.txq.session[1:0]][ca_out.ssn[RING_WIN_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_aired_q <= '0;
     end else if (agg_pop && !agg_out.txq.is_session) begin
-      ring_aired_q[agg_out.txq.session[1:0]] <= (agg_out.kind == TBA_EV_SENT);
+      ring_aired_q[agg_out.txq.session[1:0]][agg_out.ssn[RING_WIN_W-1:0]] <=
+          (agg_out.kind == TBA_EV_SENT);
     end
   end
 

@@ -189,7 +189,7 @@ module tb_clm_tx_ba;
   int unsigned  m_ring_station     [QUEUES] [SN_MOD];
   tx_status_e   m_ring_status      [QUEUES] [SN_MOD];
   int unsigned  m_ring_epoch       [AC_NUM];
-  bit           m_ring_aired       [QUEUES];
+  bit           m_ring_aired       [QUEUES] [SN_MOD];
   model_state_e m_state            [QUEUES] [SN_MOD];
   int unsigned  m_retries          [QUEUES] [SN_MOD];
   int unsigned  m_sent             [QUEUES] [SN_MOD];
@@ -244,7 +244,7 @@ module tb_clm_tx_ba;
       m_bar_wait[q] = 0;
       m_bar_lost[q] = 0;
       m_hold_since[q] = 0;
-      m_ring_aired[q] = 0;
+      for (int s = 0; s < SN_MOD; s++) m_ring_aired[q][s] = 0;
       m_cpl[q].delete();
       for (int s = 0; s < SN_MOD; s++) begin
         m_ring_ecc[q][s] = 0;
@@ -367,7 +367,7 @@ module tb_clm_tx_ba;
     prior   = m_state[q];
     was_due = m_bar_due[q];
     if (is_ring(q) && kind == TBA_EV_SENT) m_ring_ecc[q][sn] = (status == TXS_ECC);
-    if (is_ring(q)) m_ring_aired[q] = (kind == TBA_EV_SENT);
+    if (is_ring(q)) m_ring_aired[q][sn] = (kind == TBA_EV_SENT);
     if (in_window(q, sn) &&
         m_state[q][sn] inside {M_QUEUED, M_INFLIGHT, M_FAILED, M_UNSENT, M_LATE}) begin
       case (kind)
@@ -460,8 +460,9 @@ module tb_clm_tx_ba;
     model_finish(q, prior, TXS_OK, TXS_RETRY_LIMIT, was_due);
   endfunction
 
-  // Charge a missing CTS to every MPDU waiting to go, against the short retry limit
-  function automatic void model_rts_fail(input int unsigned q);
+  // Charge a missing CTS to every MPDU waiting to go, against the short retry limit. A category
+  // ring charges only the frame named by the RTS.
+  function automatic void model_rts_fail(input int unsigned q, input int unsigned rts_sn);
     model_state_e prior[SN_MOD];
     int unsigned limit;
     prior = m_state[q];
@@ -471,6 +472,7 @@ module tb_clm_tx_ba;
     for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
       int unsigned sn;
       sn = mod_sn(m_ssn[q] + k);
+      if (is_ring(q) && sn != rts_sn) continue;
       if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT, M_LATE}) begin
         bit never_sent;
         never_sent = (m_state[q][sn] inside {M_QUEUED, M_UNSENT}) ||
@@ -628,7 +630,7 @@ module tb_clm_tx_ba;
     ca_event.status = status;
     // A ring frame with no response whose last report was not a transmission did not go on
     // air, so the end of its PPDU is an unanswered exchange
-    if (is_ring(q) && status == TXS_GROUP_SENT && !m_ring_aired[q]) begin
+    if (is_ring(q) && status == TXS_GROUP_SENT && !m_ring_aired[q][ba]) begin
       model_timeout(q);
     end else begin
       model_bitmap(q, ba, bitmap, status, 1'b0);
@@ -657,13 +659,14 @@ module tb_clm_tx_ba;
     model_timeout(q);
   endtask
 
-  task automatic send_rts_fail(input int unsigned q);
+  task automatic send_rts_fail(input int unsigned q, input int unsigned sn = 0);
     drive_begin();
     ca_valid = 1'b1;
     ca_event = '0;
     ca_event.kind = TBA_EV_RTS_FAIL;
     ca_event.txq = qof(q);
-    model_rts_fail(q);
+    ca_event.ssn = SN_W'(sn);
+    model_rts_fail(q, sn);
   endtask
 
   // Wait until every expected completion has arrived
@@ -1245,6 +1248,7 @@ module tb_clm_tx_ba;
     int unsigned next_sn;
     int unsigned bars;
     int unsigned drops;
+    int unsigned ring_sn;
     $display("test rts fail: missing CTS charged to waiting MPDUs up to the short limit");
     q = AC_NUM + 6;
     setup(6, 4094, 16);
@@ -1272,14 +1276,34 @@ module tb_clm_tx_ba;
 
     // A category ring frame goes the same way
     plan(0, room, next_sn);
-    send_new(0, next_sn, -1);
+    ring_sn = next_sn;
+    send_new(0, ring_sn, -1);
     for (int n = 0; n < int'(cfg.short_retry_limit); n++) begin
       plan(0, room, next_sn);
-      send_rts_fail(0);
+      send_rts_fail(0, ring_sn);
       settle();
     end
     plan(0, room, next_sn);
     check(room == RING_WIN && plan_retries.size() == 0, "ring frame dropped at the short limit");
+
+    // A ring RTS charges only its own frame. The two frames behind it, to other stations, are
+    // never charged and go out as new frames after the drop.
+    ring_sn = next_sn;
+    for (int k = 0; k < 3; k++) send_new(0, mod_sn(ring_sn + k), -1);
+    for (int n = 0; n < int'(cfg.short_retry_limit); n++) begin
+      send_rts_fail(0, ring_sn);
+      settle();
+    end
+    plan(0, room, next_sn);
+    check(plan_retries.size() == 0 && m_retries[0][mod_sn(ring_sn + 1)] == 0 &&
+          m_retries[0][mod_sn(ring_sn + 2)] == 0, "frames behind a ring RTS not charged");
+    for (int k = 1; k < 3; k++) begin
+      send_agg(0, TBA_EV_SENT, mod_sn(ring_sn + k), TXS_OK);
+      send_bitmap(0, mod_sn(ring_sn + k), 64'h1, TXS_OK);
+      settle();
+    end
+    plan(0, room, next_sn);
+    check(room == RING_WIN, "ring window empty after the frames behind the RTS");
 
     // An MPDU in flight is not charged by a later RTS failure
     plan(q, room, next_sn);
@@ -1466,15 +1490,14 @@ module tb_clm_tx_ba;
     int unsigned room;
     int unsigned next_sn;
     int unsigned sn;
-    int unsigned last_sn;
+    int unsigned seen;
     $display("test group void: a group frame not on air in its PPDU is retried, not completed");
 
-    // Sent as zero-length delimiters, with the end of its PPDU naming the ring's last SN
-    last_sn = mod_sn(m_next[3] - 1);
+    // Sent as zero-length delimiters
     sn = m_next[3];
     send_new(3, sn, -1);
     send_agg(3, TBA_EV_LATE, sn, TXS_OK);
-    send_bitmap(3, last_sn, 64'h1, TXS_GROUP_SENT);
+    send_bitmap(3, sn, 64'h1, TXS_GROUP_SENT);
     settle();
     plan(3, room, next_sn);
     check(plan_retries.size() == 1, "group frame sent empty is offered again");
@@ -1497,16 +1520,33 @@ module tb_clm_tx_ba;
     settle();
 
     // Failed reads to the short limit complete once with TXS_FETCH_ERROR
-    last_sn = sn;
     sn = m_next[3];
     send_new(3, sn, -1);
     for (int n = 0; n < int'(cfg.short_retry_limit); n++) begin
       send_agg(3, TBA_EV_LATE, sn, TXS_FETCH_ERROR);
-      send_bitmap(3, last_sn, 64'h1, TXS_GROUP_SENT);
+      send_bitmap(3, sn, 64'h1, TXS_GROUP_SENT);
       settle();
     end
     plan(3, room, next_sn);
     check(plan_retries.size() == 0, "group frame dropped at the retry limit");
+
+    // Sent whole while the planner reports the frame behind it, a retry whose descriptor
+    // refetch failed. The report names another window place, so the frame on air completes.
+    sn = m_next[3];
+    send_new(3, sn, -1);
+    send_new(3, mod_sn(sn + 1), -1);
+    seen = cpl_seen;
+    send_agg(3, TBA_EV_SENT, sn, TXS_OK);
+    send_agg(3, TBA_EV_LATE, mod_sn(sn + 1), TXS_FETCH_ERROR);
+    send_bitmap(3, sn, 64'h1, TXS_GROUP_SENT);
+    settle();
+    check(cpl_seen == seen + 1, "group frame sent whole completed behind a report of the next frame");
+    plan(3, room, next_sn);
+    check(plan_retries.size() == 1 && plan_retries[0] == mod_sn(sn + 1),
+          "only the frame behind offered again");
+    send_agg(3, TBA_EV_SENT, mod_sn(sn + 1), TXS_OK);
+    send_bitmap(3, mod_sn(sn + 1), 64'h1, TXS_GROUP_SENT);
+    settle();
   endtask
 
   // Merge block acks of one session in consecutive cycles, each moving the window, so every
