@@ -30,6 +30,7 @@ dv/chk/clm_tx_build_chk.sv
 dv/chk/clm_tx_ba_chk.sv
 dv/chk/clm_tx_framer_chk.sv
 dv/chk/clm_lmac_cover_chk.sv
+dv/chk/clm_lmac_chk.sv
 dv/top/tb_air_pkg.sv
 dv/top/tb_axi_mem.sv
 dv/top/tb_phy_model.sv

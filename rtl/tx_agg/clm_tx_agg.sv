@@ -423,6 +423,7 @@ module clm_tx_agg
       .frm_pln_mpdu_ready     (frm_pln_mpdu_ready),
       .pln_frm_mpdu           (pln_frm_mpdu),
       .frm_pln_done_valid     (frm_pln_done_valid),
+      .frm_pln_done_withdrawn (agg_ca_txend.withdrawn),
       .str_bld_job_valid      (str_bld_job_valid),
       .bld_str_job_ready      (bld_str_job_ready),
       .str_bld_job_ac         (str_bld_job_ac),

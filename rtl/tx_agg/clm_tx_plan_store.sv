@@ -33,6 +33,7 @@ module clm_tx_plan_store
     input  logic       frm_pln_mpdu_ready,
     output frm_mpdu_t  pln_frm_mpdu,
     input  logic       frm_pln_done_valid,
+    input  logic       frm_pln_done_withdrawn,
 
     // Builder jobs and results
     output logic                        str_bld_job_valid,
@@ -189,6 +190,11 @@ module clm_tx_plan_store
   logic                                                             await_hit;
   logic         [      AC_NUM-1:0]                                  offered_q;
 
+  // Answer awaited after a category ring PPDU, per ring
+  logic         [      AC_NUM-1:0]                                  ring_wait_q;
+  logic                                                             ring_wait_set;
+  logic                                                             ring_wait_end;
+
   clm_ram_1r1w #(
       .WIDTH(REC_W),
       .DEPTH(AC_NUM * PLAN_MPDUS)
@@ -220,8 +226,8 @@ module clm_tx_plan_store
     for (int unsigned a = 0; a < AC_NUM; a++) begin
       agg_ca_plan_valid[a] = built_q[a] && !started_q[a] && !stale_q[a] &&
                              (stage_q[a][0] != STAGE_WAIT) &&
-                             !(await_q && (await_ac_q == ac_e'(a)) && !await_txq_q.is_session &&
-                               (hdr_q[a].info.txq == await_txq_q));
+                             !(!hdr_q[a].info.txq.is_session &&
+                               ring_wait_q[hdr_q[a].info.txq.session[1:0]]);
       agg_ca_plan_info[a] = hdr_q[a].info;
     end
   end
@@ -616,13 +622,35 @@ module clm_tx_plan_store
       await_ac_q <= AC_BK;
       await_txq_q <= '0;
     end else begin
-      if (frm_pln_done_valid && (hdr_q[feed_ac_q].info.needs_ba ||
-                                 hdr_q[feed_ac_q].info.needs_ack)) begin
+      if (frm_pln_done_valid && hdr_q[feed_ac_q].info.needs_ba) begin
         await_q <= 1'b1;
         await_ac_q <= feed_ac_q;
         await_txq_q <= hdr_q[feed_ac_q].info.txq;
       end else if (await_hit || start_take) begin
         await_q <= 1'b0;
+      end
+    end
+  end
+
+  // Await the merge of the answer to every category ring PPDU, whether the frame solicits a
+  // response or not, and end the wait only at that merge. Every ring PPDU that ends on air is
+  // answered by exactly one bitmap or timeout merge of its ring, also after a restart of the
+  // ring, so a wait never outlives it. A non-HT PPDU that was not started has no answer and
+  // sets no wait.
+  assign ring_wait_set = frm_pln_done_valid && !frm_pln_done_withdrawn &&
+                         !hdr_q[feed_ac_q].info.txq.is_session;
+  assign ring_wait_end = tba_agg_merge_valid && tba_agg_merge_answer && !tba_agg_merge.is_session;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_wait_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < AC_NUM; r++) begin
+        if (ring_wait_set && (hdr_q[feed_ac_q].info.txq.session[1:0] == 2'(r))) begin
+          ring_wait_q[r] <= 1'b1;
+        end else if (ring_wait_end && (tba_agg_merge.session[1:0] == 2'(r))) begin
+          ring_wait_q[r] <= 1'b0;
+        end
       end
     end
   end
@@ -641,7 +669,8 @@ module clm_tx_plan_store
 
   always_comb begin
     for (int unsigned a = 0; a < AC_NUM; a++) begin
-      agg_ca_plan_hold[a] = (await_q && (await_ac_q == ac_e'(a))) || stale_q[a] || rebuild_q[a] ||
+      agg_ca_plan_hold[a] = (await_q && (await_ac_q == ac_e'(a))) || ring_wait_q[a] ||
+                            stale_q[a] || rebuild_q[a] ||
                             (pln_str_active && (pln_str_busy_ac == ac_e'(a))) ||
                             (built_q[a] && !started_q[a] && (stage_q[a][0] == STAGE_WAIT)) ||
                             (agg_ca_plan_valid[a] && !offered_q[a]);

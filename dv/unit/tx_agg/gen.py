@@ -111,6 +111,8 @@ def case(host, cases, name, **kw):
         r = c["rebuild"]
         host.lines.append(f"REBUILD {r['mode']} {r['sn']} {r['desc_index']} {r['descs']} "
                           f"{r['mpdu_len']}")
+    if c.get("hold_answer"):
+        host.lines.append("AWAIT")
     host.lines.append("RUN2" if c.get("pair") else ("" if c["hold"] else "RUN"))
     cases.append(c)
     print(f"gen: case {name}, {len(c['msdus'])} MSDUs")
@@ -193,7 +195,9 @@ def main():
     case(host, cases, "pair_be", msdus=[[rng.randrange(40, 1600)] for _ in range(20)], ac=1,
          pair=True)
     case(host, cases, "ring_single", ring=1, msdus=[[300], [200]], amsdu_ok=0)
-    case(host, cases, "ring_group", ring=3, msdus=[[120]], amsdu_ok=0, group=1)
+    # The ring waits for the answer to its group frame, which solicits no response, before it
+    # offers its next frame
+    case(host, cases, "ring_group", ring=3, msdus=[[120]], amsdu_ok=0, group=1, hold_answer=True)
     case(host, cases, "ring_nonht", ring=2, msdus=[[700]], amsdu_ok=0, format=0, mcs=4, nss=1,
          sgi=0)
 

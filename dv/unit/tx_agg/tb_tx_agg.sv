@@ -15,6 +15,7 @@ module tb_tx_agg;
   // 333,000, because a mutant that hangs in a wait without a case limit runs to this limit
   localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
   localparam int unsigned CASE_CYCLES = 1_000_000;
+  localparam int unsigned AWAIT_CYCLES = 300;
   localparam int unsigned STATION = 3;
   localparam int unsigned VHT_PREAMBLE_CYC = 40 * CYC_PER_US;
 
@@ -952,6 +953,37 @@ module tb_tx_agg;
     end
   endtask
 
+  // Hold back the answer to a ring PPDU and check that the ring waits for it. A merge of the
+  // ring that answers nothing and the answer to another ring do not end the wait.
+  task automatic check_ring_wait(input queue_t q, input ac_e ac);
+    for (int unsigned n = 0; n < AWAIT_CYCLES; n++) begin
+      @(negedge clk);
+      if (!agg_ca_plan_hold[ac] || !u_dut.u_store.ring_wait_q[q.session[1:0]]) begin
+        $display("FAIL tb_tx_agg: ring %0d stopped waiting for its answer after %0d cycles",
+                 q.session, n);
+        $fatal(1);
+      end
+      tba_agg_merge_valid = (n == AWAIT_CYCLES / 3) || (n == 2 * AWAIT_CYCLES / 3);
+      tba_agg_merge_failed = (n == AWAIT_CYCLES / 3);
+      tba_agg_merge_answer = (n == 2 * AWAIT_CYCLES / 3);
+      tba_agg_merge = q;
+      if (n == 2 * AWAIT_CYCLES / 3) begin
+        tba_agg_merge.session = q.session ^ SESS_W'(1);
+      end
+    end
+    @(negedge clk);
+    tba_agg_merge_valid  = 1'b0;
+    tba_agg_merge_failed = 1'b0;
+    tba_agg_merge_answer = 1'b0;
+    answer_ring(q);
+    @(negedge clk);
+    if (u_dut.u_store.ring_wait_q[q.session[1:0]]) begin
+      $display("FAIL tb_tx_agg: ring %0d still waits after its answer", q.session);
+      $fatal(1);
+    end
+    $display("tb: ring %0d waited %0d cycles for its answer", q.session, AWAIT_CYCLES);
+  endtask
+
   // Start a ready plan and wait for its transmit end
   task automatic send_plan(input ac_e ac, input int unsigned index);
     int unsigned ends_at_start = txends;
@@ -1037,6 +1069,7 @@ module tb_tx_agg;
     bit did_reset;
     int unsigned rebuild_mode;
     int unsigned wake_count;
+    bit await_check;
     bit rekey_due;
     int unsigned rekey_mode;
     int unsigned rekey_slot;
@@ -1093,6 +1126,7 @@ module tb_tx_agg;
     tba_agg_merge = '0;
     ca_agg_tsf_us = '0;
     rebuild_mode = 0;
+    await_check = 1'b0;
     rekey_due = 1'b0;
     desc_error_on = 1'b0;
     desc_error_index = 0;
@@ -1280,6 +1314,8 @@ module tb_tx_agg;
         retry.rec.on_air = 1'b1;
         retry.rec.no_expiry = 1'b1;
         rebuild_retries = {retry};
+      end else if (cmd == "AWAIT") begin
+        await_check = 1'b1;
       end else if (cmd == "WAKE") begin
         n = $sscanf(line, "WAKE %d", a[0]);
         rebuild_mode = 3;
@@ -1422,9 +1458,12 @@ module tb_tx_agg;
           end
         end
         // The ring's next plan waits for the answer to this one
-        if (!empty_seen && !did_reset) begin
+        if (!empty_seen && !did_reset && await_check) begin
+          check_ring_wait(txq, plan_ac);
+        end else if (!empty_seen && !did_reset) begin
           answer_ring(txq);
         end
+        await_check = 1'b0;
 
         // Let the builder finish and return every block
         while (blocks_used != 0 || u_dut.bld_str_busy) begin
