@@ -290,9 +290,16 @@ order as the window passes them.
        its late report charged, is sent again without Retry, and completes
        with ``TXS_FETCH_ERROR`` or ``TXS_RETRY_LIMIT`` at the short limit. A
        single frame was already left for retry, because it had never been on
-       air, but the rule no longer depends on that.
+       air, but the rule no longer depends on that. The on-air record is kept
+       per window place, and the end of the PPDU names the window SN of its
+       own frame, taken from the plan. A planner report for another frame of
+       the ring before that end (a failed descriptor refetch of a retry)
+       leaves the record of the frame on air alone, so a frame sent whole is
+       completed and not sent again.
      - the top-level tests ``tx_group_empty`` and ``crypto_group_rekey``, and
-       the ``clm_tx_ba`` unit test, group frames not on air in their PPDU
+       the ``clm_tx_ba`` unit test ``group void`` (group frames not on air in
+       their PPDU, and a group frame sent whole while the planner reports the
+       frame behind it, which completes with ``TXS_GROUP_SENT``)
    * - RB-4
      - Frames k+1 to k+3 are read ahead when the ACK of k is lost. The plan
        did not say how k is read again with the read pointer past it.
@@ -382,13 +389,25 @@ order as the window passes them.
        frame starts before a lost ACK of k has failed it, or its report merges
        before the ACK of k and is charged by it.
      - serious
-     - Part fixed. The plan store awaits the merge of the answer to a ring
-       PPDU that needs an ACK, and does not offer the ring's next plan until
-       then. Open: the wait ends at a start of any category and is replaced at
-       the end of the next PPDU, and a frame that solicits no response is not
-       waited for. The wait is to be kept per ring and end only at a merge of
-       that ring.
-     - none yet
+     - The plan store keeps a wait per category ring. It is set at the end of
+       every ring PPDU that went on air, with or without a response, and ends
+       only at the bitmap or timeout merge of that ring. While it is set the
+       ring's next plan is not offered and its category is held. Starts and
+       PPDUs of other queues, sweep and lifetime merges and a restart of the
+       ring leave it alone. Every ring PPDU that ends on air gets exactly one
+       answer from channel access (its ACK, its ACK timeout, the timeout of an
+       aborted PPDU, or its transmit end when it solicits no response), and
+       the scoreboard merges that answer for the ring's queue, after a restart
+       too, so every wait ends. A non-HT PPDU that is not started gets no
+       answer and sets no wait. A lifetime withdrawal or a key write acts on a
+       plan before it starts, so it sets none either. A top-level checker
+       asserts that a wait outlives at most 512 cycles in which channel access
+       contends and the scoreboard is idle, which covers the answers, table
+       accesses and new records queued ahead of it.
+     - The ``tx_agg`` unit test, case ``ring_group`` (the answer to a group
+       frame held for 300 cycles, with a merge of its ring that answers
+       nothing and the answer to another ring in between, keeps the ring
+       waiting and its category held)
    * - RB-13
      - A ring plan reads a burst holding a unicast and a group frame. The
        plan takes its response flags from the last first descriptor of the
@@ -409,8 +428,13 @@ order as the window passes them.
        in its window. Every waiting frame is charged, and a frame to another
        station can reach the limit without being sent.
      - serious
-     - Open. A ring RTS failure is to charge only the frame of its plan.
-     - none yet
+     - An RTS failure names the window SN of its plan's first frame, taken
+       from the plan summary. A category ring charges only that frame against
+       the short limit. A session still charges every MPDU waiting in its
+       window.
+     - The ``clm_tx_ba`` unit test ``rts fail`` (a ring frame dropped at the
+       short limit by RTS failures while two frames to other stations wait
+       behind it, which then complete with no retry counted)
    * - RB-16
      - A station is rekeyed while the ring frame behind the one on air is
        staged under the old generation. A ring plan is not planned again on a

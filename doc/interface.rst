@@ -290,7 +290,9 @@ long retry limit and a category ring frame to the short one (``RETRY``, where
 * when it is sent as zero-length delimiters, because its data was late or its
   buffer read failed, or when its non-HT PPDU is not started for these
   reasons;
-* when an RTS for its plan gets no CTS, against the short limit;
+* when an RTS for its plan gets no CTS, against the short limit (for a
+  session every MPDU waiting in its window, for a category ring only the
+  frame of that plan);
 * when a PPDU or a BlockAckReq of its session gets no block ack while the MPDU
   waits unacknowledged in the window, also when it was not in that PPDU.
 
@@ -685,6 +687,17 @@ exchange fits in what then remains. A frame that solicits no response
 after it contends again. A frame whose ACK is lost is sent again before any
 later frame of its ring, and a later frame that was staged meanwhile is
 planned again after it, without the Retry bit.
+
+A frame of a category ring goes on air only after the answer to the ring's
+frame before it has been merged into the scoreboard: its ACK, its ACK timeout,
+or, for a frame that solicits no response, the end of its PPDU. While
+completions wait for room in the transmit completion ring, that merge, and
+with it the next frame, can come well after the answer. When it comes later
+than a continuation allows, the TXOP ends and the next frame contends again.
+The wait is kept per ring. Exchanges of other rings and sessions neither end
+it nor replace it. A restart of the ring does not end it either, because the
+answer to a PPDU of the old ring is still merged. A non-HT PPDU that is not
+started has no answer and leaves nothing to wait for.
 
 The completions of a category ring are written in ring order, also for a frame
 completed without being sent (``TXS_TOO_LONG`` or ``TXS_FETCH_ERROR``) behind
@@ -1142,7 +1155,7 @@ descriptor read SLVERR or DECERR            completion with ``TXS_FETCH_ERROR`` 
 receive buffer ring read SLVERR or DECERR   completion with ``RXS_RING_ERR`` for that slot, DESC_ERR, the ring goes on
 completion write error                      that completion ring halts with CPL_WR_ERR, other rings go on
 host data late                              zero-length delimiters (no non-HT PPDU), the MPDU is retried
-CTS timeout                                 each waiting MPDU counts a retry against the short limit, CW doubled
+CTS timeout                                 each waiting session MPDU, or the ring frame of the RTS, counts a retry against the short limit, CW doubled
 ACK or block-ack timeout                    each MPDU on air counts a retry, each other waiting session MPDU an attempt, CW doubled, BlockAckReq due
 BlockAckReq unanswered                      CW doubled, each waiting MPDU an attempt, the BlockAckReq is sent again BAR_TIMEOUT later
 block ack from another TA or TID            ignored and counted, the response timeout runs on
