@@ -154,7 +154,8 @@ block ack. The block waits for it until 616 cycles after ``phy_mac_rxend`` of
 the block ack, so that the request is raised well before the 640-cycle bound.
 Otherwise the TXOP ends and the rebuilt plan contends again. A
 frame that solicits no response ends its TXOP. When the block owes a response at that point, the
-response is sent and the TXOP ends without a continuation.
+response is sent and the TXOP ends without a continuation. A continuation is
+sent without an RTS, whatever its PSDU length and its station.
 
 The backoff of each category is drawn from a random source that is stepped
 every cycle. When the own address register changes, the new address is folded
@@ -353,6 +354,8 @@ another drop after the BlockAckReq was queued, a second one with the newer SSN
 follows the block ack that answers the first. The ``retries`` field of a
 completion counts the MPDU's transmissions less one, for an acknowledged and a
 dropped MPDU alike, so attempts charged without a transmission are not in it.
+The completion of a category ring frame carries the SN the frame was given
+when it was first planned, also when it never went on air.
 
 Protected MPDUs
 ^^^^^^^^^^^^^^^
