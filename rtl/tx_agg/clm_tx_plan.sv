@@ -103,6 +103,9 @@ module clm_tx_plan
   pln_carry_t                          carry_entry;
   logic           [            AC_NUM-1:0] carry_lost_q;
   logic                                restart_hit_q;
+  logic                                restart_now;
+  logic                                fresh_burst_q;
+  pln_carry_t                          fresh_carry_q;
   logic                                queue_wr_en;
   pln_carry_t                          queue_wr_data;
 
@@ -148,7 +151,6 @@ module clm_tx_plan
   logic           [               6:0] count_q;
   logic           [         LEN_W-1:0] ampdu_len_q;
   logic           [    MPDU_LEN_W-1:0] first_len_q;
-  logic                                desc_seen_q;
   logic           [           WIN_W:0] new_count_q;
   logic           [          SN_W-1:0] next_sn_q;
   logic           [           WIN_W:0] room_count_q;
@@ -262,7 +264,7 @@ module clm_tx_plan
       .tbl_pln_queue(queue_rd_entry),
       .pln_tbl_queue_wr_valid(queue_wr_en),
       .pln_tbl_queue_wr_index(queue_index_q),
-      .pln_tbl_queue_wr(queue_wr_data),
+      .pln_tbl_queue_wr(restart_hit_q ? fresh_carry_q : queue_wr_data),
       .pln_tbl_ring_index(req_q.txq.session[1:0]),
       .tbl_pln_ring_lifetime_us(ring_lifetime_us)
   );
@@ -353,7 +355,6 @@ module clm_tx_plan
       .desc_pln_take         (desc_take),
       .desc_pln_fault        (desc_fault),
       .desc_pln_msdu         (msdu_q),
-      .desc_pln_seen         (desc_seen_q),
       .desc_pln_unanswered   (unanswered_q),
       .desc_pln_burst_short  (burst_short_q),
       .desc_pln_burst_more   (burst_more),
@@ -503,6 +504,7 @@ module clm_tx_plan
       .pln_seq_drop_wait     (ring_drop_wait),
       .pln_seq_ring_retry    (ring_retry_q),
       .pln_seq_ring_lost     (ring_lost),
+      .pln_seq_given_up      (restart_hit_q),
       .pln_seq_count         (count_q),
       .seq_pln_state         (state_q)
   );
@@ -556,7 +558,7 @@ module clm_tx_plan
       .pln_sta_session    (req_q.txq.is_session),
       .pln_sta_entry      (sta_rd_entry),
       .pln_sta_station    (station_q),
-      .pln_sta_first_valid(desc_take && !desc_seen_q && !req_q.txq.is_session),
+      .pln_sta_first_valid(sta_rd_en && !req_q.txq.is_session),
       .pln_sta_first_desc (desc),
       .agg_cry_key_slot   (agg_cry_key_slot),
       .cry_agg_key_state  (cry_agg_key_state),
@@ -711,7 +713,7 @@ module clm_tx_plan
                           (drop_pending || !tba_pln_event_idle);
 
   // Save the descriptors left for the next plan of this queue
-  assign queue_wr_en = (state_q == PL_DONE) && !restart_hit_q;
+  assign queue_wr_en = (state_q == PL_DONE) && (!restart_hit_q || (fresh_carry_q.count != '0));
 
   // Forget the descriptors carried for a category ring whose table entry was written, because
   // they belong to the old ring. The plan that reads its carry next starts from the new ring.
@@ -723,6 +725,9 @@ module clm_tx_plan
       carry_lost_q <= '0;
     end else begin
       if ((state_q == PL_TABLES) && !req_q.txq.is_session) begin
+        carry_lost_q[req_q.txq.session[1:0]] <= 1'b0;
+      end
+      if (queue_wr_en && restart_hit_q) begin
         carry_lost_q[req_q.txq.session[1:0]] <= 1'b0;
       end
       if (dma_agg_ring_restart_valid) begin
@@ -738,9 +743,40 @@ module clm_tx_plan
       restart_hit_q <= 1'b0;
     end else if (sess_rd_en) begin
       restart_hit_q <= 1'b0;
-    end else if (dma_agg_ring_restart_valid && (state_q != PL_IDLE) && !req_q.txq.is_session &&
-                 (req_q.txq.session[1:0] == dma_agg_ring_restart_ring)) begin
+    end else if (restart_now) begin
       restart_hit_q <= 1'b1;
+    end
+  end
+
+  // Carry the slots of a new burst taken once the ring has restarted. The DMA reads such a burst
+  // from the new ring, so the next plan starts with those slots although this plan is given up.
+  // It happens when the plan's request already waited for the DMA at the restart, because a
+  // request once raised is not withdrawn.
+  assign restart_now = dma_agg_ring_restart_valid && (state_q != PL_IDLE) &&
+                       !req_q.txq.is_session &&
+                       (req_q.txq.session[1:0] == dma_agg_ring_restart_ring);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_burst_q <= 1'b0;
+      fresh_carry_q <= '0;
+    end else begin
+      if (sess_rd_en || restart_now) begin
+        fresh_burst_q <= 1'b0;
+        fresh_carry_q <= '0;
+      end
+      if (pln_dma_desc_req_valid && dma_pln_desc_req_ready && !pln_dma_desc_req.refetch &&
+          (restart_hit_q || restart_now)) begin
+        fresh_burst_q <= 1'b1;
+      end
+
+      // Count the slots the burst read
+      if (fresh_burst_q && beat_valid_q && !beat_q.empty) begin
+        if (fresh_carry_q.count == '0) begin
+          fresh_carry_q.index <= beat_q.index;
+        end
+        fresh_carry_q.count <= fresh_carry_q.count + 5'd1;
+      end
     end
   end
 

@@ -35,7 +35,6 @@ module clm_tx_plan_desc
     output logic       desc_pln_take,
     output logic       desc_pln_fault,
     output pln_msdu_t  desc_pln_msdu,
-    output logic       desc_pln_seen,
     output logic       desc_pln_unanswered,
     output logic       desc_pln_burst_short,
     output logic       desc_pln_burst_more,
@@ -276,7 +275,6 @@ module clm_tx_plan_desc
   assign desc_pln_take = desc_take;
   assign desc_pln_fault = fault;
   assign desc_pln_msdu = msdu_q;
-  assign desc_pln_seen = desc_seen_q;
   assign desc_pln_unanswered = unanswered_q;
   assign desc_pln_burst_short = burst_short_q;
   assign desc_pln_burst_more = (burst_got_q + 4'd1 < burst_count_q);

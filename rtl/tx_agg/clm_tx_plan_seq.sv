@@ -40,6 +40,7 @@ module clm_tx_plan_seq
     input logic       pln_seq_drop_wait,
     input logic       pln_seq_ring_retry,
     input logic       pln_seq_ring_lost,
+    input logic       pln_seq_given_up,
     input logic [6:0] pln_seq_count,
 
     output pl_state_e seq_pln_state
@@ -87,7 +88,7 @@ module clm_tx_plan_seq
           if (pln_seq_session) begin
             state_next = (pln_seq_room_empty || pln_seq_stop) ? PL_CLOSE : PL_NEW_REQ;
           end else begin
-            state_next = PL_NEW_REQ;
+            state_next = pln_seq_given_up ? PL_DONE : PL_NEW_REQ;
           end
         end
       end
@@ -106,7 +107,7 @@ module clm_tx_plan_seq
             state_next = (pln_seq_session || !(pln_seq_station_known || pln_seq_station_read)) ?
                 PL_CLOSE : PL_STATION;
           end else begin
-            state_next = PL_NEW_REQ;
+            state_next = pln_seq_given_up ? PL_DONE : PL_NEW_REQ;
           end
         end
       end

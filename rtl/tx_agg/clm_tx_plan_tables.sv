@@ -72,6 +72,8 @@ module clm_tx_plan_tables
   logic                            ring_wr;
   ring_entry_t                     ring_wr_entry;
   logic        [             15:0] ring_lifetime_q       [AC_NUM];
+  logic                            pln_rd_q;
+  logic        [      ENTRY_W-1:0] pln_entry_q;
 
   // Ignore station indices outside the build rather than folding them onto real entries
   assign sta_wr_in_build = (reg_agg_tbl_wr.index < TBL_INDEX_W'(STATIONS));
@@ -182,7 +184,22 @@ module clm_tx_plan_tables
     end
   end
 
-  assign tbl_pln_sta = sta_entry_t'(sta_rd_data[ENTRY_W-1:0]);
+  // Hold the planner's station entry after its read cycle. A control-frame lookup can take the
+  // read port before a ring plan uses the entry of its frame's station, which it reads as the
+  // frame's first descriptor arrives and uses only after the last descriptor of the burst.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pln_rd_q <= 1'b0;
+      pln_entry_q <= '0;
+    end else begin
+      pln_rd_q <= pln_tbl_sta_rd_valid;
+      if (pln_rd_q) begin
+        pln_entry_q <= sta_rd_data[ENTRY_W-1:0];
+      end
+    end
+  end
+
+  assign tbl_pln_sta = sta_entry_t'(pln_rd_q ? sta_rd_data[ENTRY_W-1:0] : pln_entry_q);
   assign tbl_pln_sta_known = (32'(sta_index_q) < STATIONS) && sta_valid_q[STATION_W'(sta_index_q)];
   assign tbl_pln_sess = tx_sess_entry_t'(sess_rd_data[$bits(tx_sess_entry_t)-1:0]);
   assign tbl_pln_sess_known = sess_valid_q[sess_index_q];

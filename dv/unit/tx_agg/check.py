@@ -313,12 +313,23 @@ def parse_capture(path):
     cases = []
     reads = []
     new_by_queue = {}
+    hazards = []
+    directed = False
     for line in path.read_text().splitlines():
         p = line.split()
         if not p:
             continue
-        if p[0] == "CASE":
+        # The testbench checks its directed hazard cases itself, so their lines are set aside
+        if p[0] == "DIRECTED":
+            directed = True
             cases.append({"ppdus": [], "new": [], "events": [], "info": None, "reset": False})
+        elif p[0] == "CASE":
+            directed = False
+            cases.append({"ppdus": [], "new": [], "events": [], "info": None, "reset": False})
+        elif directed and p[0] == "NEW":
+            continue
+        elif p[0] == "HAZARD":
+            hazards.append(line[len("HAZARD "):])
         elif p[0] in ("TBLRD", "TBLRDSMALL"):
             reads.append((p[0] == "TBLRDSMALL", int(p[1]), int(p[2], 16)))
         elif p[0] == "RATE":
@@ -343,7 +354,9 @@ def parse_capture(path):
             cases[-1].setdefault("newsta", []).append((int(p[2]), int(p[3])))
         elif p[0] == "KEYREC":
             cases[-1].setdefault("keyrec", []).append(tuple(int(x) for x in p[1:]))
-    return cases, new_by_queue, reads
+    if directed:
+        cases.pop()
+    return cases, new_by_queue, reads, hazards
 
 
 def deaggregate(psdu, plan, errors, name):
@@ -457,8 +470,8 @@ def check_nonht(c, plan, ppdu, r, errors, name):
 def main():
     out = Path(sys.argv[1])
     cases = json.loads((out / "cases.json").read_text())
-    runs, new_by_queue, reads = parse_capture(out / "capture.txt")
-    errors = []
+    runs, new_by_queue, reads, hazards = parse_capture(out / "capture.txt")
+    errors = [f"hazard case: {h}" for h in hazards]
     # Ring SNs: QoS data per station and TID, restarted when the station turns valid again
     ring_sn = {}
     new_seen = {}

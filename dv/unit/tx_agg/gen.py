@@ -286,6 +286,11 @@ def main():
     case(host, cases, "rekey_live", msdus=[[1500]] * 12, amsdu_ok=0, max_mpdus=12,
          key_kept=key4, rekey=dict(key5, mode=1))
 
+    # Planner hazards on category rings, run and checked in the testbench: a control-frame
+    # lookup inside a ring plan, the key of the frame behind a ring drop, and ring restarts
+    # while a plan waits for the scoreboard or for its descriptors
+    host.lines.append("HAZARDS")
+
     # Read back at the end: the mid-PPDU reset forgot every write made before it
     table_reads(host, "end", [3, 4, 7, 72, 200])
 

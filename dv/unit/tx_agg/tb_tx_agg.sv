@@ -409,6 +409,8 @@ module tb_tx_agg;
   endfunction
 
   // Descriptor model: answers each request in order, one beat a cycle with random gaps
+  bit          desc_req_hold;
+  bit          plan_req_hold;
   desc_rsp_t   desc_beats       [$];
   bit          desc_error_on;
   int unsigned desc_error_index;
@@ -450,7 +452,7 @@ module tb_tx_agg;
         desc_beats.push_back(beat);
       end
     end
-    dma_agg_desc_req_ready <= rst_n && ($urandom_range(0, 3) != 0);
+    dma_agg_desc_req_ready <= rst_n && ($urandom_range(0, 3) != 0) && !desc_req_hold;
     dma_agg_desc_valid <= (desc_beats.size() != 0);
     dma_agg_desc <= (desc_beats.size() != 0) ? desc_beats[0] : '0;
   end
@@ -507,7 +509,7 @@ module tb_tx_agg;
   int unsigned counted_of [int unsigned];
 
   // Take plan requests only when idle, as the scoreboard does
-  assign tba_agg_plan_req_ready = rst_n && tba_agg_event_idle;
+  assign tba_agg_plan_req_ready = rst_n && tba_agg_event_idle && !plan_req_hold;
   assign tba_agg_room = room;
 
   always @(posedge clk) begin
@@ -1012,6 +1014,275 @@ module tb_tx_agg;
     tba_agg_merge_answer = 1'b0;
   endtask
 
+  // Watch the planner for the hazard cases: the plan header it writes, the records of the ring
+  // under test, and when a control-frame lookup takes the station port
+  pln_hdr_t        hazard_hdr;
+  int unsigned     hazard_ring;
+  int unsigned     hazard_records  [$];
+  int unsigned     hazard_errors;
+  longint unsigned ring_read_cycle;
+  longint unsigned lookup_cycle;
+  longint unsigned station_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.pln_str_hdr_valid) begin
+      hazard_hdr <= u_dut.pln_str_hdr;
+    end
+    if (rst_n && agg_tba_new_valid && !agg_tba_new.txq.is_session &&
+        (int'(agg_tba_new.txq.session[1:0]) == hazard_ring)) begin
+      hazard_records.push_back(int'(agg_tba_new.rec.desc_index));
+    end
+    if (rst_n && u_dut.u_plan.sta_rd_en && (u_dut.u_plan.state_q == PL_NEW)) begin
+      ring_read_cycle <= cycle;
+    end
+    if (rst_n && u_dut.u_lookup.lookup_issue) begin
+      lookup_cycle <= cycle;
+    end
+    if (rst_n && (u_dut.u_plan.state_q == PL_STATION)) begin
+      station_cycle <= cycle;
+    end
+  end
+
+  task automatic hazard_check(input bit ok, input string what);
+    if (ok) begin
+      $display("tb: hazard case passed: %s", what);
+    end else begin
+      hazard_errors++;
+      $display("tb: hazard case failed: %s", what);
+      $fdisplay(fout, "HAZARD %s", what);
+    end
+  endtask
+
+  // A station entry of its own per hazard station, addressed by its index
+  function automatic sta_entry_t hazard_station(input int unsigned index, input bit vht);
+    sta_entry_t entry;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.addr = 48'h42_00_00_00_00_00 | 48'(index);
+    entry.max_mpdu = MAX_MPDU_11454;
+    entry.max_ampdu_exp = 3'd7;
+    entry.rate.format = vht ? FMT_VHT : FMT_NON_HT;
+    entry.rate.mcs = vht ? 4'd3 : 4'd7;
+    entry.rate.bw = BW_80;
+    entry.qos = 1'b1;
+    return entry;
+  endfunction
+
+  // A one-descriptor MSDU of a category ring
+  function automatic tx_desc_t hazard_desc(input int unsigned station, input frame_kind_e kind,
+                                           input bit group, input int unsigned len,
+                                           input int unsigned key_id);
+    tx_desc_t d;
+    d = '0;
+    d.first = 1'b1;
+    d.last = 1'b1;
+    d.kind = kind;
+    d.mgmt_subtype = (kind == KIND_MGMT) ? 4'd13 : 4'd0;
+    d.station = STA_W'(station);
+    d.buf_len = 16'(len);
+    d.buf_addr = AXI_ADDR_W'(32'h0080_0000);
+    d.da = group ? 48'h01_00_5E_00_00_01 : 48'h42_00_00_00_00_00 | 48'(station);
+    d.sa = 48'h02_20_00_00_00_01;
+    d.group = group;
+    d.no_ack = group;
+    d.key_id = 2'(key_id);
+    d.cookie = 32'hC0DE_0000 | 32'(len);
+    return d;
+  endfunction
+
+  // Restart a category ring with new descriptors posted, as a write of its ring entry and a
+  // doorbell do at the DMA
+  task automatic ring_restart(input int unsigned q, input tx_desc_t descs[$]);
+    @(negedge clk);
+    dma_agg_ring_restart_valid = 1'b1;
+    dma_agg_ring_restart_ring = 2'(q);
+    ring_fetch[q] = 0;
+    ring_posted[q] = descs.size();
+    foreach (descs[i]) ring[q][i] = descs[i];
+    @(negedge clk);
+    dma_agg_ring_restart_valid = 1'b0;
+    $display("tb: ring %0d restarted with %0d descriptors at cycle %0d", q, descs.size(), cycle);
+  endtask
+
+  // Ask for a plan of a category ring and wait until it is ready or reported empty
+  task automatic hazard_request(input int unsigned q);
+    @(negedge clk);
+    hazard_ring = q;
+    hazard_records.delete();
+    ca_agg_plan_req = '0;
+    ca_agg_plan_req.ac = ac_e'(q);
+    ca_agg_plan_req.txq.session = SESS_W'(q);
+    ca_agg_plan_req_valid = 1'b1;
+    do @(posedge clk); while (!agg_ca_plan_req_ready);
+    @(negedge clk);
+    ca_agg_plan_req_valid = 1'b0;
+  endtask
+
+  task automatic hazard_wait(input int unsigned q, output bit ready);
+    longint unsigned start = cycle;
+    ready = 1'b0;
+    while (!ready) begin
+      @(posedge clk);
+      if (agg_ca_plan_empty_valid && (agg_ca_plan_empty == ac_e'(q))) begin
+        break;
+      end
+      ready = agg_ca_plan_valid[q];
+      if (cycle - start > CASE_CYCLES) begin
+        $display("FAIL tb_tx_agg: hazard plan of ring %0d never ready", q);
+        $fatal(1);
+      end
+    end
+  endtask
+
+  // Send the ready plan of a ring, answer it when it solicits an ACK, and let the builder finish
+  task automatic hazard_send(input int unsigned q, input bit answer);
+    int unsigned ends_at_start = txends;
+    longint unsigned start = cycle;
+    queue_t txq;
+    txq = '0;
+    txq.session = SESS_W'(q);
+    @(negedge clk);
+    ca_agg_start_valid = 1'b1;
+    ca_agg_start.ac = ac_e'(q);
+    @(negedge clk);
+    ca_agg_start_valid = 1'b0;
+    while (txends == ends_at_start || blocks_used != 0 || u_dut.bld_str_busy) begin
+      @(posedge clk);
+      if (cycle - start > CASE_CYCLES) begin
+        $display("FAIL tb_tx_agg: hazard plan of ring %0d never sent", q);
+        $fatal(1);
+      end
+    end
+    if (answer) begin
+      answer_ring(txq);
+    end
+  endtask
+
+  // Planner hazards on category rings, each checked against the entries and keys written here
+  task automatic planner_hazards();
+    sta_entry_t near;
+    sta_entry_t far;
+    tx_desc_t descs[$];
+    bit ready;
+    bit ok;
+    string seen;
+    int unsigned pairwise_slot;
+    int unsigned group_slot;
+    $fdisplay(fout, "DIRECTED");
+    pairwise_slot = 2 * 5;
+    group_slot = 2 * build_stations(1'b0) + 1;
+    near = hazard_station(5, 1'b1);
+    far = hazard_station(6, 1'b0);
+    table_write(TBL_STATION, 5, TBL_DATA_W'(near));
+    table_write(TBL_STATION, 6, TBL_DATA_W'(far));
+
+    // Look station 6 up for a control frame between the ring frame's station read and its use
+    descs = {
+      hazard_desc(5, KIND_QOS_DATA, 0, 300, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 200, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 100, 0)
+    };
+    ring_restart(1, descs);
+    fork
+      hazard_request(1);
+      begin
+        @(negedge clk);
+        while (!(u_dut.u_plan.sta_rd_en && (u_dut.u_plan.state_q == PL_NEW))) @(negedge clk);
+        ca_agg_ctrl = '0;
+        ca_agg_ctrl.kind = CTRL_RTS;
+        ca_agg_ctrl.station = STA_W'(6);
+        ca_agg_ctrl_valid = 1'b1;
+        @(negedge clk);
+        ca_agg_ctrl_valid = 1'b0;
+      end
+    join
+    hazard_wait(1, ready);
+    hazard_check(ready && (lookup_cycle > ring_read_cycle) && (lookup_cycle < station_cycle),
+                 "lookup between a ring station read and its use");
+    ok   = ready && (hazard_hdr.ra == near.addr) && (hazard_hdr.info.txvector.rate == near.rate);
+    seen = $sformatf("RA %012x", hazard_hdr.ra);
+    hazard_check(ok, {"ring frame keeps its station entry over a lookup, ", seen});
+    if (ready) hazard_send(1, 1'b1);
+
+    // The frame behind a dropped management frame is data under its pairwise key
+    key_write(pairwise_slot, 1'b0, PN_W'(48'h10), 256'h5A5A_0123_4567_89AB_CDEF_0011_2233);
+    descs = {hazard_desc(5, KIND_MGMT, 0, 11500, 0), hazard_desc(5, KIND_QOS_DATA, 0, 300, 0)};
+    ring_restart(2, descs);
+    hazard_request(2);
+    hazard_wait(2, ready);
+    ok = ready && hazard_hdr.key_protect && hazard_hdr.key_data &&
+         (hazard_hdr.key_slot == KEY_SLOT_W'(pairwise_slot));
+    seen = $sformatf(
+        "protect %0d data %0d slot %0d",
+        hazard_hdr.key_protect,
+        hazard_hdr.key_data,
+        hazard_hdr.key_slot
+    );
+    hazard_check(ok, {"data behind a dropped management frame is protected, ", seen});
+    if (ready) hazard_send(2, 1'b1);
+
+    // The group frame behind a dropped unicast frame takes the group key of its descriptor
+    key_write(group_slot, 1'b0, PN_W'(48'h20), 256'hA5A5_0123_4567_89AB_CDEF_0011_2233);
+    descs = {hazard_desc(5, KIND_QOS_DATA, 0, 11500, 0), hazard_desc(5, KIND_QOS_DATA, 1, 300, 1)};
+    ring_restart(3, descs);
+    hazard_request(3);
+    hazard_wait(3, ready);
+    ok = ready && hazard_hdr.key_protect && (hazard_hdr.key_id == 2'd1) &&
+         (hazard_hdr.key_slot == KEY_SLOT_W'(group_slot));
+    seen = $sformatf("slot %0d key ID %0d", hazard_hdr.key_slot, hazard_hdr.key_id);
+    hazard_check(ok, {"group frame behind a dropped unicast frame uses its group key, ", seen});
+    if (ready) hazard_send(3, 1'b0);
+
+    // Restart a ring while its plan waits for the scoreboard: the new ring starts at slot 0
+    descs.delete();
+    ring_restart(0, descs);
+    plan_req_hold = 1'b1;
+    hazard_request(0);
+    while (u_dut.u_plan.state_q != PL_RETRY_REQ) @(posedge clk);
+    repeat (10) @(posedge clk);
+    descs = {
+      hazard_desc(5, KIND_QOS_DATA, 0, 400, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 500, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 600, 0)
+    };
+    ring_restart(0, descs);
+    repeat (2) @(posedge clk);
+    hazard_check(u_dut.u_plan.restart_hit_q, "plan waiting for the scoreboard marked at restart");
+    @(negedge clk);
+    plan_req_hold = 1'b0;
+    hazard_wait(0, ready);
+    ok   = ready && (hazard_records.size() != 0) && (hazard_records[0] == 0);
+    seen = $sformatf("ready %0d slots %p", ready, hazard_records);
+    hazard_check(ok, {"restart while a plan waits: new ring planned from slot 0, ", seen});
+    if (ready) hazard_send(0, 1'b1);
+
+    // Restart a ring while its plan's descriptor request waits for the DMA
+    descs.delete();
+    ring_restart(1, descs);
+    desc_req_hold = 1'b1;
+    repeat (2) @(posedge clk);
+    hazard_request(1);
+    while (u_dut.u_plan.state_q != PL_NEW_REQ) @(posedge clk);
+    repeat (10) @(posedge clk);
+    descs = {
+      hazard_desc(5, KIND_QOS_DATA, 0, 400, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 500, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 600, 0)
+    };
+    ring_restart(1, descs);
+    repeat (2) @(posedge clk);
+    hazard_check(u_dut.u_plan.restart_hit_q && (u_dut.u_plan.state_q == PL_NEW_REQ),
+                 "plan with a waiting descriptor request marked at restart");
+    @(negedge clk);
+    desc_req_hold = 1'b0;
+    hazard_wait(1, ready);
+    ok   = ready && (hazard_records.size() != 0) && (hazard_records[0] == 0);
+    seen = $sformatf("ready %0d slots %p", ready, hazard_records);
+    hazard_check(ok, {"restart while a request waits: new ring planned from slot 0, ", seen});
+    if (ready) hazard_send(1, 1'b1);
+    $display("tb: planner hazard cases done at cycle %0d, %0d failed", cycle, hazard_errors);
+  endtask
+
   // Read the command file and run each case
   initial begin
     string outdir;
@@ -1096,6 +1367,10 @@ module tb_tx_agg;
     rekey_due = 1'b0;
     desc_error_on = 1'b0;
     desc_error_index = 0;
+    desc_req_hold = 1'b0;
+    plan_req_hold = 1'b0;
+    hazard_ring = AC_NUM;
+    hazard_errors = 0;
     cry_reg_tbl_wr_valid = 1'b0;
     cry_reg_tbl_wr = '0;
     rst_n = 1'b0;
@@ -1438,6 +1713,8 @@ module tb_tx_agg;
         cases_done++;
         $display("tb: case %0d done at cycle %0d, builder %0d octets in %0d busy cycles",
                  cases_done, cycle, build_words * 8, build_busy_cycles);
+      end else if (cmd == "HAZARDS") begin
+        planner_hazards();
       end else if (cmd == "END") begin
         break;
       end
