@@ -430,3 +430,40 @@ order as the window passes them.
      - Open. Set the lifetime when the ring is set up. A field of its own
        would let it change without a restart.
      - none yet
+   * - RB-18
+     - A ring plan reads the station entry of its frame as the frame's first
+       descriptor arrives and uses it after the last descriptor of the burst.
+       A lookup for an RTS or BlockAckReq of another category takes the
+       station read port in between, and the frame is built with the other
+       station's address, rate, MPDU limit and key ID.
+     - serious
+     - The planner tables hold the planner's entry from the cycle after its
+       read, so a later lookup on the same port leaves it alone. Lookups are
+       not held off.
+     - ``tx_agg`` unit test, hazard case of an RTS lookup of station 6 while
+       a three-frame burst to station 5 arrives
+   * - RB-19
+     - A ring plan drops its first MSDU as too long or for a failed read and
+       goes on to the next frame of the burst. That frame takes its key slot
+       and its group and management flags from the dropped MSDU, so a group
+       frame behind a unicast drop is sent under a pairwise key, and data
+       behind a management drop is sent in plaintext.
+     - serious
+     - The key flags are taken with the station read of the first descriptor
+       of the frame the plan sends.
+     - ``tx_agg`` unit test, hazard cases of data behind a dropped management
+       frame and of a group frame behind a dropped unicast frame
+   * - RB-20
+     - A ring restart marks a plan of the ring that waits for the scoreboard
+       (the case of RB-11). The plan still asks for a new burst, which the DMA
+       serves from the new ring, and records nothing. Its replan starts past
+       those slots, so they are never sent or completed. The same happens
+       when the plan's descriptor request already waits for the DMA at the
+       restart.
+     - serious
+     - A marked plan ends without a further descriptor request. A request
+       that already waits is not withdrawn, so a new burst taken after the
+       restart is written as the ring's carry, and the replan starts with its
+       slots.
+     - ``tx_agg`` unit test, hazard cases of a restart while a plan waits for
+       the scoreboard and while its descriptor request waits
