@@ -271,9 +271,9 @@ order as the window passes them.
        is not sent and its PPDU is not started, so no start reaches the PHY.
        The MPDU is charged one attempt against the short limit and is built
        again under the present slot state in its next plan. Channel access
-       ends the exchange without a success or a failure: the TXOP ends, the
-       contention window is kept, a new backoff is drawn, and the TXOP stays
-       counted. A write after the start request finds the PPDU started.
+       ends the exchange without a success or a failure, and charges no
+       backoff, TXOP or deficit (RB-18). A write after the start request
+       finds the PPDU started.
      - the top-level test ``crypto_group_rekey_nonht``. The ``tx_framer``
        unit test, non-HT plans that fail their checks, and the
        ``clm_chan_access`` unit test, a non-HT PPDU that is not started.
@@ -430,3 +430,30 @@ order as the window passes them.
      - Open. Set the lifetime when the ring is set up. A field of its own
        would let it change without a restart.
      - none yet
+   * - RB-18
+     - A non-HT ring frame wins a slot boundary with the medium idle, and
+       its request rises a few cycles later, after the MPDU check of RB-2.
+       CCA rises in between, so the start meets a busy medium that the block
+       has already seen. A frame that fails the check costs its category a
+       backoff, a counted TXOP and its ring a deficit charge, though nothing
+       is sent.
+     - serious
+     - The framer notes CCA, the NAV and receptions from the cycle it takes
+       the plan, and raises the request only if all stayed idle up to that
+       edge. Otherwise it gives the start back: the plan buffers offer the
+       plan again unchanged, no MPDU is reported, and channel access contends
+       again with the backoff and contention window as they were. Channel
+       access counts the TXOP of a non-HT start and asks for its deficit
+       charge only when the request rises, and holds the ring's deficit from
+       the win until then. A frame that fails its check therefore contends
+       again without a new backoff, a TXOP or a charge, unless it was to
+       continue a TXOP, which then ends with a new backoff. The medium enters
+       only the framer's own flops, behind one OR and one AND, so the MPDU
+       check stays off the path from CCA.
+     - The top-level test ``tx_cca_nonht``, CCA raised in each cycle from 8
+       before the idle-medium request to the request itself. The
+       ``tx_framer`` unit test, a busy medium before and at the MPDU check,
+       and the ``clm_chan_access`` unit test, a start given back for a busy
+       medium and checks of the TXOP count and deficit charge of starts not
+       raised. The framer checker asserts that a plan's request never rises
+       after a busy cycle since its win.

@@ -135,6 +135,19 @@ medium state of the cycle before it rises. A request that rises in the very
 cycle ``phy_mac_cca_busy`` rises was therefore made on an idle medium, and the
 two PPDUs collide as two backoffs that end in one slot do.
 
+The request of a VHT data PPDU that opens a TXOP is registered in the edge in
+which channel access found the medium idle at the slot boundary it won. The
+request of a non-HT data PPDU rises a few cycles later, once its MPDU has
+passed its checks. It is raised only when ``phy_mac_cca_busy`` was low, the NAV
+zero and no reception in progress in every cycle from the win to the cycle
+before the request rises. When the medium was busy in any of those cycles, the
+start is given back. No request reaches the PHY, the plan and its MPDU stay as
+they were, and the category contends again with its backoff, contention window
+and retry counts unchanged. It therefore starts AIFS after the medium is idle
+again, because its backoff has run out. The MPDU is charged no attempt, the ring's deficit
+is not charged, ``CNT_TXOP_WON`` does not count the TXOP and ``CNT_LATE_START``
+does not count the request.
+
 A PPDU that starts a TXOP begins no earlier than AIFS of its access category
 (SIFS plus AIFSN slots, from the category's EDCA register) after the medium
 last became idle, or EIFS after an erroneous reception, and then on a slot
@@ -172,7 +185,8 @@ The rings of one category share it by deficit round robin. A ring that gains
 work joins the tail of its category's list. The ring at the head adds
 ``DRR_QUANTUM`` microseconds to its deficit and sends PPDUs while the deficit
 is above zero, and each data PPDU takes its PPDU time (preamble included) off
-the deficit. RTS and BlockAckReq frames are not charged. A ring whose deficit
+the deficit when its request is raised. RTS and BlockAckReq frames, and a
+non-HT PPDU that is not started, are not charged. A ring whose deficit
 is spent moves to the tail and keeps the remainder, which can be negative. A
 ring leaves the list only when the planner finds nothing to send on it, and
 it then starts again from a deficit of zero. Work that reaches a ring after
@@ -218,13 +232,14 @@ these checks, the PPDU is not started, and the MPDU is handled as one sent as
 zero-length delimiters. No request reaches the PHY and no octet of the PPDU is
 sent. Channel access then ends the exchange without a transmission:
 
-* the TXOP ends, and no continuation follows;
-* the category keeps its contention window and retry counts, and draws a new
-  backoff from that window, which counts on the slot grid of the medium
-  because the medium has stayed idle;
-* the TXOP stays counted in ``CNT_TXOP_WON``, and ``CNT_LATE_START`` does not
-  count the PPDU;
-* the ring keeps the PPDU time charged to its deficit at the start.
+* a PPDU that would have opened a TXOP leaves the category with its backoff,
+  contention window and retry counts unchanged, so the category contends
+  again without a new backoff, and starts on the next slot boundary of the
+  idle medium once its next plan is ready;
+* a PPDU that would have continued a TXOP, or followed a CTS, ends the TXOP,
+  and the category draws a new backoff from its unchanged contention window;
+* ``CNT_TXOP_WON`` counts no TXOP for the PPDU, ``CNT_LATE_START`` does not
+  count it, and the ring's deficit is not charged for it.
 
 Control frames are sent as non-HT PPDUs. Their lengths are 14 octets (ACK,
 CTS), 20 (RTS), 24 (BlockAckReq) and 32 (compressed block ack).

@@ -281,7 +281,13 @@ framer has taken that MPDU's record and the plan buffers have checked its
 staging state and key slot. When the MPDU is not staged whole or fails the
 check, the framer offers no TXSTART, reports the MPDU as usual and ends the plan
 at once with a transmit end flagged ``withdrawn``, which channel access takes as
-an exchange that sent nothing. The ``sifs_start`` flag of a plan's TXVECTOR is the one channel
+an exchange that sent nothing. The request of a non-HT plan that opens a TXOP
+rises a few cycles after the win, so the framer notes CCA, the NAV and
+receptions from the cycle it takes the plan. When any was busy up to the cycle
+it takes the MPDU record, it raises no TXSTART and reports no MPDU, ends the
+plan with a withdrawn transmit end, and pulses ``frm_pln_requeue_valid``. The
+plan buffers then clear the plan's started flag, so the plan is offered again
+with its MPDU staged as it was and contends again. The ``sifs_start`` flag of a plan's TXVECTOR is the one channel
 access gives with the start, so a plan built for a TXOP continuation and
 started after a new contention opens its own TXOP. Data reach the PHY only
 when 32 words are queued or the whole PSDU is, and from then on a word is
@@ -378,7 +384,11 @@ late and failed MPDUs, a forced bad FCS, non-HT MPDUs, each control frame, a
 response ahead of a waiting start, and 100 random A-MPDUs, with the PHY
 pulling in bursts. Non-HT plans whose MPDU is late, failed its read or lost
 its key must end with a withdrawn transmit end, their scoreboard report and no
-TXSTART, and the framer must send the next plan as usual.
+TXSTART, and the framer must send the next plan as usual. A non-HT plan that
+sees the medium busy for two cycles before its record arrives, or in the cycle
+it is taken, must end with a withdrawn transmit end and a requeue pulse, no
+scoreboard report, no block return and no TXSTART. Its MPDU is sent in the
+next group.
 
 The whole-unit test (``tx_agg``) uses simple models of the scoreboard, host
 DMA, staging and the air-time unit. Its checker plans each case again in

@@ -197,6 +197,16 @@ contention window of zero so that every start falls on the first slot boundary
 after AIFS, then raises CCA from two cycles before that boundary to five cycles
 after it. No request may rise after the cycle CCA rose, and a request that
 rises in that cycle must come at the same cycle as with an idle medium.
+``tx_cca_nonht`` does the same for a non-HT ring frame, whose request rises a
+few cycles after the boundary, once its MPDU is checked. It measures that edge
+with an idle medium, then raises CCA for 3,000 cycles from 8 cycles before it
+to the edge itself. A request may rise only at the edge CCA rises or at least
+AIFS after CCA falls. Each frame must go out once, with Retry clear, and
+complete with ``TXS_OK`` and ``retries`` 0, and ``CNT_TXOP_WON`` must count one
+TXOP per frame, with ``CNT_RETRY`` and ``CNT_LATE_START`` at zero. The bound
+framer checker asserts in every top-level test that a plan's request without
+``sifs_start`` never rises after a cycle since the plan's win that saw CCA, the
+NAV or a reception busy.
 
 Protected traffic
 -----------------
@@ -280,8 +290,8 @@ test                          case
 ``crypto_group_rekey_nonht``  the same at the non-HT rate of 24 Mb/s. No PPDU is started for
                               the frame staged under the old key, so every PSDU holds one
                               whole frame under the new key, the three in ring order with its
-                              first three PNs. ``CNT_TXOP_WON`` counts four TXOPs and
-                              ``CNT_LATE_START`` none
+                              first three PNs. ``CNT_TXOP_WON`` counts three TXOPs, one
+                              per frame sent, and ``CNT_LATE_START`` none
 ============================  ==================================================================
 
 Transmit under host latency

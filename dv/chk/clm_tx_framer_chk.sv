@@ -24,7 +24,9 @@ module clm_tx_framer_chk
     input logic      [PSDU_LEN_W-2:0] seq_dwords_left,
     input logic                       seq_withdraw,
     input logic                       seq_launch_late,
-    input logic                       seq_nonht_untaken
+    input logic                       seq_nonht_untaken,
+    input logic                       seq_ppdu_ctrl,
+    input logic                       seq_requeue
 );
 
   logic                  in_ppdu_q;
@@ -32,6 +34,7 @@ module clm_tx_framer_chk
   logic [PSDU_LEN_W-1:0] psdu_length_q;
   logic [PSDU_LEN_W-1:0] words_q;
   logic                  beat;
+  logic                  plan_busy_q;
 
   assign beat = mac_phy_tx_valid && phy_mac_tx_ready;
 
@@ -98,6 +101,27 @@ module clm_tx_framer_chk
                    !$past(ca_agg_slot_late))
   else $error("transmit start raised after the medium was seen busy");
 
+  // A plan's TXOP start is raised only if the medium stayed idle from the cycle the framer took
+  // the plan, which is the win, to the edge the request rises in. A non-HT start rises a few
+  // cycles after its win.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_busy_q <= 1'b0;
+    end else if (frm_pln_start_ready) begin
+      plan_busy_q <= ca_agg_slot_late;
+    end else if (ca_agg_slot_late) begin
+      plan_busy_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $rose(mac_phy_txstart_valid) && !mac_phy_txvector.sifs_start && !seq_ppdu_ctrl
+                   |-> !plan_busy_q)
+  else $error("plan start raised after the medium was seen busy since the win");
+
+  c_nonht_requeue :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_requeue);
+
   // Only a start whose moment passed is withdrawn
   assert property (@(posedge clk) disable iff (!rst_n)
                    seq_withdraw && mac_phy_txstart_valid |-> seq_launch_late)
@@ -150,5 +174,7 @@ bind clm_tx_framer clm_tx_framer_chk u_tx_framer_chk (
     .seq_dwords_left      (u_seq.dwords_left_q),
     .seq_withdraw         (u_seq.withdraw),
     .seq_launch_late      (u_seq.launch_late),
-    .seq_nonht_untaken    (!u_seq.ppdu_ctrl_q && !u_seq.ppdu_vht_q && (u_seq.mpdus_left_q != '0))
+    .seq_nonht_untaken    (!u_seq.ppdu_ctrl_q && !u_seq.ppdu_vht_q && (u_seq.mpdus_left_q != '0)),
+    .seq_ppdu_ctrl        (u_seq.ppdu_ctrl_q),
+    .seq_requeue          (u_seq.record_requeue)
 );

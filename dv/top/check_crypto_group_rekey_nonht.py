@@ -79,12 +79,12 @@ def main(out_dir, name):
                          f"{c['retries']} ring {c['ring']}, model {cc.TXS_GROUP_SENT} 0 "
                          f"{RING_AC_BE}")
 
-    # The exchange that started nothing won its TXOP and withdrew no start request
+    # The exchange that started nothing counted no TXOP and withdrew no start request
     if late_starts != 0:
         report.error(f"CNT_LATE_START {late_starts}, model 0")
-    if txops_won != len(queued) + 1:
-        report.error(f"CNT_TXOP_WON(AC_BE) {txops_won}, model {len(queued) + 1}: one TXOP per "
-                     f"frame and one for the attempt that was not started")
+    if txops_won != len(queued):
+        report.error(f"CNT_TXOP_WON(AC_BE) {txops_won}, model {len(queued)}: one TXOP per "
+                     f"frame sent, none for the attempt that was not started")
     report.note(f"{len(psdus)} PSDUs, CNT_TXOP_WON(AC_BE) {txops_won}")
     return report.finish()
 

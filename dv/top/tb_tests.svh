@@ -892,6 +892,7 @@ task automatic run_test(input string name);
     "tx_txop_rts": fork test_tx_txop_rts(); join
     "tx_collision": fork test_tx_collision(); join
     "tx_cca_slot": fork test_tx_cca_slot(); join
+    "tx_cca_nonht": fork test_tx_cca_nonht(); join
     "tx_retry_cont": fork test_tx_retry_cont(); join
     "tx_peak": fork test_tx_peak(); join
     "tx_retry_next": fork test_tx_retry_next(); join

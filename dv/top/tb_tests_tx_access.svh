@@ -451,3 +451,133 @@ task automatic test_tx_cca_slot();
   end
   dump_region("tx_cpl.txt", TX_CPL_BASE, ($size(OFFSETS) + 1) * 16);
 endtask
+
+// Run one contention of a non-HT ring frame: hold CCA busy, release it, and raise it again for
+// pulse_cycles from pulse_on when asked. Return the edge the next request rises in.
+task automatic cca_nonht_trial(input longint hold, input bit pulse, input longint pulse_on_offset,
+                               input longint pulse_cycles, output longint idle_at,
+                               output longint rise);
+  longint now;
+  longint request_before;
+  longint start;
+  int unsigned sent;
+  now = u_phy.cycle;
+  idle_at = now + hold;
+  request_before = u_phy.last_txreq_rise;
+  sent = u_phy.psdus_sent;
+  u_phy.schedule_cca(now + 2, idle_at);
+  if (pulse) begin
+    u_phy.schedule_cca(idle_at + pulse_on_offset, idle_at + pulse_on_offset + pulse_cycles);
+  end
+  repeat (4) @(posedge clk);
+  u_phy.cca_external = 0;
+
+  // Wait for the request, the PSDU, its ACK and a short quiet time
+  start = cycle;
+  while (u_phy.last_txreq_rise == request_before && cycle - start < 400000) @(posedge clk);
+  rise = u_phy.last_txreq_rise;
+  if (rise == request_before) begin
+    fail("no transmit request within 400,000 cycles");
+    return;
+  end
+  wait_psdus(sent + 1, 400000, "PPDU of the trial");
+  if (u_phy.psdus_sent == sent + 1) begin
+    expect_equal("format of the trial PSDU", u_phy.tx_vector.rate.format, FMT_NON_HT);
+    expect_equal("Retry bit of the trial frame", u_phy.tx_psdu[1][3], 1'b0);
+  end
+  start = cycle;
+  while (u_phy.last_rxend_cycle < u_phy.last_txend_cycle && cycle - start < 100000) begin
+    @(posedge clk);
+  end
+  repeat (2000) @(posedge clk);
+endtask
+
+// CCA rises in the cycles between the slot boundary a non-HT ring frame wins and its start
+// request, which waits for the MPDU check. No request may rise once the block has seen CCA
+// busy since the boundary. The frame contends again after AIFS, is sent once and completes, and
+// the start given back counts no TXOP and charges no attempt.
+task automatic test_tx_cca_nonht();
+  localparam int unsigned HOLD_CYC = 64000;
+  localparam int unsigned PULSE_CYC = 3000;
+  localparam int unsigned EARLIEST = 8;
+  localparam int unsigned FRAMES = EARLIEST + 2;
+  localparam logic [15:0] CNT_RETRY = 16'h0514;
+  localparam logic [15:0] CNT_LATE_START = 16'h052C;
+  localparam logic [15:0] CNT_TXOP_WON_BE = 16'h0604;
+  longint idle_at;
+  longint rise;
+  longint ref_rise;
+  int unsigned same_before;
+  int unsigned given_back;
+  logic [31:0] retries;
+  logic [31:0] late_starts;
+  logic [31:0] txops_won;
+  watchdog_cycles = 4000000;
+  apply_reset($urandom_range(40, 8));
+  basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
+
+  // AIFSN 2 and a window of zero put every start on the first boundary after AIFS
+  reg_write(ACCESS_REG_EDCA_BE, 32'h0000_0002);
+  reg_write(REG_OWN_ADDR_LO, u_phy.mac_addr[31:0] ^ 32'h0000_0100);
+  reg_write(REG_OWN_ADDR_LO, u_phy.mac_addr[31:0]);
+  station_setup(1, u_phy.peer_addr, nonht_rate(4'd4), MAX_MPDU_3895, 1'b0);
+  ring_setup(int'(AC_BE), TX_RING_BASE, 6);
+  ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 6);
+  access_queue(int'(AC_BE), TX_RING_BASE, 1, ACCESS_TID, 0, FRAMES, 32'hCD_0000);
+  u_phy.cca_external = 1;
+  reg_write(ring_host_reg(int'(AC_BE)), 32'(FRAMES));
+
+  // Measure the request edge with an idle medium
+  cca_nonht_trial(HOLD_CYC, 1'b0, 0, 0, idle_at, rise);
+  ref_rise = rise - idle_at;
+  progress($sformatf("idle medium: non-HT request %0d cycles after CCA fell, AIFS is %0d",
+                     ref_rise, SIFS_CYC + 2 * SLOT_CYC));
+  if (ref_rise < SIFS_CYC + 2 * SLOT_CYC) fail("request before AIFS on an idle medium");
+
+  // Raise CCA from EARLIEST cycles before that edge up to the edge itself
+  given_back = 0;
+  for (int k = EARLIEST; k >= 0; k--) begin
+    longint pulse_on;
+    string verdict;
+    same_before = u_phy.same_slot_starts;
+    cca_nonht_trial(HOLD_CYC, 1'b1, ref_rise - k, PULSE_CYC, idle_at, rise);
+    pulse_on = idle_at + ref_rise - k;
+    verdict = (u_phy.same_slot_starts != same_before) ? ", a start in one slot" : "";
+    progress($sformatf("CCA seen %0d cycles before the idle-medium request: request %0d cycles after CCA rose%s",
+                       k, rise - pulse_on, verdict));
+    write_info($sformatf("nonht_cca_before_request %0d request_after_cca %0d", k, rise - pulse_on));
+    if (k == 0 && rise == pulse_on) begin
+      expect_equal("starts in one slot counted", u_phy.same_slot_starts, same_before + 1);
+    end else if (rise < pulse_on + PULSE_CYC) begin
+      fail($sformatf("request %0d cycles after CCA rose %0d cycles before the idle-medium request",
+                     rise - pulse_on, k));
+    end else if (rise - (pulse_on + PULSE_CYC) < SIFS_CYC + 2 * SLOT_CYC) begin
+      fail($sformatf("request %0d cycles after CCA fell, before AIFS",
+                     rise - (pulse_on + PULSE_CYC)));
+    end
+    if (rise >= pulse_on + PULSE_CYC) given_back++;
+  end
+  progress($sformatf("%0d of %0d starts waited for the medium", given_back, EARLIEST + 1));
+  if (given_back < EARLIEST) fail("CCA before the request deferred fewer starts than raised");
+
+  // Every frame went once and is acknowledged, and no trial counted a TXOP or an attempt for a
+  // start it gave back
+  wait_completions(TX_CPL_BASE, FRAMES, 1000000, "completions");
+  expect_equal("PSDUs sent", u_phy.psdus_sent, FRAMES);
+  for (int i = 0; i < FRAMES; i++) begin
+    tx_cpl_t cpl;
+    cpl = peek128(TX_CPL_BASE + 16 * i);
+    expect_equal($sformatf("completion %0d status", i), cpl.status, TXS_OK);
+    expect_equal($sformatf("completion %0d cookie", i), cpl.cookie, 32'hCD_0000 + 32'(i));
+    expect_equal($sformatf("completion %0d retries", i), cpl.retries, 4'd0);
+  end
+  reg_read(CNT_RETRY, retries);
+  reg_read(CNT_LATE_START, late_starts);
+  reg_read(CNT_TXOP_WON_BE, txops_won);
+  progress($sformatf("CNT_RETRY %0d, CNT_LATE_START %0d, CNT_TXOP_WON(AC_BE) %0d", retries,
+                     late_starts, txops_won));
+  expect_equal("CNT_RETRY", retries, 32'd0);
+  expect_equal("CNT_LATE_START", late_starts, 32'd0);
+  expect_equal("CNT_TXOP_WON(AC_BE), one per frame", txops_won, 32'(FRAMES));
+  dump_region("tx_cpl.txt", TX_CPL_BASE, FRAMES * 16);
+endtask

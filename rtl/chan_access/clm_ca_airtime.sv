@@ -14,6 +14,9 @@ module clm_ca_airtime
 
     // Started PPDU
     input logic                  charge_start,
+    input logic                  charge_defer,
+    input logic                  charge_commit,
+    input logic                  charge_cancel,
     input ac_e                   charge_start_ac,
     input phy_rate_t             charge_start_rate,
     input logic [PSDU_LEN_W-1:0] charge_start_length,
@@ -118,7 +121,8 @@ module clm_ca_airtime
     end
   end
 
-  // Queue air-time requests, the RTS Durations first
+  // Queue air-time requests, the RTS Durations first. A deferred charge holds the category from
+  // the start and is asked for only at its commit, or dropped with the hold at its cancel.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       charge_want_q <= '0;
@@ -126,13 +130,16 @@ module clm_ca_airtime
     end else begin
       for (int c = 0; c < AC_NUM; c++) begin
         if (charge_start && (charge_start_ac == ac_e'(c))) begin
-          charge_want_q[c] <= 1'b1;
+          charge_want_q[c] <= !charge_defer;
           charge_hold[c]   <= 1'b1;
         end else begin
-          if (at_load && !rts_any && (charge_pick == ac_e'(c))) begin
+          if (charge_commit && (charge_start_ac == ac_e'(c))) begin
+            charge_want_q[c] <= 1'b1;
+          end else if (at_load && !rts_any && (charge_pick == ac_e'(c))) begin
             charge_want_q[c] <= 1'b0;
           end
-          if (charge_valid && (charge_ac == ac_e'(c))) begin
+          if ((charge_valid && (charge_ac == ac_e'(c))) ||
+              (charge_cancel && (charge_start_ac == ac_e'(c)))) begin
             charge_hold[c] <= 1'b0;
           end
         end

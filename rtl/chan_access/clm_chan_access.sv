@@ -178,6 +178,13 @@ module clm_chan_access
   logic          [RXEND_W-1:0]            since_phy_rxend_q;
   logic                                   withdrawn;
 
+  // Non-HT start waiting for its request
+  logic                                   nonht_start;
+  logic                                   nonht_wait_q;
+  logic                                   nonht_opens_q;
+  logic                                   nonht_request;
+  logic                                   nonht_cancel_q;
+
   // Keep the TSF
   clm_ca_tsf u_tsf (
       .clk                (clk),
@@ -394,10 +401,11 @@ module clm_chan_access
 
       ST_DATA_TX: begin
         if (agg_ca_txend_valid && !agg_ca_txend.ctrl) begin
-          // End the exchange of a non-HT PPDU that the framer did not start. The contention
-          // window is kept, because nothing went on air, and a new backoff is drawn.
+          // Contend again for a non-HT TXOP start the framer did not raise, with the backoff and
+          // contention window as they were, because nothing went on air. One inside a TXOP
+          // ends it.
           if (agg_ca_txend.withdrawn) begin
-            state_next = ST_END;
+            state_next = (nonht_wait_q && nonht_opens_q) ? ST_CONTEND : ST_END;
           end else if (agg_ca_txend.aborted) begin
             fail_now = 1'b1;
             fail_long = x_long_q;
@@ -494,6 +502,28 @@ module clm_chan_access
   assign ca_agg_start.ac = xac_q;
   assign ca_agg_start.with_rts = start_rts;
   assign ca_agg_start.sifs_start = start_sifs;
+
+  // Follow a non-HT start to its request. The framer raises it only after the MPDU check and
+  // may give the start back, so its TXOP and its air time count from the request. The hold on
+  // the ring's deficit ends a cycle after a start given back, once the plan is offered again.
+  assign nonht_start = start_now && (xplan.txvector.rate.format != FMT_VHT);
+  assign nonht_request = nonht_wait_q && mac_phy_txstart_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonht_wait_q   <= 1'b0;
+      nonht_opens_q  <= 1'b0;
+      nonht_cancel_q <= 1'b0;
+    end else begin
+      if (nonht_start) begin
+        nonht_wait_q  <= 1'b1;
+        nonht_opens_q <= !start_sifs;
+      end else if (nonht_request || (agg_ca_txend_valid && !agg_ca_txend.ctrl)) begin
+        nonht_wait_q <= 1'b0;
+      end
+      nonht_cancel_q <= nonht_wait_q && withdrawn && !agg_ca_txend.ctrl;
+    end
+  end
 
   // Update the contention windows
   always_comb begin
@@ -621,6 +651,9 @@ module clm_chan_access
       .agg_ca_plan_valid  (agg_ca_plan_valid),
       .agg_ca_plan_info   (agg_ca_plan_info),
       .charge_start       (start_now),
+      .charge_defer       (nonht_start),
+      .charge_commit      (nonht_request),
+      .charge_cancel      (nonht_cancel_q),
       .charge_start_ac    (xac_q),
       .charge_start_rate  (xplan.txvector.rate),
       .charge_start_length(xplan.txvector.psdu_length),
@@ -652,7 +685,8 @@ module clm_chan_access
 
   // Pulse the per-category counter events. A TXOP is won by the first frame sent after
   // contention, which is the data PPDU, an RTS or a BlockAckReq.
-  assign txop_won = (start_now && !start_sifs) ||
+  assign txop_won = (start_now && !start_sifs && !nonht_start) ||
+      (nonht_request && nonht_opens_q) ||
       (((state_q == ST_RTS_SEND) || (state_q == ST_BAR_SEND)) && medium_free && agg_ca_ctrl_ready);
 
   always_comb begin

@@ -182,6 +182,7 @@ module clm_tx_agg
   logic                                frm_pln_mpdu_ready;
   frm_mpdu_t                           pln_frm_mpdu;
   logic                                frm_pln_done_valid;
+  logic                                frm_pln_requeue_valid;
 
   // Builder
   logic                                str_bld_job_valid;
@@ -423,6 +424,7 @@ module clm_tx_agg
       .frm_pln_mpdu_ready     (frm_pln_mpdu_ready),
       .pln_frm_mpdu           (pln_frm_mpdu),
       .frm_pln_done_valid     (frm_pln_done_valid),
+      .frm_pln_requeue_valid  (frm_pln_requeue_valid),
       .str_bld_job_valid      (str_bld_job_valid),
       .bld_str_job_ready      (bld_str_job_ready),
       .str_bld_job_ac         (str_bld_job_ac),
@@ -554,6 +556,7 @@ module clm_tx_agg
       .frm_pln_mpdu_ready   (frm_pln_mpdu_ready),
       .pln_frm_mpdu         (pln_frm_mpdu),
       .frm_pln_done_valid   (frm_pln_done_valid),
+      .frm_pln_requeue_valid(frm_pln_requeue_valid),
       .rsp_agg_ctrl_valid   (rsp_ctrl_valid),
       .agg_rsp_ctrl_ready   (rsp_ctrl_ready),
       .rsp_agg_ctrl         (rsp_agg_ctrl),

@@ -19,6 +19,7 @@ module clm_tx_framer
     output logic       frm_pln_mpdu_ready,
     input  frm_mpdu_t  pln_frm_mpdu,
     output logic       frm_pln_done_valid,
+    output logic       frm_pln_requeue_valid,
 
     // Control frames
     input  logic        rsp_agg_ctrl_valid,
@@ -89,6 +90,7 @@ module clm_tx_framer
       .frm_pln_mpdu_ready   (frm_pln_mpdu_ready),
       .pln_frm_mpdu         (pln_frm_mpdu),
       .frm_pln_done_valid   (frm_pln_done_valid),
+      .frm_pln_requeue_valid(frm_pln_requeue_valid),
       .rsp_agg_ctrl_valid   (rsp_agg_ctrl_valid),
       .agg_rsp_ctrl_ready   (agg_rsp_ctrl_ready),
       .rsp_agg_ctrl         (rsp_agg_ctrl),

@@ -17,6 +17,7 @@ module clm_tx_framer_seq
     output logic       frm_pln_mpdu_ready,
     input  frm_mpdu_t  pln_frm_mpdu,
     output logic       frm_pln_done_valid,
+    output logic       frm_pln_requeue_valid,
 
     // Control frames
     input  logic        rsp_agg_ctrl_valid,
@@ -91,6 +92,7 @@ module clm_tx_framer_seq
   logic        [PSDU_DWORD_W-1:0]       dwords_left_q;
   logic                                 psdu_partial_q;
   logic                                 txstart_pending_q;
+  logic                                 slot_busy_q;
   txvector_t                            txvector_q;
   logic                                 txend_seen_q;
   logic        [  CTRL_WORDS-1:0][63:0] ctrl_words_q;
@@ -129,6 +131,9 @@ module clm_tx_framer_seq
   logic                                 withdraw;
   logic                                 record_launch;
   logic                                 record_void;
+  logic                                 record_busy;
+  logic                                 record_requeue;
+  logic                                 record_report;
   ctrl_frame_t                          ctrl_sel;
   logic                                 record_take;
   logic                                 token_push;
@@ -245,8 +250,18 @@ module clm_tx_framer_seq
 
   // Start a non-HT PPDU only once its MPDU has passed the staging and key checks. It has no
   // delimiter to send in place of the MPDU, so a frame that fails them is not started at all.
-  assign record_launch = record_take && !mpdu_vht && (pln_frm_mpdu.state == MPDU_STAGED);
+  assign record_launch = record_take && !mpdu_vht && (pln_frm_mpdu.state == MPDU_STAGED) &&
+                         !record_busy;
   assign record_void = record_take && !mpdu_vht && (pln_frm_mpdu.state != MPDU_STAGED);
+
+  // Give a checked TXOP start back to the plan store when the medium was busy in any cycle from
+  // the win to this one. The request rises some cycles after the win, and it may only rise from
+  // an edge that saw the medium idle. The plan is offered again unchanged and its MPDU is not
+  // reported, so nothing is charged.
+  assign record_busy = !txvector_q.sifs_start && (slot_busy_q || ca_agg_slot_late);
+  assign record_requeue = record_take && !mpdu_vht && (pln_frm_mpdu.state == MPDU_STAGED) &&
+                          record_busy;
+  assign record_report = record_take && !record_requeue;
 
   // Form the token of this cycle
   assign credit_ok = ppdu_ctrl_q || (outstanding_q < CREDIT_W'(DATA_DEPTH));
@@ -344,7 +359,7 @@ module clm_tx_framer_seq
         if (ppdu_ctrl_q || (mpdus_left_q == '0)) begin
           state_next = (dwords_left_q != '0) ? SEQ_EOF : SEQ_END;
         end else if (record_take) begin
-          if (record_void) begin
+          if (record_void || record_requeue) begin
             state_next = SEQ_IDLE;
           end else if (pln_frm_mpdu.state != MPDU_STAGED) begin
             state_next = SEQ_ZERO;
@@ -542,6 +557,17 @@ module clm_tx_framer_seq
   assign mac_phy_txstart_valid = txstart_pending_q;
   assign mac_phy_txvector = txvector_q;
 
+  // Note a busy medium between the win and a non-HT start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q <= 1'b0;
+    end else if (start_plan) begin
+      slot_busy_q <= ca_agg_slot_late;
+    end else if (ca_agg_slot_late) begin
+      slot_busy_q <= 1'b1;
+    end
+  end
+
   // Remember the transmit end of the open PPDU
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -565,7 +591,7 @@ module clm_tx_framer_seq
       end
       if (asm_seq_mpdu_bad && !ppdu_ctrl_q && !ppdu_txq_q.is_session) begin
         ecc_pending_q <= 1'b1;
-      end else if (!record_take) begin
+      end else if (!record_report) begin
         ecc_pending_q <= 1'b0;
       end
     end
@@ -579,16 +605,17 @@ module clm_tx_framer_seq
       agg_ca_txend_valid <= 1'b0;
       agg_ca_txend <= '0;
       frm_pln_done_valid <= 1'b0;
+      frm_pln_requeue_valid <= 1'b0;
     end else begin
-      agg_tba_event_valid <= record_take || ecc_pending_q;
-      if (ecc_pending_q && !record_take) begin
+      agg_tba_event_valid <= record_report || ecc_pending_q;
+      if (ecc_pending_q && !record_report) begin
         agg_tba_event.txq <= ppdu_txq_q;
         agg_tba_event.ssn <= ring_sn_q;
         agg_tba_event.bitmap <= '0;
         agg_tba_event.kind <= TBA_EV_SENT;
         agg_tba_event.status <= TXS_ECC;
       end
-      if (record_take) begin
+      if (record_report) begin
         agg_tba_event.txq <= ppdu_txq_q;
         agg_tba_event.ssn <= pln_frm_mpdu.sn;
         agg_tba_event.bitmap <= '0;
@@ -609,14 +636,16 @@ module clm_tx_framer_seq
           end
         endcase
       end
-      agg_ca_txend_valid <= ((state_q == SEQ_END) && txend_seen_q) || withdraw || record_void;
+      agg_ca_txend_valid <= ((state_q == SEQ_END) && txend_seen_q) || withdraw || record_void ||
+                            record_requeue;
       frm_pln_done_valid <= ((state_q == SEQ_END) && txend_seen_q && !ppdu_ctrl_q) || record_void;
-      if (((state_q == SEQ_END) && txend_seen_q) || withdraw || record_void) begin
+      frm_pln_requeue_valid <= record_requeue;
+      if (((state_q == SEQ_END) && txend_seen_q) || withdraw || record_void || record_requeue) begin
         agg_ca_txend.ac <= ppdu_ac_q;
         agg_ca_txend.ctrl <= ppdu_ctrl_q;
         agg_ca_txend.ctrl_kind <= ppdu_ctrl_kind_q;
         agg_ca_txend.aborted <= 1'b0;
-        agg_ca_txend.withdrawn <= withdraw || record_void;
+        agg_ca_txend.withdrawn <= withdraw || record_void || record_requeue;
       end
     end
   end

@@ -33,6 +33,7 @@ module clm_tx_plan_store
     input  logic       frm_pln_mpdu_ready,
     output frm_mpdu_t  pln_frm_mpdu,
     input  logic       frm_pln_done_valid,
+    input  logic       frm_pln_requeue_valid,
 
     // Builder jobs and results
     output logic                        str_bld_job_valid,
@@ -387,7 +388,7 @@ module clm_tx_plan_store
       end else if (feed_take) begin
         feed_rec_valid_q <= 1'b0;
       end
-      if (frm_pln_done_valid) begin
+      if (frm_pln_done_valid || frm_pln_requeue_valid) begin
         feed_active_q <= 1'b0;
       end
     end
@@ -489,6 +490,10 @@ module clm_tx_plan_store
       end
       if (frm_pln_done_valid) begin
         built_q[feed_ac_q]   <= 1'b0;
+        started_q[feed_ac_q] <= 1'b0;
+      end
+      // Offer again a non-HT plan whose start the framer gave back for a busy medium
+      if (frm_pln_requeue_valid) begin
         started_q[feed_ac_q] <= 1'b0;
       end
       if (disc_finish) begin

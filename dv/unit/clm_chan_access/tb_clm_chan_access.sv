@@ -185,6 +185,7 @@ module tb_clm_chan_access;
   bit          plan_ba       [QUEUES];
   bit          plan_ack      [QUEUES];
   bit          plan_single   [QUEUES];
+  bit          plan_nonht    [QUEUES];
   int unsigned plan_station  [QUEUES];
   int unsigned plan_tid      [QUEUES];
   int unsigned plan_countdown[AC_NUM];
@@ -193,6 +194,8 @@ module tb_clm_chan_access;
   plan_req_t   last_req      [AC_NUM];
   int unsigned sn_next = 100;
   bit          rebuild_valid = 1'b0;
+  bit          requeue_valid = 1'b0;
+  ac_e         requeue_ac;
   ac_e         rebuild_ac;
   int unsigned rebuild_length;
 
@@ -212,6 +215,11 @@ module tb_clm_chan_access;
         plan_length[qindex(plan_info[rebuild_ac].txq)] = rebuild_length;
         plan_info[rebuild_ac].txvector.psdu_length <= PSDU_LEN_W'(rebuild_length);
         plan_info[rebuild_ac].ppdu_cycles <= CYC_W'(ppdu_of(rebuild_length));
+      end
+      // Offer again a plan whose start the framer gave back
+      if (requeue_valid) begin
+        requeue_valid = 1'b0;
+        plan_valid[requeue_ac] <= 1'b1;
       end
       if (plan_req_valid && plan_req_ready) begin
         reqs.push_back(plan_req);
@@ -239,7 +247,7 @@ module tb_clm_chan_access;
               plan_info_t info;
               info = '0;
               info.txq = qof(q);
-              info.txvector.rate.format = FMT_VHT;
+              info.txvector.rate.format = plan_nonht[q] ? FMT_NON_HT : FMT_VHT;
               info.txvector.psdu_length = PSDU_LEN_W'(plan_length[q]);
               info.duration_us = 16'(duration_of(q));
               info.ppdu_cycles = CYC_W'(ppdu_of(plan_length[q]));
@@ -273,6 +281,7 @@ module tb_clm_chan_access;
       at_due.delete();
     end else begin
       if (at_req_valid && at_req_ready) begin
+        charges += int'(at_req.op == AT_OP_TIME);
         at_queue.push_back(at_req);
         at_due.push_back(cycle + AT_DELAY);
       end
@@ -308,6 +317,7 @@ module tb_clm_chan_access;
     int unsigned     length;
     longint unsigned done;
     bit              unstarted;
+    bit              requeued;
   } start_rec_t;
 
   start_rec_t      starts             [     $];
@@ -322,6 +332,9 @@ module tb_clm_chan_access;
   bit              cts_respond = 1'b1;
   bit              withdraw_next_ctrl = 1'b0;
   int unsigned     unstart_ppdus = 0;
+  int unsigned     requeue_ppdus = 0;
+  int unsigned     requeue_busy_cyc = 50 * CYC_PER_US;
+  int unsigned     charges = 0;
   int unsigned     ctrl_withdrawn = 0;
   int unsigned     ctrl_sent = 0;
   ctrl_frame_t     last_ctrl;
@@ -425,6 +438,7 @@ module tb_clm_chan_access;
     rec.length = len;
     rec.done = 0;
     rec.unstarted = (unstart_ppdus != 0);
+    rec.requeued = !rec.unstarted && (requeue_ppdus != 0);
     if (!rec.sifs) begin
       txop_start = rec.cycle;
     end
@@ -446,11 +460,39 @@ module tb_clm_chan_access;
       answered = 1'b0;
       return;
     end
+    // Turn the medium busy before the framer's MPDU check ends, as another station starting in
+    // the slot would. The framer gives the start back and the plan buffers offer the plan again.
+    if (rec.requeued) begin
+      requeue_ppdus--;
+      tick();
+      cca_busy <= 1'b1;
+      wait_cycles(3);
+      txend_valid <= 1'b1;
+      txend.ac <= ac;
+      txend.ctrl <= 1'b0;
+      txend.aborted <= 1'b0;
+      txend.withdrawn <= 1'b1;
+      tick();
+      txend_valid <= 1'b0;
+      requeue_valid = 1'b1;
+      requeue_ac = ac;
+      wait_cycles(requeue_busy_cyc);
+      cca_busy <= 1'b0;
+      idle_since = cycle + 1;
+      starts[starts.size()-1].done = idle_since;
+      tick();
+      answered = 1'b0;
+      return;
+    end
     airtime[q] += ppdu_of(len);
     if (plans_left[q] != 0) begin
       plans_left[q]--;
     end
-    // Hand the start to the PHY, which takes it at once, as the framer does
+    // Hand the start to the PHY, which takes it at once, as the framer does. A non-HT start
+    // follows the framer's MPDU check.
+    if (plan_nonht[q]) begin
+      wait_cycles(3);
+    end
     phy_txstart_valid <= 1'b1;
     tick();
     phy_txstart_valid <= 1'b0;
@@ -694,12 +736,17 @@ module tb_clm_chan_access;
       plan_ba[q] = 1'b1;
       plan_ack[q] = 1'b0;
       plan_single[q] = 1'b0;
+      plan_nonht[q] = 1'b0;
       plan_station[q] = q + 8;
       plan_tid[q] = q % 8;
       airtime[q] = 0;
     end
     starts.delete();
     events.delete();
+    unstart_ppdus = 0;
+    requeue_ppdus = 0;
+    requeue_valid = 1'b0;
+    charges = 0;
     reqs.delete();
     req_cycles.delete();
     respond_period = 0;
@@ -1727,6 +1774,7 @@ module tb_clm_chan_access;
     int unsigned aifs;
     $display("test unstarted: a non-HT data PPDU the framer does not start");
     cfg = base_cfg();
+    cfg.edca[AC_BE].cwmin_exp = 4'd4;
     cfg.edca[AC_BE].cwmax_exp = 4'd4;
     reset_all();
     quiet_after = 1'b0;
@@ -1734,6 +1782,7 @@ module tb_clm_chan_access;
     q = 1;
     plan_ba[q] = 1'b0;
     plan_ack[q] = 1'b1;
+    plan_nonht[q] = 1'b1;
     plan_length[q] = 300;
     unstart_ppdus = 4;
     add_work(q, AC_BE, 1);
@@ -1743,8 +1792,8 @@ module tb_clm_chan_access;
     wait_phy_idle();
     wait_cycles(150 * CYC_PER_US);
 
-    // The medium stays idle, so each retry keeps the slot grid of the first start, and with the
-    // window kept at CWmin it starts at the next boundary
+    // The medium stays idle, so each retry keeps the slot grid of the first start, and with no
+    // backoff drawn it starts at the next boundary
     for (int i = 1; i < starts.size(); i++) begin
       longint unsigned gap;
       gap = starts[i].cycle - starts[i-1].done;
@@ -1761,7 +1810,56 @@ module tb_clm_chan_access;
     check(count_late == 0 && count_timeout[AC_BE] == 0, $sformatf(
           "%0d late starts and %0d response timeouts counted", count_late,
           count_timeout[AC_BE]));
-    check(count_txop[AC_BE] == 5, $sformatf("%0d TXOPs won for 5 starts", count_txop[AC_BE]));
+    check(count_txop[AC_BE] == 1, $sformatf("%0d TXOPs won for 1 start raised of 5",
+                                            count_txop[AC_BE]));
+    check(charges == 1, $sformatf("%0d air-time charges for 1 PPDU sent", charges));
+    quiet_after = 1'b1;
+  endtask
+
+  task automatic test_requeue();
+    int unsigned q;
+    int unsigned aifs;
+    int unsigned reqs_before;
+    $display("test requeue: a non-HT start given back for a busy medium contends again");
+    cfg = base_cfg();
+    cfg.edca[AC_BE].cwmin_exp = 4'd4;
+    cfg.edca[AC_BE].cwmax_exp = 4'd4;
+    reset_all();
+    quiet_after = 1'b0;
+    aifs = aifs_of(2);
+    q = 1;
+    plan_ba[q] = 1'b0;
+    plan_ack[q] = 1'b1;
+    plan_nonht[q] = 1'b1;
+    plan_length[q] = 300;
+    requeue_ppdus = 3;
+    add_work(q, AC_BE, 1);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(4, 2_000_000);
+    wait_phy_idle();
+    wait_cycles(150 * CYC_PER_US);
+
+    // Each start given back waits for AIFS after the medium turns idle again, with no new
+    // backoff, and the plan is offered again without a new request
+    check(starts.size() == 4 && !starts[3].requeued, "the fourth start is sent");
+    for (int i = 1; i < starts.size(); i++) begin
+      check(!starts[i].sifs && grid_slots(starts[i].cycle, starts[i-1].done, aifs) == 0,
+            $sformatf("start %0d at %0d is not AIFS after the medium went idle at %0d", i,
+                      starts[i].cycle, starts[i-1].done));
+    end
+    reqs_before = 0;
+    foreach (req_cycles[i]) if (starts.size() == 4 && req_cycles[i] < starts[3].cycle) reqs_before++;
+    check(reqs_before == 1, $sformatf("%0d plan requests before the PPDU sent, one expected",
+                                      reqs_before));
+    check(events.size() == 1 && events[0].kind == TBA_EV_BITMAP, $sformatf(
+          "%0d scoreboard events, only the ACK of the sent PPDU expected", events.size()));
+    check(count_late == 0 && count_timeout[AC_BE] == 0, $sformatf(
+          "%0d late starts and %0d response timeouts counted", count_late,
+          count_timeout[AC_BE]));
+    check(count_txop[AC_BE] == 1, $sformatf("%0d TXOPs won for 1 start raised of 4",
+                                            count_txop[AC_BE]));
+    check(charges == 1, $sformatf("%0d air-time charges for 1 PPDU sent", charges));
     quiet_after = 1'b1;
   endtask
 
@@ -1926,6 +2024,7 @@ module tb_clm_chan_access;
     test_foreign();
     test_single();
     test_unstarted();
+    test_requeue();
     test_late_work();
     test_own_response();
     test_owed_response();

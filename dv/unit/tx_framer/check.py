@@ -105,6 +105,7 @@ def parse_capture(path):
     events = []
     frees = []
     txends = []
+    requeues = []
     for line in path.read_text().splitlines():
         parts = line.split()
         if not parts:
@@ -124,13 +125,15 @@ def parse_capture(path):
             frees.append(int(parts[1]))
         elif parts[0] == "TXEND":
             txends.append(tuple(int(x) for x in parts[1:]))
-    return ppdus, events, frees, txends
+        elif parts[0] == "REQUEUE":
+            requeues.append(len(txends))
+    return ppdus, events, frees, txends, requeues
 
 
 def main():
     out = Path(sys.argv[1])
     groups = json.loads((out / "cases.json").read_text())
-    ppdus, events, frees, txends = parse_capture(out / "capture.txt")
+    ppdus, events, frees, txends, requeues = parse_capture(out / "capture.txt")
     errors = []
 
     # Put each group's PPDUs in the order the framer must send them
@@ -152,7 +155,8 @@ def main():
     expected_frees = []
     checked_octets = 0
     for case in ends_order:
-        if case["type"] != "plan":
+        # A start given back reports no MPDU and returns no block, the plan keeps them
+        if case["type"] != "plan" or case.get("requeued"):
             continue
         for m in case["mpdus"]:
             # A failed buffer read is retried as a late MPDU that keeps its status
@@ -211,6 +215,11 @@ def main():
             errors.append(f"{case['name']}: transmit end report {end}")
         if end[3] != int(bool(case.get("withdrawn"))):
             errors.append(f"{case['name']}: withdrawn flag {end[3]} in the transmit end report")
+
+    # Each start given back is reported to the plan store with its transmit end
+    want_requeues = [i for i, case in enumerate(ends_order) if case.get("requeued")]
+    if requeues != want_requeues:
+        errors.append(f"plans given back after transmit ends {requeues}, want {want_requeues}")
 
     print(f"check: {checked_octets} octets, {len(events)} events, {len(frees)} block returns")
     for e in errors[:20]:

@@ -123,11 +123,16 @@ def ctrl_case(w, kind, src, name):
             "ra": PEER, "ta": OWN, "tid": tid, "ssn": ssn, "bitmap": bitmap}
 
 
-def group(w, items, simultaneous=False, late=False):
+def group(w, items, simultaneous=False, late=False, busy=None):
     if late:
         w.lines.append("LATE")
         for item in items:
             item["withdrawn"] = True
+    if busy is not None:
+        w.lines.append(f"BUSY {busy}")
+        for item in items:
+            item["withdrawn"] = True
+            item["requeued"] = True
     w.lines.append(f"GO {len(items)} {int(simultaneous)}")
     w.cases.append({"simultaneous": simultaneous, "items": items})
     w.release_all()
@@ -207,6 +212,15 @@ def main():
     group(w, [plan_case(w, FMT_NON_HT, [mpdu(60, 700)], 0, "nonht_after_unstarted")])
     group(w, [plan_case(w, FMT_NON_HT, [mpdu(61, 200, STATE_LATE)], 0, "nonht_unstarted_sim"),
               ctrl_case(w, "ack", CTRL_SRC_RSP, "nonht_unstarted_ack")], simultaneous=True)
+
+    print("gen: non-HT starts given back for a medium busy after the win")
+    group(w, [plan_case(w, FMT_NON_HT, [mpdu(62, 400)], 0, "nonht_busy_before")], busy=1)
+    group(w, [plan_case(w, FMT_NON_HT, [mpdu(62, 400)], 0, "nonht_after_busy_before")])
+    group(w, [plan_case(w, FMT_NON_HT, [mpdu(63, 90)], 0, "nonht_busy_at_take")], busy=0)
+    group(w, [plan_case(w, FMT_NON_HT, [mpdu(63, 90)], 0, "nonht_after_busy_at_take")])
+    group(w, [plan_case(w, FMT_NON_HT, [mpdu(64, 300, STATE_LATE)], 0, "nonht_busy_unstaged")],
+          busy=0)
+    w.cases[-1]["items"][0]["requeued"] = False
 
     (out / "cmds.txt").write_text("\n".join(w.lines + ["END"]) + "\n")
     (out / "cases.json").write_text(json.dumps(w.cases, indent=1))

@@ -22,6 +22,7 @@ module tb_tx_framer;
   logic                           frm_pln_mpdu_ready;
   frm_mpdu_t                      pln_frm_mpdu;
   logic                           frm_pln_done_valid;
+  logic                           frm_pln_requeue_valid;
   logic                           rsp_agg_ctrl_valid;
   logic                           agg_rsp_ctrl_ready;
   ctrl_frame_t                    rsp_agg_ctrl;
@@ -63,6 +64,7 @@ module tb_tx_framer;
       .frm_pln_mpdu_ready   (frm_pln_mpdu_ready),
       .pln_frm_mpdu         (pln_frm_mpdu),
       .frm_pln_done_valid   (frm_pln_done_valid),
+      .frm_pln_requeue_valid(frm_pln_requeue_valid),
       .rsp_agg_ctrl_valid   (rsp_agg_ctrl_valid),
       .agg_rsp_ctrl_ready   (agg_rsp_ctrl_ready),
       .rsp_agg_ctrl         (rsp_agg_ctrl),
@@ -134,8 +136,9 @@ module tb_tx_framer;
 
   // Plan and control frame sources
   frm_mpdu_t mpdu_queue[$];
+  logic      mpdu_hold;
 
-  assign pln_frm_mpdu_valid = (mpdu_queue.size() != 0);
+  assign pln_frm_mpdu_valid = (mpdu_queue.size() != 0) && !mpdu_hold;
   assign pln_frm_mpdu = (mpdu_queue.size() != 0) ? mpdu_queue[0] : '0;
 
   always @(posedge clk) begin
@@ -221,6 +224,9 @@ module tb_tx_framer;
       if (frm_bld_free_valid) begin
         $fdisplay(fout, "FREE %0d", frm_bld_free_block);
       end
+      if (frm_pln_requeue_valid) begin
+        $fdisplay(fout, "REQUEUE");
+      end
       if (agg_ca_txend_valid) begin
         $fdisplay(fout, "TXEND %0d %0d %0d %0d", agg_ca_txend.ctrl, agg_ca_txend.ctrl_kind,
                   agg_ca_txend.ac, agg_ca_txend.withdrawn);
@@ -257,6 +263,7 @@ module tb_tx_framer;
     frm_mpdu_t record;
     ctrl_frame_t ctrl;
     bit late_group;
+    int busy_mode;
 
     if (!$value$plusargs("out=%s", outdir)) begin
       outdir = ".";
@@ -282,6 +289,8 @@ module tb_tx_framer;
     ca_agg_slot_late = 1'b0;
     phy_hold = 1'b0;
     late_group = 1'b0;
+    busy_mode = -1;
+    mpdu_hold = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -340,6 +349,8 @@ module tb_tx_framer;
         end
       end else if (cmd == "LATE") begin
         late_group = 1'b1;
+      end else if (cmd == "BUSY") begin
+        n = $sscanf(line, "BUSY %d", busy_mode);
       end else if (cmd == "GO") begin
         n = $sscanf(line, "GO %d %d", items, simultaneous);
         target = ppdus_done + items;
@@ -347,6 +358,7 @@ module tb_tx_framer;
         // Present every item of the group in one cycle
         @(negedge clk);
         phy_hold = late_group;
+        mpdu_hold = (busy_mode >= 0);
         if (start.mpdus != 0) begin
           pln_frm_start = start;
           pln_frm_start_valid = 1'b1;
@@ -374,6 +386,25 @@ module tb_tx_framer;
           ca_agg_sifs_late = response;
           ca_agg_slot_late = !response;
         end
+        // Turn the medium busy after the win of a non-HT start: for two cycles before its record
+        // arrives (mode 1), or in the cycle the record is taken (mode 0)
+        if (busy_mode >= 0) begin
+          @(posedge clk iff frm_pln_start_ready);
+          @(negedge clk);
+          if (busy_mode == 1) begin
+            ca_agg_slot_late = 1'b1;
+            repeat (2) @(negedge clk);
+            ca_agg_slot_late = 1'b0;
+            repeat (2) @(negedge clk);
+            mpdu_hold = 1'b0;
+          end else begin
+            repeat (2) @(negedge clk);
+            mpdu_hold = 1'b0;
+            ca_agg_slot_late = 1'b1;
+            @(negedge clk);
+            ca_agg_slot_late = 1'b0;
+          end
+        end
         while (ppdus_done < target) begin
           @(posedge clk);
           if (cycle - group_start > GROUP_CYCLES) begin
@@ -390,6 +421,8 @@ module tb_tx_framer;
         ca_agg_slot_late = 1'b0;
         phy_hold = 1'b0;
         late_group = 1'b0;
+        busy_mode = -1;
+        mpdu_hold = 1'b0;
         start = '0;
         rsp_agg_ctrl = '0;
         ca_agg_ctrl = '0;
