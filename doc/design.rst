@@ -329,14 +329,14 @@ A non-HT PPDU that the framer does not start ends with a transmit end flagged
 without a success or a failure, so the contention window stays as it was. When
 the PPDU was to open a TXOP, the category goes back to contention with its
 spent backoff and starts again at the next slot boundary. Inside a TXOP the
-exchange ends and a new backoff is drawn. The backoff unit counts the medium
-as idle from the win until the framer raises the start, so that backoff keeps
-the slot grid of the idle medium. Channel access counts the TXOP of a non-HT
-start, and asks for the ring's deficit charge, only when the framer's request
-rises. It holds the category's deficit from the win, and releases it a cycle
-after a start that was not raised, once the plan buffers have offered the plan
-again or dropped it. A start that the framer gives back because the medium
-turned busy after the win ends the same way, but the plan buffers keep the
-plan and offer it again. Channel access reports nothing to the scoreboard, because the
-framer's report of the MPDU has already charged it and returned it for
-retry.
+exchange ends and a new backoff is drawn. The backoff unit counts the medium as
+idle from the win until the framer raises the start, so that backoff keeps the
+slot grid of the idle medium. Channel access counts the TXOP of a non-HT start,
+and asks for the ring's deficit charge, only when the framer's request rises.
+It holds the category's deficit from the win, and releases it a cycle after a
+start that was not raised, once the plan buffers have offered the plan again or
+dropped it. A start that the framer gives back because the medium turned busy
+after the win ends the same way, but the plan buffers keep the plan and offer
+it again. Channel access reports nothing to the scoreboard in either case. A
+framer's report has already charged an MPDU that failed its check and returned
+it for retry, and an MPDU given back is not charged.

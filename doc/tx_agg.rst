@@ -271,30 +271,30 @@ Framing
 -------
 
 The framer sends responses first, then RTS or BlockAckReq from channel access,
-then the started plan. TXSTART of a VHT plan is offered at once and the PSDU
-is prefetched behind it. The plan buffers pass a start to the framer in the
-cycle channel access gives it, so an idle framer registers the request of a VHT
-plan in the edge in which channel access found the medium idle, and the request
+then the started plan. TXSTART of a VHT plan is offered at once and the PSDU is
+prefetched behind it. The plan buffers pass a start to the framer in the cycle
+channel access gives it, so an idle framer registers the request of a VHT plan
+in the edge in which channel access found the medium idle, and the request
 never rises after the block has seen CCA busy. A non-HT plan holds one MPDU and
 has no delimiter to send in its place, so its TXSTART is offered only after the
 framer has taken that MPDU's record and the plan buffers have checked its
 staging state and key slot. When the MPDU is not staged whole or fails the
-check, the framer offers no TXSTART, reports the MPDU as usual and ends the plan
-at once with a transmit end flagged ``withdrawn``, which channel access takes as
-an exchange that sent nothing. The request of a non-HT plan that opens a TXOP
-rises a few cycles after the win, so the framer notes CCA, the NAV and
+check, the framer offers no TXSTART, reports the MPDU as usual and ends the
+plan at once with a transmit end flagged ``withdrawn``, which channel access
+takes as an exchange that sent nothing. The request of a non-HT plan that opens
+a TXOP rises a few cycles after the win, so the framer notes CCA, the NAV and
 receptions from the cycle it takes the plan. When any was busy up to the cycle
 it takes the MPDU record, it raises no TXSTART and reports no MPDU, ends the
 plan with a withdrawn transmit end, and pulses ``frm_pln_requeue_valid``. The
 plan buffers then clear the plan's started flag, so the plan is offered again
-with its MPDU staged as it was and contends again. The ``sifs_start`` flag of a plan's TXVECTOR is the one channel
-access gives with the start, so a plan built for a TXOP continuation and
-started after a new contention opens its own TXOP. Data reach the PHY only
-when 32 words are queued or the whole PSDU is, and from then on a word is
-ready in every cycle that the PHY asks for one, provided the PHY takes on
-average no more than the framer makes (about 0.6 words a cycle for 40-octet
-MPDUs, close to one for 1,500 octets). The last word of a PSDU is flagged with
-``mac_phy_tx_last`` and its octets past the PSDU length are zero.
+with its MPDU staged as it was and contends again. The ``sifs_start`` flag of a
+plan's TXVECTOR is the one channel access gives with the start, so a plan built
+for a TXOP continuation and started after a new contention opens its own TXOP.
+Data reach the PHY only when 32 words are queued or the whole PSDU is, and from
+then on a word is ready in every cycle that the PHY asks for one, provided the
+PHY takes on average no more than the framer makes (about 0.6 words a cycle for
+40-octet MPDUs, close to one for 1,500 octets). The last word of a PSDU is
+flagged with ``mac_phy_tx_last`` and its octets past the PSDU length are zero.
 
 Each staged MPDU goes out as a VHT delimiter (EOF in B0, the 14-bit length in
 B2 to B15, CRC-8 and signature 0x4E), the MPDU with its Duration and Retry
