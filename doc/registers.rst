@@ -397,7 +397,9 @@ Per-category counters
 
 Each of these counters exists once per access category, four words apart in
 ``ac_e`` order (AC_BK, AC_BE, AC_VI, AC_VO). CNT_TXOP_WON counts the TXOPs that a category
-starts after its backoff, not the PPDUs sent inside a TXOP. CNT_COLLISION
+starts after its backoff, not the PPDUs sent inside a TXOP. A non-HT data PPDU
+counts when its start request is raised, so a start that is given back or not
+started counts nothing. CNT_COLLISION
 counts internal collisions that the category lost to a higher one.
 CNT_RTS_FAIL counts RTS frames answered by no CTS within ACK_TIMEOUT, and
 CNT_RESP_TIMEOUT counts ACK and block-ack timeouts, BlockAckReq included.
