@@ -386,7 +386,7 @@ def check_ring_burst(out_dir, name, packing=True):
     return report.finish()
 
 
-def check_protected_ring(out_dir, name, packing=False):
+def check_protected_ring(out_dir, name, packing=False, extra=None):
     """Protected ring frames and key writes: every frame on air opens under the
     key its slot held at the request, nothing goes out under a replaced key,
     first transmissions under each key take its PNs in ring order, a
@@ -488,6 +488,8 @@ def check_protected_ring(out_dir, name, packing=False):
     for f in run.frames:
         if f.solicits and f.index not in sends:
             report.error(f"frame {f.index} never went on air whole")
+    if extra is not None:
+        extra(run, sends, writes)
     check_txops(run, packing)
     check_no_overwrite(run)
     check_hw_index(run)

@@ -54,6 +54,7 @@ module tb_phy_model
   int unsigned        peer_lose_sns                     [ $];
   int unsigned        peer_ignore_rts = 0;
   int unsigned        lost_response_psdus               [ $];
+  int unsigned        lost_ack_keys                     [ $];
 
   // Peer recipient scoreboard per TID
   logic        [11:0] peer_win_start                    [16];
@@ -555,11 +556,13 @@ module tb_phy_model
     phy_rate_t response_rate_value;
     bit solicit_ba;
     bit solicit_ack;
+    bit lose_ack;
     logic [3:0] ba_tid;
     logic [15:0] rx_duration;
     int unsigned pos;
     solicit_ba = 1'b0;
     solicit_ack = 1'b0;
+    lose_ack = 1'b0;
     ba_tid = '0;
     rx_duration = '0;
     rx_second = 1'b0;
@@ -658,6 +661,15 @@ module tb_phy_model
                 if (word[0]) solicit_ack = 1'b1;
                 else solicit_ba = 1'b1;
                 ba_tid = tid;
+
+                // Lose the ACK of each listed TID and SN once
+                foreach (lost_ack_keys[k]) begin
+                  if (word[0] && lost_ack_keys[k] == 4096 * int'(tid) + int'(sn)) begin
+                    lost_ack_keys.delete(k);
+                    lose_ack = 1'b1;
+                    break;
+                  end
+                end
               end
             end else if (tx_psdu[pos+4] == 8'h84) begin
               ba_tid = tx_psdu[pos+4+17][7:4];
@@ -697,6 +709,10 @@ module tb_phy_model
                      rx_second ? peer2_bitmap[ba_tid] : peer_bitmap[ba_tid], rx_second));
     end else if (solicit_ack) begin
       note($sformatf("PEER_ACK %0d %0d", psdus_sent - 1, rx_second));
+    end
+    if (lose_ack) begin
+      note($sformatf("LOST %0d %0d", cycle, psdus_sent - 1));
+      return;
     end
     foreach (lost_response_psdus[k]) begin
       if (lost_response_psdus[k] == psdus_sent - 1) begin

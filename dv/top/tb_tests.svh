@@ -857,6 +857,7 @@ endtask
 `include "tb_tests_rx_setup.svh"
 `include "tb_tests_counters_model.svh"
 `include "tb_tests_stress_mix.svh"
+`include "tb_tests_ring_rules.svh"
 
 task automatic run_test(input string name);
   // Run each test in a process of its own. Verilator then emits each one as a separate
@@ -986,6 +987,10 @@ task automatic run_test(input string name);
     "tx_group_empty": fork test_tx_group_empty(); join
     "stress_mix": fork test_stress_mix(); join
     "stress_rx": fork test_stress_rx(); join
+    "ring_rts_fail": fork test_ring_rts_fail(); join
+    "ring_cpl_full_retry": fork test_ring_cpl_full_retry(); join
+    "ring_rekey_staged": fork test_ring_rekey_staged(); join
+    "ring_group_refetch": fork test_ring_group_refetch(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -78,7 +78,8 @@ task automatic rb_setup(input string name, input phy_rate_t rate, input int unsi
 endtask
 
 // Write one frame's descriptors from the ring's next slot, plant its fault and log it
-task automatic rb_queue(input int unsigned ring, input rb_frame_t frame);
+task automatic rb_queue(input int unsigned ring, input rb_frame_t frame,
+                        input int unsigned station = RB_STATION);
   int fd;
   int unsigned slot;
   logic [31:0] cookie;
@@ -87,13 +88,13 @@ task automatic rb_queue(input int unsigned ring, input rb_frame_t frame);
   cookie = 32'hA500_0000 + 32'(ring << 12) + 32'(rb_frames);
   fd = $fopen({out_dir, "/ring_frames.txt"}, "a");
   $fwrite(fd, "FRAME %0d %h %0d %0d %0d %0d %0d %0d %0d %0d %0d ", rb_frames, cookie, ring, slot,
-          frame.descs, frame.tid, frame.group, frame.no_ack, frame.fault, RB_STATION,
+          frame.descs, frame.tid, frame.group, frame.no_ack, frame.fault, station,
           frame.length);
   for (int k = 0; k < int'(frame.descs); k++) begin
     tx_desc_t desc;
     logic [AXI_ADDR_W-1:0] buffer;
     buffer = rb_buffer(ring, slot + k);
-    desc = make_desc(RB_STATION, frame.tid, buffer, frame.length, cookie, 1'b0);
+    desc = make_desc(station, frame.tid, buffer, frame.length, cookie, 1'b0);
     desc.first = (k == 0);
     desc.last = (k == int'(frame.descs) - 1);
     desc.no_ack = frame.no_ack;
