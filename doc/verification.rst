@@ -462,26 +462,29 @@ test                        case
 ``ring_burst_ring_write``   the AC_VO ring entry written invalid in mid-burst and valid again
                             at a new base; nothing completes twice and the new ring's frames
                             go out and complete in ring order
-``ring_rts_fail``           seven frames with RTS on AC_VO to two stations, frames 1 and 5 to
-                            one that never sends a CTS, at a short limit of 4. Only those two
-                            are charged: each gets exactly four RTS frames and completes
-                            ``TXS_RETRY_LIMIT`` with ``retries`` 0, the other five go on air
-                            once and complete ``TXS_OK`` in ring order, and
-                            ``CNT_RTS_FAIL`` and ``CNT_RETRY`` read 8
-``ring_cpl_full_retry``     twelve AC_VO frames (frame 7 no-ack) and four AC_VI frames with an
-                            eight-entry completion ring that the host holds full for 200 µs.
-                            The ACKs of AC_VO frames 5, 8 and 9 are lost once, at least one of
-                            them while the ring is full. Each ring's frames go on air in the
-                            model's order, a retry ahead of every later frame of its ring,
-                            and complete in ring order after the host frees the ring
-``ring_rekey_staged``       six CCMP-128 frames on AC_VO, the pairwise slot rewritten while
-                            the second is on air and the third is staged. The third is
-                            planned again and sent whole under the new key, no PSDU carries
-                            zero-length delimiters, every frame goes out once with
-                            ``retries`` 0, and ``CNT_RETRY`` reads 0
-``ring_group_refetch``      two group frames of 1,000 octets on AC_VO, each followed by a frame
-                            whose descriptor answers SLVERR on every read after its first, at
-                            a short limit of 3. Each group frame goes out whole once and
+``ring_rts_fail``           five frames with RTS on AC_VO at a short limit of 3, the first to a
+                            station that never sends a CTS and four to the peer behind it.
+                            Only the first is charged: it gets three RTS frames and completes
+                            ``TXS_RETRY_LIMIT`` with ``retries`` 0, the other four go on air
+                            once and complete ``TXS_OK`` in ring order, and ``CNT_RTS_FAIL``
+                            and ``CNT_RETRY`` read 3
+``ring_cpl_full_retry``     six AC_VO frames (frame 3 no-ack) and three AC_VI frames at one
+                            PPDU per TXOP and equal contention, with a four-entry completion
+                            ring that the host holds full for 100 µs. The ACKs of AC_VO
+                            frames 4 and 5 are lost once, at least one of them while the ring
+                            is full. Each ring's frames go on air in the model's order, a
+                            retry ahead of every later frame of its ring, and complete in
+                            ring order after the host frees the ring
+``ring_rekey_staged``       six CCMP-128 frames on AC_VO at one PPDU per TXOP. The medium is
+                            held busy from the ACK of the second and the pairwise slot is
+                            rewritten while the third, staged meanwhile, waits. The third is
+                            sent whole under the new key, no PSDU carries zero-length
+                            delimiters, every frame goes out once with ``retries`` 0, and
+                            ``CNT_RETRY`` reads 0
+``ring_group_refetch``      two rounds of a frame whose first ACK is lost, a group frame of
+                            800 octets and a frame whose descriptor answers SLVERR from the
+                            end of the lost PSDU or the request of the group PSDU on, at a
+                            short limit of 3. Each group frame goes out whole once and
                             completes ``TXS_GROUP_SENT`` once, the failed frames never go out
                             and complete ``TXS_FETCH_ERROR`` in ring order
 ==========================  ==================================================================

@@ -14,34 +14,6 @@ import ring_model as rm  # noqa: E402
 import tx_air as ta  # noqa: E402
 
 
-def ring_model_air(frames, carried, lost, limit):
-    """Air order and completions of one ring. carried maps a frame to the PSDUs
-    that carried it whole, in order, and a transmission fails when the PSDU
-    that carried it lost its response."""
-    counters = {}
-    air, cpls = [], []
-    for f in frames:
-        sn = counters.get(rm.flow_key(f), 0)
-        counters[rm.flow_key(f)] = (sn + 1) % 4096
-        psdus = carried.get(f.index, [])
-        sends = 0
-        while True:
-            air.append(f.index)
-            failed = sends < len(psdus) and psdus[sends] in lost
-            sends += 1
-            if not f.solicits:
-                status = rm.TXS_GROUP_SENT
-                break
-            if not failed:
-                status = rm.TXS_OK
-                break
-            if sends >= limit:
-                status = rm.TXS_RETRY_LIMIT
-                break
-        cpls.append(rm.Expected(f, sn, sends, status, f.cookie, f.descs))
-    return air, cpls
-
-
 def main(out_dir):
     report = ta.Report("ring_cpl_full_retry")
     try:
@@ -78,7 +50,7 @@ def main(out_dir):
     expected_all = []
     for ring in sorted({f.ring for f in run.frames}):
         frames = [f for f in run.frames if f.ring == ring]
-        want_air, expected = ring_model_air(frames, carried, lost, limit)
+        want_air, expected = rm.model_carried(frames, carried, lost, limit)
         expected_all += expected
         got_air = [run.frame_of(m).index for m in data if run.frame_of(m).ring == ring]
         if got_air != want_air:

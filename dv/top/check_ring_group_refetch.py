@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Check group frames on AC_VO, each followed by a frame whose descriptor fails
-every read after its first. Every group frame goes on air whole once and
-completes TXS_GROUP_SENT once, the failed frames complete TXS_FETCH_ERROR
-without going on air, and completions follow ring order."""
+"""Check group frames on AC_VO behind frames whose first ACK is lost, each
+followed by a frame whose descriptor answers SLVERR from a moment near the
+group frame on. Every group frame goes on air whole once and completes
+TXS_GROUP_SENT once, the failed frames complete TXS_FETCH_ERROR without going
+on air, and completions follow ring order."""
 
 import os
 import sys
@@ -30,6 +31,7 @@ def main(out_dir):
             planted[frame] = (slot, cycle)
             k += 1
         error_reads = list_after(run.words, "error_reads", "error_reads_end")
+        lost = {e[1] for e in ta.events(out_dir, "LOST") if len(e) > 1}
     except (OSError, ValueError, KeyError) as exc:
         report.error(f"cannot read the run: {exc}")
         return report.finish()
@@ -47,18 +49,17 @@ def main(out_dir):
             report.error(f"the descriptor of frame {frame} was never read again after its error "
                          f"was planted, so the run does not reach its case")
 
-    # Model: every other frame once, in ring order, with SNs of its own flow
-    counters = {}
-    expected = []
-    for f in run.frames:
-        if f.index in planted:
-            continue
-        sn = counters.get(rm.flow_key(f), 0)
-        counters[rm.flow_key(f)] = (sn + 1) % 4096
-        status = rm.TXS_OK if f.solicits else rm.TXS_GROUP_SENT
-        expected.append(rm.Expected(f, sn, 1, status, f.cookie, f.descs))
+    # Where the failed reads fell: the case is a failed read while a group PPDU is on air
+    k = 0
+    while "error_read" in run.words[k:]:
+        k = run.words.index("error_read", k)
+        frame, cycle = int(run.words[k + 1]), int(run.words[k + 2])
+        inside = [p.index for p in run.psdus if p.request_cycle <= cycle <= p.end_cycle]
+        report.note(f"failed read of frame {frame} at cycle {cycle}, "
+                    f"{'during PSDU ' + str(inside[0]) if inside else 'between PSDUs'}")
+        k += 1
 
-    # Whole frames on air, once each, in ring order; the failed frames never
+    # Whole frames on air; the failed frames never
     data = []
     for m in run.on_air:
         if m.hdr.ftype != 2:
@@ -67,8 +68,16 @@ def main(out_dir):
             report.error(f"PSDU {m.psdu}: body of {len(m.body)} octets matches no queued frame")
         else:
             data.append(m)
+    carried = {}
+    for m in data:
+        carried.setdefault(run.frame_of(m).index, []).append(m.psdu)
+
+    # Model: the other frames in ring order, a lost ACK sent again before any later frame,
+    # each group frame once
+    limit = max(1, min(run.limit, 15))
+    want, expected = rm.model_carried([f for f in run.frames if f.index not in planted],
+                                      carried, lost, limit)
     names = [run.frame_of(m).index for m in data]
-    want = [e.frame.index for e in expected]
     if names != want:
         report.error(f"frames on air {names}, model {want}")
     for frame in failed:
@@ -81,6 +90,7 @@ def main(out_dir):
     late = ta.late_psdus(out_dir, report)
     if late:
         report.note(f"PSDUs with zero-length delimiters: {late}")
+    report.note(f"responses lost for PSDUs {sorted(lost)}")
 
     # Completions in ring order. A failed frame completes TXS_FETCH_ERROR, never sent, so
     # retries 0; its cookie and MSDU count are either its own or those of a lone failed
@@ -106,7 +116,8 @@ def main(out_dir):
             continue
         e = by_cookie[f.cookie]
         g = (c["cookie"], status, c["retries"], c["ring"], c["msdus"], c["sn"])
-        w = (e.cookie, rm.STATUS_NAMES[e.status], 0, f.ring, e.msdus, e.sn)
+        w = (e.cookie, rm.STATUS_NAMES[e.status], max(0, min(e.sends - 1, 15)), f.ring, e.msdus,
+             e.sn)
         if g != w:
             report.error(f"completion {k} (cookie, status, retries, ring, msdus, sn) {g}, "
                          f"model {w}")

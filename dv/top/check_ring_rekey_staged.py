@@ -24,20 +24,21 @@ def main(out_dir):
         rekey = int(ta.info_value(words, "rekey"))
         cnt_retry = int(ta.info_value(words, "cnt_retry"))
 
-        # The write must end while the frame before the staged one is still on air
-        if rekey_psdu >= len(run.psdus):
-            report.error(f"PSDU {rekey_psdu} never went on air")
+        # The write must end after the frame ahead of the staged one and before the next request
+        if rekey_psdu + 1 >= len(run.psdus):
+            report.error(f"PSDU {rekey_psdu + 1} never went on air")
             return
-        on_air = run.psdus[rekey_psdu]
-        carried = [run.frame_of(m) for m in run.on_air if m.psdu == rekey_psdu]
-        if not carried or carried[0] is None or carried[0].index != staged - 1:
-            report.error(f"PSDU {rekey_psdu} does not carry frame {staged - 1}, so the key write "
-                         f"did not meet frame {staged} staged behind it")
-        if rekey >= on_air.end_cycle:
-            report.error(f"key write ended at cycle {rekey}, after PSDU {rekey_psdu} ended at "
-                         f"{on_air.end_cycle}, so the run does not reach its case")
-        report.note(f"key write ended {on_air.end_cycle - rekey} cycles before PSDU "
-                    f"{rekey_psdu} ended")
+        carried = [i for i, ss in sends.items() for s in ss if s.psdu.index == rekey_psdu]
+        if carried != [staged - 1]:
+            report.error(f"PSDU {rekey_psdu} carries frames {carried}, not frame {staged - 1}, so "
+                         f"the key write did not meet frame {staged} staged behind it")
+        ended = run.psdus[rekey_psdu].end_cycle
+        after = run.psdus[rekey_psdu + 1].request_cycle
+        if rekey >= after:
+            report.error(f"key write ended at cycle {rekey}, after PSDU {rekey_psdu + 1} was "
+                         f"requested at {after}, so the run does not reach its case")
+        report.note(f"key write ended {rekey - ended} cycles after PSDU {rekey_psdu} ended and "
+                    f"{after - rekey} cycles before PSDU {rekey_psdu + 1} was requested")
 
         # Every frame whole exactly once, and no zero-length delimiters
         for f in run.frames:

@@ -154,6 +154,35 @@ def model(frames, lost, limit):
     return air, cpls
 
 
+def model_carried(frames, carried, lost, limit):
+    """Air order and completions of one ring's frames, where carried maps a
+    frame to the PSDUs that carried it whole, in order. A transmission fails
+    when the PSDU that carried it lost its response, so losses may be planted
+    by frame rather than by PSDU index."""
+    counters = {}
+    air, cpls = [], []
+    for f in frames:
+        sn = counters.get(flow_key(f), 0)
+        counters[flow_key(f)] = (sn + 1) % 4096
+        psdus = carried.get(f.index, [])
+        sends = 0
+        while True:
+            air.append(f.index)
+            failed = sends < len(psdus) and psdus[sends] in lost
+            sends += 1
+            if not f.solicits:
+                status = TXS_GROUP_SENT
+                break
+            if not failed:
+                status = TXS_OK
+                break
+            if sends >= limit:
+                status = TXS_RETRY_LIMIT
+                break
+        cpls.append(Expected(f, sn, sends, status, f.cookie, f.descs))
+    return air, cpls
+
+
 def response_cycles(rate, basic_rates):
     return at.ack_cycles(at.response_rate(rate, basic_rates))
 
