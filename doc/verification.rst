@@ -462,19 +462,19 @@ test                        case
 ``ring_burst_ring_write``   the AC_VO ring entry written invalid in mid-burst and valid again
                             at a new base; nothing completes twice and the new ring's frames
                             go out and complete in ring order
-``ring_rts_fail``           five frames with RTS on AC_VO at a short limit of 3, the first to a
-                            station that never sends a CTS and four to the peer behind it.
-                            Only the first is charged: it gets three RTS frames and completes
+``ring_rts_fail``           five frames with RTS on AC_VO at a short limit of 3, the second to
+                            a station that never sends a CTS and the others to the peer.
+                            Only the second is charged: its RTS frames that get no CTS and
+                            its unanswered data together make three attempts, it completes
                             ``TXS_RETRY_LIMIT`` with ``retries`` 0, the other four go on air
-                            once and complete ``TXS_OK`` in ring order, and ``CNT_RTS_FAIL``
-                            and ``CNT_RETRY`` read 3
-``ring_cpl_full_retry``     six AC_VO frames (frame 3 no-ack) and three AC_VI frames at one
-                            PPDU per TXOP and equal contention, with a four-entry completion
-                            ring that the host holds full for 100 µs. The ACKs of AC_VO
-                            frames 4 and 5 are lost once, at least one of them while the ring
-                            is full. Each ring's frames go on air in the model's order, a
-                            retry ahead of every later frame of its ring, and complete in
-                            ring order after the host frees the ring
+                            once and complete ``TXS_OK`` in ring order, ``CNT_RETRY`` reads
+                            3 and ``CNT_RTS_FAIL`` counts its RTS frames
+``ring_cpl_full_retry``     six AC_VO frames (frame 3 no-ack) and one AC_VI frame with a
+                            four-entry completion ring that the host holds full for 150 µs,
+                            and the ACK of AC_VO frame 4 lost once while the ring is full.
+                            Each ring's frames go on air in the model's order, the retry
+                            ahead of every later frame of its ring, and complete in ring
+                            order after the host frees the ring
 ``ring_rekey_staged``       six CCMP-128 frames on AC_VO at one PPDU per TXOP. The medium is
                             held busy from the ACK of the second and the pairwise slot is
                             rewritten while the third, staged meanwhile, waits. The third is

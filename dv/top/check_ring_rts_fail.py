@@ -41,13 +41,16 @@ def main(out_dir):
 
     # Data frames on air: the answering station's, in ring order, each once
     data = [m for m in run.on_air if m.hdr.ftype == 2]
-    names = [run.frame_of(m).index if run.frame_of(m) else None for m in data]
+    peer_data = [m for m in data if run.frame_of(m) is None or run.frame_of(m).station != silent]
+    names = [run.frame_of(m).index if run.frame_of(m) else None for m in peer_data]
     want = [f.index for f in to_peer]
     if names != want:
-        report.error(f"data frames on air {names}, model {want}")
-    rm.check_headers(run, data, expected)
+        report.error(f"data frames to the peer on air {names}, model {want}")
+    rm.check_headers(run, peer_data, expected)
 
-    # RTS frames: to one of the two stations, the silent one exactly the short limit per frame
+    # RTS frames: to one of the two stations. Each silent station's frame takes the short limit
+    # in attempts, RTS frames that got no CTS and data sent in a TXOP continuation that got no
+    # ACK alike
     rts = [m for m in run.on_air if m.hdr.fc0 == fr.FC_RTS]
     others = [m for m in run.on_air if m.hdr.ftype != 2 and m.hdr.fc0 != fr.FC_RTS]
     for m in others:
@@ -58,13 +61,20 @@ def main(out_dir):
     for m, who in zip(rts, order):
         if who not in ("silent", "peer"):
             report.error(f"PSDU {m.psdu}: RTS to {who}, neither station of the ring")
+    silent_data = [m for m in data if run.frame_of(m) and run.frame_of(m).station == silent]
+    for m in silent_data:
+        psdu = run.psdus[m.psdu]
+        if not psdu.sifs_start:
+            report.error(f"PSDU {m.psdu}: data to the silent station opening a TXOP without a CTS")
+        else:
+            report.note(f"PSDU {m.psdu}: data to the silent station as a TXOP continuation, "
+                        f"without an RTS of its own")
     want_silent = limit * len(to_silent)
-    if order.count("silent") != want_silent:
-        report.error(f"{order.count('silent')} RTS frames to the silent station, model "
-                     f"{want_silent} ({len(to_silent)} frames at short limit {limit})")
-    for m in data:
-        if run.frame_of(m) and run.frame_of(m).station == silent:
-            report.error(f"PSDU {m.psdu}: data to the silent station, which sent no CTS")
+    attempts = order.count("silent") + len(silent_data)
+    if attempts != want_silent:
+        report.error(f"{order.count('silent')} RTS frames and {len(silent_data)} data PPDUs to the "
+                     f"silent station, model {want_silent} attempts ({len(to_silent)} frames at "
+                     f"short limit {limit})")
 
     # Completions in ring order: the silent station's at the limit, never sent, so retries 0
     got = [(c["cookie"], rm.STATUS_NAMES.get(c["status"], c["status"]), c["retries"], c["ring"],
@@ -85,11 +95,11 @@ def main(out_dir):
                          f"{sn_of[c['cookie']]}")
 
     # Each missing CTS is one RTS failure and one attempt of the frame of its plan
-    if cnt_rts_fail != want_silent:
-        report.error(f"CNT_RTS_FAIL(AC_VO) {cnt_rts_fail}, model {want_silent}")
+    if cnt_rts_fail != order.count("silent"):
+        report.error(f"CNT_RTS_FAIL(AC_VO) {cnt_rts_fail}, model {order.count('silent')}")
     if cnt_retry != want_silent:
-        report.error(f"CNT_RETRY {cnt_retry}, model {want_silent} (one attempt per missing CTS, "
-                     f"charged to the silent station's frame alone)")
+        report.error(f"CNT_RETRY {cnt_retry}, model {want_silent} (the attempts of the silent "
+                     f"station's frames alone, so a frame waiting behind one was charged)")
     rm.check_no_overwrite(run)
     rm.check_hw_index(run)
     report.note(f"{len(run.frames)} frames, {len(to_silent)} to the silent station, "

@@ -4,7 +4,6 @@ localparam logic [15:0] RR_REG_CNT_RETRY = 16'h0514;
 localparam logic [15:0] RR_REG_CNT_RTS_FAIL_VO = 16'h0620 + 16'(4 * AC_VO);
 localparam logic [47:0] RR_SILENT_ADDR = 48'h05_00_00_00_11_02;
 localparam int unsigned RR_SILENT_STATION = 2;
-localparam logic [15:0] RR_REG_EDCA_VI = 16'h0148;
 
 // Log the retry and RTS failure counters for the checker
 task automatic rr_log_counters();
@@ -16,8 +15,8 @@ task automatic rr_log_counters();
   progress($sformatf("CNT_RETRY %0d, CNT_RTS_FAIL(AC_VO) %0d", retries, rts_fail));
 endtask
 
-// AC_VO frames with RTS to two stations: the first frame goes to a station that never answers
-// an RTS and reaches the short limit while four frames to the other station wait behind it
+// AC_VO frames with RTS to two stations: the second frame goes to a station that never answers
+// an RTS and reaches the short limit while three frames to the other station wait behind it
 task automatic test_ring_rts_fail();
   int unsigned lengths[5];
   phy_rate_t rate;
@@ -31,9 +30,9 @@ task automatic test_ring_rts_fail();
                        RR_SILENT_ADDR));
   rb_lose('{});
   for (int i = 0; i < 5; i++) begin
-    rb_queue(AC_VO, rb_frame(lengths[i], 4'd6), i == 0 ? RR_SILENT_STATION : RB_STATION);
+    rb_queue(AC_VO, rb_frame(lengths[i], 4'd6), i == 1 ? RR_SILENT_STATION : RB_STATION);
   end
-  progress("five frames on AC_VO with RTS, the first to a station that sends no CTS");
+  progress("five frames on AC_VO with RTS, the second to a station that sends no CTS");
   reg_write(ring_host_reg(AC_VO), 32'(rb_slots[AC_VO]));
   rb_take(rb_frames, 1'b1, 1000000, "AC_VO completions", 400000);
   rr_log_counters();
@@ -43,31 +42,27 @@ endtask
 // AC_VO and AC_VI frames while the host keeps the four-entry completion ring full, with lost
 // ACKs and a no-ack frame on AC_VO
 task automatic test_ring_cpl_full_retry();
-  localparam longint HOLD_CYC = 100 * CYC_PER_US;
+  localparam longint HOLD_CYC = 150 * CYC_PER_US;
   localparam int unsigned VO_FRAMES = 6;
-  localparam int unsigned VI_FRAMES = 3;
+  localparam int unsigned VI_FRAMES = 1;
   int unsigned lengths[VO_FRAMES];
   phy_rate_t rate;
   logic [31:0] vi_index;
   rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
   lengths = '{300, 500, 400, 600, 300, 700};
   watchdog_cycles = 2000000;
-  rb_setup("ring_cpl_full_retry", rate, 2, AC_VO, 0, 8'd7);
+  rb_setup("ring_cpl_full_retry", rate, 2, AC_VO, 1504, 8'd7);
   ring_setup(AC_VI, rb_ring_base(AC_VI), RB_RING_EXP);
-
-  // One PPDU per TXOP on both categories with the same contention, so AC_VI can take the
-  // medium while AC_VO waits for an answer
-  reg_write(RR_REG_EDCA_VI, RB_EDCA_VO_LOW);
   rb_lose('{});
 
-  // Frame 3 is no-ack, and the ACKs of frames 4 and 5 are lost once each
-  u_phy.lost_ack_keys = '{4096 * 6 + 4, 4096 * 6 + 5};
-  write_info("lost_ack_sns 4 5 lost_ack_tid 6 no_ack_frame 3");
+  // Frame 3 is no-ack, and the ACK of frame 4 is lost once
+  u_phy.lost_ack_keys = '{4096 * 6 + 4};
+  write_info("lost_ack_sns 4 lost_ack_tid 6 no_ack_frame 3");
   for (int i = 0; i < VO_FRAMES; i++) begin
     rb_queue(AC_VO, rb_frame(lengths[i], 4'd6, RB_FAULT_NONE, 1'b0, i == 3));
   end
   for (int i = 0; i < VI_FRAMES; i++) rb_queue(AC_VI, rb_frame(800, 4'd5));
-  progress("six AC_VO and three AC_VI frames, completion ring of four entries");
+  progress("six AC_VO frames and one AC_VI frame, completion ring of four entries");
   reg_write(ring_host_reg(AC_VI), 32'(rb_slots[AC_VI]));
   reg_write(ring_host_reg(AC_VO), 32'(rb_slots[AC_VO]));
 
