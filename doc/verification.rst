@@ -476,6 +476,31 @@ test                        case
 ``ring_burst_ring_write``   the AC_VO ring entry written invalid in mid-burst and valid again
                             at a new base; nothing completes twice and the new ring's frames
                             go out and complete in ring order
+``ring_rts_fail``           five frames with RTS on AC_VO at a short limit of 3, the second to
+                            a station that never sends a CTS and the others to the peer.
+                            Only the second is charged: its RTS frames that get no CTS and
+                            its unanswered data together make three attempts, it completes
+                            ``TXS_RETRY_LIMIT`` with ``retries`` 0, the other four go on air
+                            once and complete ``TXS_OK`` in ring order, ``CNT_RETRY`` reads
+                            3 and ``CNT_RTS_FAIL`` counts its RTS frames
+``ring_cpl_full_retry``     six AC_VO frames (frame 3 no-ack) and one AC_VI frame with a
+                            four-entry completion ring that the host holds full for 150 µs,
+                            and the ACK of AC_VO frame 4 lost once while the ring is full.
+                            Each ring's frames go on air in the model's order, the retry
+                            ahead of every later frame of its ring, and complete in ring
+                            order after the host frees the ring
+``ring_rekey_staged``       six CCMP-128 frames on AC_VO at one PPDU per TXOP. The medium is
+                            held busy from the ACK of the second and the pairwise slot is
+                            rewritten while the third, staged meanwhile, waits. The third is
+                            sent whole under the new key, no PSDU carries zero-length
+                            delimiters, every frame goes out once with ``retries`` 0, and
+                            ``CNT_RETRY`` reads 0
+``ring_group_refetch``      two rounds of a frame whose first ACK is lost, a group frame of
+                            800 octets and a frame whose descriptor answers SLVERR from the
+                            end of the lost PSDU or the request of the group PSDU on, at a
+                            short limit of 3. Each group frame goes out whole once and
+                            completes ``TXS_GROUP_SENT`` once, the failed frames never go out
+                            and complete ``TXS_FETCH_ERROR`` in ring order
 ==========================  ==================================================================
 
 Corner cases
