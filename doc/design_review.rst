@@ -452,7 +452,8 @@ order as the window passes them.
      - The key flags are taken with the station read of the first descriptor
        of the frame the plan sends.
      - ``tx_agg`` unit test, hazard cases of data behind a dropped management
-       frame and of a group frame behind a dropped unicast frame
+       frame, a group frame behind a dropped unicast frame and a unicast frame
+       behind a dropped group frame
    * - RB-20
      - A ring restart marks a plan of the ring that waits for the scoreboard
        (the case of RB-11). The plan still asks for a new burst, which the DMA

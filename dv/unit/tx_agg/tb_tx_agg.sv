@@ -1233,6 +1233,17 @@ module tb_tx_agg;
     hazard_check(ok, {"group frame behind a dropped unicast frame uses its group key, ", seen});
     if (ready) hazard_send(3, 1'b0);
 
+    // The unicast frame behind a dropped group frame takes its station's pairwise key
+    descs = {hazard_desc(5, KIND_QOS_DATA, 1, 11500, 1), hazard_desc(5, KIND_QOS_DATA, 0, 400, 0)};
+    ring_restart(2, descs);
+    hazard_request(2);
+    hazard_wait(2, ready);
+    ok = ready && hazard_hdr.key_protect && (hazard_hdr.key_id == 2'd0) &&
+         (hazard_hdr.key_slot == KEY_SLOT_W'(pairwise_slot));
+    seen = $sformatf("slot %0d key ID %0d", hazard_hdr.key_slot, hazard_hdr.key_id);
+    hazard_check(ok, {"unicast frame behind a dropped group frame uses its pairwise key, ", seen});
+    if (ready) hazard_send(2, 1'b1);
+
     // Restart a ring while its plan waits for the scoreboard: the new ring starts at slot 0
     descs.delete();
     ring_restart(0, descs);
