@@ -200,9 +200,8 @@ rises in that cycle must come at the same cycle as with an idle medium.
 ``tx_cca_nonht`` does the same for a non-HT ring frame, whose request rises a
 few cycles after the boundary, once its MPDU is checked. It measures that edge
 with an idle medium, then raises CCA for 3,000 cycles from 8 cycles before it
-to the edge itself. In the small build that edge came 5 cycles after AIFS, so
-CCA rose between the win and the request in the trials 1 to 4 cycles before
-it. A request may rise only at the edge CCA rises or at least AIFS after CCA
+to the edge itself. In both builds that edge came 5 cycles after AIFS, so CCA
+rose between the win and the request in the trials 1 to 4 cycles before it. A request may rise only at the edge CCA rises or at least AIFS after CCA
 falls. Each frame must go out once, with Retry clear, and
 complete with ``TXS_OK`` and ``retries`` 0, and ``CNT_TXOP_WON`` must count one
 TXOP per frame, with ``CNT_RETRY`` and ``CNT_LATE_START`` at zero. The bound
