@@ -34,10 +34,13 @@ def main(out_dir):
     # flow; the silent station's frames never on air and dropped at the short limit
     counters = {}
     expected = []
-    for f in to_peer:
+    sn_of = {}
+    for f in run.frames:
         sn = counters.get(rm.flow_key(f), 0)
         counters[rm.flow_key(f)] = (sn + 1) % 4096
-        expected.append(rm.Expected(f, sn, 1, rm.TXS_OK, f.cookie, f.descs))
+        sn_of[f.cookie] = sn
+        if f.station != silent:
+            expected.append(rm.Expected(f, sn, 1, rm.TXS_OK, f.cookie, f.descs))
 
     # Data frames on air: the answering station's, in ring order, each once
     data = [m for m in run.on_air if m.hdr.ftype == 2]
@@ -88,7 +91,7 @@ def main(out_dir):
         w = model[k] if k < len(model) else None
         if g != w:
             report.error(f"completion {k} (cookie, status, retries, ring, msdus) {g}, model {w}")
-    sn_of = {e.frame.cookie: e.sn for e in expected}
+    # A frame never sent carries the flow SN given at its first plan
     for c in run.cpls:
         if c["cookie"] in sn_of and c["sn"] != sn_of[c["cookie"]]:
             report.error(f"completion of cookie {c['cookie']:08x}: SN {c['sn']}, model "
