@@ -278,7 +278,8 @@ order as the window passes them.
        unit test, non-HT plans that fail their checks, and the
        ``clm_chan_access`` unit test, a non-HT PPDU that is not started.
        The top-level test ``ring_nonht_rekey``, four frames on one ring,
-       fails with the category-ring burst: the ring stops
+       which passes in both builds since a PPDU that is not started no
+       longer sets the wait for an answer (RB-12)
    * - RB-3
      - A group frame is sent as zero-length delimiters (late, failed read or
        replaced key) and still completes with ``TXS_GROUP_SENT``.
@@ -407,7 +408,9 @@ order as the window passes them.
      - The ``tx_agg`` unit test, case ``ring_group`` (the answer to a group
        frame held for 300 cycles, with a merge of its ring that answers
        nothing and the answer to another ring in between, keeps the ring
-       waiting and its category held)
+       waiting and its category held). The top-level ``ring_burst`` tests,
+       ``ring_cpl_halt``, ``ring_drop_cpl_full`` and ``ring_nonht_rekey`` pass
+       in both builds with the checker bound
    * - RB-13
      - A ring plan reads a burst holding a unicast and a group frame. The
        plan takes its response flags from the last first descriptor of the
