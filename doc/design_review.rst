@@ -277,8 +277,9 @@ order as the window passes them.
      - the top-level test ``crypto_group_rekey_nonht``. The ``tx_framer``
        unit test, non-HT plans that fail their checks, and the
        ``clm_chan_access`` unit test, a non-HT PPDU that is not started.
-       The top-level test ``ring_nonht_rekey``, four frames on one ring,
-       fails with the category-ring burst: the ring stops
+       The top-level test ``ring_nonht_rekey``, four frames on one ring. A
+       plan that is not started sets no wait for an answer, since none of it
+       merges, and the aggregator checker asserts this
    * - RB-3
      - A group frame is sent as zero-length delimiters (late, failed read or
        replaced key) and still completes with ``TXS_GROUP_SENT``.
