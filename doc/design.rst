@@ -296,7 +296,9 @@ timeout charges the frame in flight only.
 A merge of a category ring that fails or drops a frame marks a waiting plan of
 that ring stale, as for a session, and the discarded frames return as unsent
 retries. A frame planned ahead of a lost ACK is therefore planned again after
-the retried frame, from its record.
+the retried frame, from its record. A key write of its slot discards a waiting
+ring plan in the same way, so the frame is built again under the new key
+without being charged an attempt.
 
 A write of a category ring's table entry makes the DMA step the ring's restart
 count and send ``dma_ring_restart_valid`` with the ring and the new count to

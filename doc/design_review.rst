@@ -418,11 +418,17 @@ order as the window passes them.
        key write, so the frame goes out as zero-length delimiters, or at a
        non-HT rate is not started, and is charged an attempt.
      - minor
-     - Open, as specified for ring plans. Discarding a waiting ring plan of
-       the written slot, as for a session, would rebuild the frame under the
-       new key without the charge.
-     - ``ring_burst_key_write`` and ``crypto_group_rekey_nonht`` pass with
-       this rule
+     - A key write of its slot discards a waiting ring plan as it does a
+       session plan, and a ring plan being made when a key is written is
+       discarded once it is written. The frame returns to the scoreboard
+       unsent and uncharged and is built again under the new key in the next
+       plan of its ring.
+     - ``ring_burst_key_write`` and ``ring_nonht_rekey`` pass in both
+       builds. ``crypto_group_rekey``, ``crypto_group_rekey_gcmp`` and
+       ``crypto_group_rekey_nonht`` still check the earlier rule (the staged
+       frame sent empty, or one TXOP that starts nothing) and fail, as do the
+       staged ring rekeys of the ``tx_agg`` unit test, whose testbench starts
+       the plan without waiting for the rebuild
    * - RB-17
      - The ring lifetime is a field of the ring's table entry, and every
        write of a category ring's entry restarts the ring, so a change of the

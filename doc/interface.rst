@@ -372,9 +372,10 @@ taken in plan order, also for an MPDU that goes out as zero-length delimiters
 before it is built. Failed MPDUs lead every plan of a session in SN order, so
 PNs rise with SN within a session, also after a key write.
 
-A write of the slot (``TBL_KEY_CTRL``) steps its generation. Every session plan
-of that slot that has not started is then planned again, plain plans of data
-included, so no MPDU staged under the old slot state is sent. A plan keeps the
+A write of the slot (``TBL_KEY_CTRL``) steps its generation. Every plan of that
+slot that has not started, of a session or of a category ring, is then planned
+again, plain plans of data included, so no MPDU staged under the old slot state
+is sent, and the discarded plan charges its MPDUs nothing. A plan keeps the
 generation its slot had when the plan was made. An MPDU of a data plan whose
 slot generation has changed since then is not built in that plan. It is sent
 as zero-length delimiters in the PPDU of its plan and handled as follows:
@@ -391,11 +392,10 @@ as zero-length delimiters in the PPDU of its plan and handled as follows:
   first descriptor, so its length is corrected once the plan has read the
   slot, before the PPDU length is taken.
 
-A PPDU that has started when its slot is written, and a category ring frame
-staged before the write, are not planned again. Each of their staged data
-MPDUs, plain ones included, is checked against the slot's valid bit and
-generation when the framer reaches it. One built under another slot state is
-sent as zero-length delimiters and handled as above. Every later MPDU of that
+A PPDU that has started when its slot is written is not planned again. Each of
+its staged data MPDUs, plain ones included, is checked against the slot's
+valid bit and generation when the framer reaches it. One built under another
+slot state is sent as zero-length delimiters and handled as above. Every later MPDU of that
 PPDU is not built in it either, so no MPDU of the session takes a PN under the
 new key before every never-sent MPDU with a lower SN has taken its own. A PN
 take that meets a slot write is discarded, and that PN value is never sent.
@@ -1104,7 +1104,7 @@ receive completion while the station counters are busy       the completion wait
 key slot write and PN take in one cycle                      the write first, the take gets the new PN and generation
 key slot write and replay check waiting                      the write first, checks wait 18 cycles while the counters clear
 key slot write while a frame of that slot is in an engine    the frame keeps the key it read at its start and reports its generation
-key slot write while a session plan of the slot waits        the plan is planned again, its staged MPDUs are never sent
+key slot write while a plan of the slot waits                the plan is planned again, its staged MPDUs are never sent
 key slot write as the framer reaches a staged MPDU of it     the write first, the MPDU goes out as zero-length delimiters, or not at all in a non-HT PPDU
 key slot write as the builder takes a PN of that slot        the write first, the PN is discarded and the MPDU is left for retry
 key slot read and PN take in one cycle                       the read first, it returns the PN the take then gets

@@ -249,12 +249,12 @@ reaches the builder in its turn, which only takes and records its PN, so PNs
 follow plan order.
 
 A key write (``cry_agg_key_write_valid`` with its slot) marks a waiting
-session plan of that slot stale, as a failing merge does, and a session plan
-being planned when the write comes is marked once it is written. The plan is
-discarded and built again, so the MPDUs staged under the old key are never
-sent.
+plan of that slot stale, of a session or a category ring, as a failing merge
+does, and a plan being planned when the write comes is marked once it is
+written, whatever its slot. The plan is discarded and built again, so the
+MPDUs staged under the old key are never sent.
 
-A started plan, and a category-ring plan, are not discarded. For them the
+A started plan is not discarded. For it the
 builder reports with each staged MPDU whether it was sealed and under which
 slot generation. When the framer takes the MPDU, the plan buffers compare that
 generation with the slot's present one, read through ``agg_cry_frm_slot``. A

@@ -523,7 +523,7 @@ module clm_tx_plan_store
                      (hdr_q[a].info.txq == tba_agg_merge) &&
                      !(start_take && (ca_agg_start.ac == ac_e'(a)));
       key_hit[a] = cry_agg_key_write_valid && built_q[a] && !started_q[a] && !stale_q[a] &&
-                   hdr_q[a].info.txq.is_session && hdr_q[a].key_data &&
+                   hdr_q[a].key_data &&
                    (hdr_q[a].key_slot == cry_agg_key_write_slot) &&
                    !(start_take && (ca_agg_start.ac == ac_e'(a)));
       skip_mark[a] = merge_hit[a] || key_hit[a] || expire_hit[a];
@@ -544,8 +544,7 @@ module clm_tx_plan_store
       for (int unsigned a = 0; a < AC_NUM; a++) begin
         if (pln_str_hdr_valid && (pln_str_hdr_ac == ac_e'(a))) begin
           key_pending_q[a] <= 1'b0;
-        end else if (cry_agg_key_write_valid && pln_str_busy && pln_str_busy_txq.is_session &&
-                     (pln_str_busy_ac == ac_e'(a))) begin
+        end else if (cry_agg_key_write_valid && pln_str_busy && (pln_str_busy_ac == ac_e'(a))) begin
           key_pending_q[a] <= 1'b1;
         end else if (!pln_str_busy) begin
           key_pending_q[a] <= 1'b0;
