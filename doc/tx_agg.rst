@@ -254,9 +254,8 @@ does, and a plan being planned when the write comes is marked once it is
 written, whatever its slot. The plan is discarded and built again, so the
 MPDUs staged under the old key are never sent.
 
-A started plan is not discarded. For it the
-builder reports with each staged MPDU whether it was sealed and under which
-slot generation. When the framer takes the MPDU, the plan buffers compare that
+A started plan is not discarded. For it the builder reports with each staged
+MPDU whether it was sealed and under which slot generation. When the framer takes the MPDU, the plan buffers compare that
 generation with the slot's present one, read through ``agg_cry_frm_slot``. A
 changed generation, an emptied slot, or a write to the slot in that cycle or
 the one before (the slot read is registered) sends the MPDU as zero-length
