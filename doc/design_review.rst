@@ -292,8 +292,8 @@ order as the window passes them.
        with ``TXS_FETCH_ERROR`` or ``TXS_RETRY_LIMIT`` at the short limit. A
        single frame was already left for retry, because it had never been on
        air, but the rule no longer depends on that.
-     - the top-level tests ``tx_group_empty`` and ``crypto_group_rekey``, and
-       the ``clm_tx_ba`` unit test, group frames not on air in their PPDU
+     - the top-level test ``tx_group_empty`` and the ``clm_tx_ba`` unit
+       test, group frames not on air in their PPDU
    * - RB-4
      - Frames k+1 to k+3 are read ahead when the ACK of k is lost. The plan
        did not say how k is read again with the read pointer past it.

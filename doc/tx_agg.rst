@@ -419,6 +419,12 @@ go out late, and retries that keep their PN, are dropped because they were sent
 under a replaced key, or take a fresh PN. The checker opens every protected
 MPDU with the reference model and Python ``cryptography`` and compares its PN,
 and the PNs recorded with the scoreboard, with the PNs it expects in plan order.
+Three more cases write the key slot under a waiting ring frame, under a
+waiting ring retry that was sent before, and under a session PPDU on air. For
+the ring cases the bench waits until the plan is withdrawn and offered again,
+and the checker expects the frame returned unsent and uncharged, then sent
+whole under the new key, and the retry sent empty and dropped with
+``TXS_KEY_REPLACED``.
 The builder must stage at least 1.35 octets per busy cycle with
 1,500-octet MSDUs, and it reaches about 5.2 against a host that answers in 24
 cycles.

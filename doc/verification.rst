@@ -271,16 +271,17 @@ test                          case
                               ``RXS_KEY_OLD``
 ``crypto_group_rekey``        a protected group frame staged on AC_BE behind a busy medium and
                               its CCMP-128 group slot rewritten before it goes on air, two more
-                              frames behind it; the first PPDU after the write carries it as
-                              zero-length delimiters, then the three go out in ring order under
-                              the new key with its first three PNs, Retry clear, each completed
-                              once with ``TXS_GROUP_SENT`` and ``retries`` 0
+                              frames behind it; the test checks that the frame's buffer was read
+                              before the write. The write plans the frame again, so the first
+                              PPDU after it carries the frame whole and no PPDU goes without a
+                              frame. The three go out in ring order, one PPDU each, under the
+                              new key with its first three PNs, Retry clear, each completed once
+                              with ``TXS_GROUP_SENT`` and ``retries`` 0
 ``crypto_group_rekey_gcmp``   the same with the slot rewritten under GCMP-256, so the frame
                               goes out 8 octets longer than it was staged
-``crypto_group_rekey_nonht``  the same at the non-HT rate of 24 Mb/s. No PPDU is started for
-                              the frame staged under the old key, so every PSDU holds one
+``crypto_group_rekey_nonht``  the same at the non-HT rate of 24 Mb/s. Every PSDU holds one
                               whole frame under the new key, the three in ring order with its
-                              first three PNs. ``CNT_TXOP_WON`` counts four TXOPs and
+                              first three PNs. ``CNT_TXOP_WON`` counts three TXOPs and
                               ``CNT_LATE_START`` none
 ============================  ==================================================================
 

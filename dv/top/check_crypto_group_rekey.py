@@ -21,6 +21,7 @@ def main(out_dir, name):
     stations = int(cc.info_value(words, "stations"))
     key_id = int(cc.info_value(words, "group_key_id"))
     rekey = int(cc.info_value(words, "rekey"))
+    staged_read = int(cc.info_value(words, "staged_read"))
     writes = cc.key_writes(out_dir)
     slot = crypto.group_slot(stations, key_id)
     old, new = [w for w in writes if w.slot == slot][:2]
@@ -28,6 +29,13 @@ def main(out_dir, name):
     psdus = tf.tx_psdus(out_dir)
     report.note(f"group slot {slot}: first PN {old.tx_pn}, rewritten at cycle {rekey} with first "
                 f"PN {new.tx_pn}; {len(queued)} frames queued")
+
+    # The key write meets the first frame staged
+    if not 0 < staged_read < rekey:
+        report.error(f"first frame's buffer read at cycle {staged_read}, not before the key write "
+                     f"at cycle {rekey}: the write meets no staged frame")
+    report.note(f"first frame's buffer read at cycle {staged_read}, {rekey - staged_read} cycles "
+                f"before the key write")
 
     # Nothing left the block while the medium was busy
     early = [p.index for p in psdus if p.request_cycle < rekey]
@@ -57,20 +65,19 @@ def main(out_dir, name):
         report.error(f"PNs in send order {pns}, model {want}")
     report.note(f"PNs in send order {pns}")
 
-    # The staged frame goes out once as zero-length delimiters, in the first PPDU after the write
+    # The staged frame is planned again and goes out whole in the first PPDU after the write
     data = [p for p in psdus if p.rate.fmt != at.FMT_NON_HT and p.request_cycle >= rekey]
-    empty = [p for p in data if not cc.psdu_mpdus(p) and cc.zero_delimiters(p) > 0]
-    if not data or data[0] not in empty:
-        report.error("the first PPDU after the key write does not carry the staged frame as "
-                     "zero-length delimiters")
-    if len(empty) != 1:
-        report.error(f"{len(empty)} PPDUs of zero-length delimiters only, model 1")
-    if len(data) != len(queued) + 1:
-        report.error(f"{len(data)} data PPDUs after the key write, model {len(queued) + 1}")
-    report.note(f"{len(data)} data PPDUs after the key write, {len(empty)} of zero-length "
-                f"delimiters only")
+    empty = [p.index for p in data if not cc.psdu_mpdus(p)]
+    if not data or not sent or sent[0].psdu.index != data[0].index or \
+            sent[0].opened.body != queued[0][1]:
+        report.error("the first PPDU after the key write does not carry the staged frame whole")
+    if empty:
+        report.error(f"PSDUs {empty} carry no frame with a good FCS, model none")
+    if len(data) != len(queued):
+        report.error(f"{len(data)} data PPDUs after the key write, model {len(queued)}")
+    report.note(f"{len(data)} data PPDUs after the key write, {len(empty)} without a frame")
 
-    # Completions in ring order, none counting the empty attempt
+    # Completions in ring order, the replanned frame charged nothing
     cpls = cc.tx_completions(out_dir)
     cookies = [c["cookie"] for c in cpls]
     if cookies != [cookie for cookie, _ in queued]:

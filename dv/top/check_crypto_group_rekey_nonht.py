@@ -21,6 +21,7 @@ def main(out_dir, name):
     stations = int(cc.info_value(words, "stations"))
     key_id = int(cc.info_value(words, "group_key_id"))
     rekey = int(cc.info_value(words, "rekey"))
+    staged_read = int(cc.info_value(words, "staged_read"))
     late_starts = int(cc.info_value(words, "late_starts"))
     txops_won = int(cc.info_value(words, "txops_won"))
     writes = cc.key_writes(out_dir)
@@ -30,6 +31,13 @@ def main(out_dir, name):
     psdus = tf.tx_psdus(out_dir)
     report.note(f"group slot {slot}: first PN {old.tx_pn}, rewritten at cycle {rekey} with first "
                 f"PN {new.tx_pn}; {len(queued)} frames queued")
+
+    # The key write meets the first frame staged
+    if not 0 < staged_read < rekey:
+        report.error(f"first frame's buffer read at cycle {staged_read}, not before the key write "
+                     f"at cycle {rekey}: the write meets no staged frame")
+    report.note(f"first frame's buffer read at cycle {staged_read}, {rekey - staged_read} cycles "
+                f"before the key write")
 
     # Nothing left the block while the medium was busy
     early = [p.index for p in psdus if p.request_cycle < rekey]
@@ -68,7 +76,7 @@ def main(out_dir, name):
         report.error(f"PNs in send order {pns}, model {want}")
     report.note(f"PNs in send order {pns}")
 
-    # Completions in ring order, none counting the attempt that was not started
+    # Completions in ring order, the replanned frame charged nothing
     cpls = cc.tx_completions(out_dir)
     cookies = [c["cookie"] for c in cpls]
     if cookies != [cookie for cookie, _ in queued]:
@@ -79,12 +87,12 @@ def main(out_dir, name):
                          f"{c['retries']} ring {c['ring']}, model {cc.TXS_GROUP_SENT} 0 "
                          f"{RING_AC_BE}")
 
-    # The exchange that started nothing won its TXOP and withdrew no start request
+    # The exchange that started nothing counted no TXOP and withdrew no start request
     if late_starts != 0:
         report.error(f"CNT_LATE_START {late_starts}, model 0")
-    if txops_won != len(queued) + 1:
-        report.error(f"CNT_TXOP_WON(AC_BE) {txops_won}, model {len(queued) + 1}: one TXOP per "
-                     f"frame and one for the attempt that was not started")
+    if txops_won != len(queued):
+        report.error(f"CNT_TXOP_WON(AC_BE) {txops_won}, model {len(queued)}: one TXOP per "
+                     f"frame sent, none for the attempt that was not started")
     report.note(f"{len(psdus)} PSDUs, CNT_TXOP_WON(AC_BE) {txops_won}")
     return report.finish()
 

@@ -14,6 +14,8 @@ task automatic test_crypto_group_rekey(input logic cipher, input bit nonht = 1'b
   int unsigned slot;
   logic [31:0] late_starts;
   logic [31:0] txops_won;
+  logic [AXI_ADDR_W-1:0] staged_buf;
+  longint unsigned staged_read;
   rate = nonht ? nonht_rate(4'd4) : vht_rate(7, 2, BW_40, 1'b1, 1'b1);
   watchdog_cycles = 4000000;
   apply_reset($urandom_range(40, 8));
@@ -35,8 +37,20 @@ task automatic test_crypto_group_rekey(input logic cipher, input bit nonht = 1'b
   progress($sformatf("medium busy, queue %0d group frames on AC_BE under group slot %0d", FRAMES,
                      slot));
   reg_write(ring_host_reg(AC_BE), 32'(FRAMES));
-  repeat (400 * CYC_PER_US) @(posedge clk);
+
+  // Note when the first frame's buffer is read, which stages it
+  staged_buf = TX_BUF_BASE + AXI_ADDR_W'(int'(AC_BE) * 1024) * 'h1000;
+  staged_read = 0;
+  repeat (400 * CYC_PER_US) begin
+    @(negedge clk);
+    if (staged_read == 0 && mac_mem_ar_valid && mem_mac_ar_ready &&
+        mac_mem_ar.addr >= staged_buf && mac_mem_ar.addr < staged_buf + 'h1000) begin
+      staged_read = cycle;
+    end
+  end
   if (u_phy.psdus_sent != 0) fail("PSDU sent while the medium was busy");
+  write_info($sformatf("staged_read %0d", staged_read));
+  progress($sformatf("first frame's buffer read at cycle %0d", staged_read));
 
   // Rewrite the group slot under the staged frame
   crypto_key_write(slot, cipher, 48'd5000, 1'b1, fresh);
@@ -52,7 +66,7 @@ task automatic test_crypto_group_rekey(input logic cipher, input bit nonht = 1'b
   fresh.key_gen = 4'd2;
   keys_check_slot(fresh, "after the group frames");
 
-  // Record what channel access counted for the exchange that sent nothing
+  // Record what channel access counted for the frames
   reg_read(CNT_LATE_START, late_starts);
   reg_read(CNT_TXOP_WON_BE, txops_won);
   write_info($sformatf("late_starts %0d txops_won %0d", late_starts, txops_won));

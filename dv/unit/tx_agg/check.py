@@ -309,6 +309,30 @@ def rebuilt_plan(c):
     return first, plan, dropped
 
 
+def rekeyed_plan(c, ring_sn):
+    """The plan made before a key write of its slot, then the plan built again under the new
+    key: its retries again, then its new MPDUs returned unsent, which keep their SNs, take the
+    new key's length and fresh PNs, and are sent without the Retry bit. A retry sent under the
+    old key goes out empty and is dropped."""
+    first, _ = expected_plan(c, ring_sn)
+    again = dict(c, key_kept=c["rekey"])
+    grow = security_octets(again) - security_octets(c)
+    returned = [m for m in first if not m["retry"]]
+    # A ring retry learns its slot from its first descriptor, so it is sized under the new key
+    again["retries"] = [dict(r, mpdu_len=r["mpdu_len"] + grow) if c["ring"] is not None else r
+                        for r in c["retries"]]
+    again["retries"] += [{"sn": m["sn"], "desc_index": m["descs"][0], "descs": len(m["descs"]),
+                          "mpdu_len": m["len"] + grow, "on_air": False} for m in returned]
+    if returned:
+        again["first_new"] = max(d for m in returned for d in m["descs"]) + 1 - c["start_index"]
+    plan, dropped = expected_plan(again, ring_sn)
+    air = {m["sn"]: m["air"] for m in returned}
+    for m in plan:
+        if m["retry"] and m["sn"] in air:
+            m["air"] = air[m["sn"]]
+    return first, plan, dropped, again
+
+
 def parse_capture(path):
     cases = []
     reads = []
@@ -339,6 +363,8 @@ def parse_capture(path):
             cases[-1]["info_at"] = len(cases[-1]["events"])
         elif p[0] == "MERGE":
             cases[-1]["merge_at"] = len(cases[-1]["events"])
+        elif p[0] == "REKEY":
+            cases[-1]["rekey_at"] = len(cases[-1]["events"])
         elif p[0] == "NEWSTA":
             cases[-1].setdefault("newsta", []).append((int(p[2]), int(p[3])))
         elif p[0] == "KEYREC":
@@ -510,6 +536,24 @@ def main():
             r["events"] = r["events"][r.get("info_at", 0):]
             print(f"check: {name}: discarded {len(first)} MPDUs, rebuilt with SNs "
                   f"{[m['sn'] for m in plan]}")
+        # A key write discards the waiting plan, charging nothing, and it is built again
+        old_c = c
+        rekeyed = "rekey" in c and c["rekey"]["mode"] == 0
+        if rekeyed:
+            first, plan, dropped, c = rekeyed_plan(c, ring_sn.get(flow, 0))
+            if "rekey_at" not in r:
+                errors.append(f"{name}: no key write")
+                continue
+            between = r["events"][r["rekey_at"]:r.get("info_at", 0)]
+            returned = [sn for kind, sn, _ in between if kind == EV_UNSENT]
+            charged = [(kind, sn) for kind, sn, _ in between if kind != EV_UNSENT]
+            want_returned = [m["sn"] for m in first if not m["retry"]]
+            if returned != want_returned or charged:
+                errors.append(f"{name}: after the key write returned {returned} and reported "
+                              f"{charged}, want {want_returned} returned and nothing charged")
+            r["events"] = r["events"][r.get("info_at", 0):]
+            print(f"check: {name}: key write discarded {len(first)} MPDUs, planned again with "
+                  f"SNs {[m['sn'] for m in plan]}")
         if c["ring"] is not None:
             ring_sn[flow] = ring_sn.get(flow, 0) + len(plan) + len(dropped)
             print(f"check: {name}: ring SN {[m['sn'] for m in plan]} from flow {flow}")
@@ -600,8 +644,15 @@ def main():
             slot = key["slot"]
             if "key" in c:
                 next_pn[slot] = key["pn"]
+            # The discarded plan's first MPDUs took PNs of the old key as they were staged
+            want_rec = []
+            if rekeyed:
+                _, taken, _ = expected_pns(old_c, first, next_pn[slot])
+                want_rec = [(c["queue"], sn, slot, key_in_force(old_c)["gen"], pn)
+                            for sn, pn in taken]
+                next_pn[slot] = key["pn"]
             pns, fresh, next_pn[slot] = expected_pns(c, plan, next_pn[slot])
-            want_rec = [(c["queue"], sn, slot, key["gen"], pn) for sn, pn in fresh]
+            want_rec += [(c["queue"], sn, slot, key["gen"], pn) for sn, pn in fresh]
             if r.get("keyrec", []) != want_rec:
                 errors.append(f"{name}: PNs recorded {r.get('keyrec', [])[:3]}, "
                               f"want {want_rec[:3]}")
@@ -634,9 +685,12 @@ def main():
             outcome = [(kind, sn) for kind, sn, _ in r["events"]
                        if kind in (EV_SENT, EV_LATE, EV_ERROR)]
             empty = [m["sn"] for m, got in zip(plan, mpdus) if got is None]
-            if c["rekey"]["mode"] == 0:
-                want = [(EV_ERROR if m.get("on_air") else EV_LATE, m["sn"]) for m in plan]
-                want_empty = [m["sn"] for m in plan]
+            if rekeyed:
+                # Built again under the new key: sent whole, or empty and dropped if it was
+                # on air under the old key
+                want = [(EV_SENT if pn is not None else EV_ERROR, m["sn"])
+                        for m, pn in zip(plan, pns)]
+                want_empty = [m["sn"] for m, pn in zip(plan, pns) if pn is None]
             else:
                 cut = next((i for i, (kind, _) in enumerate(outcome) if kind != EV_SENT),
                            len(outcome))
@@ -652,8 +706,9 @@ def main():
                         if kind == EV_ERROR and status == TXS_KEY_REPLACED]
             if replaced != [m["sn"] for m in plan if m.get("on_air") and m["sn"] in empty]:
                 errors.append(f"{name}: key-replaced drops {replaced}")
-            next_pn[c["rekey"]["slot"]] = c["rekey"]["pn"]
-            print(f"check: {name}: {len(plan) - len(empty)} MPDUs sent before the key write, "
+            if not rekeyed:
+                next_pn[c["rekey"]["slot"]] = c["rekey"]["pn"]
+            print(f"check: {name}: {len(plan) - len(empty)} MPDUs sent whole, "
                   f"{len(empty)} sent empty, {len(replaced)} dropped as key replaced")
         for m, got, pn in zip(plan, mpdus, pns):
             if got is None:

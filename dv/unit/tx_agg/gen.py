@@ -266,9 +266,10 @@ def main():
          start_index=1, key={"slot": 256, "cipher": "ccmp128", "pn": 0x55, "gen": 1,
                              "key": rng.randbytes(16).hex()})
 
-    # Keys written under staged MPDUs: a ring frame never on air goes out empty and stays for
-    # retry, a ring retry sent before goes out empty and is dropped, and a session PPDU on air
-    # sends the MPDUs it reaches after the write as zero-length delimiters
+    # Keys written under staged MPDUs: a waiting ring plan is planned again, so a frame never on
+    # air goes out whole under the new key and a retry sent before goes out empty and is
+    # dropped, and a session PPDU on air sends the MPDUs it reaches after the write as
+    # zero-length delimiters
     key3 = {"slot": slot, "cipher": "ccmp128", "pn": 0x500, "gen": 3,
             "key": rng.randbytes(16).hex()}
     key4 = {"slot": slot, "cipher": "gcmp256", "pn": 0x900, "gen": 4,

@@ -504,6 +504,8 @@ module tb_tx_agg;
   tba_retry_t retries_of [int unsigned] [$];
   tba_retry_t new_of     [int unsigned] [int unsigned];
   bit         merged_of  [int unsigned];
+  tba_retry_t ring_new   [int unsigned];
+  tba_retry_t ring_offered[$];
   int unsigned counted_of [int unsigned];
 
   // Take plan requests only when idle, as the scoreboard does
@@ -538,6 +540,7 @@ module tb_tx_agg;
           foreach (retries_of[0][i]) begin
             retry_beats.push_back(retries_of[0][i]);
           end
+          ring_offered = retries_of[0];
           retries_of.delete(0);
         end
       end
@@ -553,6 +556,13 @@ module tb_tx_agg;
       rec.rec = agg_tba_new.rec;
       new_of[agg_tba_new.txq.session][agg_tba_new.sn] = rec;
     end
+    if (rst_n && agg_tba_new_valid && !agg_tba_new.txq.is_session) begin
+      automatic tba_retry_t rec = '0;
+      rec.sn = agg_tba_new.sn;
+      rec.air_sn = agg_tba_new.air_sn;
+      rec.rec = agg_tba_new.rec;
+      ring_new[agg_tba_new.sn] = rec;
+    end
     if (rst_n && agg_tba_event_valid && (agg_tba_event.kind == TBA_EV_UNSENT) &&
         agg_tba_event.txq.is_session && merged_of.exists(
             agg_tba_event.txq.session
@@ -561,6 +571,10 @@ module tb_tx_agg;
         )) begin
       retries_of[agg_tba_event.txq.session].push_back(
           new_of[agg_tba_event.txq.session][agg_tba_event.ssn]);
+    end
+    if (rst_n && agg_tba_event_valid && (agg_tba_event.kind == TBA_EV_UNSENT) &&
+        !agg_tba_event.txq.is_session && ring_new.exists(agg_tba_event.ssn)) begin
+      retries_of[0].push_back(ring_new[agg_tba_event.ssn]);
     end
     if (rst_n && agg_tba_new_valid) begin
       $fdisplay(fout, "NEW %0d %0d %0d %0d %0d", queue_number(agg_tba_new.txq), agg_tba_new.sn,
@@ -578,6 +592,9 @@ module tb_tx_agg;
       if (agg_tba_key.txq.is_session && new_of.exists(agg_tba_key.txq.session) &&
           new_of[agg_tba_key.txq.session].exists(agg_tba_key.sn)) begin
         new_of[agg_tba_key.txq.session][agg_tba_key.sn].rec.key = agg_tba_key.key;
+      end
+      if (!agg_tba_key.txq.is_session && ring_new.exists(agg_tba_key.sn)) begin
+        ring_new[agg_tba_key.sn].rec.key = agg_tba_key.key;
       end
     end
     if (rst_n && agg_tba_event_valid) begin
@@ -1184,6 +1201,8 @@ module tb_tx_agg;
         reg_all_cfg.rts_threshold = 16'(a[7]);
         room_of[a[0]] = '{next_sn: SN_W'(a[4]), count: (WIN_W + 1)'(a[5])};
         retries_of[a[0]] = {};
+        ring_new.delete();
+        ring_offered = {};
         txq = '0;
         txq.is_session = (a[1] == 0);
         txq.session = (a[1] == 0) ? SESS_W'(a[0]) : SESS_W'(a[2]);
@@ -1383,8 +1402,39 @@ module tb_tx_agg;
         // staged before the write
         if (rekey_due && rekey_mode == 0) begin
           $display("tb: key slot %0d written before the start", rekey_slot);
+          $fdisplay(fout, "REKEY");
+
+          // Keep a ring's retries failed for the plan built again, as the scoreboard does
+          if (!txq.is_session) begin
+            retries_of[0] = ring_offered;
+          end
           key_write(rekey_slot, rekey_gcmp, rekey_pn, rekey_key);
           rekey_due = 1'b0;
+
+          // Wait for the stale plan to be withdrawn and offered again under the new key
+          while (agg_ca_plan_valid[plan_ac]) begin
+            @(posedge clk);
+            if (cycle - case_start > CASE_CYCLES) begin
+              $display("FAIL tb_tx_agg: case %0d never withdrawn after the key write", cases_done);
+              $fatal(1);
+            end
+          end
+          while (!agg_ca_plan_valid[plan_ac] && !empty_seen) begin
+            if (!agg_ca_plan_hold[plan_ac]) begin
+              $display("FAIL tb_tx_agg: case %0d withdrawn without a hold", cases_done);
+              $fatal(1);
+            end
+            @(posedge clk);
+            if (agg_ca_plan_empty_valid) begin
+              empty_seen = 1'b1;
+            end
+            if (cycle - case_start > CASE_CYCLES) begin
+              $display("FAIL tb_tx_agg: case %0d never rebuilt after the key write", cases_done);
+              $fatal(1);
+            end
+          end
+          $display("tb: case %0d planned again after the key write at cycle %0d", cases_done,
+                   cycle);
         end
         if (rekey_due && rekey_mode == 1) begin
           while (u_dut.bld_str_busy || u_dut.u_store.job_valid_q ||
