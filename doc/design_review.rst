@@ -274,10 +274,11 @@ order as the window passes them.
        ends the exchange without a success or a failure: the TXOP ends, the
        contention window is kept, a new backoff is drawn, and the TXOP stays
        counted. A write after the start request finds the PPDU started.
-     - the top-level test ``crypto_group_rekey_nonht``. The ``tx_framer``
-       unit test, non-HT plans that fail their checks, and the
-       ``clm_chan_access`` unit test, a non-HT PPDU that is not started.
-       The top-level test ``ring_nonht_rekey``, four frames on one ring. A
+     - the ``tx_framer`` unit test, non-HT plans that fail their checks,
+       and the ``clm_chan_access`` unit test, a non-HT PPDU that is not
+       started. The top-level test ``ring_nonht_rekey``, four frames on one
+       ring. Since RB-16 a key write plans a waiting ring plan again, so
+       ``crypto_group_rekey_nonht`` no longer reaches this case. A
        plan that is not started sets no wait for an answer, since none of it
        merges, and the aggregator checker asserts this
    * - RB-3
@@ -423,12 +424,12 @@ order as the window passes them.
        discarded once it is written. The frame returns to the scoreboard
        unsent and uncharged and is built again under the new key in the next
        plan of its ring.
-     - ``ring_burst_key_write`` and ``ring_nonht_rekey`` pass in both
-       builds. ``crypto_group_rekey``, ``crypto_group_rekey_gcmp`` and
-       ``crypto_group_rekey_nonht`` still check the earlier rule (the staged
-       frame sent empty, or one TXOP that starts nothing) and fail, as do the
-       staged ring rekeys of the ``tx_agg`` unit test, whose testbench starts
-       the plan without waiting for the rebuild
+     - the top-level tests ``crypto_group_rekey``,
+       ``crypto_group_rekey_gcmp`` and ``crypto_group_rekey_nonht`` (the
+       staged frame sent whole in the first PPDU after the write, one PPDU
+       and one TXOP per frame, no attempt charged), ``ring_burst_key_write``
+       and ``ring_nonht_rekey``, and the ``tx_agg`` unit cases
+       ``rekey_ring`` and ``rekey_ring_sent``
    * - RB-17
      - The ring lifetime is a field of the ring's table entry, and every
        write of a category ring's entry restarts the ring, so a change of the
