@@ -274,11 +274,10 @@ order as the window passes them.
        ends the exchange without a success or a failure: the TXOP ends, the
        contention window is kept, a new backoff is drawn, and the TXOP stays
        counted. A write after the start request finds the PPDU started.
-     - the ``tx_framer`` unit test, non-HT plans that fail their checks,
-       and the ``clm_chan_access`` unit test, a non-HT PPDU that is not
-       started. The top-level test ``ring_nonht_rekey``, four frames on one
-       ring. Since RB-16 a key write plans a waiting ring plan again, so
-       ``crypto_group_rekey_nonht`` no longer reaches this case. A
+     - the top-level test ``crypto_group_rekey_nonht``. The ``tx_framer``
+       unit test, non-HT plans that fail their checks, and the
+       ``clm_chan_access`` unit test, a non-HT PPDU that is not started.
+       The top-level test ``ring_nonht_rekey``, four frames on one ring. A
        plan that is not started sets no wait for an answer, since none of it
        merges, and the aggregator checker asserts this
    * - RB-3

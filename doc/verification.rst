@@ -281,8 +281,8 @@ test                          case
                               goes out 8 octets longer than it was staged
 ``crypto_group_rekey_nonht``  the same at the non-HT rate of 24 Mb/s. Every PSDU holds one
                               whole frame under the new key, the three in ring order with its
-                              first three PNs. ``CNT_TXOP_WON`` counts three TXOPs and
-                              ``CNT_LATE_START`` none
+                              first three PNs. ``CNT_TXOP_WON`` counts three TXOPs, one
+                              per frame sent, and ``CNT_LATE_START`` none
 ============================  ==================================================================
 
 Transmit under host latency
