@@ -272,14 +272,15 @@ order as the window passes them.
        The MPDU is charged one attempt against the short limit and is built
        again under the present slot state in its next plan. Channel access
        ends the exchange without a success or a failure, and charges no
-       backoff, TXOP or deficit (RB-18). A write after the start request
+       backoff, TXOP or deficit (RB-21). A write after the start request
        finds the PPDU started.
-     - the top-level test ``crypto_group_rekey_nonht``. The ``tx_framer``
-       unit test, non-HT plans that fail their checks, and the
-       ``clm_chan_access`` unit test, a non-HT PPDU that is not started.
-       The top-level test ``ring_nonht_rekey``, four frames on one ring,
-       which passes in both builds since a PPDU that is not started no
-       longer sets the wait for an answer (RB-12)
+     - The ``tx_framer`` unit test, non-HT plans that fail their checks, and
+       the ``clm_chan_access`` unit test, a non-HT PPDU that is not started.
+       A plan that is not started sets no wait for an answer, since none of
+       it merges, and the aggregator checker asserts this. Since RB-16 a key
+       write plans a waiting plan again, so the top-level tests
+       ``crypto_group_rekey_nonht`` and ``ring_nonht_rekey`` no longer reach
+       a PPDU that is not started
    * - RB-3
      - A group frame is sent as zero-length delimiters (late, failed read or
        replaced key) and still completes with ``TXS_GROUP_SENT``.
@@ -297,10 +298,10 @@ order as the window passes them.
        the ring before that end (a failed descriptor refetch of a retry)
        leaves the record of the frame on air alone, so a frame sent whole is
        completed and not sent again.
-     - the top-level tests ``tx_group_empty`` and ``crypto_group_rekey``, and
-       the ``clm_tx_ba`` unit test ``group void`` (group frames not on air in
-       their PPDU, and a group frame sent whole while the planner reports the
-       frame behind it, which completes with ``TXS_GROUP_SENT``)
+     - the top-level test ``tx_group_empty`` and the ``clm_tx_ba`` unit test
+       ``group void`` (group frames not on air in their PPDU, and a group
+       frame sent whole while the planner reports the frame behind it, which
+       completes with ``TXS_GROUP_SENT``)
    * - RB-4
      - Frames k+1 to k+3 are read ahead when the ACK of k is lost. The plan
        did not say how k is read again with the read pointer past it.
@@ -410,7 +411,9 @@ order as the window passes them.
        nothing and the answer to another ring in between, keeps the ring
        waiting and its category held). The top-level ``ring_burst`` tests,
        ``ring_cpl_halt``, ``ring_drop_cpl_full`` and ``ring_nonht_rekey`` pass
-       in both builds with the checker bound
+       in both builds with the checker bound, and so does
+       ``ring_cpl_full_retry`` (a lost ACK and a no-ack frame while the
+       completion ring is held full)
    * - RB-13
      - A ring plan reads a burst holding a unicast and a group frame. The
        plan takes its response flags from the last first descriptor of the
@@ -437,18 +440,28 @@ order as the window passes them.
        window.
      - The ``clm_tx_ba`` unit test ``rts fail`` (a ring frame dropped at the
        short limit by RTS failures while two frames to other stations wait
-       behind it, which then complete with no retry counted)
+       behind it, which then complete with no retry counted). The top-level
+       test ``ring_rts_fail`` (a station that never answers an RTS, with
+       frames to another station behind it on the ring)
    * - RB-16
      - A station is rekeyed while the ring frame behind the one on air is
        staged under the old generation. A ring plan is not planned again on a
        key write, so the frame goes out as zero-length delimiters, or at a
        non-HT rate is not started, and is charged an attempt.
      - minor
-     - Open, as specified for ring plans. Discarding a waiting ring plan of
-       the written slot, as for a session, would rebuild the frame under the
-       new key without the charge.
-     - ``ring_burst_key_write`` and ``crypto_group_rekey_nonht`` pass with
-       this rule
+     - A key write of its slot discards a waiting ring plan as it does a
+       session plan, and a ring plan being made when a key is written is
+       discarded once it is written. The frame returns to the scoreboard
+       unsent and uncharged and is built again under the new key in the next
+       plan of its ring.
+     - the top-level tests ``crypto_group_rekey``,
+       ``crypto_group_rekey_gcmp`` and ``crypto_group_rekey_nonht`` (the
+       staged frame sent whole in the first PPDU after the write, one PPDU
+       and one TXOP per frame, no attempt charged), ``ring_burst_key_write``
+       and ``ring_nonht_rekey``, and the ``tx_agg`` unit cases
+       ``rekey_ring`` and ``rekey_ring_sent``. The top-level test
+       ``ring_rekey_staged`` (a ring frame staged behind the one on air when
+       its slot is written)
    * - RB-17
      - The ring lifetime is a field of the ring's table entry, and every
        write of a category ring's entry restarts the ring, so a change of the
@@ -458,9 +471,6 @@ order as the window passes them.
        (RING_LIFETIME_BK to RING_LIFETIME_VO), written at any time without a
        restart, and the ring entry no longer has the field.
      - ``ring_lifetime``, ``tx_ring_lifetime``, ``clm_regs`` unit bench
-     - Open. Set the lifetime when the ring is set up. A field of its own
-       would let it change without a restart.
-     - none yet
    * - RB-18
      - A ring plan reads the station entry of its frame as the frame's first
        descriptor arrives and uses it after the last descriptor of the burst.
@@ -499,6 +509,7 @@ order as the window passes them.
        slots.
      - ``tx_agg`` unit test, hazard cases of a restart while a plan waits for
        the scoreboard and while its descriptor request waits
+   * - RB-21
      - A non-HT ring frame wins a slot boundary with the medium idle, and
        its request rises a few cycles later, after the MPDU check of RB-2.
        CCA rises in between, so the start meets a busy medium that the block

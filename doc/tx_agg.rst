@@ -253,14 +253,13 @@ reaches the builder in its turn, which only takes and records its PN, so PNs
 follow plan order.
 
 A key write (``cry_agg_key_write_valid`` with its slot) marks a waiting
-session plan of that slot stale, as a failing merge does, and a session plan
-being planned when the write comes is marked once it is written. The plan is
-discarded and built again, so the MPDUs staged under the old key are never
-sent.
+plan of that slot stale, of a session or a category ring, as a failing merge
+does, and a plan being planned when the write comes is marked once it is
+written, whatever its slot. The plan is discarded and built again, so the
+MPDUs staged under the old key are never sent.
 
-A started plan, and a category-ring plan, are not discarded. For them the
-builder reports with each staged MPDU whether it was sealed and under which
-slot generation. When the framer takes the MPDU, the plan buffers compare that
+A started plan is not discarded. For it the builder reports with each staged
+MPDU whether it was sealed and under which slot generation. When the framer takes the MPDU, the plan buffers compare that
 generation with the slot's present one, read through ``agg_cry_frm_slot``. A
 changed generation, an emptied slot, or a write to the slot in that cycle or
 the one before (the slot read is registered) sends the MPDU as zero-length
@@ -434,6 +433,12 @@ go out late, and retries that keep their PN, are dropped because they were sent
 under a replaced key, or take a fresh PN. The checker opens every protected
 MPDU with the reference model and Python ``cryptography`` and compares its PN,
 and the PNs recorded with the scoreboard, with the PNs it expects in plan order.
+Three more cases write the key slot under a waiting ring frame, under a
+waiting ring retry that was sent before, and under a session PPDU on air. For
+the ring cases the bench waits until the plan is withdrawn and offered again,
+and the checker expects the frame returned unsent and uncharged, then sent
+whole under the new key, and the retry sent empty and dropped with
+``TXS_KEY_REPLACED``.
 The builder must stage at least 1.35 octets per busy cycle with
 1,500-octet MSDUs, and it reaches about 5.2 against a host that answers in 24
 cycles.
