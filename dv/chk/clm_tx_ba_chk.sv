@@ -29,8 +29,8 @@ module clm_tx_ba_chk
     input logic [REC_ADDR_W-1:0]     retry_addr,
     input logic                      new_write,
     input logic [REC_ADDR_W-1:0]     new_addr,
-    input logic                      life_read,
-    input logic [REC_ADDR_W-1:0]     life_addr,
+    input logic                      rec_cleared,
+    input logic                      rec_read,
     input logic                      key_write,
     input logic [REC_ADDR_W-1:0]     key_addr,
     input logic [SN_W-1:0]           key_sn,
@@ -123,23 +123,10 @@ module clm_tx_ba_chk
     end
   end
 
-  // Track the records written since reset
-  logic [2**REC_ADDR_W-1:0] rec_written;
-  logic                     life_written;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_written <= '0;
-    end else if (new_write) begin
-      rec_written[new_addr] <= 1'b1;
-    end
-  end
-
-  assign life_written = rec_written[life_addr];
-
-  // Sweep only records that hold an MPDU, never the unknown contents of one not written
-  p_life_written :
-  assert property (@(posedge clk) disable iff (!rst_n) life_read |-> life_written);
+  // Leave the records to the clear after reset, so no reader sees a word it has not written
+  p_rec_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !rec_cleared |-> !rec_read && !new_write && !key_write);
 
   // Look up the offered record outside the property. A property that indexes the
   // tables makes the simulator sample both whole tables on every clock.
@@ -195,8 +182,8 @@ bind clm_tx_ba clm_tx_ba_chk #(
     .retry_addr          ({u_retry.session_q, tba_agg_retry_sn[WIN_W-1:0]}),
     .new_write           (agg_tba_new_valid),
     .new_addr            ({new_session, agg_tba_new_sn[WIN_W-1:0]}),
-    .life_read           (life_rd_req && !cpl_rd_req && !retry_rd_req),
-    .life_addr           (life_rd_addr),
+    .rec_cleared         (rec_cleared),
+    .rec_read            (rec_rd_req),
     .key_write           (agg_tba_key_valid && tba_agg_key_ready),
     .key_addr            ({queue_index(agg_tba_key.txq), agg_tba_key.sn[WIN_W-1:0]}),
     .key_sn              (agg_tba_key.sn),

@@ -11,6 +11,7 @@ module clm_tba_life
     input logic [15:0] tsf_us,
 
     // Record reads in cycles the other readers leave free
+    input  logic                             rec_cleared,
     output logic                             rec_rd_req,
     output logic      [QUEUE_ID_W+WIN_W-1:0] rec_rd_addr,
     input  logic                             rec_rd_grant,
@@ -34,33 +35,29 @@ module clm_tba_life
     logic [WIN_W-1:0]      index;
   } rec_addr_t;
 
-  logic [WIN_SIZE-1:0]   written_q  [QUEUES];
-  rec_addr_t             write_addr;
-  logic                  request_written;
-  logic                  grant;
-  logic                  skip;
-  logic                  take;
-  rec_addr_t             request_addr;
-  rec_addr_t             resume_addr;
-  logic [QUEUE_ID_W-1:0] session_q;
-  logic [     WIN_W-1:0] index_q;
-  logic                  wait_q;
-  logic                  wait_hit_q;
-  rec_addr_t             wait_addr_q;
-  logic                  read_q;
-  logic                  read_hit_q;
-  rec_addr_t             read_addr_q;
-  logic                  hold_q;
-  rec_addr_t             hold_addr_q;
-  logic [          15:0] age;
-  logic                  expired;
-  logic                  read_replaced;
-  logic                  hold_replaced;
-  logic                  unused_fields;
+  logic                       grant;
+  logic                       take;
+  rec_addr_t                  request_addr;
+  rec_addr_t                  resume_addr;
+  logic      [QUEUE_ID_W-1:0] session_q;
+  logic      [     WIN_W-1:0] index_q;
+  logic                       wait_q;
+  logic                       wait_hit_q;
+  rec_addr_t                  wait_addr_q;
+  logic                       read_q;
+  logic                       read_hit_q;
+  rec_addr_t                  read_addr_q;
+  logic                       hold_q;
+  rec_addr_t                  hold_addr_q;
+  logic      [          15:0] age;
+  logic                       expired;
+  logic                       read_replaced;
+  logic                       hold_replaced;
+  logic                       unused_fields;
 
   function automatic rec_addr_t next_addr(input rec_addr_t addr);
     rec_addr_t result;
-    result.index = addr.index + 1'b1;
+    result.index   = addr.index + 1'b1;
     result.session = addr.session;
     if (addr.index == '1) begin
       result.session = (addr.session == LAST_QUEUE) ? '0 : addr.session + 1'b1;
@@ -68,28 +65,11 @@ module clm_tba_life
     return result;
   endfunction
 
-  // Flag every record written since reset
-  assign write_addr = rec_wr_addr;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned q = 0; q < QUEUES; q++) begin
-        written_q[q] <= '0;
-      end
-    end else if (rec_wr_valid && (32'(write_addr.session) < QUEUES)) begin
-      written_q[write_addr.session][write_addr.index] <= 1'b1;
-    end
-  end
-
-  // Read a written record every free cycle while no expired record waits, and pass over one
-  // never written. The RAM holds no MPDU there, and in a netlist simulation its unknown
-  // contents would reach the expiry decision.
+  // Read a record every free cycle while no expired record waits
   assign request_addr = '{session: session_q, index: index_q};
-  assign request_written = written_q[session_q][index_q];
-  assign rec_rd_req = !hold_q && request_written;
+  assign rec_rd_req = rec_cleared && !hold_q;
   assign rec_rd_addr = request_addr;
   assign grant = rec_rd_req && rec_rd_grant;
-  assign skip = !hold_q && !request_written;
 
   // Check the expiry as the record arrives, as the retry stream does
   assign age = tsf_us - rec_rd_data.expiry_us;
@@ -107,7 +87,7 @@ module clm_tba_life
     end else if (take) begin
       session_q <= resume_addr.session;
       index_q   <= resume_addr.index;
-    end else if (grant || skip) begin
+    end else if (grant) begin
       session_q <= next_addr(request_addr).session;
       index_q   <= next_addr(request_addr).index;
     end

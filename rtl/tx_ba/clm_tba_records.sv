@@ -6,8 +6,9 @@ module clm_tba_records
     parameter int unsigned QUEUES     = 20,
     parameter int unsigned REC_ADDR_W = 11
 ) (
-    input logic clk,
-    input logic rst_n,
+    input  logic clk,
+    input  logic rst_n,
+    output logic cleared,
 
     // New MPDU records
     input logic                       new_valid,
@@ -31,7 +32,11 @@ module clm_tba_records
 
   localparam int unsigned KEY_W = $bits(mpdu_key_t);
   localparam int unsigned REC_W = $bits(mpdu_rec_t);
+  localparam logic [REC_ADDR_W-1:0] LAST_ADDR = REC_ADDR_W'(QUEUES * WIN_SIZE - 1);
+  localparam mpdu_rec_t CLEAR_REC = '{no_expiry: 1'b1, default: '0};
 
+  logic                       clear_q;
+  logic      [REC_ADDR_W-1:0] clear_addr_q;
   logic                       rd_en_q;
   logic      [REC_ADDR_W-1:0] rd_addr_q;
   logic                       rec_wr_en_q;
@@ -43,6 +48,21 @@ module clm_tba_records
   logic      [      SN_W-1:0] key_wr_sn_q;
   logic                       unused_key;
 
+  // Clear every record after reset
+  // Each address is written once, one per cycle, with a record the lifetime sweep passes over.
+  // The RAM has no reset, and its power-up contents would otherwise reach the sweep's decision.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b1;
+      clear_addr_q <= '0;
+    end else if (clear_q) begin
+      clear_q <= (clear_addr_q != LAST_ADDR);
+      clear_addr_q <= clear_addr_q + 1'b1;
+    end
+  end
+
+  assign cleared = !clear_q;
+
   // Register the RAM ports
   // The RAM spans hundreds of macros, so its address and enables come straight from flops that
   // the flow can replicate. Every reader sees its data two cycles after its grant.
@@ -52,7 +72,7 @@ module clm_tba_records
       rec_wr_en_q <= 1'b0;
     end else begin
       rd_en_q <= rd_req;
-      rec_wr_en_q <= new_valid;
+      rec_wr_en_q <= new_valid || clear_q;
     end
   end
 
@@ -60,7 +80,10 @@ module clm_tba_records
     if (rd_req) begin
       rd_addr_q <= rd_addr;
     end
-    if (new_valid) begin
+    if (clear_q) begin
+      rec_wr_addr_q <= clear_addr_q;
+      rec_wr_data_q <= CLEAR_REC;
+    end else if (new_valid) begin
       rec_wr_addr_q <= new_addr;
       rec_wr_data_q <= new_rec;
     end
@@ -83,18 +106,22 @@ module clm_tba_records
   // Clear the key fields with each new record, and take the builder's PN otherwise. Each key
   // write is tagged with its whole SN, because a PN taken for an MPDU that has since left the
   // window can land on the record of SN + 64, and the retry stream must not offer that PN.
-  assign key_ready = !new_valid;
+  assign key_ready = !new_valid && !clear_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       key_wr_en_q <= 1'b0;
     end else begin
-      key_wr_en_q <= new_valid || key_valid;
+      key_wr_en_q <= new_valid || key_valid || clear_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (new_valid) begin
+    if (clear_q) begin
+      key_wr_addr_q <= clear_addr_q;
+      key_wr_data_q <= '0;
+      key_wr_sn_q   <= '0;
+    end else if (new_valid) begin
       key_wr_addr_q <= new_addr;
       key_wr_data_q <= '0;
       key_wr_sn_q   <= new_sn;

@@ -179,6 +179,7 @@ module clm_tx_ba
   logic           [       QUEUE_ID_W-1:0]            sweep_q;
   logic           [                  1:0]            sweep_wait_q;
   logic                                              credit;
+  logic                                              rec_cleared;
   logic                                              running_q;
   logic                                              pipe_empty;
 
@@ -356,12 +357,12 @@ module clm_tx_ba
       s3_q.valid, s3_q.op
   ))) < CPL_DEPTH;
 
-  // Open the ports one cycle after reset
+  // Open the ports once the records are cleared
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
     end else begin
-      running_q <= 1'b1;
+      running_q <= rec_cleared;
     end
   end
 
@@ -830,6 +831,7 @@ module clm_tx_ba
   ) u_records (
       .clk      (clk),
       .rst_n    (rst_n),
+      .cleared  (rec_cleared),
       .new_valid(agg_tba_new_valid),
       .new_addr ({new_session, agg_tba_new_sn[WIN_W-1:0]}),
       .new_sn   (agg_tba_new_sn),
@@ -918,6 +920,7 @@ module clm_tx_ba
       .clk                (clk),
       .rst_n              (rst_n),
       .tsf_us             (tsf_us_q),
+      .rec_cleared        (rec_cleared),
       .rec_rd_req         (life_rd_req),
       .rec_rd_addr        (life_rd_addr),
       .rec_rd_grant       (!cpl_rd_req && !retry_rd_req),

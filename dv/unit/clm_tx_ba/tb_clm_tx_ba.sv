@@ -5,6 +5,7 @@ module tb_clm_tx_ba;
 
   localparam int unsigned SESSIONS = 16;
   localparam int unsigned QUEUES = AC_NUM + SESSIONS;
+  localparam int unsigned RECORD_CLEAR_CYC = QUEUES * WIN_SIZE;
   // Stop a hung run at about four times the length of a passing one, which ends near cycle
   // 220,000, because a mutant that hangs runs to this limit
   localparam longint unsigned WATCHDOG = 1_000_000;
@@ -1832,13 +1833,23 @@ module tb_clm_tx_ba;
 
   task automatic test_reset_read();
     int unsigned taken;
+    int unsigned waited;
     $display("test read after reset: a read in the first cycle, then a set-up and a read");
     reset_all();
     taken = reads_taken;
     rd_valid = 1'b1;
     rd_index = TBL_INDEX_W'(2);
-    do @(negedge clk); while (reads_taken == taken);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (reads_taken == taken);
     rd_valid = 1'b0;
+
+    // Expect the read to wait out the record clear
+    $display("  read taken %0d cycles after reset", waited);
+    check(waited <= RECORD_CLEAR_CYC + 2, $sformatf(
+          "read taken %0d cycles after reset, beyond the record clear", waited));
     setup(2, 4095, 64, 3);
     read_session(2);
     settle();
