@@ -224,6 +224,19 @@ wrote one cycle earlier, when that event was of the same session, so the move
 stays out of the loop from one merge to the next, which is the longest path of
 the unit.
 
+The MPDU records and their PNs are kept in RAM without reset. After reset the
+scoreboard writes every record once, one address per cycle, with
+``no_expiry`` set and the PN fields zero, so the record sweep passes over a
+record that never held an MPDU and never reads an unknown word. The clear
+takes QUEUES × 64 cycles, where QUEUES is the number of sessions plus the four
+category rings. That is 20 × 64 = 1,280 cycles in the small build and
+260 × 64 = 16,640 in the large one. The readies of the scoreboard stay low
+and the record sweep reads nothing until the clear is done. The readies rise
+on the 1,281st clock edge after the core reset ends in the small build and on
+the 16,641st in the large one, and the first event is taken on the next edge.
+A session table write or read waiting at its port, and a PN write from the
+aggregator, are held until then and not lost.
+
 Because the merge can start from a trailing SSN, a block ack flushes the MPDUs
 below its SSN (drops them as missing) only when that SSN lies after the
 session's SSN and no further than its next SN. A block ack whose SSN is beyond
@@ -237,9 +250,7 @@ least one MPDU.
 
 The planner passes the expiry of each new record in its ``expiry_us`` field
 (``no_expiry`` set for none), as TSF bits 15:0 of the first read of the
-MPDU's descriptors plus its lifetime. The record sweep reads only records
-written since reset, which it flags in flops, because an unwritten record holds
-no MPDU and its RAM word is unknown in a netlist simulation. The record sweep,
+MPDU's descriptors plus its lifetime. The record sweep,
 the retry stream and the lifetime drop treat ring records as they treat session
 records. A ring frame dropped at its lifetime moves the ring's window past it,
 so the ring's next record is taken. It also records in ``sec_words`` the security header and

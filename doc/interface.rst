@@ -1125,6 +1125,12 @@ most 20,000 cycles after ``rst_n`` rises, and an access waiting at the register
 port is then taken. After reset every table entry is invalid, every ring is
 disabled and every register holds its reset value.
 
+The transmit scoreboard then clears its MPDU records, one per cycle, for
+1,280 cycles in the small build and 16,640 in the large one. A TBL_CMD on the
+transmit session table in that time is taken, and BUSY stays set until the
+clear ends and the scoreboard takes the entry. No data frame is sent before
+then.
+
 Errors
 ------
 
