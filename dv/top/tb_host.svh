@@ -174,7 +174,10 @@ class host_api;
     polls = 0;
     do begin
       reg_read(REG_TBL_STATUS, status);
-      if (++polls > 1000) begin
+
+      // Count polls only once the transmit scoreboard may have cleared its records after reset
+      if (cycle - reset_release_cycle > SWEEP_MAX_CYC + RECORD_CLEAR_CYC) polls++;
+      if (polls > 1000) begin
         fail($sformatf("table %s entry %0d write never completed", table_id.name(), index));
         finish_test();
       end
@@ -192,7 +195,10 @@ class host_api;
     polls = 0;
     do begin
       reg_read(REG_TBL_STATUS, status);
-      if (++polls > 1000) begin
+
+      // Count polls only once the transmit scoreboard may have cleared its records after reset
+      if (cycle - reset_release_cycle > SWEEP_MAX_CYC + RECORD_CLEAR_CYC) polls++;
+      if (polls > 1000) begin
         fail($sformatf("table %s entry %0d read never completed", table_id.name(), index));
         finish_test();
       end

@@ -17,6 +17,7 @@ module tb_top
   localparam int unsigned REG_RING_RX_CPL = 262;
   localparam int unsigned REG_TIMEOUT_CYC = 25000;
   localparam int unsigned SWEEP_MAX_CYC = 20000;
+  localparam int unsigned RECORD_CLEAR_CYC = (AC_NUM + SESSIONS) * WIN_SIZE;
 
   // Register offsets
   localparam logic [15:0] REG_ID = 16'h0000;
