@@ -411,9 +411,11 @@ order as the window passes them.
        nothing and the answer to another ring in between, keeps the ring
        waiting and its category held). The top-level ``ring_burst`` tests,
        ``ring_cpl_halt``, ``ring_drop_cpl_full`` and ``ring_nonht_rekey`` pass
-       in both builds with the checker bound, and so does
+       in both builds with the checker bound. The top-level test
        ``ring_cpl_full_retry`` (a lost ACK and a no-ack frame while the
-       completion ring is held full)
+       completion ring is held full) passes, but no other category starts
+       during its answer wait, so it does not reach the case of a start of
+       another queue
    * - RB-13
      - A ring plan reads a burst holding a unicast and a group frame. The
        plan takes its response flags from the last first descriptor of the
