@@ -851,6 +851,7 @@ endtask
 `include "tb_tests_tx_silent.svh"
 `include "tb_tests_ring_burst.svh"
 `include "tb_tests_ring_txop.svh"
+`include "tb_tests_ring_plan.svh"
 `include "tb_tests_late_start.svh"
 `include "tb_tests_nav.svh"
 `include "tb_tests_frame_kinds.svh"
@@ -965,6 +966,8 @@ task automatic run_test(input string name);
     "ring_nonht_rekey": fork test_ring_nonht_rekey(); join
     "ring_lifetime": fork test_ring_lifetime(); join
     "ring_burst_ring_write": fork test_ring_burst_ring_write(); join
+    "ring_drop_key_mix": fork test_ring_drop_key_mix(); join
+    "ring_restart_waiting": fork test_ring_restart_waiting(); join
     "rx_late_start": fork test_rx_late_start(); join
     "tx_retry_bit": fork test_tx_retry_bit(); join
     "tx_retries_field": fork test_tx_retries_field(); join
