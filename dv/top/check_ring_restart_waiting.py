@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Check a category ring restarted at a new base while its plan waits behind a
-drop for room in a full completion ring: the old frames the write gives up get
-no completion and stay off the air, and the new ring's eight frames are each
-sent once and complete TXS_OK in ring order"""
+drop for room in a completion ring that another ring's drops fill: the old
+frames the write gives up get no completion and stay off the air, and the new
+ring's eight frames are each sent once and complete TXS_OK in ring order"""
 
 import os
 import sys
@@ -54,10 +54,15 @@ def main(out_dir, name="ring_restart_waiting"):
         if len(cs) > 1:
             report.error(f"cookie {cookie:08x} completed {len(cs)} times")
 
-    # Frames that fill the completion ring: sent once, completed first and OK
-    head = [(c["cookie"], rm.STATUS_NAMES.get(c["status"], c["status"])) for c in run.cpls[:fill]]
-    if head != [(f.cookie, "OK") for f in old[:fill]]:
-        report.error(f"first {fill} completions {head}, model the fill frames OK in ring order")
+    # Drops that fill the completion ring: never on air, completed first with TXS_TOO_LONG
+    head = [(c["cookie"], rm.STATUS_NAMES.get(c["status"], c["status"]), c["ring"], c["msdus"])
+            for c in run.cpls[:fill]]
+    if head != [(f.cookie, "TOO_LONG", f.ring, f.descs) for f in old[:fill]]:
+        report.error(f"first {fill} completions (cookie, status, ring, msdus) {head}, model the "
+                     f"fill drops TOO_LONG in ring order")
+    for f in old[:fill]:
+        if f.index in sends:
+            report.error(f"fill frame {f.index}, too long for any PPDU, went on air")
 
     # Old frames after the fill: a completion only for one queued before the write (a drop with
     # TXS_TOO_LONG, or a frame whose ACK ended before it), as a ring-order prefix, and nothing

@@ -87,27 +87,49 @@ task automatic test_ring_drop_key_mix();
   rb_finish(AC_VO);
 endtask
 
+// Take completions one at a time until count of them name cookies from first_cookie on
+task automatic rp_take_new(input logic [31:0] first_cookie, input int unsigned count,
+                           input string what);
+  int unsigned seen;
+  seen = 0;
+  while (seen < count) begin
+    tx_cpl_t cpl;
+    rb_take(rb_cpl_taken + 1, 1'b1, 400000, what);
+    if (rb_cpl_taken == 0 || errors != 0) return;
+    cpl = peek128(TX_CPL_BASE + 16 * ((rb_cpl_taken - 1) % (1 << rb_cpl_exp)));
+    if (cpl.cookie >= first_cookie) seen++;
+  end
+  progress($sformatf("%s: %0d completions of new frames", what, count));
+endtask
+
 // A plan of AC_VO waits behind a drop while the completion ring is full, the ring entry is
 // written with a new base, and eight frames go on the new ring before the ring is freed
 task automatic test_ring_restart_waiting();
   localparam int unsigned CPL_EXP = 4;
+  localparam int unsigned FILL_ROUND = 8;
   localparam int unsigned NEW_FRAMES = 8;
   localparam logic [AXI_ADDR_W-1:0] NEW_OFFSET = 'h2000;
   ring_entry_t ring_entry;
   phy_rate_t rate;
   int unsigned old_frames;
   int unsigned held_psdus;
+  logic [31:0] first_cookie;
   rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
   watchdog_cycles = 2000000;
   rb_setup("ring_restart_waiting", rate, CPL_EXP, AC_VO, 1504, 8'd7);
   ring_setup(AC_BE, rb_ring_base(AC_BE), RB_RING_EXP);
   rb_lose('{});
 
-  // Fill the completion ring from AC_BE and keep every entry
-  for (int i = 0; i < (1 << CPL_EXP); i++) rb_queue(AC_BE, rb_frame(200, 4'd0));
-  progress("sixteen AC_BE frames fill the completion ring");
-  reg_write(ring_host_reg(AC_BE), 32'(rb_slots[AC_BE]));
-  rb_take(1 << CPL_EXP, 1'b0, 600000, "AC_BE frames", 300000);
+  // Fill the completion ring with AC_BE chains too long for any PPDU, in two rounds that fit
+  // the ring, and keep every entry
+  for (int round = 0; round < 2; round++) begin
+    for (int i = 0; i < int'(FILL_ROUND); i++) begin
+      rb_queue(AC_BE, rb_frame(2304, 4'd0, RB_FAULT_LONG, 1'b0, 1'b0, 5));
+    end
+    reg_write(ring_host_reg(AC_BE), 32'(rb_slots[AC_BE]));
+    rb_take(FILL_ROUND * (round + 1), 1'b0, 200000, "AC_BE drops", 100000);
+  end
+  progress("sixteen AC_BE drops fill the completion ring");
 
   // Queue a drop and two frames behind it from AC_VO slot 0, so the plan holding them waits
   // for room, and its slots are the ones the new ring fills
@@ -119,7 +141,7 @@ task automatic test_ring_restart_waiting();
   held_psdus = u_phy.psdus_sent;
   reg_write(ring_host_reg(AC_VO), 32'(rb_slots[AC_VO]));
   progress("a chain too long and two frames behind it, completion ring full");
-  repeat (200 * CYC_PER_US) @(posedge clk);
+  repeat (60 * CYC_PER_US) @(posedge clk);
   write_info($sformatf("held_psdus %0d psdus_at_restart %0d", held_psdus, u_phy.psdus_sent));
 
   // Restart the ring at a new base while its plan waits
@@ -134,19 +156,19 @@ task automatic test_ring_restart_waiting();
 
   // Post eight frames at the new base
   rb_slots[AC_VO] = 0;
+  first_cookie = 32'hA500_0000 + 32'(AC_VO << 12) + 32'(rb_frames);
   for (int i = 0; i < int'(NEW_FRAMES); i++) begin
-    rp_queue(AC_VO, rb_ring_base(AC_VO) + NEW_OFFSET, rb_frame(300 + 50 * i, 4'd6),
+    rp_queue(AC_VO, rb_ring_base(AC_VO) + NEW_OFFSET, rb_frame(200 + 50 * i, 4'd6),
              KIND_QOS_DATA, 2'd0, 128);
   end
   reg_write(ring_host_reg(AC_VO), 32'(rb_slots[AC_VO]));
   progress("eight frames on the new ring");
-  repeat (100 * CYC_PER_US) @(posedge clk);
+  repeat (20 * CYC_PER_US) @(posedge clk);
 
   // Free the completion ring and take everything
   write_info($sformatf("release_cycle %0d", cycle));
   rb_give_back();
-  rb_take((1 << CPL_EXP) + NEW_FRAMES, 1'b1, 1000000, "completions after the release", 400000);
-  repeat (300 * CYC_PER_US) @(posedge clk);
+  rp_take_new(first_cookie, NEW_FRAMES, "completions after the release");
   begin
     int unsigned seen;
     seen = rb_cpl_taken;
