@@ -496,7 +496,9 @@ order as the window passes them.
        of the frame the plan sends.
      - ``tx_agg`` unit test, hazard cases of data behind a dropped management
        frame, a group frame behind a dropped unicast frame and a unicast frame
-       behind a dropped group frame
+       behind a dropped group frame. The top-level test ``ring_drop_key_mix`` (group, unicast and
+       management drops each followed by a frame of another kind, every sent
+       frame decrypted by the reference under its own kind's key)
    * - RB-20
      - A ring restart marks a plan of the ring that waits for the scoreboard
        (the case of RB-11). The plan still asks for a new burst, which the DMA
@@ -510,7 +512,9 @@ order as the window passes them.
        restart is written as the ring's carry, and the replan starts with its
        slots.
      - ``tx_agg`` unit test, hazard cases of a restart while a plan waits for
-       the scoreboard and while its descriptor request waits
+       the scoreboard and while its descriptor request waits. The top-level
+       test ``ring_restart_waiting`` checks the rule but passes without the
+       fix too, so it does not reach the fault
    * - RB-21
      - A non-HT ring frame wins a slot boundary with the medium idle, and
        its request rises a few cycles later, after the MPDU check of RB-2.

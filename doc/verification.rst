@@ -501,6 +501,18 @@ test                        case
                             short limit of 3. Each group frame goes out whole once and
                             completes ``TXS_GROUP_SENT`` once, the failed frames never go out
                             and complete ``TXS_FETCH_ERROR`` in ring order
+``ring_drop_key_mix``       protected AC_VO frames behind drops of another kind (a group
+                            chain too long, then unicast; a unicast chain too long, then
+                            group; a management chain too long, then unicast). Every sent
+                            frame decrypts with the reference under its own kind's key and
+                            key ID, none goes out in plaintext, PNs rise per key in ring
+                            order and the drops complete ``TXS_TOO_LONG``
+``ring_restart_waiting``    the completion ring filled by AC_BE drops so that an AC_VO plan
+                            waits, the AC_VO entry rewritten at a new base and eight frames
+                            posted there before the host frees the completion ring. Given-up
+                            frames are never requested after the write, the eight go out
+                            once and complete ``TXS_OK`` in ring order, and the consumer
+                            index ends at 8
 ==========================  ==================================================================
 
 Corner cases

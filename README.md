@@ -123,22 +123,26 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   window limits, plan rebuild after a merge that failed an MPDU (offered plans
   included, with a TXOP continuation waiting for the merge), A-MSDU builder
   with CCMP-128 and GCMP-256 protection in line (PN taken at first build and
-  kept by retries, plans of a rewritten key slot discarded and rebuilt, and a
-  staged MPDU whose key slot was written since it was sealed sent as
-  zero-length delimiters), staging returns that run beside the builder with
+  kept by retries, plans of a rewritten key slot discarded and rebuilt,
+  category-ring plans included, and an MPDU of a started PPDU whose key slot
+  was written since it was sealed sent as zero-length delimiters), staging returns that run beside the builder with
   the copies of a stale plan evicted, and a framer with VHT delimiters, CRC-8, CRC-32 at 64 bits a cycle,
   padding, EOF padding, zero-length delimiters for late MPDUs and the
   control-frame port with responses first. A non-HT PPDU is started only
-  once its MPDU is checked whole and under its key slot's present state.
+  once its MPDU is checked whole and under its key slot's present state, and
+  only if the medium stayed idle from the win to its request. Otherwise the
+  start is given back and contends again without a charge.
 - Category rings: the frames behind one doorbell are read ahead, staged while
   the frame before them waits for its ACK and sent in one TXOP, each SIFS after
   the ACK of the one before, within the TXOP limit. A ring keeps a window of
   four frames in the scoreboard, a lost ACK retries that frame before any later
-  one, completions leave in ring order, a ring has a frame lifetime, and a write
-  of the ring's entry restarts it. The known issues list where this falls short
-  (a lifetime that starts late for frames read ahead, the answer wait under a
-  full completion ring, RTS failures, a non-HT ring after a key write). A frame that solicits no response
-  completes with `TXS_GROUP_SENT` only once it went on air whole.
+  one, completions leave in ring order, and a write of the ring's entry restarts
+  it. The ring's next frame waits for the answer to the one before, kept per
+  ring, and a ring RTS that gets no CTS charges only its own frame. A ring has
+  a frame lifetime in a register of its own (`RING_LIFETIME_BK` to
+  `RING_LIFETIME_VO`), which can change without a restart. A frame that
+  solicits no response completes with `TXS_GROUP_SENT` only once it went on
+  air whole.
 - Receive deaggregator: delimiter scan with resynchronization on every
   4-octet boundary behind a header check, FCS per MPDU, header parse, address
   filter with the BSSID check for group data, station match in parallel,
@@ -149,7 +153,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   engine stores it or finds it a duplicate.
 - Transmit scoreboard and receive reorder engine: one event a cycle through a
   read, compute and write pipeline with forwarding, modulo-4,096 windows of 64,
-  retries, retry limit and a lifetime sweep, RTS failures charged to the plan,
+  retries, retry limit and a lifetime sweep (records cleared after reset), RTS failures charged to the plan,
   BlockAckReq, hole timeout held during a reception, setup count on drain
   results, in-order release. A transmit MPDU's lifetime runs from its first
   descriptor read (session entry `lifetime_us`, 0 for none), and an expired
@@ -169,7 +173,8 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 - Channel access: EDCA for four categories with internal collisions, EIFS,
   starts on slot boundaries, TXOP continuation, RTS/CTS, response timeouts with
   CW doubling, block acks matched by station and TID, 64-bit TSF and deficit
-  round robin over each category's queues, with the RTS Duration asked while
+  round robin over each category's queues (a queue that sends an MPDU as
+  zero-length delimiters gives up the rest of its turn), with the RTS Duration asked while
   counting down so that an RTS starts on the slot grid. `RTS_THRESHOLD` at
   0xFFFF, its reset value, turns RTS off. A control frame (ACK, CTS, block
   ack, RTS, BlockAckReq) whose start moment passes before the PHY takes it is
@@ -265,20 +270,16 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 
 | item | reason |
 |---|---|
-| An RTS of a category-ring frame that gets no CTS charges every frame waiting in the ring's window (RB-15 in `doc/design_review.rst`) | a frame to another station can reach the short retry limit and complete with `TXS_RETRY_LIMIT` without being sent; found by reading, not built |
-| While completions wait for room in the completion ring, the wait for the answer to a ring frame ends at a start of any category, and a frame that solicits no response is not waited for (RB-12) | the ring's next frame can then go on air before the retry of a frame whose ACK was lost, or be charged by the late report of the frame before it; found by reading, the wait is to be kept per ring, not built |
-| A key write while a category-ring frame is staged behind the one on air sends it as zero-length delimiters, or at a non-HT rate does not start its PPDU, and charges it one attempt (RB-16) | a ring plan is not planned again on a key write, as a session plan is |
-| A write of a category ring's entry restarts the ring, so its lifetime is set with the ring and cannot change without giving up the ring's frames (RB-17) | the lifetime is a field of the ring entry |
-| A no-response ring frame completes with `TXS_GROUP_SENT` by a record per ring of whether the ring's last reported frame went on air | a planner report for another frame of the same ring between a PPDU and its end (a failed descriptor refetch of a retry) would clear it, leave the frame sent whole uncompleted and send it again; found by reading, not tested |
-| A non-HT frame that fails its staging or key check at the framer costs its category a backoff, a counted TXOP and its ring a deficit charge of the PPDU time, though nothing is sent | the exchange ends after the start was charged; the retry contends again with the contention window kept, on the slot grid of the idle medium |
-| A non-HT data PPDU's TXSTART rises a few cycles after the win, once the framer has checked its MPDU | CCA rising in those cycles is not seen, so such a start can meet a busy medium; a VHT start is registered in the edge that found the medium idle (found by reading) |
-| `tx_ring_lifetime` and `ring_lifetime` fail in both builds (known failures) | a lifetime starts when the MPDU's record is written as it is planned, not at the first read of its descriptors as the specification gives, so ring frames read ahead and carried to a later plan start their lifetime late (up to about 530,000 cycles); sessions have the same gap behind a full window or a trim; keeping the TSF of each read with the carried descriptors would close it, not built |
-| `ring_nonht_rekey` fails in both builds (known failure): four protected non-HT frames on the AC_VO ring, with the key slot written while the first is staged, are never completed and the ring stops | a hang; the test passed on the branch with the non-HT key check alone and fails once the category-ring burst is merged with it; cause not analysed; `crypto_group_rekey_nonht`, one group frame at a time, passes in both builds |
-| `host_read_err` fails in the small build (known failure): the clean AC_BE category ring sends nothing for about 560,000 cycles while the AC_BE session retries its failed buffer read as zero-length PPDUs, and its last two frames complete after the test's bound of 1.5 million cycles per batch | the other clean queues complete at their rate; the same wait shows on the tree without the framer's start change, where the batch ends inside the bound; cause not analysed; the large build passes |
 | A key generation comes back after 256 writes of its slot spread over more than 104.9 ms | an MPDU held that long across exactly 256 writes passes the old-key check; the write wait is asserted (`a_lap_held`), but no test writes a slot 255 times within one period, so it is not exercised |
-| An MPDU whose lifetime ends after its PPDU has started is still sent, and the sweep can drop an MPDU of a started PPDU before the framer reports it sent, so it completes with `TXS_LIFETIME` while on air (found by reading) | a waiting plan is withdrawn in the microsecond its first MPDU expires; an MPDU waiting with no plan is completed by the sweep, which visits each record within 2,000 cycles (small) or 17,000 (large); a lifetime above 32,767 µs is taken as 32,767 because expiry is timed on 16 TSF bits |
+| The lifetime sweep takes the expired record of an MPDU that has already completed on every pass, and the merge then ignores it (found by reading) | a record keeps its expiry until the MPDU 64 SNs later overwrites it, and each such record costs the sweep at least three cycles, so once queues with lifetimes have completed a window of MPDUs a pass can exceed 2,000 cycles (small) or 17,000 (large) and a lifetime drop of an MPDU with no plan completes later; nothing is lost or duplicated; a live bit per record cleared when its MPDU resolves would skip them, not built |
+| The first descriptor read of a carried MSDU that spans three descriptor reads times the middle read's descriptors too, and a carry older than its lifetime plus 32.8 ms reads as fresh | a carry keeps two 16-bit TSF stamps, one for its leading descriptors and one for the last burst read; the first makes such an MPDU expire early, the second sends it late instead of dropping it; no test reaches either |
+| An MPDU whose lifetime ends after its PPDU has started is still sent, and the sweep can drop an MPDU of a started PPDU before the framer reports it sent, so it completes with `TXS_LIFETIME` while on air (found by reading) | the scoreboard learns of a start only from the framer's report of each MPDU sent, and until then takes a sweep expiry for the MPDU; a waiting plan is withdrawn in the microsecond its first MPDU expires, and an MPDU waiting with no plan is completed by the sweep, which visits each record within 2,000 cycles (small) or 17,000 (large) while no stale records slow it (below); a lifetime above 32,767 µs is taken as 32,767 because expiry is timed on 16 TSF bits; a local fix (the merge taking no sweep expiry for a queued MPDU and leaving it to the plan withdrawal) is not built |
 | A TXOP continuation carries a rebuilt plan only if its first MPDU is staged within 616 cycles of the block ack's `phy_mac_rxend` | the rebuild took 399 cycles in `top_large_tx_retry_cont` (merge 16, discard 25 with the planner working beside it, planning to header 120, refetch of the retried MPDU 262, read with a probe bound into the testbench that is not committed); a discard that meets the builder mid-MPDU on the category waits for that MPDU (about 250 cycles), and with a slower host the TXOP ends and the retry leads the next one |
 | A data PPDU's start is not withdrawn once handed to the transmitter | control frames are withdrawn when their moment passes; a data request rises in the cycle after channel access found the medium idle, so the window is the time the PHY takes to accept it |
+| A failing merge or a key write aimed at a non-HT plan in the about 5 cycles between its win and a give-back of its start is not seen by the plan buffers | the plan store ignores those events for a started plan; a stale key is still caught by the MPDU check at the next start, so the frame goes out under no wrong key but is charged one attempt, and a failed MPDU waits for the next plan |
+| A clean queue of a category behind a session whose PPDUs carry only zero-length delimiters (failed buffer reads) waits on the contention window that those unanswered PPDUs doubled | a queue that sends an MPDU as zero-length delimiters gives up the rest of its deficit round-robin turn, but the window doubling is the EDCA rule for an exchange without an answer; in `host_read_err` the clean AC_BE ring completes its batch 1,252,333 cycles after its doorbell (small build), against 1,042,836 without errors and a bound of 1,500,000 |
+| The completion of a category-ring frame that was planned once and whose descriptor read fails when it is read again to be built is not stated in the specification | `ring_group_refetch` accepts `TXS_FETCH_ERROR` with the frame's cookie and descriptor count or with cookie 0 and one MSDU; the read path was not traced |
+| A planner report for another frame of a ring between a no-response ring PPDU and its end is checked only in the `clm_tx_ba` unit bench (`group void`) | in `ring_group_refetch` the failed descriptor reads fall between PSDUs, so the top-level test does not reach it |
 | An RTS that opens a TXOP starts 25 cycles after the slot boundary | the station lookup in the aggregator on the way from the win to the PHY; the PHY model allows 32 |
 | Staging eviction frees every staged copy of the stale plan, not only until the first MPDU fits | a rebuilt plan keeps no staged copies, so the evicted MPDUs are fetched from the host again |
 | A transmit plan is not served while a completion waits for room in the completion ring | the scoreboard takes no plan request while a completion is held, so a full completion ring stops every category until the host consumes it |
@@ -300,11 +301,11 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | That the framer's events never overflow the two places kept free in the scoreboard's event queue is asserted (`p_agg_room`), not proved | the bound relies on the framer sending at most one event per subframe |
 | The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back, and the reorder pipeline model leaves out the register stage added for timing | with the stage the model did not finish in five minutes; the unit benches cover these |
 | The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it; the hole-timeout flush is proved on the reorder step only, and the proofs assume one setup per session | each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step |
-| Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof; in simulation the framer checker asserts that a request without `sifs_start` rises only after a cycle that saw CCA, the NAV and receptions idle (`clm_tx_framer_chk`), and `tx_cca_slot` checks it at the PHY with CCA rising from two cycles before a slot boundary to five after it |
+| Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof; in simulation the framer checker asserts that a plan's request without `sifs_start` rises only if CCA, the NAV and receptions stayed idle from its win to the edge before it (`clm_tx_framer_chk`), and `tx_cca_slot` (VHT, CCA from two cycles before a slot boundary to five after it) and `tx_cca_nonht` (non-HT, CCA in each cycle from 8 before the request to the request) check it at the PHY |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
-| The synthesized small-build netlist leaves reset with `mac_mem_ar_valid` unknown in Icarus (`make gates` fails; a run takes about 1.5 hours and 7.6 GB) | two cycles after the core reset is released, the lifetime sweep of the transmit scoreboard (`clm_tba_life`) reads MPDU records that were never written and decides from their contents whether to issue an expiry; the unknown decision reaches the pipeline valid, then channel access's queue event, the planner's descriptor request, the DMA ring and the descriptor reader, and `mac_mem_ar_valid` 16 cycles after release; it comes from RAM power-up contents, not from Icarus; on silicon such an expiry is ignored, because the merge takes one only for a window entry in use, but it costs pipeline cycles; not fixed (a record written-since-reset flag per queue would keep the sweep off unwritten queues); the register smoke test on the netlist reads and writes correctly |
-| 320 MHz is missed at synthesis by 39.6 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement) | every failing path runs inside the transmit scoreboard from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
+| The synthesized small-build netlist has not been simulated since the transmit scoreboard began clearing its MPDU records after reset (`make gates` not rerun; a run takes about 1.5 hours and 7.6 GB) | the last run left reset with `mac_mem_ar_valid` unknown in Icarus, because the lifetime sweep (`clm_tba_life`) read MPDU records that were never written; the scoreboard now writes every record once after reset (1,280 cycles in the small build, 16,640 in the large) and no reader reads a record before that ends (asserted by `p_rec_cleared` in the `clm_tx_ba` bench), so no unknown record reaches the sweep; whether every output leaves reset known is unconfirmed until `make gates` passes |
+| 320 MHz is missed at synthesis by 62.9 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement) | all 145 failing endpoints are inside the transmit scoreboard, on paths from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the category-ring window added to that path; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
 | CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 107 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
-| `clm_tx_ba.sv` has 866 lines of logic and `clm_tx_plan.sv` 666 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window and the ring restart added to both; the other files named for splitting are under 600 (the plan buffers, the aggregator top, channel access, the builder, the DMA top); the top `clm_lmac.sv` (1,031 lines of instances and wiring) and the package `clm_pkg.sv` (827 lines of types) hold no logic to split; the scoreboard was not split because its merge is the open timing path |
+| `clm_tx_ba.sv` has 869 lines of logic, `clm_tx_plan.sv` 707, `clm_tx_plan_store.sv` 616 and `clm_chan_access.sv` 613 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait and the non-HT start give-back added to them; the other files named for splitting are under 600 (the aggregator top, the builder, the DMA top); the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
