@@ -239,29 +239,29 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 255 s on a loaded machine (70 s unloaded before), no error | `make model` |
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, the four settled without simulation, on a clean clone of this tree | `make mutants` |
-| synthesis, large build | 320 MHz on ASAP7 | 941,745 cells, 117,798 flops, 1,059 macros, 513,753 µm²; at the slow corner after a coarse placement and buffering, worst slack -39.6 ps (TNS -1,118.5 ps, 79 failing endpoints), every failing path inside the transmit scoreboard, from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the best figure, -25.7 ps, came from an earlier tree before the read-stage forwarding select and the key and lifetime changes; this run's tree is the one before the category-ring bursts and the framer's start change | `make synth` |
+| synthesis, large build | 320 MHz on ASAP7 | 951,704 cells, 118,782 flops, 1,061 macros, 515,456 µm²; at the slow corner after a coarse placement and buffering, worst slack -62.9 ps (TNS -2,748.2 ps, 145 failing endpoints), every failing path inside the transmit scoreboard, from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the best figure, -25.7 ps, came from an earlier tree before the read-stage forwarding select and the key and lifetime changes; this run's tree has the category-ring bursts and is the one before the fixes of RB-12 to RB-21, the lifetime start at the first descriptor read and the record clear | `make synth` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 | layout of `clm_airtime`, small build | the same | 13,787 instances, 12,885 nets routed, 0 DRC violations, worst setup slack +970.6 ps and hold slack +36.6 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_airtime` |
 
 Figures per unit from `make synth` (large build, slow corner, timed after a coarse
-initial placement and buffering, not after the placed flow), on the tree before
-the category-ring bursts and the framer's start change:
+initial placement and buffering, not after the placed flow), on the same tree as
+the synthesis row above:
 
 | unit | cells | flops | macros | area (um2) | worst slack (ps) |
 |---|---|---|---|---|---|
-| u_tx_ba | 135,142 | 11,673 | 556 | 168,519 | -40 |
-| u_rx_reorder | 69,918 | 6,850 | 332 | 128,423 | 674 |
-| u_stage | 104,335 | 16,708 | 24 | 94,281 | 1026 |
-| u_crypto | 260,065 | 20,337 | 51 | 45,265 | 606 |
-| u_rx_deagg | 93,364 | 19,916 | 32 | 23,407 | above 1139 |
-| u_tx_agg | 113,180 | 16,635 | 21 | 20,793 | 842 |
-| u_dma | 74,891 | 11,729 | 36 | 18,767 | 820 |
-| u_chan_access | 38,539 | 5,641 | 3 | 5,979 | 1040 |
-| u_regs | 33,641 | 5,291 | 4 | 5,659 | above 1139 |
-| u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 1139 |
-| top | 2,813 | 604 | 0 | 423 | above 1139 |
-| u_resp | 1,549 | 277 | 0 | 220 | above 1139 |
-| total | 941,745 | 117,798 | 1059 | 513,753 | -40 |
+| u_tx_ba | 144,025 | 12,174 | 556 | 169,339 | -63 |
+| u_rx_reorder | 70,168 | 6,850 | 332 | 128,462 | 597 |
+| u_stage | 104,478 | 16,708 | 24 | 94,281 | above 974 |
+| u_crypto | 260,314 | 20,337 | 51 | 45,277 | 785 |
+| u_rx_deagg | 91,893 | 19,916 | 32 | 23,352 | above 974 |
+| u_tx_agg | 114,676 | 16,892 | 23 | 21,586 | 625 |
+| u_dma | 75,894 | 11,955 | 36 | 18,919 | 946 |
+| u_chan_access | 38,285 | 5,641 | 3 | 5,948 | above 974 |
+| u_regs | 33,281 | 5,291 | 4 | 5,629 | above 974 |
+| u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 974 |
+| top | 2,813 | 604 | 0 | 423 | above 974 |
+| u_resp | 1,569 | 277 | 0 | 221 | above 974 |
+| total | 951,704 | 118,782 | 1061 | 515,456 | -63 |
 
 ## Known issues
 
