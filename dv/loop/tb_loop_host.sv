@@ -50,6 +50,7 @@ module tb_loop_host
   localparam int unsigned RX_BUF_BYTES = 'h800;
   localparam int unsigned MSDU_STRIDE = 'h200;
   localparam int unsigned REG_TIMEOUT_CYC = 25000;
+  localparam longint TABLE_SETTLE_CYC = 20000 + (AC_NUM + build_sessions(1'b0)) * WIN_SIZE;
 
   localparam logic [AXI_ADDR_W-1:0] TX_RING_BASE = 40'h00_0030_0000;
   localparam logic [AXI_ADDR_W-1:0] TX_CPL_BASE = 40'h00_0040_0000;
@@ -220,7 +221,9 @@ module tb_loop_host
     reg_write(REG_TBL_INDEX, 32'(index));
     for (int i = 0; i < 4; i++) reg_write(16'(REG_TBL_DATA0 + 4 * i), data[32*i+:32]);
     reg_write(REG_TBL_CMD, 32'h1);
-    for (int polls = 0; polls < 1000; polls++) begin
+
+    // Count polls only once the staging sweep and the scoreboard's record clear may have ended
+    for (int polls = 0; polls < 1000 || cycle < TABLE_SETTLE_CYC; polls++) begin
       reg_read(REG_TBL_STATUS, status);
       if (!status[0] && status[1]) break;
     end
