@@ -99,15 +99,16 @@ build at `-O0`, except `clm_chan_access`, which names `-O2` in
 used where it is installed.
 
 A `.ci/run` of this tree on a clean clone with an empty HOME passed on 8
-cores of this machine in 24.4 minutes (`make test` 18.0 minutes with 7,283 CPU
-seconds in its jobs and 175 passed, 0 failed and 4 known failures, formal with
+cores of this machine in 23.3 minutes (`make test` 18.5 minutes with 8,094 CPU
+seconds in its jobs and 186 passed, 0 failed and 0 known failures, formal with
 8 proofs passed, mutants 28 killed, 2 proved equivalent, 2 waived). A run with
-`JOBS=2` of the tree before the category-ring bursts, on a clean clone with an
-empty HOME and an empty ccache, held to two cores with `taskset` while the other
-six ran other work, passed in 82.3 minutes (`make test` 67.2 minutes with 7,793
-CPU seconds, 162 passed, 0 failed and 2 known failures; mutants 28 killed, 2
-proved equivalent, 2 waived). The burst tests did not raise the suite's CPU
-seconds above that run's, so a two-core run of this tree was not repeated.
+`JOBS=2` of an earlier tree, before the category-ring bursts, on a clean clone
+with an empty HOME and an empty ccache, held to two cores with `taskset` while
+the other six ran other work, passed in 82.3 minutes (`make test` 67.2 minutes
+with 7,793 CPU seconds, 162 passed, 0 failed and 2 known failures; mutants 28
+killed, 2 proved equivalent, 2 waived). This tree's suite takes about 4% more
+CPU seconds than that run's, so a two-core run is expected near 85 minutes; it
+was not repeated.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
@@ -232,9 +233,9 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | host read latency at peak rate, 64-octet MSDUs | stated | 1,280 cycles (4 µs), 55 to 58 cycles per MSDU against 59 needed | `make test` (`clm_dma`) |
 | saturated AC_BE goodput, worked example 3, 32 PPDUs | within 1% of S_max at the measured mean backoff (198.84 Mb/s at 7.5) | large 193.56 Mb/s at a mean backoff of 9.32 slots, small 194.65 Mb/s at 8.94 slots, over 31 gaps, 0.01% from S_max in both; every gap is AIFS plus 0 to 15 slots and the mean lies within three standard errors of 7.5 | `make test` (`top_large_goodput_ex3`, `top_small_goodput_ex3`) |
 | saturated AC_BE goodput, worked example 1, 32 PPDUs | within 1% of S_max at the measured mean backoff (896.73 Mb/s at 7.5) | 912.67 Mb/s at a mean backoff of 6.19 slots over 31 gaps, 0.01% from S_max; every gap is AIFS plus 0 to 15 slots (RTS is off at the threshold's reset value, 0xFFFF) | `make test-full` (`top_large_goodput_ex1`) |
-| two-block error soak, 16 sessions, both directions at once, CCMP-128 downlink and GCMP-256 uplink, 5% bad FCS, 1% bad delimiters, 2% lost block acks, 1 SLVERR per 1,000 reads | 5,000 MSDUs, each delivered once and in order or reported dropped | 500 MSDUs (250 each way) over 138 PPDUs: 488 delivered once and in order and decrypted (240 and 248), 12 reported dropped at the retry limit (10 and 2), no duplicate, none out of order, no corrupted octet, none unaccounted; 281 CCMP-128 and 279 GCMP-256 MPDUs on air decrypted by the reference | `make test` (`loop_soak`) |
+| two-block error soak, 16 sessions, both directions at once, CCMP-128 downlink and GCMP-256 uplink, 5% bad FCS, 1% bad delimiters, 2% lost block acks, 1 SLVERR per 1,000 reads | 5,000 MSDUs, each delivered once and in order or reported dropped | 500 MSDUs (250 each way) over 143 PPDUs: 488 delivered once and in order and decrypted (240 and 248), 12 reported dropped at the retry limit (10 and 2), no duplicate, none out of order, no corrupted octet, none unaccounted; 287 CCMP-128 and 275 GCMP-256 MPDUs on air decrypted by the reference | `make test` (`loop_soak`) |
 | two-block error soak at full length, as above, seed 32 | 5,000 MSDUs, each delivered once and in order or reported dropped | 2,500 MSDUs each way over 534 PPDUs and 20,683,820 cycles: ap to client 2,435 delivered once, in order and decrypted, 74 reported dropped at the retry limit; client to ap 2,417 delivered, 96 dropped; 9 and 13 MSDUs are counted both ways, delivered to the peer's host and completed at the retry limit; no duplicate, none out of order, no corrupted octet, none unaccounted; 2,641 CCMP-128 and 2,674 GCMP-256 MPDUs on air decrypted by the reference; 42 of 42 corrupted delimiters resynchronized; one start in the cycle the other block's preamble began, a collision in one slot; run on the tree before the category-ring bursts and the framer's start change (3,506 s) | `make soak` |
-| resynchronization after a corrupted delimiter | 99% | 7 of 7 (100%) in `loop_soak`, and 1 corrupted delimiter not heard by the receiver and not counted | `make test` (`loop_soak`) |
+| resynchronization after a corrupted delimiter | 99% | 4 of 4 (100%) in `loop_soak`, and 1 corrupted delimiter not heard by the receiver and not counted | `make test` (`loop_soak`) |
 | Murphi block-ack exchange | no error | 3,609,063 states, 22 s, no error | `make model` |
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 255 s on a loaded machine (70 s unloaded before), no error | `make model` |
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
