@@ -189,8 +189,6 @@ module clm_tx_plan_store
   ac_e                                                              await_ac_q;
   queue_t                                                           await_txq_q;
   logic                                                             await_hit;
-  logic                                                             feed_void;
-  logic                                                             feed_void_q;
   logic         [      AC_NUM-1:0]                                  offered_q;
 
   // Answer awaited after a category ring PPDU, per ring
@@ -622,28 +620,14 @@ module clm_tx_plan_store
   // never comes (a session torn down meanwhile) holds nothing for long.
   assign await_hit = tba_agg_merge_valid && tba_agg_merge_answer && (tba_agg_merge == await_txq_q);
 
-  // Await nothing after a non-HT plan whose MPDU failed its checks. The framer does not start its
-  // PPDU, so no answer or timeout of it ever merges, and the ring's retry would wait for good.
-  assign feed_void = feed_take && (hdr_q[feed_ac_q].info.txvector.rate.format != FMT_VHT) &&
-                     (pln_frm_mpdu.state != MPDU_STAGED);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      feed_void_q <= 1'b0;
-    end else if (start_take) begin
-      feed_void_q <= 1'b0;
-    end else if (feed_void) begin
-      feed_void_q <= 1'b1;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       await_q <= 1'b0;
       await_ac_q <= AC_BK;
       await_txq_q <= '0;
     end else begin
-      if (frm_pln_done_valid && !feed_void_q && hdr_q[feed_ac_q].info.needs_ba) begin
+      // A non-HT PPDU that the framer did not start has no answer to wait for
+      if (frm_pln_done_valid && !frm_pln_done_withdrawn && hdr_q[feed_ac_q].info.needs_ba) begin
         await_q <= 1'b1;
         await_ac_q <= feed_ac_q;
         await_txq_q <= hdr_q[feed_ac_q].info.txq;
