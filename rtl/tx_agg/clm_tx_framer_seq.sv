@@ -129,6 +129,7 @@ module clm_tx_framer_seq
   logic                                 launch_late;
   logic                                 launch_take;
   logic                                 withdraw;
+  logic                                 record_checked;
   logic                                 record_launch;
   logic                                 record_void;
   logic                                 record_busy;
@@ -250,8 +251,8 @@ module clm_tx_framer_seq
 
   // Start a non-HT PPDU only once its MPDU has passed the staging and key checks. It has no
   // delimiter to send in place of the MPDU, so a frame that fails them is not started at all.
-  assign record_launch = record_take && !mpdu_vht && (pln_frm_mpdu.state == MPDU_STAGED) &&
-                         !record_busy;
+  assign record_checked = record_take && !mpdu_vht && (pln_frm_mpdu.state == MPDU_STAGED);
+  assign record_launch = record_checked && !record_busy;
   assign record_void = record_take && !mpdu_vht && (pln_frm_mpdu.state != MPDU_STAGED);
 
   // Give a checked TXOP start back to the plan store when the medium was busy in any cycle from
@@ -259,8 +260,7 @@ module clm_tx_framer_seq
   // an edge that saw the medium idle. The plan is offered again unchanged and its MPDU is not
   // reported, so nothing is charged.
   assign record_busy = !txvector_q.sifs_start && (slot_busy_q || ca_agg_slot_late);
-  assign record_requeue = record_take && !mpdu_vht && (pln_frm_mpdu.state == MPDU_STAGED) &&
-                          record_busy;
+  assign record_requeue = record_checked && record_busy;
   assign record_report = record_take && !record_requeue;
 
   // Form the token of this cycle
