@@ -99,15 +99,15 @@ build at `-O0`, except `clm_chan_access`, which names `-O2` in
 used where it is installed.
 
 A `.ci/run` of this tree on a clean clone with an empty HOME passed on 8
-cores of this machine in 23.3 minutes (`make test` 18.5 minutes with 8,094 CPU
+cores of this machine in 25.4 minutes (`make test` 19.7 minutes with 8,368 CPU
 seconds in its jobs and 186 passed, 0 failed and 0 known failures, formal with
 8 proofs passed, mutants 28 killed, 2 proved equivalent, 2 waived). A run with
 `JOBS=2` of an earlier tree, before the category-ring bursts, on a clean clone
 with an empty HOME and an empty ccache, held to two cores with `taskset` while
 the other six ran other work, passed in 82.3 minutes (`make test` 67.2 minutes
 with 7,793 CPU seconds, 162 passed, 0 failed and 2 known failures; mutants 28
-killed, 2 proved equivalent, 2 waived). This tree's suite takes about 4% more
-CPU seconds than that run's, so a two-core run is expected near 85 minutes; it
+killed, 2 proved equivalent, 2 waived). This tree's suite takes about 7% more
+CPU seconds than that run's, so a two-core run is expected near 88 minutes; it
 was not repeated.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
