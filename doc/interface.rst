@@ -31,8 +31,9 @@ receive staging                 128 KB               32 KB
 peak PHY rate                   3,466.7 Mb/s         866.7 Mb/s
 ==============================  ===================  =================
 
-A request outside the build (for example a station index of 8 in the small
-build, or a 160 MHz rate) is ignored and counted as a configuration error.
+A table command outside the build (for example a station index of 8 in the
+small build) is refused with ERROR. A station rate outside the build (for
+example a 160 MHz rate in the small build) must not be written.
 
 Ports
 -----
@@ -148,6 +149,9 @@ again, because its backoff has run out. The MPDU is charged no attempt, the ring
 is not charged, ``CNT_TXOP_WON`` does not count the TXOP and ``CNT_LATE_START``
 does not count the request.
 
+After an exchange that gets no response, AIFS is counted from the end of the
+response timeout.
+
 A PPDU that starts a TXOP begins no earlier than AIFS of its access category
 (SIFS plus AIFSN slots, from the category's EDCA register) after the medium
 last became idle, or EIFS after an erroneous reception, and then on a slot
@@ -258,8 +262,8 @@ Transmitted MPDUs
 The block builds the MAC header of every data and management MPDU it sends
 from the MPDU's first descriptor, its station table entry and the
 configuration registers. A frame from a session ring is sent to the session's
-station, and a frame from a category ring to the station named in its first
-descriptor. The block acts as an access point when ``OWN_ADDR`` equals
+station, and its descriptors must carry the session's TID. A frame from a
+category ring is sent to the station named in its first descriptor. The block acts as an access point when ``OWN_ADDR`` equals
 ``BSSID``, and as a client otherwise.
 
 ==================  =================================================================
@@ -287,7 +291,8 @@ HT Control          4 zero octets, present only on QoS data whose descriptor set
 ==================  =================================================================
 
 A-MSDU subframe headers carry the descriptor's DA and SA and the MSDU length in
-big-endian order. Every subframe except the last is padded to 4 octets.
+big-endian order. Every subframe except the last is padded with zero octets to
+4 octets.
 
 The Duration of a data or management MPDU is SIFS plus the air time of its
 response, rounded up to a whole microsecond. The response is a 32-octet block
@@ -358,7 +363,9 @@ a retry with no plan is found by a sweep that visits every waiting MPDU within
 completion or retry is being read, so its completion can come that much after
 its lifetime ends. An MPDU of a PPDU that has started is sent, and is dropped
 after its response if that fails it. The later frames of a category ring go
-on in ring order behind a frame dropped at its lifetime.
+on in ring order behind a frame dropped at its lifetime. An expired MPDU that
+was read but not yet planned is completed when its queue is next planned. No
+bound is given for it.
 
 When the window of a session moves past a dropped MPDU, a BlockAckReq with the
 new SSN is due, so that the peer releases the MPDUs it holds behind the gap.
@@ -445,8 +452,8 @@ holds ``rate`` (as in the TXVECTOR, bits 44:31), ``psdu_length`` (bits 30:8)
 and ``rssi`` (bits 7:0, signed dBm). The PHY then delivers the PSDU in beats of
 8 octets on ``phy_mac_rx_valid`` and ``phy_mac_rx_data``, at most one beat per
 cycle, with the last beat carrying 1 to 8 octets from bit 0. The PHY never
-waits for ``mac_phy_rx_ready``, which the block holds high outside reset and
-the reset sweep.
+waits for ``mac_phy_rx_ready``, which the block raises when the staging sweep
+after reset ends (`Reset`_) and then holds high.
 
 ``phy_mac_rxend`` is pulsed once per PPDU, no earlier than the cycle after the
 last beat. A reception that fails in mid-PSDU ends early with
@@ -519,16 +526,16 @@ Responses
 
 At each receive end the block decides one response:
 
-================================================  =========================
-received                                          response
-================================================  =========================
-single MPDU to the own address, normal ack        ACK
-RTS to the own address, NAV zero                  CTS, whatever CCA shows
-RTS to the own address, NAV not zero              none
-A-MPDU with one good MPDU soliciting a block ack  compressed block ack
-BlockAckReq to the own address                    compressed block ack
-anything else                                     none
-================================================  =========================
+========================================================================  =======================
+received                                                                  response
+========================================================================  =======================
+single MPDU (non-HT, or VHT with EOF set) to the own address, normal ack  ACK
+RTS to the own address, NAV zero                                          CTS, whatever CCA shows
+RTS to the own address, NAV not zero                                      none
+A-MPDU with one good MPDU soliciting a block ack                          compressed block ack
+BlockAckReq to the own address                                            compressed block ack
+anything else                                                             none
+========================================================================  =======================
 
 The response depends only on the MPDUs whose FCS was good, so a reception
 that ends with a nonzero ``phy_mac_rxend_error`` is answered for the MPDUs it
@@ -584,8 +591,9 @@ less than 2,048 it first moves WinStartR to SN less ``win_size`` plus one. An
 SN is stored only when it lies less than 64 ahead of the release head, so a
 slot is never reused before its earlier SN is released. Any other SN is
 refused and is not acknowledged, so the originator sends it again. A commit or
-BlockAckReq that would leave the head 2,048 or more behind WinStartR does not
-move the window, and the MPDU is refused. The head releases stored and dropped
+BlockAckReq that would leave the head 2,048 or more behind WinStartR, counted
+as (WinStartR - head) modulo 4,096, does not move the window, and the MPDU is
+refused. A head up to 64 ahead of WinStartR is not behind it. The head releases stored and dropped
 slots in SN order, passes empty slots below WinStartR in one step, and waits at
 a hole until a BlockAckReq moves the window past it or the session's hole
 timeout expires. A timeout moves WinStartR up to the new head, so a flushed SN
@@ -896,6 +904,8 @@ field          bits      meaning
 ``buf_index``  79:64     the host's name for the buffer
 =============  ========  ===============================================
 
+Each entry takes 16 octets of the ring.
+
 Receive completion
 ^^^^^^^^^^^^^^^^^^
 
@@ -986,7 +996,8 @@ with ``valid`` clear ends it. Transmit MPDUs still held are then completed as
 dropped with ``TXS_RETRY_LIMIT``. Receive MPDUs held for reordering are
 completed as described under Receive reordering: in SN order when their drain
 result has come, and as ``RXS_FLUSHED`` when it comes later. Holes get no
-completion.
+completion. A session or ring entry written with ``valid`` clear reads back as
+zero, apart from the read-only ring fields.
 
 Ring table (``TBL_RING``): the index is the ring number, 0 to 3 for category
 rings, 4 to 4 + sessions less one for session rings, 260 for the transmit
@@ -1154,13 +1165,13 @@ Reset
 
 There is one clock domain and one reset, so a reset restarts the whole block.
 While ``rst_n`` is low and during the sweep that follows it, no port accepts a
-transfer. ``reg_host_aw_ready``, ``reg_host_w_ready``, ``reg_host_ar_ready`` and
-``mac_phy_rx_ready`` are low, and ``mac_mem_aw_valid``, ``mac_mem_w_valid``,
-``mac_mem_ar_valid`` and ``mac_phy_txstart_valid`` are low. The sweep writes
-every staging word with a valid codeword and clears every table and the
-per-station counters. It ends at
+transfer. ``reg_host_aw_ready``, ``reg_host_w_ready`` and ``reg_host_ar_ready``
+are low, and ``mac_mem_aw_valid``, ``mac_mem_w_valid``, ``mac_mem_ar_valid`` and
+``mac_phy_txstart_valid`` are low. The sweep writes every staging word with a
+valid codeword and clears every table and the per-station counters. It ends at
 most 20,000 cycles after ``rst_n`` rises, and an access waiting at the register
-port is then taken. After reset every table entry is invalid, every ring is
+port is then taken. ``mac_phy_rx_ready`` rises when the staging sweep ends, 256
+cycles (16 in the small build) before the register port opens. After reset every table entry is invalid, every ring is
 disabled and every register holds its reset value.
 
 The transmit scoreboard then clears its MPDU records, one per cycle, for

@@ -95,7 +95,7 @@ offset      name                   access  reset         description
 0x0504      CNT_BAD_DELIM          RC      0x00000000    bad delimiters (CRC-8, signature or length)
 0x0508      CNT_PHY_ERR            RC      0x00000000    MPDUs dropped by a PHY error or early receive end
 0x050C      CNT_NO_BUFFER          RC      0x00000000    data and management MPDUs dropped for lack of staging space or a host buffer
-0x0510      CNT_DUPLICATE          RC      0x00000000    duplicate MPDUs received
+0x0510      CNT_DUPLICATE          RC      0x00000000    duplicate MPDUs received, and session MPDUs with an old SN
 0x0514      CNT_RETRY              RC      0x00000000    transmitted MPDUs that failed and counted a retry
 0x0518      CNT_DROP               RC      0x00000000    transmit MPDUs dropped at the retry limit or lifetime
 0x051C      CNT_ACK_SENT           RC      0x00000000    ACK responses started
@@ -153,12 +153,12 @@ A MAC address is split over two registers. Bits 7:0 of the LO register hold
 octet 0, the first octet on air, and bits 15:8 of the HI register hold octet
 5. Bits 31:16 of a HI register read zero.
 
-========  ======  ==============  ==============================================
+========  ======  ==============  ====================================================================================
 register  bits    field           meaning
-========  ======  ==============  ==============================================
+========  ======  ==============  ====================================================================================
 CTRL      0       TX_ENABLE       1 lets channel access start transmissions
 CTRL      1       RX_ENABLE       1 lets the receiver take PPDUs
-CTRL      2       ACCEPT_GROUP    1 accepts group-addressed data frames
+CTRL      2       ACCEPT_GROUP    1 accepts group-addressed frames: data of the own BSS and management frames of any BSS
 BASIC     7:0     RATES           bit n set for nonht_rate_e n (bit 0 is 6 Mb/s)
 RETRY     7:0     SHORT           short retry limit
 RETRY     15:8    LONG            long retry limit
@@ -167,14 +167,14 @@ EDCA      3:0     AIFSN           AIFS number, 2 to 15
 EDCA      7:4     CWMIN_EXP       CWmin is 2^CWMIN_EXP - 1
 EDCA      11:8    CWMAX_EXP       CWmax is 2^CWMAX_EXP - 1
 EDCA      31:16   TXOP_LIMIT      TXOP limit in microseconds, 0 for one PPDU
-========  ======  ==============  ==============================================
+========  ======  ==============  ====================================================================================
 
 RTS_THRESHOLD, ACK_TIMEOUT, BA_TIMEOUT, BAR_TIMEOUT, EIFS, RX_BUF_SIZE and
 DRR_QUANTUM hold a 16-bit value in bits 15:0. An RTS goes ahead of a PPDU whose
-PSDU is longer than RTS_THRESHOLD, and such a PPDU counts against the long
-retry limit. The value 0xFFFF, the reset value, turns RTS off, so an A-MPDU of
-more than 65,535 octets is sent without RTS and counts against the short
-retry limit. Unused bits of every
+PSDU is longer than RTS_THRESHOLD. The value 0xFFFF, the reset value, turns RTS
+off, so an A-MPDU of more than 65,535 octets is sent without RTS. ACK_TIMEOUT
+and BA_TIMEOUT run from ``phy_mac_txend``, and an answer whose reception starts
+before they run out is waited for to its end. Unused bits of every
 configuration register read zero and are ignored on write. The EDCA reset
 values are the standard's defaults for a station.
 
@@ -252,10 +252,11 @@ respectively.
 Key halves and key slot control words go to the crypto unit. Their layout is
 given under Tables in the interface specification. A key half write is taken
 for any index, because only bit 9 (the half) is used. A key slot control write
-exists for slots 0 to 259 in the large build and 0 to 19 in the small one. The
-key tables are write-only, so a READ of either of them is refused.
+exists for slots 0 to 259 in the large build and 0 to 19 in the small one. A
+key half is write-only, so a READ of it is refused. A READ of a key slot control
+word returns the slot state (interface specification, Tables).
 
-Station entry (``sta_entry_t``, 82 bits):
+Station entry (``sta_entry_t``, 83 bits):
 
 =======  ==================  =====================================================
 bits     field               meaning
@@ -273,6 +274,7 @@ bits     field               meaning
 32:21    aid                 association ID
 80:33    addr                peer address, octet 0 in bits 40:33
 81       valid               the entry is in use
+82       tx_key_id           key ID (0 or 1) of the frames sent to the peer
 =======  ==================  =====================================================
 
 Transmit session entry (``tx_sess_entry_t``) and receive session entry
@@ -295,7 +297,7 @@ Ring entry (``ring_entry_t``, 45 bits, with read-only fields):
 bits     field        meaning
 =======  ===========  ===========================================================
 3:0      size_exp     the ring has 2^size_exp entries, 4 to 15
-43:4     base         ring base address in host memory, 16-octet aligned
+43:4     base         ring base address in host memory, aligned to the ring's size in octets
 44       valid        the ring is in use
 79:64    host index   read-only, the last RING_HOST_INDEX value the DMA holds
 95:80    hw index     read-only, the DMA's own index
@@ -387,8 +389,9 @@ Error counters
 
 CNT_BAD_FCS, CNT_BAD_DELIM and CNT_PHY_ERR count as the error table of this
 specification describes: one per MPDU with a bad FCS, one per bad delimiter
-that starts a resynchronization, and one per MPDU cut by a PHY error or an
-early receive end. CNT_NO_BUFFER counts a data or management MPDU that
+that starts a resynchronization, and one per MPDU cut after its delimiter by a
+PHY error or an early receive end. An error inside a delimiter or in EOF
+padding counts nothing. CNT_NO_BUFFER counts a data or management MPDU that
 found no staging space or no free host buffer at its delimiter, once its
 frame type is known at its end. Control frames use no host buffer, so an ACK,
 block ack or BlockAckReq that arrives while no buffer is free is processed as
@@ -402,8 +405,8 @@ CNT_MIC_FAIL also counts a protected MPDU that the drain completes with
 ``RXS_MIC`` because it is too short for its security header, one octet and
 the MIC.
 CNT_DMA_ERR counts host memory requests answered SLVERR or DECERR, one per
-descriptor read, buffer read, buffer ring read, receive data write or
-completion write that failed. Several of these can end in one cycle, and each
+failed request: a descriptor burst, a buffer, a buffer ring read, a completion
+write, or the data writes of one MPDU. Several of these can end in one cycle, and each
 is counted.
 
 Per-category counters
@@ -492,7 +495,7 @@ before the event, and a clear in the cycle of an event leaves the counter at
 one. A per-station counter counts an event within 20 cycles of its arrival at
 the counters. A read returns every event counted before the pipeline serves
 it, and an event still queued at that time is counted after the read, or
-after the clear. A read of a counter in flops answers two cycles after its address is
+after the clear. A read of a counter in flops answers one cycle after its address is
 taken, and a read of a station counter five or six cycles after. A write to a
 station counter waits, without taking the next write, while an earlier
 station clear has not been served.
@@ -519,7 +522,8 @@ Each read of ECC_LOG returns the oldest record that is waiting and removes it
 from the log. When the log is empty the read returns 0, with VALID clear. The
 same read copies the syndrome of the record it returns into ECC_LOG_SYNDROME,
 or 0 when the log was empty, so read ECC_LOG first and then
-ECC_LOG_SYNDROME. A write to either register is ignored.
+ECC_LOG_SYNDROME. A write to either register is ignored. Syndrome values are
+not specified, apart from being nonzero in the half that had the error.
 
 ================  =======  ===============  ==============================================
 register          bits     field            meaning
@@ -566,7 +570,7 @@ Planting errors
 
 A write to ECC_INJECT arms one error for the next word that the transmit
 builder or the receive deaggregator writes to the chosen buffer. That word is
-stored with bit 0, or bits 0 and 1, of the code over data bits 31:0 inverted.
+stored with data bit 0, or data bits 0 and 1, inverted.
 A port read or scrub of the word then reports a corrected or an uncorrectable
 error. Each buffer keeps its own armed error, and a new write for the same
 buffer before the armed error is used replaces it.
