@@ -1749,6 +1749,94 @@ module tb_clm_dma
     $display("restart: %0d MPDUs written to buffers of the new ring", NEW_BUFFERS);
   endtask
 
+  // A completion of a category ring waits for room in the completion ring while the host
+  // disables and enables that ring. It is still written, and the new ring's index stays.
+  task automatic test_restart_waiting_cpl();
+    localparam logic [39:0] WAIT_CPL_BASE = TX_CPL_BASE + 40'h30_0000;
+    localparam int unsigned WAIT_CPL_EXP = 2;
+    localparam int unsigned WAIT_CPL_SLOTS = 1 << WAIT_CPL_EXP;
+    logic [7:0] zeros[];
+    logic [127:0] word;
+    tx_cpl_req_t c;
+    tx_cpl_req_t held;
+    tx_cpl_t written;
+    dma_ring_rd_t state;
+    ring_entry_t off;
+    $display("phase: a category ring disabled and enabled while its completion waits for room");
+    zeros = new[16 * WAIT_CPL_SLOTS];
+    foreach (zeros[k]) zeros[k] = 8'd0;
+    mem_write(WAIT_CPL_BASE, zeros);
+    ring_setup(RING_TX_CPL, WAIT_CPL_BASE, WAIT_CPL_EXP);
+    ring_setup(1, RING_BE_BASE, 6);
+
+    // Fill the completion ring with completions of ring 1
+    for (int unsigned i = 0; i < WAIT_CPL_SLOTS; i++) begin
+      c = '0;
+      c.txq.session = 8'd1;
+      c.desc_index = 16'(i);
+      c.msdus = 6'd1;
+      c.cpl.cookie = 32'hC0FF_EE10 + 32'(i);
+      @(negedge clk);
+      tba_dma_cpl_valid = 1'b1;
+      tba_dma_cpl = with_epoch(c);
+      do @(posedge clk); while (!dma_tba_cpl_ready);
+      tba_dma_cpl_valid <= 1'b0;
+    end
+    for (int unsigned i = 0; i < WAIT_CPL_SLOTS; i++) begin
+      wait_cpl(WAIT_CPL_BASE, WAIT_CPL_EXP, i, 63, word);
+    end
+    tick(100);
+    table_read(1, state);
+    check(state.hw_index == 16'(WAIT_CPL_SLOTS), $sformatf(
+          "ring 1 consumer %0d before the restarts", state.hw_index));
+
+    // Resolve one more completion before the restarts, and offer it while the ring is full
+    c = '0;
+    c.txq.session = 8'd1;
+    c.desc_index = 16'(WAIT_CPL_SLOTS);
+    c.msdus = 6'd2;
+    c.cpl.cookie = 32'hC0FF_EE20;
+    held = with_epoch(c);
+    fork
+      begin
+        @(negedge clk);
+        tba_dma_cpl_valid = 1'b1;
+        tba_dma_cpl = held;
+        do @(posedge clk); while (!dma_tba_cpl_ready);
+        tba_dma_cpl_valid <= 1'b0;
+      end
+      begin
+        tick(200);
+        word = ring_slot(WAIT_CPL_BASE, 0);
+        check(word[63] == 1'b1, "completion ring overwritten while full");
+
+        // Disable and enable ring 1, two writes of its entry
+        off = '0;
+        off.base = RING_BE_BASE;
+        off.size_exp = 4'd6;
+        table_write(TBL_RING, 1, 128'(off));
+        ring_setup(1, RING_BE_BASE, 6);
+        tick(20);
+        table_read(1, state);
+        check(state.ring.valid && state.hw_index == 16'd0, $sformatf(
+              "ring 1 after it is enabled again %p", state));
+        doorbell(RING_TX_CPL, WAIT_CPL_SLOTS);
+      end
+    join
+
+    // The waiting completion is written and leaves the new ring at slot 0
+    wait_cpl(WAIT_CPL_BASE, WAIT_CPL_EXP, WAIT_CPL_SLOTS, 63, word);
+    written = tx_cpl_t'(word);
+    check(written.cookie == 32'hC0FF_EE20, $sformatf(
+          "completion written after the restarts: %p", written));
+    tick(200);
+    table_read(1, state);
+    check(state.hw_index == 16'd0, $sformatf(
+          "completion of the old ring moved the new ring's consumer to %0d", state.hw_index));
+    $display("restart: completion of the old ring written, new ring consumer %0d",
+             state.hw_index);
+  endtask
+
   initial begin
     idle_inputs();
     rst_n = 1'b0;
@@ -1768,6 +1856,7 @@ module tb_clm_dma
     test_peak();
     test_ring_error();
     test_ring_restart();
+    test_restart_waiting_cpl();
     tick(20);
     if (errors == 0) begin
       $display("PASS tb_clm_dma (%0d reads, %0d writes)", ar_count, aw_count);
