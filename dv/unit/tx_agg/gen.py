@@ -292,8 +292,9 @@ def main():
          key_kept=key4, rekey=dict(key5, mode=1))
 
     # Planner hazards on category rings, run and checked in the testbench: a control-frame
-    # lookup inside a ring plan, the key of the frame behind a ring drop, and ring restarts
-    # while a plan waits for the scoreboard or for its descriptors
+    # lookup inside a ring plan, the key of the frame behind a ring drop, ring restarts while a
+    # plan waits for the scoreboard or for its descriptors or has taken carried descriptors, and
+    # a ring window filled by drops
     host.lines.append("HAZARDS")
 
     # Read back at the end: the mid-PPDU reset forgot every write made before it

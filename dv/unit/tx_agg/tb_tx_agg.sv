@@ -1068,6 +1068,9 @@ module tb_tx_agg;
   pln_hdr_t        hazard_hdr;
   int unsigned     hazard_ring;
   int unsigned     hazard_records  [$];
+  int unsigned     hazard_sns      [$];
+  int unsigned     hazard_lens     [$];
+  bit              hazard_drop_room;
   int unsigned     hazard_errors;
   longint unsigned ring_read_cycle;
   longint unsigned lookup_cycle;
@@ -1080,6 +1083,16 @@ module tb_tx_agg;
     if (rst_n && agg_tba_new_valid && !agg_tba_new.txq.is_session &&
         (int'(agg_tba_new.txq.session[1:0]) == hazard_ring)) begin
       hazard_records.push_back(int'(agg_tba_new.rec.desc_index));
+      hazard_sns.push_back(int'(agg_tba_new.sn));
+      hazard_lens.push_back(int'(agg_tba_new.rec.mpdu_len));
+    end
+
+    // Spend a window place on each drop of the ring under test, as the scoreboard does
+    if (rst_n && hazard_drop_room && agg_tba_event_valid && tba_agg_event_ready &&
+        !agg_tba_event.txq.is_session && (agg_tba_event.kind == TBA_EV_ERROR) &&
+        (int'(agg_tba_event.txq.session[1:0]) == hazard_ring)) begin
+      room_of[0].next_sn = room_of[0].next_sn + 1'b1;
+      room_of[0].count = room_of[0].count - 1'b1;
     end
     if (rst_n && u_dut.u_plan.sta_rd_en && (u_dut.u_plan.state_q == PL_NEW)) begin
       ring_read_cycle <= cycle;
@@ -1158,6 +1171,8 @@ module tb_tx_agg;
     @(negedge clk);
     hazard_ring = q;
     hazard_records.delete();
+    hazard_sns.delete();
+    hazard_lens.delete();
     ca_agg_plan_req = '0;
     ca_agg_plan_req.ac = ac_e'(q);
     ca_agg_plan_req.txq.session = SESS_W'(q);
@@ -1217,6 +1232,7 @@ module tb_tx_agg;
     string seen;
     int unsigned pairwise_slot;
     int unsigned group_slot;
+    tba_room_t saved_room;
     $fdisplay(fout, "DIRECTED");
     pairwise_slot = 2 * 5;
     group_slot = 2 * build_stations(1'b0) + 1;
@@ -1340,6 +1356,67 @@ module tb_tx_agg;
     seen = $sformatf("ready %0d slots %p", ready, hazard_records);
     hazard_check(ok, {"restart while a request waits: new ring planned from slot 0, ", seen});
     if (ready) hazard_send(1, 1'b1);
+
+    // Restart a ring after its plan has taken carried descriptors of the old ring and before the
+    // scoreboard serves the plan: the plan is given up, and the new ring is planned from slot 0
+    descs = {
+      hazard_desc(5, KIND_QOS_DATA, 0, 300, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 200, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 100, 0)
+    };
+    ring_restart(1, descs);
+    hazard_request(1);
+    hazard_wait(1, ready);
+    ok   = ready && (hazard_records.size() == 1) && (hazard_records[0] == 0);
+    seen = $sformatf("ready %0d slots %p", ready, hazard_records);
+    hazard_check(ok, {"old ring frame planned from slot 0 with the rest carried, ", seen});
+    if (ready) hazard_send(1, 1'b1);
+    plan_req_hold = 1'b1;
+    hazard_request(1);
+    while (u_dut.u_plan.state_q != PL_RETRY_REQ) @(posedge clk);
+    repeat (10) @(posedge clk);
+    descs = {hazard_desc(5, KIND_QOS_DATA, 0, 700, 0), hazard_desc(5, KIND_QOS_DATA, 0, 800, 0)};
+    ring_restart(1, descs);
+    @(negedge clk);
+    plan_req_hold = 1'b0;
+    hazard_wait(1, ready);
+    ok = ready && (hazard_records.size() == 1) && (hazard_records[0] == 0) &&
+         (hazard_lens[0] > 700) && (hazard_lens[0] < 800);
+    seen = $sformatf("ready %0d slots %p MPDU lengths %p", ready, hazard_records, hazard_lens);
+    hazard_check(ok, {"restart after the carry read: new ring planned from slot 0, ", seen});
+    if (ready) hazard_send(1, 1'b1);
+
+    // Three drops fill the window behind a frame that waits for its ACK, so the frame behind
+    // them is not opened until the window moves
+    saved_room = room_of[0];
+    room_of[0] = '{next_sn: SN_W'(11), count: (WIN_W + 1)'(RING_WIN - 1)};
+    hazard_drop_room = 1'b1;
+    descs = {
+      hazard_desc(5, KIND_QOS_DATA, 0, 11500, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 11600, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 11700, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 500, 0)
+    };
+    ring_restart(2, descs);
+    hazard_request(2);
+    hazard_wait(2, ready);
+    ok   = !ready && (hazard_records.size() == RING_WIN - 1) && (room_of[0].count == 0);
+    seen = $sformatf("ready %0d slots %p SNs %p room %0d", ready, hazard_records, hazard_sns,
+                     room_of[0].count);
+    hazard_check(ok, {"no ring frame opened in a window filled by drops, ", seen});
+    hazard_drop_room = 1'b0;
+
+    // Move the window past the answered frame and the drops, and plan the frame behind them
+    room_of[0] = '{next_sn: SN_W'(11 + RING_WIN - 1), count: (WIN_W + 1)'(RING_WIN)};
+    if (ready) hazard_send(2, 1'b1);
+    hazard_request(2);
+    hazard_wait(2, ready);
+    ok = ready && (hazard_records.size() == 1) && (hazard_records[0] == 3) &&
+         (hazard_sns[0] == 11 + RING_WIN - 1);
+    seen = $sformatf("ready %0d slots %p SNs %p", ready, hazard_records, hazard_sns);
+    hazard_check(ok, {"frame behind the drops planned once the window moved, ", seen});
+    if (ready) hazard_send(2, 1'b1);
+    room_of[0] = saved_room;
     $display("tb: planner hazard cases done at cycle %0d, %0d failed", cycle, hazard_errors);
   endtask
 
@@ -1432,6 +1509,7 @@ module tb_tx_agg;
     desc_req_hold = 1'b0;
     plan_req_hold = 1'b0;
     hazard_ring = AC_NUM;
+    hazard_drop_room = 1'b0;
     hazard_errors = 0;
     cry_reg_tbl_wr_valid = 1'b0;
     cry_reg_tbl_wr = '0;
