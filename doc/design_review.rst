@@ -377,7 +377,9 @@ order as the window passes them.
      - serious
      - The restart count has eight bits, and the specification asks for fewer
        than 256 writes of one ring's entry while a completion of it waits.
-     - none yet
+     - The ``clm_dma`` unit test, a category ring disabled and enabled while
+       its completion waits for room in a full completion ring (the
+       completion is written and the new ring's consumer index stays at 0)
    * - RB-11
      - A ring restart lands after a ring plan has read its carried descriptors
        and before the scoreboard serves its request. The plan then refetches
@@ -385,7 +387,9 @@ order as the window passes them.
      - serious
      - A plan of a ring restarted after its start records nothing, writes no
        header and no carry, and is planned again with its own request.
-     - none yet
+     - The ``tx_agg`` unit test, hazard case of a restart after a ring plan
+       has taken descriptors carried from the old ring and before the
+       scoreboard serves it (the new ring is planned from its slot 0)
    * - RB-12
      - Completions wait, so the answer to ring frame k merges late. The next
        frame starts before a lost ACK of k has failed it, or its report merges
@@ -430,7 +434,9 @@ order as the window passes them.
        of the frame in flight.
      - serious
      - A ring plan opens a frame only while the window has room.
-     - none yet
+     - The ``tx_agg`` unit test, hazard case of three drops behind a frame
+       that waits for its ACK (the frame behind the drops is recorded only
+       once the window has moved past them)
    * - RB-15
      - An RTS of ring frame k gets no CTS while later frames of the ring wait
        in its window. Every waiting frame is charged, and a frame to another
