@@ -3,7 +3,6 @@
 package clm_pkg;
 
   // Build sizes
-  localparam int unsigned STA_MAX = 128;
   localparam int unsigned SESS_MAX = 256;
   localparam int unsigned STA_W = 7;
   localparam int unsigned SESS_W = 8;
@@ -68,7 +67,6 @@ package clm_pkg;
   localparam int unsigned NONHT_PREAMBLE_CYC = 20 * CYC_PER_US;
 
   // Frame limits in octets
-  localparam int unsigned MSDU_MAX = 2304;
   localparam int unsigned MPDU_MAX_3895 = 3895;
   localparam int unsigned MPDU_MAX_7991 = 7991;
   localparam int unsigned MPDU_MAX_11454 = 11454;
@@ -472,9 +470,7 @@ package clm_pkg;
   // Transmit path
   // ---------------------------------------------------------------------
 
-  // Queue: 0 to 3 are category rings, 4 + s is session s
-  localparam int unsigned QUEUE_W = 9;
-
+  // Transmit queue: a category ring or a session
   typedef struct packed {
     logic              is_session;
     logic [SESS_W-1:0] session;     // session, or ac_e in bits 1:0
