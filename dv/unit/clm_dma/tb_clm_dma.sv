@@ -1824,7 +1824,7 @@ module tb_clm_dma
       end
     join
 
-    // The waiting completion is written and leaves the new ring at slot 0
+    // Check that the waiting completion is written and leaves the new ring at slot 0
     wait_cpl(WAIT_CPL_BASE, WAIT_CPL_EXP, WAIT_CPL_SLOTS, 63, word);
     written = tx_cpl_t'(word);
     check(written.cookie == 32'hC0FF_EE20, $sformatf(

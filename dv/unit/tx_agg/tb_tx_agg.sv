@@ -1386,8 +1386,8 @@ module tb_tx_agg;
     hazard_check(ok, {"restart after the carry read: new ring planned from slot 0, ", seen});
     if (ready) hazard_send(1, 1'b1);
 
-    // Three drops fill the window behind a frame that waits for its ACK, so the frame behind
-    // them is not opened until the window moves
+    // Fill the window with three drops behind a frame that waits for its ACK, and check that
+    // the frame behind them is not opened until the window moves
     saved_room = room_of[0];
     room_of[0] = '{next_sn: SN_W'(11), count: (WIN_W + 1)'(RING_WIN - 1)};
     hazard_drop_room = 1'b1;
