@@ -33,7 +33,9 @@ peak PHY rate                   3,466.7 Mb/s         866.7 Mb/s
 
 A table command outside the build (for example a station index of 8 in the
 small build) is refused with ERROR. A station rate outside the build (for
-example a 160 MHz rate in the small build) must not be written.
+example a 160 MHz rate in the small build), or a VHT rate that the standard
+does not define (for example 20 MHz VHT-MCS 9 with one stream), must not be
+written.
 
 Ports
 -----
