@@ -849,6 +849,7 @@ endtask
 `include "tb_tests_read_err.svh"
 `include "tb_tests_tx_life.svh"
 `include "tb_tests_tx_silent.svh"
+`include "tb_tests_session_setup.svh"
 `include "tb_tests_ring_burst.svh"
 `include "tb_tests_ring_txop.svh"
 `include "tb_tests_ring_plan.svh"
@@ -953,6 +954,9 @@ task automatic run_test(input string name);
     "tx_lifetime_loss": fork test_tx_lifetime_loss(); join
     "tx_ring_lifetime": fork test_tx_ring_lifetime(); join
     "tx_silent_peers": fork test_tx_silent_peers(); join
+    "tx_session_end_held": fork test_tx_session_end_held(); join
+    "tx_session_reset_bar": fork test_tx_session_reset_bar(); join
+    "tx_session_reset_timeout": fork test_tx_session_reset_timeout(); join
     "ring_burst_txop": fork test_ring_burst_txop(); join
     "ring_burst_lost_ack": fork test_ring_burst_lost_ack(); join
     "ring_drop_cpl_full": fork test_ring_drop_cpl_full(); join
