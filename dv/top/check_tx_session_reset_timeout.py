@@ -28,6 +28,7 @@ def main(out_dir):
         cpls = ta.completions(out_dir)
         answered = {int(f[0]): (int(f[2]), int(f[3], 16))
                     for kind, f in tf.phy_events(out_dir) if kind == "PEER_BA"}
+        acks = {int(f[0]) for kind, f in tf.phy_events(out_dir) if kind == "PEER_ACK"}
     except (OSError, ValueError, KeyError) as exc:
         report.error(f"cannot read the run: {exc}")
         return report.finish()
@@ -55,6 +56,8 @@ def main(out_dir):
         new.sent(sns)
         if index in answered:
             new.merge(*answered[index])
+        elif index in acks and len(sns) == 1:
+            new.merge(sns[0], 1)
         else:
             new.timeout()
     want += new.take_completions()
