@@ -316,6 +316,61 @@ test                     case
                          limit, and a cycle watchdog ends an endless late loop (DR-11)
 =======================  ==================================================================
 
+Session setups, BlockAckReqs and symbol bursts
+----------------------------------------------
+
+These transmit tests replay the air through the originator and recipient models
+of ``dv/model/baseq.py``. The peak-rate pair runs the host-memory model with
+every read answered exactly 1,280 cycles after its address and no bus stalls,
+and the PHY model pulling each data symbol as one burst of
+``ceil(N_DBPS / 64)`` beats from one symbol before it (195 beats in the large
+build and 49 in the small one at VHT-MCS 9 with short GI). They report the
+goodput of the MSDU octets from the first data preamble to the end of the last
+data PPDU, and the most host reads outstanding.
+
+============================  ==================================================================
+test                          case
+============================  ==================================================================
+``tx_session_end_held``       small build, eight MSDUs of 200 octets on a session of TID 1 at
+                              SSN 500, window 16, held behind a busy medium. Once every
+                              descriptor is read the entry is written with ``valid`` clear.
+                              All eight complete once with ``TXS_RETRY_LIMIT``, the consumer
+                              index reads 8, and no data or BlockAckReq of the session goes
+                              on air after the write
+``tx_session_reset_bar``      small build, retry limit 1, four MSDUs at SSN 1000 to a silent
+                              peer. The unanswered A-MPDU drops them, the medium is held busy
+                              while the BlockAckReq is due, and the entry is written again at
+                              SSN 2000. No BlockAckReq with an SSN outside the new window goes
+                              on air after the write
+``tx_session_reset_timeout``  small build, retry limit 1, ``BAR_TIMEOUT`` 300 µs, the same
+                              four MSDUs until a BlockAckReq goes unanswered. 5 µs after it
+                              the entry is written at SSN 2000, the peer answers again and
+                              four MSDUs follow. They are sent and complete with ``TXS_OK``,
+                              as the model gives
+``tx_bar_after_drop``         small build, retry limit 1, ``MAX_MPDUS`` 3, TXOP limit
+                              3,000 µs, six MSDUs at SSN 40 with every buffer read of SN 40
+                              answered SLVERR. SN 40 completes with ``TXS_FETCH_ERROR`` and
+                              41 to 45 with ``TXS_OK``, a BlockAckReq with an SSN past 40 is
+                              sent within 100,000 cycles of the last completion, and the
+                              peer's reorder model releases 41 to 45 in order
+``tx_peak_64``                64 MSDUs of 64 octets without A-MSDU behind one doorbell, window
+                              64, TXOP limit 2,000 µs, VHT-MCS 9 with short GI and LDPC on 4
+                              streams at 160 MHz or 2 at 80 MHz. No underrun and no
+                              zero-length delimiter, every MSDU acknowledged once
+``tx_peak_1500``              large build, ``tx_peak_64`` with 1,500-octet MSDUs
+``tx_life_on_air``            small build, six MSDUs of 178 to 1,402 octets on TID 6 at SSN 268
+                              with a lifetime of 112 µs, at VHT-MCS 3 on 2 streams. No MPDU
+                              completes while a PPDU carrying it is on air, one that the
+                              block ack reports completes with ``TXS_OK``, and no PPDU starts
+                              past the lifetime of one of its MPDUs
+``tx_bar_sweep_wait``         large build, ``BAR_TIMEOUT`` 60 µs, short limit 1 and long limit
+                              3, twelve MSDUs of 1,500 octets at SSN 2584 in A-MPDUs of four at
+                              VHT-MCS 1 on 4 streams at 80 MHz, SN 2589 lost once. Each block
+                              ack comes more than 60 µs after the last MPDU of its PPDU left
+                              the framer. Every completion's status and ``retries`` and
+                              ``CNT_RETRY`` match the model, and no BlockAckReq is sent
+============================  ==================================================================
+
 Mixed traffic
 -------------
 

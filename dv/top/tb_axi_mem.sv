@@ -51,6 +51,9 @@ module tb_axi_mem
   logic [AXI_ADDR_W-1:0] slow_hi = '0;
   int unsigned slow_latency = 0;
 
+  // Every read burst answered exactly this many cycles after its address, when nonzero
+  int unsigned fixed_latency = 0;
+
   // Read error ranges answered beat by beat, so one descriptor or ring entry
   // of a longer burst can fail alone
   typedef struct {
@@ -255,6 +258,8 @@ module tb_axi_mem
         if (mac_mem_ar.addr >= slow_lo && mac_mem_ar.addr <= slow_hi) begin
           burst.due = cycle + longint'(slow_latency);
         end
+        // The beat is driven in the edge after due, so count one edge less
+        if (fixed_latency != 0) burst.due = cycle + longint'(fixed_latency) - 1;
         burst.resp = pick_resp(mac_mem_ar.addr);
         read_q[mac_mem_ar.id].push_back(burst);
         reads_taken++;

@@ -55,6 +55,7 @@ module tb_phy_model
   int unsigned        peer_ignore_rts = 0;
   int unsigned        lost_response_psdus               [ $];
   int unsigned        lost_ack_keys                     [ $];
+  bit                 symbol_burst = 1'b0;
 
   // Peer recipient scoreboard per TID
   logic        [11:0] peer_win_start                    [16];
@@ -876,6 +877,9 @@ module tb_phy_model
                 symbol_cycles(tx_vector.rate) + 1;
           end
           octets_due = (symbols_due * ndbps(tx_vector.rate) + 7) / 8;
+
+          // Pull whole beats of each symbol in one burst when asked
+          if (symbol_burst) octets_due = symbols_due * ((ndbps(tx_vector.rate) + 63) / 64) * 8;
           if (tx_beats_taken >= tx_beats_total) begin
             phy_mac_tx_ready <= 1'b0;
             tx_state = TX_TAIL;

@@ -851,6 +851,7 @@ endtask
 `include "tb_tests_tx_silent.svh"
 `include "tb_tests_session_setup.svh"
 `include "tb_tests_bar_wait.svh"
+`include "tb_tests_peak_host.svh"
 `include "tb_tests_ring_burst.svh"
 `include "tb_tests_ring_txop.svh"
 `include "tb_tests_ring_plan.svh"
@@ -959,6 +960,8 @@ task automatic run_test(input string name);
     "tx_session_reset_bar": fork test_tx_session_reset_bar(); join
     "tx_session_reset_timeout": fork test_tx_session_reset_timeout(); join
     "tx_bar_after_drop": fork test_tx_bar_after_drop(); join
+    "tx_peak_64": fork test_tx_peak_64(); join
+    "tx_peak_1500": fork test_tx_peak_1500(); join
     "tx_life_on_air": fork test_tx_life_on_air(); join
     "tx_bar_sweep_wait": fork test_tx_bar_sweep_wait(); join
     "ring_burst_txop": fork test_ring_burst_txop(); join
