@@ -73,7 +73,7 @@ def main(out_dir):
 
         # No PPDU starts after the lifetime of one of its MPDUs has ended
         for f in sends:
-            if m["index"] in reads and f.request > expiry + READ_SLACK_CYC:
+            if lifetime_cyc and m["index"] in reads and f.request > expiry + READ_SLACK_CYC:
                 report.error(f"SN {sn} sent in PSDU {f.psdu}, requested {f.request - expiry} "
                              f"cycles after its lifetime ended")
 
