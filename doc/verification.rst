@@ -571,6 +571,32 @@ test                    case
                         match the model, and every buffer taken must be completed
 ======================  ==================================================================
 
+Buffer tails, TXOP use, receive enable and completion halts
+-------------------------------------------------------------
+
+The buffer tail tests fill the host memory around every transmit buffer with
+nonzero octets and place each buffer at an arbitrary octet address, so a
+beat's octets past the end of a buffer can only reach the air through a
+fault. ``dv/top/buffer_tail.py`` rebuilds every MPDU on air from the
+descriptors with the frame model (MAC header, the buffers' octets in order,
+A-MSDU subframe headers with each descriptor's DA and SA, zero padding and
+FCS). It seals a protected MPDU with the crypto model and cryptography at the
+PN its SN takes, compares it octet by octet, and opens it to compare the
+plaintext as well. Every padding octet of a VHT PSDU must be zero. The other
+tests below run in the small build, and ``cpl_halt_inflight`` in both.
+
+========================  ==================================================================
+test                      case
+========================  ==================================================================
+``tx_buf_tail_ring``      three QoS data frames of 200 octets on AC_VO, each in two buffers
+                          (the first one 75 octets long), to a station at non-HT 54 Mb/s
+``tx_buf_tail_session``   30 MSDUs of 40 to 301 octets in one buffer each on a session
+                          without A-MSDU at VHT-MCS 7, two streams, 80 MHz, under CCMP-128,
+                          half of them with HT Control
+``tx_buf_tail_amsdu``     12 MSDUs of 37 to 257 octets, each with its own DA and SA, on a
+                          session to a peer with ``amsdu_ok``, under GCMP-256
+========================  ==================================================================
+
 Goodput
 -------
 

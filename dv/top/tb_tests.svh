@@ -839,6 +839,7 @@ endtask
 `include "tb_tests_crypto_retry.svh"
 `include "tb_tests_crypto_ring.svh"
 `include "tb_tests_crypto_rx_peak.svh"
+`include "tb_tests_tx_tail.svh"
 `include "tb_tests_rx_ack.svh"
 `include "tb_tests_tx_window.svh"
 `include "tb_tests_tx_drr.svh"
@@ -871,6 +872,9 @@ task automatic run_test(input string name);
     "host_ring_err": fork test_host_ring_err(); join
     "host_read_err": fork test_host_read_err(); join
     "tx_read_err_chain": fork test_tx_read_err_chain(); join
+    "tx_buf_tail_ring": fork test_tx_buf_tail_ring(); join
+    "tx_buf_tail_session": fork test_tx_buf_tail_session(); join
+    "tx_buf_tail_amsdu": fork test_tx_buf_tail_amsdu(); join
     "cnt_station": fork test_cnt_station(); join
     "host_rx_single_session": fork test_host_rx_single_session(); join
     "reg_smoke": fork test_reg_smoke(); join
