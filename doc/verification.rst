@@ -595,6 +595,12 @@ test                      case
                           half of them with HT Control
 ``tx_buf_tail_amsdu``     12 MSDUs of 37 to 257 octets, each with its own DA and SA, on a
                           session to a peer with ``amsdu_ok``, under GCMP-256
+``rx_dup_no_buffer``      QoS data SN 3294 at 54 Mb/s outside any session, sent and retried
+                          while the receive buffer ring is empty (no ACK), then retried
+                          with 16 buffers posted, then SN 3295. Both get an ACK SIFS after
+                          their end and complete ``RXS_OK`` with the frame in their buffer
+``rx_disabled``           CTRL holds TX_ENABLE only and a station sends one QoS data MPDU
+                          to the own address. No ACK, no receive data or completion write
 ========================  ==================================================================
 
 Goodput
