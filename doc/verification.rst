@@ -601,6 +601,10 @@ test                      case
                           their end and complete ``RXS_OK`` with the frame in their buffer
 ``rx_disabled``           CTRL holds TX_ENABLE only and a station sends one QoS data MPDU
                           to the own address. No ACK, no receive data or completion write
+``cnt_tx_octets_rekey``   three MSDUs of 300 octets to station 0 under CCMP-128 at VHT-MCS
+                          7, one stream, 80 MHz, the last two late. The slot is written with
+                          GCMP-256 after the first PPDU, and the two go out in 354 octets.
+                          CNT_STA_TX_OCTETS must read the MPDUs as sent (346 + 354 + 354)
 ========================  ==================================================================
 
 Goodput

@@ -841,6 +841,7 @@ endtask
 `include "tb_tests_crypto_rx_peak.svh"
 `include "tb_tests_tx_tail.svh"
 `include "tb_tests_rx_take.svh"
+`include "tb_tests_octets_rekey.svh"
 `include "tb_tests_rx_ack.svh"
 `include "tb_tests_tx_window.svh"
 `include "tb_tests_tx_drr.svh"
@@ -878,6 +879,7 @@ task automatic run_test(input string name);
     "tx_buf_tail_amsdu": fork test_tx_buf_tail_amsdu(); join
     "rx_dup_no_buffer": fork test_rx_dup_no_buffer(); join
     "rx_disabled": fork test_rx_disabled(); join
+    "cnt_tx_octets_rekey": fork test_cnt_tx_octets_rekey(); join
     "cnt_station": fork test_cnt_station(); join
     "host_rx_single_session": fork test_host_rx_single_session(); join
     "reg_smoke": fork test_reg_smoke(); join
