@@ -595,6 +595,12 @@ test                      case
                           half of them with HT Control
 ``tx_buf_tail_amsdu``     12 MSDUs of 37 to 257 octets, each with its own DA and SA, on a
                           session to a peer with ``amsdu_ok``, under GCMP-256
+``tx_txop_used``          a TXOP limit of 91 µs in every category, two frames of 60 to 120
+                          octets on the AC_VO ring at 6 Mb/s and three MSDUs of a TID 6
+                          session at VHT-MCS 0, one stream, 20 MHz, each exchange longer
+                          than the TXOP alone. A PPDU whose exchange (PPDU, SIFS and
+                          response) passes the limit carries one MPDU, and a continuation
+                          ends its exchange within the limit
 ``rx_dup_no_buffer``      QoS data SN 3294 at 54 Mb/s outside any session, sent and retried
                           while the receive buffer ring is empty (no ACK), then retried
                           with 16 buffers posted, then SN 3295. Both get an ACK SIFS after

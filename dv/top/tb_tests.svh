@@ -842,6 +842,7 @@ endtask
 `include "tb_tests_tx_tail.svh"
 `include "tb_tests_rx_take.svh"
 `include "tb_tests_octets_rekey.svh"
+`include "tb_tests_txop_used.svh"
 `include "tb_tests_rx_ack.svh"
 `include "tb_tests_tx_window.svh"
 `include "tb_tests_tx_drr.svh"
@@ -880,6 +881,7 @@ task automatic run_test(input string name);
     "rx_dup_no_buffer": fork test_rx_dup_no_buffer(); join
     "rx_disabled": fork test_rx_disabled(); join
     "cnt_tx_octets_rekey": fork test_cnt_tx_octets_rekey(); join
+    "tx_txop_used": fork test_tx_txop_used(); join
     "cnt_station": fork test_cnt_station(); join
     "host_rx_single_session": fork test_host_rx_single_session(); join
     "reg_smoke": fork test_reg_smoke(); join
