@@ -607,6 +607,12 @@ test                      case
                           their end and complete ``RXS_OK`` with the frame in their buffer
 ``rx_disabled``           CTRL holds TX_ENABLE only and a station sends one QoS data MPDU
                           to the own address. No ACK, no receive data or completion write
+``cpl_halt_inflight``     24 short session MSDUs behind one doorbell, the completion write
+                          of slot 9 answered SLVERR once while later writes follow. No
+                          completion address rises after the failing response. The host
+                          takes slots 0 to 8, clears and restarts the ring, and every later
+                          completion follows from slot 0 with phase 1, so each MSDU is
+                          completed exactly once (the failed entry counting as written)
 ``cnt_tx_octets_rekey``   three MSDUs of 300 octets to station 0 under CCMP-128 at VHT-MCS
                           7, one stream, 80 MHz, the last two late. The slot is written with
                           GCMP-256 after the first PPDU, and the two go out in 354 octets.

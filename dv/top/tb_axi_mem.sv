@@ -51,6 +51,13 @@ module tb_axi_mem
   logic [AXI_ADDR_W-1:0] slow_hi = '0;
   int unsigned slow_latency = 0;
 
+  // The next write_errors_left write bursts that touch this range are answered
+  // with write_error_resp, so one completion write can fail alone
+  logic [AXI_ADDR_W-1:0] write_error_lo = '1;
+  logic [AXI_ADDR_W-1:0] write_error_hi = '0;
+  axi_resp_e write_error_resp = AXI_RESP_SLVERR;
+  int unsigned write_errors_left = 0;
+
   // Read error ranges answered beat by beat, so one descriptor or ring entry
   // of a longer burst can fail alone
   typedef struct {
@@ -271,6 +278,11 @@ module tb_axi_mem
         burst.ax   = mac_mem_aw;
         burst.due  = 0;
         burst.resp = pick_resp(mac_mem_aw.addr);
+        if (write_errors_left != 0 && mac_mem_aw.addr <= write_error_hi &&
+            mac_mem_aw.addr + (longint'(mac_mem_aw.len) + 1) * BEAT_BYTES - 1 >= write_error_lo) begin
+          burst.resp = write_error_resp;
+          write_errors_left--;
+        end
         write_addr_q.push_back(burst);
         writes_taken++;
       end

@@ -841,6 +841,7 @@ endtask
 `include "tb_tests_crypto_rx_peak.svh"
 `include "tb_tests_tx_tail.svh"
 `include "tb_tests_rx_take.svh"
+`include "tb_tests_cpl_halt.svh"
 `include "tb_tests_octets_rekey.svh"
 `include "tb_tests_txop_used.svh"
 `include "tb_tests_rx_ack.svh"
@@ -880,6 +881,7 @@ task automatic run_test(input string name);
     "tx_buf_tail_amsdu": fork test_tx_buf_tail_amsdu(); join
     "rx_dup_no_buffer": fork test_rx_dup_no_buffer(); join
     "rx_disabled": fork test_rx_disabled(); join
+    "cpl_halt_inflight": fork test_cpl_halt_inflight(); join
     "cnt_tx_octets_rekey": fork test_cnt_tx_octets_rekey(); join
     "tx_txop_used": fork test_tx_txop_used(); join
     "cnt_station": fork test_cnt_station(); join
