@@ -118,14 +118,15 @@ def subframes(psdu, report):
         if eof_padding:
             report.error(f"PSDU {psdu.index} octet {pos}: MPDU after the EOF padding began")
         if pos + fr.DELIM_LEN + length > len(data):
-            report.error(f"PSDU {psdu.index} octet {pos}: MPDU of {length} octets runs past the PSDU")
+            report.error(f"PSDU {psdu.index} octet {pos}: MPDU of {length} octets runs past the "
+                         f"PSDU")
             return out
         out.append((pos + fr.DELIM_LEN, data[pos + fr.DELIM_LEN:pos + fr.DELIM_LEN + length]))
         pos += fr.DELIM_LEN + length
         pad = -pos % 4
         if any(data[pos:pos + pad]):
-            report.error(f"PSDU {psdu.index} octet {pos}: subframe padding {data[pos:pos + pad].hex()}"
-                         f" is not zero")
+            report.error(f"PSDU {psdu.index} octet {pos}: subframe padding "
+                         f"{data[pos:pos + pad].hex()} is not zero")
         pos += pad
     if any(data[pos:]):
         report.error(f"PSDU {psdu.index} octet {pos}: EOF padding {data[pos:].hex()} is not zero")

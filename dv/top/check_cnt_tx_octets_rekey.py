@@ -49,7 +49,8 @@ def main(out_dir):
         want += model
     resized = [sn for sn, (_, key, cycle) in last.items() if cycle > rekey_cycle]
     if len(resized) != 2:
-        report.error(f"{len(resized)} SNs went on air whole after the key write, the case needs two")
+        report.error(f"{len(resized)} SNs went on air whole after the key write, the case "
+                     f"needs two")
     report.note(f"CNT_STA_TX_OCTETS {counted}, model {want} from the MPDUs as sent")
     if counted != want:
         report.error(f"CNT_STA_TX_OCTETS of station 0 is {counted}, model {want}")

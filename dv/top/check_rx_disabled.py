@@ -11,7 +11,8 @@ import rx_take
 def no_receive_writes(out_dir):
     """Receive data and receive completions use write IDs 0 and 2."""
     with open(os.path.join(out_dir, "mem_writes.txt")) as f:
-        return [line.split()[1] for line in f if line.startswith("W ") and line.split()[2] in ("0", "2")]
+        return [line.split()[1] for line in f
+                if line.startswith("W ") and line.split()[2] in ("0", "2")]
 
 
 if __name__ == "__main__":

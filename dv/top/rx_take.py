@@ -67,7 +67,8 @@ def check(out_dir, name, acked, delivered):
     want_starts = [ends[k] + at.SIFS_CYC for k in acked if k < len(ends)]
     got_starts = [p.preamble_cycle for p in psdus]
     if got_starts != want_starts:
-        report.error(f"block PPDUs start at {got_starts}, model ACKs at {want_starts} (frames {acked})")
+        report.error(f"block PPDUs start at {got_starts}, model ACKs at {want_starts} "
+                     f"(frames {acked})")
     for p in psdus:
         if p.data != fr.ack(peer):
             report.error(f"PSDU {p.index} is {p.data.hex()}, model ACK {fr.ack(peer).hex()}")
@@ -83,8 +84,8 @@ def check(out_dir, name, acked, delivered):
         fields = (c["status"], c["in_session"], c["known"], c["station"], c["tid"], c["length"])
         model = (RXS_OK, 0, 1, station, tid, len(data) - fr.FCS_LEN)
         if fields != model:
-            report.error(f"completion of SN {c['sn']}: (status, in_session, station_known, station, "
-                         f"tid, length) {fields}, model {model}")
+            report.error(f"completion of SN {c['sn']}: (status, in_session, station_known, "
+                         f"station, tid, length) {fields}, model {model}")
         path = os.path.join(out_dir, f"rx_buf{c['buf']}.txt")
         if not os.path.exists(path):
             report.error(f"completion of SN {c['sn']} names buffer {c['buf']}, not dumped")

@@ -279,7 +279,7 @@ module tb_axi_mem
         burst.due  = 0;
         burst.resp = pick_resp(mac_mem_aw.addr);
         if (write_errors_left != 0 && mac_mem_aw.addr <= write_error_hi &&
-            mac_mem_aw.addr + (longint'(mac_mem_aw.len) + 1) * BEAT_BYTES - 1 >= write_error_lo) begin
+            mac_mem_aw.addr + (longint'(mac_mem_aw.len) + 1) * BEAT_BYTES > write_error_lo) begin
           burst.resp = write_error_resp;
           write_errors_left--;
         end

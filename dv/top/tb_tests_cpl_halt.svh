@@ -14,8 +14,11 @@ always @(posedge clk) begin
   if (halt_watching) begin
     if (halt_fail_cycle >= 0 && mac_mem_aw_valid && mac_mem_aw.id == AXI_ID_W'(HALT_CPL_ID) &&
         !halt_aw_held) begin
-      fail($sformatf("completion write address %h %0d cycles after the failing response",
-                     mac_mem_aw.addr, cycle - halt_fail_cycle));
+      fail($sformatf(
+           "completion write address %h %0d cycles after the failing response",
+           mac_mem_aw.addr,
+           cycle - halt_fail_cycle
+           ));
     end
     halt_aw_held <= mac_mem_aw_valid && !mem_mac_aw_ready;
     if (halt_fail_cycle < 0 && mem_mac_b_valid && mac_mem_b_ready &&
@@ -35,11 +38,11 @@ task automatic test_cpl_halt_inflight();
   rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
   watchdog_cycles = 2000000;
   tx_setup(HALT_MSDUS, 40, 120, 12'd200, rate);
-  // Take every address at once and answer writes within a few cycles, so later completion
-  // writes are ready to go as the failing response comes back
+  // Take every address at once and answer writes two cycles after their last beat, so the
+  // next completion write is ready to go as the failing response comes back
   u_mem.ready_percent = 100;
   u_mem.latency_min = 4;
-  u_mem.latency_max = 8;
+  u_mem.latency_max = 4;
   u_mem.write_error_lo = TX_CPL_BASE + 16 * HALT_FAIL_SLOT;
   u_mem.write_error_hi = TX_CPL_BASE + 16 * HALT_FAIL_SLOT + 15;
   u_mem.write_error_resp = AXI_RESP_SLVERR;
@@ -63,15 +66,23 @@ task automatic test_cpl_halt_inflight();
   end
   dump_region("tx_cpl_before.txt", TX_CPL_BASE, 16 * 64);
   expect_equal("completions taken before the halt", cpls.size(), HALT_FAIL_SLOT);
-  progress($sformatf("ring halted after %0d completions, failing response at cycle %0d",
-                     cpls.size(), halt_fail_cycle));
+  progress($sformatf(
+           "ring halted after %0d completions, failing response at cycle %0d",
+           cpls.size(),
+           halt_fail_cycle
+           ));
 
   // Clear the ring and restart it
   for (int i = 0; i < 64; i++) begin
     for (int k = 0; k < 16; k += 4) u_mem.poke_word32(TX_CPL_BASE + 16 * i + k, 32'd0);
   end
-  write_info($sformatf("halt fail_slot %0d fail_cycle %0d restart_cycle %0d msdus %0d",
-                       HALT_FAIL_SLOT, halt_fail_cycle, cycle, HALT_MSDUS));
+  write_info($sformatf(
+             "halt fail_slot %0d fail_cycle %0d restart_cycle %0d msdus %0d",
+             HALT_FAIL_SLOT,
+             halt_fail_cycle,
+             cycle,
+             HALT_MSDUS
+             ));
   halt_watching = 1'b0;
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, HALT_CPL_EXP);
   progress("completion ring cleared and restarted");

@@ -28,8 +28,14 @@ task automatic test_cnt_tx_octets_rekey();
           TX_TID, SSN, rate);
   for (int i = 0; i < 3; i++) begin
     tx_desc_t desc;
-    desc = make_desc(0, TX_TID, TX_BUF_BASE + AXI_ADDR_W'(i) * 'h1000, REKEY_MSDU_LEN,
-                     32'hCC00_0000 + 32'(i), 1'b0);
+    desc = make_desc(
+        0,
+        TX_TID,
+        TX_BUF_BASE + AXI_ADDR_W'(i) * 'h1000,
+        REKEY_MSDU_LEN,
+        32'hCC00_0000 + 32'(i),
+        1'b0
+    );
     write_desc(TX_RING_BASE, 6, i, desc);
     $fwrite(fd, "MSDU %0d %0d %h\n", i, REKEY_MSDU_LEN, desc.cookie);
   end
@@ -51,6 +57,6 @@ task automatic test_cnt_tx_octets_rekey();
   dump_region("tx_cpl.txt", TX_CPL_BASE, 16 * 16);
   reg_read(REKEY_REG_CNT_STA_TX_OCTETS, octets);
   write_info($sformatf("rekey station 0 ssn %0d tx_octets %0d", SSN, octets));
-  progress($sformatf("CNT_STA_TX_OCTETS of station 0 reads %0d after %0d PSDUs", octets,
-                     u_phy.psdus_sent));
+  progress($sformatf(
+           "CNT_STA_TX_OCTETS of station 0 reads %0d after %0d PSDUs", octets, u_phy.psdus_sent));
 endtask

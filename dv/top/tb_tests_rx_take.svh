@@ -34,8 +34,11 @@ task automatic take_send(input phy_rate_t rate, input octets_t frame, output bit
   repeat (SIFS_CYC + 30 * CYC_PER_US) @(posedge clk);
   answered = u_phy.psdus_sent > sent_before;
   if (answered && !(u_phy.tx_psdu.size() == 14 && u_phy.tx_psdu[0] == 8'hD4)) begin
-    fail($sformatf("answer of %0d octets, frame control %h, is not an ACK", u_phy.tx_psdu.size(),
-                   u_phy.tx_psdu[0]));
+    fail($sformatf(
+         "answer of %0d octets, frame control %h, is not an ACK",
+         u_phy.tx_psdu.size(),
+         u_phy.tx_psdu[0]
+         ));
   end
 endtask
 
@@ -61,8 +64,10 @@ task automatic test_rx_dup_no_buffer();
   station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_3895, 1'b0);
   rx_rings_setup(4, 0);
   u_phy.peer_answers = 1'b0;
-  write_info($sformatf("take mac %h peer %h station 1 tid %0d sn %0d", u_phy.mac_addr,
-                       u_phy.peer_addr, TAKE_TID, SN));
+  write_info(
+      $sformatf(
+      "take mac %h peer %h station 1 tid %0d sn %0d", u_phy.mac_addr, u_phy.peer_addr, TAKE_TID, SN
+      ));
 
   progress("no host buffer: SN 3294 sent, then sent again with Retry");
   take_send(rate, take_frame(SN, 1'b0), answered);
@@ -100,8 +105,9 @@ task automatic test_rx_disabled();
   station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_3895, 1'b0);
   rx_rings_setup(4, 16);
   u_phy.peer_answers = 1'b0;
-  write_info($sformatf("take mac %h peer %h station 1 tid %0d sn 100", u_phy.mac_addr,
-                       u_phy.peer_addr, TAKE_TID));
+  write_info(
+      $sformatf(
+      "take mac %h peer %h station 1 tid %0d sn 100", u_phy.mac_addr, u_phy.peer_addr, TAKE_TID));
   progress("CTRL holds TX_ENABLE only, the peer sends SN 100");
   take_send(rate, take_frame(12'd100, 1'b0), answered);
   if (answered) fail("MPDU acknowledged with RX_ENABLE clear");

@@ -12,9 +12,8 @@ function automatic void tail_fill();
 endfunction
 
 // Place one buffer of nonzero octets a few octets past the cursor
-function automatic logic [AXI_ADDR_W-1:0] tail_buffer(input int unsigned len,
-                                                      ref logic [AXI_ADDR_W-1:0] cursor,
-                                                      ref octets_t body);
+function automatic logic [AXI_ADDR_W-1:0] tail_buffer(
+    input int unsigned len, ref logic [AXI_ADDR_W-1:0] cursor, ref octets_t body);
   logic [AXI_ADDR_W-1:0] addr;
   addr = cursor + AXI_ADDR_W'($urandom_range(TAIL_GAP_MAX, 0));
   for (int i = 0; i < len; i++) begin
@@ -83,11 +82,17 @@ task automatic test_tx_buf_tail_ring();
   station_setup(1, u_phy.peer_addr, nonht_rate(4'd7), MAX_MPDU_3895, 1'b0);
   ring_setup(AC_VO, TX_RING_BASE, 4);
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 4);
-  write_info($sformatf("tail mac %h bssid %h peer %h ring %0d tid 6 basic_rates %0d",
-                       u_phy.mac_addr, u_phy.mac_addr, u_phy.peer_addr, AC_VO, 8'h15));
+  write_info($sformatf(
+             "tail mac %h bssid %h peer %h ring %0d tid 6 basic_rates %0d",
+             u_phy.mac_addr,
+             u_phy.mac_addr,
+             u_phy.peer_addr,
+             AC_VO,
+             8'h15
+             ));
   tail_fill();
   cursor = TX_BUF_BASE + AXI_ADDR_W'($urandom_range(15, 1));
-  slot = 0;
+  slot   = 0;
   for (int i = 0; i < FRAMES; i++) begin
     int unsigned lens[$];
     int unsigned first_len;
@@ -96,7 +101,8 @@ task automatic test_tx_buf_tail_ring();
     tail_msdu(AC_VO, TX_RING_BASE, 4, slot, tail_head(1, 4'd6, 32'hA700_0000 + 32'(i), 1'b0), lens,
               cursor);
   end
-  progress("three frames of 200 octets in two buffers each on AC_VO, nonzero octets past every buffer");
+  progress(
+      "three frames of 200 octets in two buffers each on AC_VO, nonzero octets past every buffer");
   reg_write(ring_host_reg(AC_VO), 32'(slot));
   wait_completions(TX_CPL_BASE, FRAMES, 1000000, "AC_VO completions", 400000);
   repeat (2000) @(posedge clk);
@@ -117,18 +123,25 @@ task automatic tail_session(input string name, input bit amsdu_ok, input logic c
   watchdog_cycles = 3000000;
   crypto_tx_setup(rate, amsdu_ok ? MAX_MPDU_3895 : MAX_MPDU_11454, amsdu_ok, 64, SSN, TX_TID);
   clear_file("tail_msdus.txt");
-  write_info($sformatf("tail mac %h bssid %h peer %h ring 4 tid %0d ssn %0d basic_rates %0d",
-                       u_phy.mac_addr, u_phy.mac_addr, u_phy.peer_addr, TX_TID, SSN, 8'h15));
+  write_info($sformatf(
+             "tail mac %h bssid %h peer %h ring 4 tid %0d ssn %0d basic_rates %0d",
+             u_phy.mac_addr,
+             u_phy.mac_addr,
+             u_phy.peer_addr,
+             TX_TID,
+             SSN,
+             8'h15
+             ));
   crypto_key_write(crypto_pairwise_slot(CRYPTO_STATION, 2'd0), cipher, 48'h0000_0001_FFF0, 1'b1,
                    entry);
   tail_fill();
   cursor = TX_BUF_BASE + AXI_ADDR_W'($urandom_range(15, 1));
-  slot = 0;
+  slot   = 0;
   for (int i = 0; i < count; i++) begin
     tx_desc_t head;
     int unsigned lens[$];
-    head = tail_head(CRYPTO_STATION, TX_TID, 32'hC700_0000 + 32'(i), amsdu_ok ? 1'b0 : 1'($urandom
-                     ));
+    head =
+        tail_head(CRYPTO_STATION, TX_TID, 32'hC700_0000 + 32'(i), amsdu_ok ? 1'b0 : 1'($urandom));
     if (amsdu_ok) begin
       head.da = 48'h00_00_00_01_DA_06 + 48'(2 * i);
       head.sa = TAIL_SA + 48'(2 * i);
@@ -136,8 +149,13 @@ task automatic tail_session(input string name, input bit amsdu_ok, input logic c
     lens = '{$urandom_range(max_len, min_len)};
     tail_msdu(4, crypto_ring_base(4), CRYPTO_RING_SIZE_EXP, slot, head, lens, cursor);
   end
-  progress($sformatf("%s: %0d MSDUs of %0d to %0d octets, nonzero octets past every buffer", name,
-                     count, min_len, max_len));
+  progress($sformatf(
+           "%s: %0d MSDUs of %0d to %0d octets, nonzero octets past every buffer",
+           name,
+           count,
+           min_len,
+           max_len
+           ));
   reg_write(ring_host_reg(4), 32'(slot));
   crypto_wait_tx_msdus(count, 2500000, 800000);
   progress($sformatf("%0d PSDUs sent", u_phy.psdus_sent));

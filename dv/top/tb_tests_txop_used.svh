@@ -30,8 +30,13 @@ task automatic test_tx_txop_used();
   ring_setup(AC_VO, TX_RING_BASE, 4);
   ring_setup(4, session_base, 4);
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 4);
-  write_info($sformatf("txop txop_us %0d basic_rates %0d ring_frames %0d session_msdus %0d",
-                       TXOP_LIMIT_US, 8'h15, RING_FRAMES, SESSION_MSDUS));
+  write_info($sformatf(
+             "txop txop_us %0d basic_rates %0d ring_frames %0d session_msdus %0d",
+             TXOP_LIMIT_US,
+             8'h15,
+             RING_FRAMES,
+             SESSION_MSDUS
+             ));
 
   fd = $fopen({out_dir, "/tx_msdus.txt"}, "w");
   for (int i = 0; i < RING_FRAMES + SESSION_MSDUS; i++) begin
@@ -40,8 +45,14 @@ task automatic test_tx_txop_used();
     int unsigned len;
     ring_frame = i < RING_FRAMES;
     len = $urandom_range(120, 60);
-    desc = make_desc(ring_frame ? 2 : 1, TXOP_TID, TX_BUF_BASE + AXI_ADDR_W'(i) * 'h1000, len,
-                     32'hE600_0000 + 32'(i), 1'b0);
+    desc = make_desc(
+        ring_frame ? 2 : 1,
+        TXOP_TID,
+        TX_BUF_BASE + AXI_ADDR_W'(i) * 'h1000,
+        len,
+        32'hE600_0000 + 32'(i),
+        1'b0
+    );
     if (ring_frame) begin
       desc.da = TXOP_PEER2_ADDR;
       write_desc(TX_RING_BASE, 4, i, desc);
@@ -51,8 +62,10 @@ task automatic test_tx_txop_used();
     $fwrite(fd, "MSDU %0d %0d %h\n", i, len, desc.cookie);
   end
   $fclose(fd);
-  progress($sformatf("TXOP limit %0d us: two frames at 6 Mb/s on AC_VO, three session MSDUs at VHT-MCS 0",
-                     TXOP_LIMIT_US));
+  progress($sformatf(
+           "TXOP limit %0d us: two frames at 6 Mb/s on AC_VO, three session MSDUs at VHT-MCS 0",
+           TXOP_LIMIT_US
+           ));
   reg_write(ring_host_reg(AC_VO), 32'(RING_FRAMES));
   reg_write(ring_host_reg(4), 32'(SESSION_MSDUS));
   wait_completions(TX_CPL_BASE, RING_FRAMES + SESSION_MSDUS, 1500000, "transmit completions",
