@@ -582,7 +582,8 @@ descriptors with the frame model (MAC header, the buffers' octets in order,
 A-MSDU subframe headers with each descriptor's DA and SA, zero padding and
 FCS). It seals a protected MPDU with the crypto model and cryptography at the
 PN its SN takes, compares it octet by octet, and opens it to compare the
-plaintext as well. Every padding octet of a VHT PSDU must be zero. The other
+plaintext as well. tshark reads the FCS status, addresses, SN, TID and A-MSDU
+Present of each, and every padding octet of a VHT PSDU must be zero. The other
 tests below run in the small build, and ``cpl_halt_inflight`` in both.
 
 ========================  ==================================================================

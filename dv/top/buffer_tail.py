@@ -18,6 +18,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from model import airtime as at  # noqa: E402
 from model import crypto  # noqa: E402
 from model import frames as fr  # noqa: E402
+from model import pcap  # noqa: E402
 from model import tbfiles as tf  # noqa: E402
 from model.cryptocheck import Report, info_value, info_words, tx_completions  # noqa: E402
 
@@ -150,6 +151,25 @@ def region_of(offset, header_len, protected, total):
     return "body"
 
 
+def dissect(out_dir, report, sent):
+    """tshark reads FCS status, addresses, SN, TID and A-MSDU Present of every
+    MPDU checked, which must agree with the model."""
+    path = os.path.join(out_dir, "buffer_tail.pcap")
+    pcap.write(path, [mpdu for _, mpdu, _ in sent])
+    rows = pcap.dissect(path, ["wlan.fcs.status", "wlan.ra", "wlan.ta", "wlan.seq", "wlan.qos.tid",
+                               "wlan.qos.amsdupresent"])
+    if len(rows) != len(sent):
+        report.error(f"tshark dissected {len(rows)} frames of {len(sent)}")
+    for row, (where, _, want) in zip(rows, sent):
+        got = (pcap.fcs_good(row), fr.mac(row["wlan.ra"]), fr.mac(row["wlan.ta"]),
+               pcap.int_field(row, "wlan.seq"), pcap.int_field(row, "wlan.qos.tid"),
+               row["wlan.qos.amsdupresent"] in ("1", "True"))
+        if got != want:
+            report.error(f"{where}: tshark reads (FCS good, RA, TA, SN, TID, A-MSDU) {got}, model "
+                         f"{want}")
+    report.note(f"tshark dissected {len(rows)} MPDUs")
+
+
 def check(out_dir, name):
     report = Report(name)
     words = info_words(out_dir)
@@ -170,6 +190,7 @@ def check(out_dir, name):
 
     rate_index = duration_rate(basic_rates)
     seen = set()
+    sent = []
     checked = 0
     octets = 0
     for psdu in tf.tx_psdus(out_dir):
@@ -229,9 +250,12 @@ def check(out_dir, name):
                              f"the model has {want[k:k + 8].hex()}")
             checked += 1
             octets += len(mpdu)
+            sent.append((f"{where} SN {hdr.sn}", mpdu, (True, peer, mac, hdr.sn, tid, amsdu)))
             sent_here.add(hdr.sn)
         seen |= sent_here
 
+    if sent:
+        dissect(out_dir, report, sent)
     missing = sorted(set(plan) - seen)
     if missing:
         report.error(f"SNs {missing} completed but never went on air whole")
