@@ -4,6 +4,9 @@ localparam int unsigned HALT_MSDUS = 24;
 localparam int unsigned HALT_FAIL_SLOT = 9;
 localparam int unsigned HALT_CPL_EXP = 8;
 localparam int unsigned HALT_CPL_ID = 1;
+localparam logic [15:0] HALT_REG_IRQ_RAW = 16'h0408;
+localparam logic [15:0] HALT_REG_CNT_DMA_ERR = 16'h0554;
+localparam int unsigned HALT_IRQ_CPL_WR_ERR = 3;
 
 longint halt_fail_cycle = -1;
 bit halt_watching = 1'b0;
@@ -35,6 +38,7 @@ task automatic test_cpl_halt_inflight();
   dma_ring_rd_t state;
   tx_cpl_t cpls[$];
   tx_cpl_t cpl;
+  logic [31:0] value;
   rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
   watchdog_cycles = 2000000;
   tx_setup(HALT_MSDUS, 40, 120, 12'd200, rate);
@@ -56,6 +60,10 @@ task automatic test_cpl_halt_inflight();
   table_read(TBL_RING, TABLE_RING_TX_CPL, entry);
   state = dma_ring_rd_t'(entry);
   expect_equal("transmit completion ring halted", state.halted, 1'b1);
+  reg_read(HALT_REG_IRQ_RAW, value);
+  expect_equal("CPL_WR_ERR in IRQ_RAW", value[HALT_IRQ_CPL_WR_ERR], 1'b1);
+  reg_read(HALT_REG_CNT_DMA_ERR, value);
+  expect_equal("CNT_DMA_ERR", value, 32'd1);
 
   // Take the entries up to the first empty slot, as the host does
   cpls.delete();

@@ -2,6 +2,8 @@
 
 localparam logic [3:0] TAKE_TID = 4'd6;
 localparam int unsigned TAKE_BODY = 90;
+localparam logic [15:0] TAKE_REG_CNT_NO_BUFFER = 16'h050C;
+localparam logic [15:0] TAKE_REG_CNT_DUPLICATE = 16'h0510;
 
 // QoS data from the peer to the own address, To DS set, logged for the checker
 function automatic octets_t take_frame(input logic [11:0] sn, input bit retry);
@@ -56,6 +58,7 @@ task automatic test_rx_dup_no_buffer();
   localparam logic [11:0] SN = 12'd3294;
   phy_rate_t rate;
   bit answered;
+  logic [31:0] count;
   rate = nonht_rate(4'd7);
   watchdog_cycles = 1000000;
   apply_reset($urandom_range(40, 8));
@@ -84,6 +87,12 @@ task automatic test_rx_dup_no_buffer();
   if (!answered) fail("SN 3295 not acknowledged");
   wait_completions(RX_CPL_BASE, 2, 200000, "receive completions");
   take_dump(2);
+
+  // Count the two drops, and no duplicate
+  reg_read(TAKE_REG_CNT_NO_BUFFER, count);
+  expect_equal("CNT_NO_BUFFER", count, 32'd2);
+  reg_read(TAKE_REG_CNT_DUPLICATE, count);
+  expect_equal("CNT_DUPLICATE", count, 32'd0);
   for (int i = 0; i < 2; i++) begin
     rx_cpl_t cpl;
     cpl = peek128(RX_CPL_BASE + 16 * i);
