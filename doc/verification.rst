@@ -605,7 +605,8 @@ test                      case
 ``rx_dup_no_buffer``      QoS data SN 3294 at 54 Mb/s outside any session, sent and retried
                           while the receive buffer ring is empty (no ACK), then retried
                           with 16 buffers posted, then SN 3295. Both get an ACK SIFS after
-                          their end and complete ``RXS_OK`` with the frame in their buffer
+                          their end and complete ``RXS_OK`` with the frame in their buffer,
+                          CNT_NO_BUFFER counts the two drops and CNT_DUPLICATE none
 ``rx_disabled``           CTRL holds TX_ENABLE only and a station sends one QoS data MPDU
                           to the own address. No ACK, no receive data or completion write
 ``cpl_halt_inflight``     24 short session MSDUs behind one doorbell, the completion write
@@ -613,7 +614,8 @@ test                      case
                           completion address rises after the failing response. The host
                           takes slots 0 to 8, clears and restarts the ring, and every later
                           completion follows from slot 0 with phase 1, so each MSDU is
-                          completed exactly once (the failed entry counting as written)
+                          completed exactly once (the failed entry counting as written).
+                          CPL_WR_ERR is set and CNT_DMA_ERR counts one error
 ``cnt_tx_octets_rekey``   three MSDUs of 300 octets to station 0 under CCMP-128 at VHT-MCS
                           7, one stream, 80 MHz, the last two late. The slot is written with
                           GCMP-256 after the first PPDU, and the two go out in 354 octets.
