@@ -839,6 +839,11 @@ endtask
 `include "tb_tests_crypto_retry.svh"
 `include "tb_tests_crypto_ring.svh"
 `include "tb_tests_crypto_rx_peak.svh"
+`include "tb_tests_tx_tail.svh"
+`include "tb_tests_rx_take.svh"
+`include "tb_tests_cpl_halt.svh"
+`include "tb_tests_octets_rekey.svh"
+`include "tb_tests_txop_used.svh"
 `include "tb_tests_rx_ack.svh"
 `include "tb_tests_tx_window.svh"
 `include "tb_tests_tx_drr.svh"
@@ -874,6 +879,14 @@ task automatic run_test(input string name);
     "host_ring_err": fork test_host_ring_err(); join
     "host_read_err": fork test_host_read_err(); join
     "tx_read_err_chain": fork test_tx_read_err_chain(); join
+    "tx_buf_tail_ring": fork test_tx_buf_tail_ring(); join
+    "tx_buf_tail_session": fork test_tx_buf_tail_session(); join
+    "tx_buf_tail_amsdu": fork test_tx_buf_tail_amsdu(); join
+    "rx_dup_no_buffer": fork test_rx_dup_no_buffer(); join
+    "rx_disabled": fork test_rx_disabled(); join
+    "cpl_halt_inflight": fork test_cpl_halt_inflight(); join
+    "cnt_tx_octets_rekey": fork test_cnt_tx_octets_rekey(); join
+    "tx_txop_used": fork test_tx_txop_used(); join
     "cnt_station": fork test_cnt_station(); join
     "host_rx_single_session": fork test_host_rx_single_session(); join
     "reg_smoke": fork test_reg_smoke(); join
