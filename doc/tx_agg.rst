@@ -27,8 +27,11 @@ plan buffer is free and no MPDU of the category is being built. The planner
 reads the session and station entries, then asks the air-time unit for the
 response, RTS and CTS times, the response Duration and three largest-PSDU
 fits: the TXOP budget less SIFS and the response, the same less RTS, CTS and
-two SIFS, and the PPDU limit of 5,484 µs. A budget of zero means that the
-category has no TXOP limit, and the PPDU limit alone applies.
+two SIFS, and the PPDU limit of 5,484 µs. Channel access gives a category
+without a TXOP limit the PPDU limit as its budget, and a continuation the TXOP
+time left after the exchange in progress. A budget of zero leaves no time, so
+such a plan holds its first MPDU alone, also when it is started later in a TXOP
+of its own.
 
 A session plan takes the session's failed MPDUs first, in the order the
 scoreboard gives them, and then new MSDUs from the ring while the window has

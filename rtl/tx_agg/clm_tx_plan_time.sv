@@ -75,20 +75,15 @@ module clm_tx_plan_time
     end
   end
 
-  // Derive the time budgets
-  assign txop_cyc = ((pln_time_budget == '0) || (pln_time_budget > CYC_W'(PPDU_MAX_CYC))) ?
-                    CYC_W'(PPDU_MAX_CYC) : pln_time_budget;
+  // Derive the time budgets. A budget of zero is a TXOP with no time left, never one without a
+  // limit, so such a plan holds its first MPDU alone.
+  assign txop_cyc = (pln_time_budget > CYC_W'(PPDU_MAX_CYC)) ? CYC_W'(PPDU_MAX_CYC) :
+                    pln_time_budget;
 
-  always_comb begin
-    budget_plain = txop_cyc;
-    budget_rts   = txop_cyc;
-    if (pln_time_budget != '0) begin
-      budget_plain = (txop_cyc > CYC_W'(SIFS_CYC) + resp_cyc_q) ?
-                     txop_cyc - CYC_W'(SIFS_CYC) - resp_cyc_q : '0;
-      budget_rts = (budget_plain > rts_cyc_q + cts_cyc_q + CYC_W'(2 * SIFS_CYC)) ?
-                   budget_plain - rts_cyc_q - cts_cyc_q - CYC_W'(2 * SIFS_CYC) : '0;
-    end
-  end
+  assign budget_plain = (txop_cyc > CYC_W'(SIFS_CYC) + resp_cyc_q) ?
+                        txop_cyc - CYC_W'(SIFS_CYC) - resp_cyc_q : '0;
+  assign budget_rts = (budget_plain > rts_cyc_q + cts_cyc_q + CYC_W'(2 * SIFS_CYC)) ?
+                      budget_plain - rts_cyc_q - cts_cyc_q - CYC_W'(2 * SIFS_CYC) : '0;
 
   // Form the query of this step
   always_comb begin

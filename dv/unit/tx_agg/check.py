@@ -189,11 +189,10 @@ def expected_plan(c, ring_sn):
             c = dict(c, descs=c["descs"][:bad])
     air = AirTime(c["format"], c["mcs"], c["nss"], c["sgi"])
     resp = AirTime(0, RESP_RATE, 1, 0)
-    txop = PPDU_MAX if c["budget_us"] == 0 else min(c["budget_us"] * CYC_PER_US, PPDU_MAX)
-    plain = rts = txop
-    if c["budget_us"] != 0:
-        plain = max(0, txop - SIFS - resp.time(32))
-        rts = max(0, plain - resp.time(20) - resp.time(14) - 2 * SIFS)
+    # A budget of zero leaves no time: only a first MPDU alone fits
+    txop = min(c["budget_us"] * CYC_PER_US, PPDU_MAX)
+    plain = max(0, txop - SIFS - resp.time(32))
+    rts = max(0, plain - resp.time(20) - resp.time(14) - 2 * SIFS)
     fit_plain, fit_rts, fit_max = air.fit(plain), air.fit(rts), air.fit(PPDU_MAX)
     ampdu_limit = (1 << (13 + c["ampdu_exp"])) - 1
     session = c["ring"] is None

@@ -16,6 +16,7 @@ KIND_MGMT = 2
 FMT_NON_HT = 0
 FMT_VHT = 2
 MAX_MPDU_CODES = {3895: 0, 7991: 1, 11454: 2}
+PPDU_MAX_US = 5484
 
 
 class Host:
@@ -61,7 +62,7 @@ def make_ring(host, queue, msdus, kind=KIND_QOS_DATA, ht=0, group=0, tid=5, stat
 
 
 def case(host, cases, name, **kw):
-    c = {"name": name, "session": len(cases) + 1, "ring": None, "budget_us": 0,
+    c = {"name": name, "session": len(cases) + 1, "ring": None, "budget_us": PPDU_MAX_US,
          "room_next": rng.randrange(4096), "room_count": 64, "max_mpdus": 64,
          "rts_threshold": 65535, "max_mpdu": 11454, "ampdu_exp": 7, "amsdu_ok": 1,
          "format": FMT_VHT, "mcs": 9, "nss": 2, "sgi": 1, "msdus": [[1500]] * 20,
@@ -149,7 +150,7 @@ def main():
 
     # The first worked example: ten MPDUs of five 1,500-octet MSDUs, 76,160 octets
     case(host, cases, "worked_example", msdus=[[1500]] * 50, max_mpdu=7991, max_mpdus=10, ht=1)
-    case(host, cases, "amsdu_ppdu_limit", msdus=[[1500]] * 40, mcs=9, nss=2, budget_us=0)
+    case(host, cases, "amsdu_ppdu_limit", msdus=[[1500]] * 40, mcs=9, nss=2)
     case(host, cases, "txop_trim", msdus=[[1500]] * 30, mcs=5, nss=1, budget_us=400)
     case(host, cases, "txop_rts", msdus=[[1500]] * 30, mcs=5, nss=1, budget_us=400,
          rts_threshold=2000)
@@ -157,7 +158,7 @@ def main():
     case(host, cases, "mpdu_limit", msdus=[[1500]] * 12, max_mpdu=3895)
     case(host, cases, "count_limit", msdus=[[700]] * 30, max_mpdus=3)
     case(host, cases, "window", msdus=[[400]] * 40, room_count=4)
-    case(host, cases, "ppdu_limit", msdus=[[1500]] * 30, mcs=0, nss=1, sgi=0, budget_us=0)
+    case(host, cases, "ppdu_limit", msdus=[[1500]] * 30, mcs=0, nss=1, sgi=0)
     case(host, cases, "chains_pads",
          msdus=[[rng.randrange(1, 300) for _ in range(rng.randrange(1, 4))] for _ in range(25)])
     case(host, cases, "no_amsdu", msdus=[[rng.randrange(40, 1600)] for _ in range(20)],
@@ -165,6 +166,10 @@ def main():
     # A first MSDU longer than the peer's MPDU limit is dropped and the rest are sent
     case(host, cases, "too_long", msdus=[[1500, 1500, 1500]] + [[1000]] * 8, max_mpdu=3895)
     case(host, cases, "first_alone", msdus=[[1500]] * 6, mcs=0, nss=1, budget_us=150)
+    # A continuation asked for after an exchange that used up its TXOP has no time left, so the
+    # plan holds its first MPDU alone, also when it is started later in a TXOP of its own
+    case(host, cases, "txop_spent", msdus=[[rng.randrange(60, 121)] for _ in range(3)], mcs=0,
+         nss=1, sgi=0, budget_us=0)
     # Retries of MPDUs built from the first descriptors, then new MSDUs after them
     retry_msdus = [[1500]] * 4 + [[900]] * 10
     c_idx = len(cases)
