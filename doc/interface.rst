@@ -206,9 +206,11 @@ Data
 ^^^^
 
 After the request is taken the PHY pulls the PSDU in beats of 8 octets by
-raising ``phy_mac_tx_ready``, usually in bursts of one OFDM symbol. The PSDU has
-``ceil(psdu_length / 8)`` beats. The last one carries ``mac_phy_tx_last`` and
-holds the remaining 1 to 8 octets from bit 0, with the rest of the beat zero.
+raising ``phy_mac_tx_ready``, usually in bursts of one OFDM symbol, and asks
+for the octets of a symbol no earlier than one symbol time before that symbol
+starts on air. The PSDU has ``ceil(psdu_length / 8)`` beats. The last one
+carries ``mac_phy_tx_last`` and holds the remaining 1 to 8 octets from bit 0,
+with the rest of the beat zero.
 From the first beat of a PSDU to its last, ``mac_phy_tx_valid`` must be high in
 every cycle in which ``phy_mac_tx_ready`` is high. A cycle that breaks this is
 an underrun, and the PHY model fails the test.

@@ -298,11 +298,16 @@ plan buffers then clear the plan's started flag, so the plan is offered again
 with its MPDU staged as it was and contends again. The ``sifs_start`` flag of a
 plan's TXVECTOR is the one channel access gives with the start, so a plan built
 for a TXOP continuation and started after a new contention opens its own TXOP.
-Data reach the PHY only when 32 words are queued or the whole PSDU is, and from
-then on a word is ready in every cycle that the PHY asks for one, provided the
-PHY takes on average no more than the framer makes (about 0.6 words a cycle for
-40-octet MPDUs, close to one for 1,500 octets). The last word of a PSDU is
-flagged with ``mac_phy_tx_last`` and its octets past the PSDU length are zero.
+The framer queues PSDU words for the PHY in a RAM of 256 words in the large
+build and 64 in the small one, more than one OFDM symbol at the build's peak
+rate (195 and 49 words). Data reach the PHY only when the queue is full or holds
+the whole PSDU, which the framer reaches during the preamble. It refills the
+queue at about 0.6 words a cycle with 40-octet MPDUs and close to one with
+1,500 octets, while the peak rate takes at most 195 words in a 1,152-cycle
+symbol. A PHY that pulls each symbol in one burst, one symbol before it goes on
+air, therefore finds a word ready in every cycle from the first beat to the
+last. The last word of a PSDU is flagged with ``mac_phy_tx_last`` and its octets
+past the PSDU length are zero.
 
 Each staged MPDU goes out as a VHT delimiter (EOF in B0, the 14-bit length in
 B2 to B15, CRC-8 and signature 0x4E), the MPDU with its Duration and Retry

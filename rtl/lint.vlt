@@ -6,6 +6,9 @@ lint_off -rule UNUSEDPARAM -file "*clm_pkg.sv"
 // The framer's FIFO levels and landing-FIFO ready are watched only by its
 // bound checker, because credits already keep the landing FIFO from filling.
 lint_off -rule UNUSEDSIGNAL -file "*clm_tx_framer.sv" -match "*_fifo_*"
+// The RAM FIFO output buffer ready is watched only by the bound checker, because reads are
+// issued only while the buffer has room.
+lint_off -rule UNUSEDSIGNAL -file "*clm_fifo_ram.sv" -match "*buffer_in_ready*"
 // The receive deaggregator takes whole table entries and reads only the
 // address, station and TID fields of them.
 lint_off -rule UNUSEDSIGNAL -file "*clm_rx_deagg_tables.sv" -match "*station_entry*"

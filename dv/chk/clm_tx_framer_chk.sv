@@ -26,7 +26,9 @@ module clm_tx_framer_chk
     input logic                       seq_launch_late,
     input logic                       seq_nonht_untaken,
     input logic                       seq_ppdu_ctrl,
-    input logic                       seq_requeue
+    input logic                       seq_requeue,
+    input logic                       asm_out_push,
+    input logic                       asm_last_queued
 );
 
   logic                  in_ppdu_q;
@@ -145,6 +147,10 @@ module clm_tx_framer_chk
   ))
   else $error("two PPDUs accepted at once");
 
+  // The output queue holds at most one last word, which the PHY takes before the next PSDU
+  assert property (@(posedge clk) disable iff (!rst_n) asm_out_push |-> !asm_last_queued)
+  else $error("words queued behind the last word of a PSDU");
+
   // Tokens never run past the declared PSDU
   assert property (@(posedge clk) disable iff (!rst_n)
                    seq_token_taken |-> (seq_dwords_left >= (PSDU_LEN_W - 1)'(seq_token_dwords)))
@@ -176,5 +182,7 @@ bind clm_tx_framer clm_tx_framer_chk u_tx_framer_chk (
     .seq_launch_late      (u_seq.launch_late),
     .seq_nonht_untaken    (!u_seq.ppdu_ctrl_q && !u_seq.ppdu_vht_q && (u_seq.mpdus_left_q != '0)),
     .seq_ppdu_ctrl        (u_seq.ppdu_ctrl_q),
-    .seq_requeue          (u_seq.record_requeue)
+    .seq_requeue          (u_seq.record_requeue),
+    .asm_out_push         (u_asm.out_push),
+    .asm_last_queued      (u_asm.last_queued_q)
 );

@@ -15,6 +15,7 @@ dv/chk/clm_dma_chk.sv
 dv/chk/clm_dma_rx_drain_chk.sv
 dv/chk/clm_rx_replay_lane_chk.sv
 dv/chk/clm_fifo_chk.sv
+dv/chk/clm_fifo_ram_chk.sv
 dv/chk/clm_ram_1r1w_chk.sv
 dv/chk/clm_ram_sp_chk.sv
 dv/chk/clm_regs_chk.sv

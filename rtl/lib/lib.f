@@ -1,4 +1,5 @@
 clm_fifo.sv
+clm_fifo_ram.sv
 clm_skid.sv
 clm_arb_rr.sv
 clm_crc32_64.sv

@@ -547,7 +547,9 @@ module clm_tx_agg
       .cry_bld_tx            (cry_agg_out)
   );
 
-  clm_tx_framer u_framer (
+  clm_tx_framer #(
+      .SMALL_BUILD(SMALL_BUILD)
+  ) u_framer (
       .clk                  (clk),
       .rst_n                (rst_n),
       .pln_frm_start_valid  (pln_frm_start_valid),

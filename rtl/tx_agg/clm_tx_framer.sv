@@ -4,9 +4,9 @@ module clm_tx_framer
   import clm_pkg::*;
   import clm_tx_agg_pkg::*;
 #(
+    parameter bit          SMALL_BUILD = 1'b0,
     parameter int unsigned DATA_DEPTH  = 8,
-    parameter int unsigned TOKEN_DEPTH = 4,
-    parameter int unsigned OUT_DEPTH   = 32
+    parameter int unsigned TOKEN_DEPTH = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -59,6 +59,8 @@ module clm_tx_framer
     input  logic             phy_mac_txend
 );
 
+  // Hold more than one symbol at the build's peak rate (195 words large, 49 small)
+  localparam int unsigned OUT_DEPTH = SMALL_BUILD ? 64 : 256;
   localparam int unsigned TOKEN_W = $bits(frm_token_t);
   localparam int unsigned DATA_W = $bits(stg_rd_t);
 
@@ -69,6 +71,7 @@ module clm_tx_framer
   logic                                     asm_fifo_token_ready;
   logic       [          TOKEN_W-1:0]       fifo_asm_token;
   logic       [       CTRL_WORDS-1:0][63:0] seq_asm_ctrl_words;
+  logic                                     seq_asm_fill_hold;
   logic                                     data_asm_valid;
   logic                                     asm_data_ready;
   logic       [           DATA_W-1:0]       data_asm_word;
@@ -110,6 +113,7 @@ module clm_tx_framer
       .asm_seq_token_ready  (fifo_seq_token_ready),
       .seq_asm_token        (seq_fifo_token),
       .seq_asm_ctrl_words   (seq_asm_ctrl_words),
+      .seq_asm_fill_hold    (seq_asm_fill_hold),
       .agg_tba_event_valid  (agg_tba_event_valid),
       .agg_tba_event        (agg_tba_event),
       .agg_ca_txend_valid   (agg_ca_txend_valid),
@@ -161,6 +165,7 @@ module clm_tx_framer
       .asm_seq_token_ready  (asm_fifo_token_ready),
       .seq_asm_token        (fifo_asm_token),
       .seq_asm_ctrl_words   (seq_asm_ctrl_words),
+      .seq_asm_fill_hold    (seq_asm_fill_hold),
       .data_asm_valid       (data_asm_valid),
       .asm_data_ready       (asm_data_ready),
       .data_asm_word        (data_asm_word),

@@ -4,7 +4,7 @@ module clm_tx_framer_asm
   import clm_pkg::*;
   import clm_tx_agg_pkg::*;
 #(
-    parameter int unsigned OUT_DEPTH = 32
+    parameter int unsigned OUT_DEPTH = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +14,7 @@ module clm_tx_framer_asm
     output logic                              asm_seq_token_ready,
     input  frm_token_t                        seq_asm_token,
     input  logic       [CTRL_WORDS-1:0][63:0] seq_asm_ctrl_words,
+    input  logic                              seq_asm_fill_hold,
     input  logic                              data_asm_valid,
     output logic                              asm_data_ready,
     input  stg_rd_t                           data_asm_word,
@@ -33,8 +34,8 @@ module clm_tx_framer_asm
     input  logic        phy_mac_tx_ready
 );
 
-  localparam int unsigned OUT_W = 65;
   localparam int unsigned COUNT_W = $clog2(OUT_DEPTH) + 1;
+  localparam int unsigned HOLD_WORDS = 32;
 
   typedef enum logic [1:0] {
     ASM_RUN   = 2'd0,
@@ -92,19 +93,21 @@ module clm_tx_framer_asm
   logic       [       31:0] hold_next;
   logic                     flush_needed;
 
-  // Output FIFO and PHY gating
+  // Output queue and PHY gating
   logic                     fifo_in_ready;
   logic                     fifo_out_valid;
   logic                     fifo_out_ready;
-  logic       [  OUT_W-1:0] fifo_out_data;
+  logic       [       63:0] fifo_out_data;
   logic       [COUNT_W-1:0] fifo_count;
+  logic                     fifo_pop;
   logic                     txstart_done_q;
   logic                     streaming_q;
-  logic       [        1:0] lasts_queued_q;
+  logic                     last_queued_q;
+  logic       [COUNT_W-1:0] last_ahead_q;
   logic                     stream_open;
 
   assign token = seq_asm_token;
-  assign out_space = fifo_in_ready;
+  assign out_space = fifo_in_ready && !(seq_asm_fill_hold && (fifo_count >= COUNT_W'(HOLD_WORDS)));
 
   // Decide whether the head token can go this cycle
   always_comb begin
@@ -352,27 +355,45 @@ module clm_tx_framer_asm
   end
 
   // Queue words for the PHY
-  clm_fifo #(
-      .WIDTH(OUT_W),
+  clm_fifo_ram #(
+      .WIDTH(64),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (out_push),
       .in_ready (fifo_in_ready),
-      .in_data  ({out_last, out_word}),
+      .in_data  (out_word),
       .out_valid(fifo_out_valid),
       .out_ready(fifo_out_ready),
       .out_data (fifo_out_data),
       .count    (fifo_count)
   );
 
-  // Start the data stream only with a full FIFO or the whole PSDU queued, so the PHY never waits
+  // Track the place of the last word of the PSDU in the queue. A PSDU starts only after the PHY
+  // has taken the last word of the one before, so at most one last word is queued.
+  assign fifo_pop = fifo_out_valid && fifo_out_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_queued_q <= 1'b0;
+      last_ahead_q  <= '0;
+    end else if (out_push && out_last) begin
+      last_queued_q <= 1'b1;
+      last_ahead_q  <= fifo_count + COUNT_W'(1) - COUNT_W'(fifo_pop);
+    end else if (fifo_pop && last_queued_q) begin
+      last_queued_q <= (last_ahead_q != COUNT_W'(1));
+      last_ahead_q  <= last_ahead_q - COUNT_W'(1);
+    end
+  end
+
+  // Start the data stream only with a full queue or the whole PSDU queued. The queue holds more
+  // than one symbol at the build's peak rate, so a PHY that pulls a symbol in one burst is served
+  // from the queue while the assembler refills it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txstart_done_q <= 1'b0;
       streaming_q <= 1'b0;
-      lasts_queued_q <= '0;
     end else begin
       if (mac_phy_txstart_valid && phy_mac_txstart_ready) begin
         txstart_done_q <= 1'b1;
@@ -384,18 +405,14 @@ module clm_tx_framer_asm
       end else if (stream_open) begin
         streaming_q <= 1'b1;
       end
-      if ((out_push && out_last) != (fifo_out_valid && fifo_out_ready && fifo_out_data[64])) begin
-        lasts_queued_q <= (out_push && out_last) ? lasts_queued_q + 2'd1 : lasts_queued_q - 2'd1;
-      end
     end
   end
 
   assign stream_open = txstart_done_q && fifo_out_valid &&
-                       (streaming_q || (fifo_count == COUNT_W'(OUT_DEPTH)) ||
-                        (lasts_queued_q != '0));
+                       (streaming_q || (fifo_count == COUNT_W'(OUT_DEPTH)) || last_queued_q);
   assign mac_phy_tx_valid = stream_open;
-  assign mac_phy_tx_data = fifo_out_data[63:0];
-  assign mac_phy_tx_last = fifo_out_data[64];
+  assign mac_phy_tx_data = fifo_out_data;
+  assign mac_phy_tx_last = last_queued_q && (last_ahead_q == COUNT_W'(1));
   assign fifo_out_ready = stream_open && phy_mac_tx_ready;
 
 endmodule

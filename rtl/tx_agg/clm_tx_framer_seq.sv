@@ -43,6 +43,7 @@ module clm_tx_framer_seq
     input  logic                              asm_seq_token_ready,
     output frm_token_t                        seq_asm_token,
     output logic       [CTRL_WORDS-1:0][63:0] seq_asm_ctrl_words,
+    output logic                              seq_asm_fill_hold,
 
     // Reports
     output logic       agg_tba_event_valid,
@@ -62,6 +63,8 @@ module clm_tx_framer_seq
   localparam int unsigned BLOCK_LAST_WORD = STG_BLOCK_WORDS - 1;
   localparam int unsigned FCS_BYTES = 4;
   localparam int unsigned DWORD_BYTES = 4;
+  localparam int unsigned FILL_HOLD_CYC = 30 * CYC_PER_US;
+  localparam int unsigned FILL_HOLD_W = $clog2(FILL_HOLD_CYC + 1);
 
   typedef enum logic [3:0] {
     SEQ_IDLE   = 4'd0,
@@ -96,6 +99,7 @@ module clm_tx_framer_seq
   txvector_t                            txvector_q;
   logic                                 txend_seen_q;
   logic        [  CTRL_WORDS-1:0][63:0] ctrl_words_q;
+  logic        [ FILL_HOLD_W-1:0]       fill_hold_q;
 
   // MPDU registers
   logic        [  MPDU_LEN_W-1:0]       mpdu_len_q;
@@ -556,6 +560,25 @@ module clm_tx_framer_seq
 
   assign mac_phy_txstart_valid = txstart_pending_q;
   assign mac_phy_txvector = txvector_q;
+
+  // Hold a VHT plan to the first words of its PSDU until 30 us after the PHY takes TXSTART. The
+  // PHY asks for the first symbol one symbol before the data field, at least 36 us after the take
+  // (a 40 us preamble), so the queue is still filled in time, and the builder gets those 30 us
+  // to stage the MPDUs that the rest of the fill reaches.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_hold_q <= '0;
+    end else if (start_ctrl_rsp || start_ctrl_ca) begin
+      fill_hold_q <= '0;
+    end else if (start_plan) begin
+      fill_hold_q <= (pln_frm_start.txvector.rate.format == FMT_VHT) ?
+          FILL_HOLD_W'(FILL_HOLD_CYC) : '0;
+    end else if ((fill_hold_q != '0) && !txstart_pending_q) begin
+      fill_hold_q <= fill_hold_q - FILL_HOLD_W'(1);
+    end
+  end
+
+  assign seq_asm_fill_hold = (fill_hold_q != '0);
 
   // Note a busy medium between the win and a non-HT start
   always_ff @(posedge clk or negedge rst_n) begin

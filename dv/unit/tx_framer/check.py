@@ -106,11 +106,14 @@ def parse_capture(path):
     frees = []
     txends = []
     requeues = []
+    underruns = None
     for line in path.read_text().splitlines():
         parts = line.split()
         if not parts:
             continue
-        if parts[0] == "PPDU":
+        if parts[0] == "UNDERRUNS":
+            underruns = int(parts[1])
+        elif parts[0] == "PPDU":
             ppdus.append({"fmt": int(parts[1]), "psdu": int(parts[2]), "data": bytearray(),
                           "last": False})
         elif parts[0] == "W":
@@ -127,14 +130,18 @@ def parse_capture(path):
             txends.append(tuple(int(x) for x in parts[1:]))
         elif parts[0] == "REQUEUE":
             requeues.append(len(txends))
-    return ppdus, events, frees, txends, requeues
+    return ppdus, events, frees, txends, requeues, underruns
 
 
 def main():
     out = Path(sys.argv[1])
     groups = json.loads((out / "cases.json").read_text())
-    ppdus, events, frees, txends, requeues = parse_capture(out / "capture.txt")
+    ppdus, events, frees, txends, requeues, underruns = parse_capture(out / "capture.txt")
     errors = []
+    # The PHY that pulls a symbol in one burst never finds the data missing
+    if underruns != 0:
+        errors.append(f"{underruns} underruns under a PHY that pulls a symbol in one burst")
+    print(f"check: {underruns} underruns with symbol bursts")
 
     # Put each group's PPDUs in the order the framer must send them
     order = []

@@ -22,6 +22,13 @@ TXS_FETCH_ERROR = 3
 TXS_KEY_REPLACED = 4
 
 CTRL_KINDS = {"ack": 0, "cts": 1, "ba": 2, "rts": 3, "bar": 4}
+
+# A PHY that pulls each symbol in one burst, from one symbol before it starts on air: cycles
+# from the start to the first pull, words a symbol and cycles a symbol. VHT takes the shortest
+# preamble (40 us) at the large build's peak rate, 1,560 octets in a 3.6 us symbol, and non-HT
+# 20 us and 27 octets in a 4 us symbol at 54 Mb/s.
+VHT_PEAK_SYMBOLS = (40 * 320 - 1152, 195, 1152)
+NONHT_PEAK_SYMBOLS = (20 * 320 - 1280, 4, 1280)
 CTRL_SRC_CA = 0
 CTRL_SRC_RSP = 1
 
@@ -123,7 +130,9 @@ def ctrl_case(w, kind, src, name):
             "ra": PEER, "ta": OWN, "tid": tid, "ssn": ssn, "bitmap": bitmap}
 
 
-def group(w, items, simultaneous=False, late=False, busy=None):
+def group(w, items, simultaneous=False, late=False, busy=None, symbols=None):
+    if symbols is not None:
+        w.lines.append("SYMBOLS {} {} {}".format(*symbols))
     if late:
         w.lines.append("LATE")
         for item in items:
@@ -221,6 +230,26 @@ def main():
     group(w, [plan_case(w, FMT_NON_HT, [mpdu(64, 300, STATE_LATE)], 0, "nonht_busy_unstaged")],
           busy=0)
     w.cases[-1]["items"][0]["requeued"] = False
+
+    print("gen: a PHY that pulls each symbol in one burst")
+    # 64-octet MSDUs without A-MSDU, the shortest MPDUs of every tail length, then every size
+    # with late and failed MPDUs among them
+    group(w, [plan_case(w, FMT_VHT, [mpdu(1000 + i, 64) for i in range(64)], 300,
+                        "symbols_64")], symbols=VHT_PEAK_SYMBOLS)
+    group(w, [plan_case(w, FMT_VHT, [mpdu(1100 + i, 1 + i % 40) for i in range(120)], 57,
+                        "symbols_tiny")], symbols=VHT_PEAK_SYMBOLS)
+    for n in range(6):
+        ms = []
+        for i in range(rng.randrange(4, 14)):
+            state = rng.choices([STATE_STAGED, STATE_LATE, STATE_FAILED], [8, 1, 1])[0]
+            body = rng.choice([rng.randrange(1, 64), 64, rng.randrange(64, 1600),
+                               rng.randrange(1600, 4000)])
+            status = TXS_FETCH_ERROR if state == STATE_FAILED else 0
+            ms.append(mpdu((1300 + 16 * n + i) % 4096, body, state, False, None, status))
+        group(w, [plan_case(w, FMT_VHT, ms, rng.choice([0, 3, 301, 1999]), f"symbols_mix_{n}")],
+              symbols=VHT_PEAK_SYMBOLS)
+    group(w, [plan_case(w, FMT_NON_HT, [mpdu(1400, 1500)], 0, "symbols_nonht")],
+          symbols=NONHT_PEAK_SYMBOLS)
 
     (out / "cmds.txt").write_text("\n".join(w.lines + ["END"]) + "\n")
     (out / "cases.json").write_text(json.dumps(w.cases, indent=1))

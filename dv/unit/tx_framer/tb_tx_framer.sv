@@ -156,7 +156,9 @@ module tb_tx_framer;
     end
   end
 
-  // PHY model: random start delay, pulls in symbol bursts, ends a few cycles after the last word
+  // PHY model: random start delay, pulls in random bursts, ends a few cycles after the last word.
+  // In symbol mode it pulls the words of each symbol in one burst, from one symbol before that
+  // symbol starts on air, as the top-level PHY model does.
   int fout;
   int unsigned start_wait;
   int unsigned burst_left;
@@ -164,12 +166,61 @@ module tb_tx_framer;
   int unsigned end_wait;
   int unsigned ppdus_done;
   int unsigned words_seen;
+  logic random_ready;
+  bit symbol_mode;
+  int unsigned symbol_lead;
+  int unsigned symbol_words;
+  int unsigned symbol_cycles;
+  bit ppdu_open;
+  longint unsigned ppdu_taken_cycle;
+  longint unsigned ppdu_words;
+  longint unsigned symbols_due;
+  int unsigned underruns;
+  int unsigned symbol_low_words;
+
+  always_comb begin
+    symbols_due = 0;
+    if (ppdu_open && (cycle >= ppdu_taken_cycle + symbol_lead)) begin
+      symbols_due = (cycle - ppdu_taken_cycle - symbol_lead) / symbol_cycles + 1;
+    end
+  end
+
+  assign phy_mac_tx_ready = symbol_mode ? (ppdu_words < symbols_due * symbol_words) : random_ready;
+
+  // Count underruns: the data stops inside a PSDU, or misses the start of the data field
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ppdu_open  <= 1'b0;
+      ppdu_words <= 0;
+    end else begin
+      if (mac_phy_txstart_valid && phy_mac_txstart_ready) begin
+        ppdu_open <= 1'b1;
+        ppdu_taken_cycle <= cycle;
+        ppdu_words <= 0;
+      end
+      if (mac_phy_tx_valid && phy_mac_tx_ready) begin
+        ppdu_words <= ppdu_words + 1;
+        if (mac_phy_tx_last) begin
+          ppdu_open <= 1'b0;
+        end
+      end
+      if (symbol_mode && ppdu_open && (ppdu_words != 0) && !u_dut.u_asm.last_queued_q &&
+          (u_dut.u_asm.fifo_count < symbol_low_words)) begin
+        symbol_low_words <= u_dut.u_asm.fifo_count;
+      end
+      if (symbol_mode && phy_mac_tx_ready && !mac_phy_tx_valid &&
+          ((ppdu_words != 0) || (cycle >= ppdu_taken_cycle + symbol_lead + symbol_cycles))) begin
+        $display("tb: underrun at word %0d in cycle %0d", ppdu_words, cycle);
+        underruns <= underruns + 1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     phy_mac_txend <= 1'b0;
     if (!rst_n) begin
       phy_mac_txstart_ready <= 1'b0;
-      phy_mac_tx_ready <= 1'b0;
+      random_ready <= 1'b0;
       start_wait <= 0;
       burst_left <= 0;
       gap_left <= 0;
@@ -201,15 +252,15 @@ module tb_tx_framer;
         end
       end
       if (burst_left != 0) begin
-        burst_left <= burst_left - 1;
-        phy_mac_tx_ready <= (burst_left != 1);
+        burst_left   <= burst_left - 1;
+        random_ready <= (burst_left != 1);
       end else if (gap_left != 0) begin
         gap_left <= gap_left - 1;
-        phy_mac_tx_ready <= 1'b0;
+        random_ready <= 1'b0;
       end else begin
         burst_left <= $urandom_range(1, 48);
         gap_left <= $urandom_range(8, 160);
-        phy_mac_tx_ready <= 1'b1;
+        random_ready <= 1'b1;
       end
     end
   end
@@ -291,6 +342,12 @@ module tb_tx_framer;
     late_group = 1'b0;
     busy_mode = -1;
     mpdu_hold = 1'b0;
+    symbol_mode = 1'b0;
+    symbol_lead = 0;
+    symbol_words = 1;
+    symbol_cycles = 1;
+    underruns = 0;
+    symbol_low_words = '1;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -349,6 +406,12 @@ module tb_tx_framer;
         end
       end else if (cmd == "LATE") begin
         late_group = 1'b1;
+      end else if (cmd == "SYMBOLS") begin
+        n = $sscanf(line, "SYMBOLS %d %d %d", a, b, c);
+        symbol_lead = a;
+        symbol_words = b;
+        symbol_cycles = c;
+        symbol_mode = 1'b1;
       end else if (cmd == "BUSY") begin
         n = $sscanf(line, "BUSY %d", busy_mode);
       end else if (cmd == "GO") begin
@@ -357,7 +420,7 @@ module tb_tx_framer;
         group_start = cycle;
         // Present every item of the group in one cycle
         @(negedge clk);
-        phy_hold = late_group;
+        phy_hold  = late_group;
         mpdu_hold = (busy_mode >= 0);
         if (start.mpdus != 0) begin
           pln_frm_start = start;
@@ -423,6 +486,7 @@ module tb_tx_framer;
         late_group = 1'b0;
         busy_mode = -1;
         mpdu_hold = 1'b0;
+        symbol_mode = 1'b0;
         start = '0;
         rsp_agg_ctrl = '0;
         ca_agg_ctrl = '0;
@@ -435,6 +499,10 @@ module tb_tx_framer;
       end
     end
     repeat (20) @(posedge clk);
+    $fdisplay(fout, "UNDERRUNS %0d", underruns);
+    $display(
+        "tb: lowest output queue level under symbol bursts before the last word is queued: %0d words",
+        symbol_low_words);
     $fclose(fout);
     $display("tb: simulation done, %0d groups, %0d PPDUs, %0d words, %0d cycles", group_count,
              ppdus_done, words_seen, cycle);
