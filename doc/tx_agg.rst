@@ -301,8 +301,11 @@ for a TXOP continuation and started after a new contention opens its own TXOP.
 The framer queues PSDU words for the PHY in a RAM of 256 words in the large
 build and 64 in the small one, more than one OFDM symbol at the build's peak
 rate (195 and 49 words). Data reach the PHY only when the queue is full or holds
-the whole PSDU, which the framer reaches during the preamble. It refills the
-queue at about 0.6 words a cycle with 40-octet MPDUs and close to one with
+the whole PSDU. For a VHT plan the framer queues only the first 32 words until
+30 µs after the PHY takes TXSTART, which leaves the builder that time to stage
+the MPDUs that the rest of the queue reaches, and fills the queue before the
+PHY can ask for the first symbol (at least 36 µs after the take). It refills
+the queue at about 0.6 words a cycle with 40-octet MPDUs and close to one with
 1,500 octets, while the peak rate takes at most 195 words in a 1,152-cycle
 symbol. A PHY that pulls each symbol in one burst, one symbol before it goes on
 air, therefore finds a word ready in every cycle from the first beat to the
