@@ -4,6 +4,9 @@
 // levels are not used. The landing-FIFO ready is watched only by the bound
 // checker, because credits keep that FIFO from filling.
 lint_off -rule UNUSEDSIGNAL -file "*clm_tx_framer.sv" -match "*_fifo_*"
+// The RAM FIFO output buffer ready is watched only by the bound checker, because reads are
+// issued only while the buffer has room.
+lint_off -rule UNUSEDSIGNAL -file "*clm_fifo_ram.sv" -match "*buffer_in_ready*"
 // The receive deaggregator takes whole table entries. It reads the valid flag,
 // address and MPDU limit of a station entry and the valid flag, station and
 // TID of a session entry.
