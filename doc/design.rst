@@ -103,6 +103,10 @@ signal                                     type                meaning
 ``agg_tba_new_valid``                      SN, ``mpdu_rec_t``  record of a newly planned MPDU, with the station of a ring frame
 ``agg_tba_event_valid``                    ``tba_event_t``     MPDU sent, late, unsent or failed to fetch
 ``ca_tba_event_valid``                     ``tba_event_t``     ACK or block ack merged, response timeout or RTS failure
+``ca_tba_event_stale``                     level               the event's exchange belongs to an earlier setup
+``ca_tba_event_bar_clear``                 level               the block ack answered or withdrew the held BlockAckReq
+``ca_tba_stale_valid``                     ``queue_t``         the data exchange running belongs to an earlier setup
+``tba_ca_fence_valid``                     ``queue_t``         a session entry write is taken
 ``agg_tba_event_valid`` (also to ``ca``)   ``tba_event_t``     channel access takes the SN of a sent MPDU for its ACK
 ``tba_agg_event_ready``                    level               room for planner and plan-store events
 ``tba_agg_event_idle``                     level               every event merged and every completion taken
@@ -247,6 +251,30 @@ in SN order with no retry charge and no merge. Its retry beat has ``on_air``
 clear, and the aggregator sends it without the Retry bit. A failed MPDU stays
 failed. ``tba_agg_merge_failed`` is set with a merge that failed or dropped at
 least one MPDU.
+
+A session entry write completes every MPDU the session holds as dropped with
+``TXS_RETRY_LIMIT`` and waits for completion room like any other event that
+completes. The scoreboard keeps a setup count of four bits per session, which
+the write steps. Each event from channel access and the aggregator is tagged
+with the count when it is queued, a BlockAckReq with the count of the event
+that pushed it, and the retry stream with the count of its plan. An event
+whose tag differs from the count at issue passes the pipeline without effect,
+and a stale BlockAckReq at the head of its queue is dropped. Events produced
+after the write for an exchange that began before it are flagged by channel
+access, which learns of the write from ``tba_ca_fence_valid``. Channel access
+flags the answer, timeout and RTS failure of an exchange of the session that
+runs at the write or starts within eight cycles of it, and marks the framer's
+reports of such a data exchange through ``ca_tba_stale_valid``. It also
+withdraws a held BlockAckReq of the session that the framer has not taken.
+The write's merge is reported with ``tba_agg_merge_failed``, so the planner
+discards a plan of the earlier setup that has not started.
+
+A block ack withdraws a due BlockAckReq only when its SSN is at or past the
+session's SSN before the window move, modulo 4,096. Channel access withdraws a
+held one only when the block ack's SSN is at or past the request's own SSN,
+and flags the event with ``ca_tba_event_bar_clear`` when it did, or when the
+block ack answers the request. Without that flag the scoreboard keeps a queued
+request and its flags, because the request is still sent.
 
 The planner passes the expiry of each new record in its ``expiry_us`` field
 (``no_expiry`` set for none), as TSF bits 15:0 of the first read of the

@@ -983,7 +983,11 @@ field                bits      meaning
 
 Writing an entry with ``valid`` set starts the session at ``ssn``. Writing it
 with ``valid`` clear ends it. Transmit MPDUs still held are then completed as
-dropped with ``TXS_RETRY_LIMIT``. Receive MPDUs held for reordering are
+dropped with ``TXS_RETRY_LIMIT``. The write also withdraws every BlockAckReq of
+the earlier setup, and no event of the earlier setup charges, acknowledges or
+completes an MPDU of the new one. The scoreboard tells the setups apart by a
+count of the writes of each entry, kept modulo 16, so this holds for an event
+that waits while at most 15 later writes of the same entry are taken. Receive MPDUs held for reordering are
 completed as described under Receive reordering: in SN order when their drain
 result has come, and as ``RXS_FLUSHED`` when it comes later. Holes get no
 completion.
@@ -1131,7 +1135,7 @@ response due while a transmit start is waiting               the response goes f
 two categories reach zero backoff in one slot                the higher category transmits, the others double CW and draw again
 block ack for a session whose next plan has not started      the plan is rebuilt with the failed MPDUs first
 block ack for a session whose plan is on air                 merged, the plan goes on unchanged
-block ack for a session whose BlockAckReq waits to be sent   merged, the BlockAckReq is withdrawn and not sent
+block ack for a session whose BlockAckReq waits to be sent   merged; the BlockAckReq is withdrawn only when the block ack's SSN is at or past its own
 block ack from another station or TID while one is due       ignored, the exchange takes the peer's block ack or times out
 BlockAckReq and MPDUs of one session in one PPDU             applied in the order they were received
 host buffer ring empty at a delimiter                        a data or management MPDU is dropped, not acknowledged, counted

@@ -29,6 +29,7 @@ module clm_chan_access_chk
     input logic                       tba_ca_bar_valid,
     input bar_req_t                   tba_ca_bar,
     input logic                       ca_tba_bar_ready,
+    input logic                       tba_ca_fence_valid,
     input logic          [       1:0] append_overflow,
     input logic                       dag_ca_ctrl_valid,
     input rx_ctrl_t                   dag_ca_ctrl,
@@ -131,10 +132,10 @@ module clm_chan_access_chk
   p_append_room :
   assert property (@(posedge clk) disable iff (!rst_n) append_overflow == '0);
 
-  // Hold a BlockAckReq until taken
+  // Hold a BlockAckReq until taken, or until a session write withdraws it
   p_bar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tba_ca_bar_valid && !ca_tba_bar_ready |=> tba_ca_bar_valid && $stable(
+    tba_ca_bar_valid && !ca_tba_bar_ready && !tba_ca_fence_valid |=> tba_ca_bar_valid && $stable(
       tba_ca_bar
   ));
 

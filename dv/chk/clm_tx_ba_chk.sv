@@ -38,6 +38,7 @@ module clm_tx_ba_chk
     input logic                      tba_ca_bar_valid,
     input bar_req_t                  tba_ca_bar,
     input logic                      ca_tba_bar_ready,
+    input logic                      tba_ca_fence_valid,
     input logic                      reg_tba_tbl_rd_valid,
     input logic                      tba_reg_tbl_rd_ready,
     input logic                      tba_reg_tbl_rd_valid,
@@ -107,9 +108,11 @@ module clm_tx_ba_chk
   p_count_room :
   assert property (@(posedge clk) disable iff (!rst_n) !count_full);
 
+  // Hold an offered BlockAckReq until it is taken, or until a write of a session entry, which
+  // withdraws the requests of that session's earlier setup
   p_bar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tba_ca_bar_valid && !ca_tba_bar_ready |=> tba_ca_bar_valid && $stable(
+    tba_ca_bar_valid && !ca_tba_bar_ready && !tba_ca_fence_valid |=> tba_ca_bar_valid && $stable(
       tba_ca_bar
   ));
 
@@ -191,6 +194,7 @@ bind clm_tx_ba clm_tx_ba_chk #(
     .tba_ca_bar_valid    (tba_ca_bar_valid),
     .tba_ca_bar          (tba_ca_bar),
     .ca_tba_bar_ready    (ca_tba_bar_ready),
+    .tba_ca_fence_valid  (tba_ca_fence_valid),
     .reg_tba_tbl_rd_valid(reg_tba_tbl_rd_valid),
     .tba_reg_tbl_rd_ready(tba_reg_tbl_rd_ready),
     .tba_reg_tbl_rd_valid(tba_reg_tbl_rd_valid),

@@ -22,12 +22,17 @@ module clm_ca_ctrl
     input logic                  rts_wait,
     input logic                  rts_match,
     input logic       [US_W-1:0] rts_duration,
+    input logic                  bar_sent,
     input logic                  bar_done,
     input logic                  merge_valid,
     input queue_t                merge_txq,
+    input logic       [SN_W-1:0] merge_ssn,
+    input logic                  fence_valid,
+    input queue_t                fence_txq,
 
     // Pending requests and the frame to send
     output logic        [AC_NUM-1:0] bar_pending,
+    output logic                     merge_cleared,
     output logic                     bar_first,
     output bar_req_t                 exchange_bar,
     output nonht_rate_e              control_rate,
@@ -43,6 +48,8 @@ module clm_ca_ctrl
   logic        [AC_NUM-1:0] bar_pending_q;
   logic        [AC_NUM-1:0] bar_turn_q;
   bar_req_t    [AC_NUM-1:0] bar_q;
+  logic        [AC_NUM-1:0] answered;
+  logic        [AC_NUM-1:0] fenced;
   ctrl_frame_t              ctrl_q;
   logic                     unused_fields;
 
@@ -68,6 +75,23 @@ module clm_ca_ctrl
   // Hold one BlockAckReq per category
   assign ca_tba_bar_ready = running_q && !bar_pending_q[tba_ca_bar.ac];
 
+  // Withdraw a BlockAckReq once a block ack of its session starts at or past its SSN, modulo
+  // 4,096, and one of a session whose entry is written. A block ack with an earlier SSN shows
+  // that the peer still holds MPDUs behind a drop, so the request is still sent. A request
+  // already handed to the framer stays until its exchange ends.
+  always_comb begin
+    for (int c = 0; c < AC_NUM; c++) begin
+      logic [SN_W-1:0] distance;
+      distance = merge_ssn - bar_q[c].ssn;
+      answered[c] = bar_pending_q[c] && merge_valid && (merge_txq == bar_q[c].txq) &&
+          !distance[SN_W-1];
+      fenced[c] = bar_pending_q[c] && fence_valid && (fence_txq == bar_q[c].txq) &&
+          !(bar_sent && (exchange_ac == ac_e'(c)));
+    end
+  end
+
+  assign merge_cleared = (answered != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bar_pending_q <= '0;
@@ -77,8 +101,7 @@ module clm_ca_ctrl
           bar_pending_q[c] <= 1'b1;
         end else if (bar_done && (exchange_ac == ac_e'(c))) begin
           bar_pending_q[c] <= 1'b0;
-        end else if (merge_valid && (merge_txq == bar_q[c].txq)) begin
-          // Withdraw a BlockAckReq that a block ack of its session has answered meanwhile
+        end else if (answered[c] || fenced[c]) begin
           bar_pending_q[c] <= 1'b0;
         end
       end

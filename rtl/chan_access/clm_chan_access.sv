@@ -36,6 +36,8 @@ module clm_chan_access
     input  logic         tba_ca_bar_valid,
     input  bar_req_t     tba_ca_bar,
     output logic         ca_tba_bar_ready,
+    input  logic         tba_ca_fence_valid,
+    input  queue_t       tba_ca_fence,
 
     // Plans
     output logic                     ca_agg_plan_req_valid,
@@ -68,6 +70,10 @@ module clm_chan_access
     // Transmit scoreboard
     output logic       ca_tba_event_valid,
     output tba_event_t ca_tba_event,
+    output logic       ca_tba_event_stale,
+    output logic       ca_tba_event_bar_clear,
+    output logic       ca_tba_stale_valid,
+    output queue_t     ca_tba_stale_txq,
 
     // Counter events
     output cnt_ac_event_t ca_reg_cnt_ac
@@ -81,6 +87,13 @@ module clm_chan_access
   // A continuation start passes to the PHY in two cycles. Taking it by 616 cycles after the
   // receive end keeps the request well inside the framer's late mark.
   localparam logic [RXEND_W-1:0] NEXT_LAST_CYC = RXEND_W'(616);
+
+  // A plan of a session waits in the aggregator for five cycles after a write of the session
+  // entry, until the scoreboard's merge of the write marks it stale. An exchange started within
+  // eight cycles of a write belongs to the earlier setup. Writes come at least two cycles apart,
+  // so four are remembered.
+  localparam int unsigned FENCE_HOLD_W = 3;
+  localparam int unsigned FENCE_DEPTH = 4;
 
   typedef enum logic [3:0] {
     ST_CONTEND,
@@ -125,6 +138,17 @@ module clm_chan_access
   bar_req_t                               xbar;
   logic                                   bar_done;
   logic                                   merge_valid;
+  logic                                   merge_cleared;
+  logic                                   bar_withdrawn;
+
+  // Session writes met by an exchange
+  queue_t                                 exchange_txq;
+  logic                                   fence_hit;
+  queue_t        [FENCE_DEPTH-1:0]        fence_txq_q;
+  logic          [FENCE_DEPTH-1:0][FENCE_HOLD_W-1:0] fence_age_q;
+  logic                                   x_stale_q;
+  logic                                   event_stale_q;
+  logic                                   event_bar_clear_q;
 
   // RTS Duration per category, asked before the win
   logic          [ AC_NUM-1:0]            rts_match;
@@ -360,8 +384,8 @@ module clm_chan_access
       end
 
       ST_RTS_SEND, ST_BAR_SEND: begin
-        ca_agg_ctrl_valid = medium_free;
-        if (!medium_free) begin
+        ca_agg_ctrl_valid = medium_free && !bar_withdrawn;
+        if (!medium_free || bar_withdrawn) begin
           state_next = ST_CONTEND;
         end else if (agg_ca_ctrl_ready) begin
           state_next = (state_q == ST_RTS_SEND) ? ST_RTS_TX : ST_BAR_TX;
@@ -617,6 +641,66 @@ module clm_chan_access
     end
   end
 
+  // Name the session of the exchange
+  always_comb begin
+    case (state_q)
+      ST_WIN: exchange_txq = bar_first ? xbar.txq : xplan.txq;
+      ST_BAR_SEND, ST_BAR_TX, ST_WAIT_BAR: exchange_txq = xbar.txq;
+      ST_RTS_DURATION, ST_RTS_SEND, ST_RTS_TX, ST_WAIT_CTS: exchange_txq = xplan.txq;
+      default: exchange_txq = x_txq_q;
+    endcase
+  end
+
+  // Mark an exchange of a session whose entry is written while it runs, or shortly before a
+  // plan of it starts. The scoreboard ignores its answer, its timeout and the framer's reports.
+  assign fence_hit = tba_ca_fence_valid && (tba_ca_fence == exchange_txq) &&
+      !(state_q inside {ST_CONTEND, ST_END});
+
+  function automatic logic fenced_recently(input queue_t txq);
+    logic hit;
+    hit = tba_ca_fence_valid && (tba_ca_fence == txq);
+    for (int k = 0; k < FENCE_DEPTH; k++) begin
+      hit = hit || ((fence_age_q[k] != '0) && (fence_txq_q[k] == txq));
+    end
+    return hit;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_txq_q <= '0;
+      fence_age_q <= '0;
+      x_stale_q   <= 1'b0;
+    end else begin
+      // Remember the latest writes and age them
+      for (int k = 0; k < FENCE_DEPTH; k++) begin
+        if (fence_age_q[k] != '0) begin
+          fence_age_q[k] <= fence_age_q[k] - 1'b1;
+        end
+      end
+      if (tba_ca_fence_valid) begin
+        fence_txq_q <= {fence_txq_q[FENCE_DEPTH-2:0], tba_ca_fence};
+        fence_age_q[0] <= '1;
+        for (int k = 1; k < FENCE_DEPTH; k++) begin
+          fence_age_q[k] <= (fence_age_q[k-1] != '0) ? fence_age_q[k-1] - 1'b1 : '0;
+        end
+      end
+
+      if (state_q == ST_WIN) begin
+        x_stale_q <= bar_first ? fence_hit : fenced_recently(xplan.txq);
+      end else if (start_now) begin
+        x_stale_q <= fenced_recently(xplan.txq) || ((state_q == ST_WAIT_CTS) && x_stale_q);
+      end else if (fence_hit) begin
+        x_stale_q <= 1'b1;
+      end
+    end
+  end
+
+  assign ca_tba_stale_valid = x_stale_q && (state_q inside {ST_DATA_TX, ST_WAIT_RESP});
+  assign ca_tba_stale_txq = x_txq_q;
+
+  // Give up a BlockAckReq withdrawn before the framer took it
+  assign bar_withdrawn = (state_q == ST_BAR_SEND) && (!bar_pending[xac_q] || fence_hit);
+
   // Hold BlockAckReqs and build control frames
   assign bar_done = (state_q == ST_WAIT_BAR) && (ba_match || timer_expired);
   assign merge_valid = event_valid && (event_next.kind == TBA_EV_BLOCK_ACK) &&
@@ -638,10 +722,15 @@ module clm_chan_access
       .rts_wait        (state_q == ST_RTS_DURATION),
       .rts_match       (rts_match[xac_q]),
       .rts_duration    (rts_duration[xac_q]),
+      .bar_sent        (state_q inside {ST_BAR_TX, ST_WAIT_BAR}),
       .bar_done        (bar_done),
       .merge_valid     (merge_valid),
       .merge_txq       (event_next.txq),
+      .merge_ssn       (event_next.ssn),
+      .fence_valid     (tba_ca_fence_valid),
+      .fence_txq       (tba_ca_fence),
       .bar_pending     (bar_pending),
+      .merge_cleared   (merge_cleared),
       .bar_first       (bar_first),
       .exchange_bar    (xbar),
       .control_rate    (control_rate),
@@ -681,10 +770,14 @@ module clm_chan_access
     if (!rst_n) begin
       event_valid_q <= 1'b0;
       event_q       <= '0;
+      event_stale_q <= 1'b0;
+      event_bar_clear_q <= 1'b0;
     end else begin
       event_valid_q <= event_valid;
       if (event_valid) begin
         event_q <= event_next;
+        event_stale_q <= x_stale_q || fence_hit;
+        event_bar_clear_q <= ((state_q == ST_WAIT_BAR) && ba_match) || merge_cleared;
       end
     end
   end
@@ -725,5 +818,7 @@ module clm_chan_access
 
   assign ca_tba_event_valid = event_valid_q;
   assign ca_tba_event = event_q;
+  assign ca_tba_event_stale = event_stale_q;
+  assign ca_tba_event_bar_clear = event_bar_clear_q;
 
 endmodule

@@ -210,6 +210,12 @@ module clm_lmac
   tx_end_t                          agg_ca_txend;
   logic                             ca_tba_event_valid;
   tba_event_t                       ca_tba_event;
+  logic                             ca_tba_event_stale;
+  logic                             ca_tba_event_bar_clear;
+  logic                             ca_tba_stale_valid;
+  queue_t                           ca_tba_stale_txq;
+  logic                             tba_ca_fence_valid;
+  queue_t                           tba_ca_fence;
 
   // Transmit scoreboard and planner
   logic                             agg_tba_plan_req_valid;
@@ -556,6 +562,8 @@ module clm_lmac
       .tba_ca_bar_valid       (tba_ca_bar_valid),
       .tba_ca_bar             (tba_ca_bar),
       .ca_tba_bar_ready       (ca_tba_bar_ready),
+      .tba_ca_fence_valid     (tba_ca_fence_valid),
+      .tba_ca_fence           (tba_ca_fence),
       .ca_agg_plan_req_valid  (ca_agg_plan_req_valid),
       .ca_agg_plan_req        (ca_agg_plan_req),
       .agg_ca_plan_req_ready  (agg_ca_plan_req_ready),
@@ -582,6 +590,10 @@ module clm_lmac
       .at_ca_rsp              (at_ca_rsp),
       .ca_tba_event_valid     (ca_tba_event_valid),
       .ca_tba_event           (ca_tba_event),
+      .ca_tba_event_stale     (ca_tba_event_stale),
+      .ca_tba_event_bar_clear (ca_tba_event_bar_clear),
+      .ca_tba_stale_valid     (ca_tba_stale_valid),
+      .ca_tba_stale_txq       (ca_tba_stale_txq),
       .ca_reg_cnt_ac          (ca_reg_cnt_ac)
   );
 
@@ -782,9 +794,15 @@ module clm_lmac
       .tba_agg_event_idle    (tba_agg_event_idle),
       .ca_tba_event_valid    (ca_tba_event_valid),
       .ca_tba_event          (ca_tba_event),
+      .ca_tba_event_stale    (ca_tba_event_stale),
+      .ca_tba_event_bar_clear(ca_tba_event_bar_clear),
+      .ca_tba_stale_valid    (ca_tba_stale_valid),
+      .ca_tba_stale_txq      (ca_tba_stale_txq),
       .dma_tba_ring_restart_valid(dma_ring_restart_valid),
       .dma_tba_ring_restart_ring(dma_ring_restart_ring),
       .dma_tba_ring_restart_epoch(dma_ring_restart_epoch),
+      .tba_ca_fence_valid    (tba_ca_fence_valid),
+      .tba_ca_fence          (tba_ca_fence),
       .tba_ca_qevent_valid   (tba_ca_qevent_valid),
       .tba_ca_qevent         (tba_ca_qevent),
       .tba_ca_bar_valid      (tba_ca_bar_valid),

@@ -275,7 +275,8 @@ module clm_tba_merge
       logic was_done;
       was_done = entries_before[i].state inside {ENTRY_ACKED, ENTRY_DROPPED};
       ok_mask[i] = !was_done && (entries[i].state == ENTRY_ACKED);
-      drop_mask[i] = !was_done && (entries[i].state == ENTRY_DROPPED);
+      drop_mask[i] = !was_done && ((entries[i].state == ENTRY_DROPPED) ||
+          (op_setup && (entries_before[i].state != ENTRY_IDLE)));
     end
     // Report transmissions less one
     for (int i = 0; i < WIN_SIZE; i++) begin
@@ -351,7 +352,7 @@ module clm_tba_merge
       word_out.entries = '0;
     end
 
-    // Replace the word at set-up
+    // Replace the word at set-up. The MPDUs the earlier setup still holds complete as dropped.
     if (op_setup) begin
       word_out = '0;
       word_out.valid = setup_entry.valid;

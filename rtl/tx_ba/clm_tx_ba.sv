@@ -56,6 +56,10 @@ module clm_tx_ba
     output logic       tba_agg_event_idle,
     input  logic       ca_tba_event_valid,
     input  tba_event_t ca_tba_event,
+    input  logic       ca_tba_event_stale,
+    input  logic       ca_tba_event_bar_clear,
+    input  logic       ca_tba_stale_valid,
+    input  queue_t     ca_tba_stale_txq,
 
     // Category ring restarts
     input logic       dma_tba_ring_restart_valid,
@@ -63,6 +67,8 @@ module clm_tx_ba
     input logic [RING_EPOCH_W-1:0] dma_tba_ring_restart_epoch,
 
     // Channel access
+    output logic         tba_ca_fence_valid,
+    output queue_t       tba_ca_fence,
     output logic         tba_ca_qevent_valid,
     output queue_event_t tba_ca_qevent,
     output logic         tba_ca_bar_valid,
@@ -88,6 +94,7 @@ module clm_tx_ba
   localparam int unsigned CPL_DEPTH = 4;
   localparam int unsigned BAR_DEPTH = 4;
   localparam logic [1:0] SWEEP_GAP = 2'd3;
+  localparam int unsigned GEN_W = 4;
 
   typedef enum logic [3:0] {
     OP_SETUP,
@@ -104,7 +111,8 @@ module clm_tx_ba
     OP_SWEEP,
     OP_READ,
     OP_UNSENT,
-    OP_FLUSH
+    OP_FLUSH,
+    OP_STALE
   } op_e;
 
   typedef struct packed {
@@ -117,6 +125,8 @@ module clm_tx_ba
     logic                  block_ack;
     logic                  in_range;
     logic [RING_EPOCH_W-1:0] epoch;
+    logic [GEN_W-1:0]      gen;
+    logic                  bar_clear;
     tx_sess_entry_t        setup;
   } stage_t;
 
@@ -125,9 +135,35 @@ module clm_tx_ba
     logic [SN_W-1:0]       sn;
   } new_event_t;
 
+  typedef struct packed {
+    tba_event_t       report;
+    logic             stale;
+    logic             bar_clear;
+    logic [GEN_W-1:0] gen;
+  } ca_entry_t;
+
+  typedef struct packed {
+    tba_event_t       report;
+    logic             stale;
+    logic [GEN_W-1:0] gen;
+  } agg_entry_t;
+
+  typedef struct packed {
+    bar_req_t         bar;
+    logic [GEN_W-1:0] gen;
+  } bar_entry_t;
+
   // Input queues
   logic                                              ca_out_valid;
   tba_event_t                                        ca_out;
+  ca_entry_t                                         ca_in_entry;
+  ca_entry_t                                         ca_out_entry;
+  logic                                              ca_out_current;
+  agg_entry_t                                        agg_in_entry;
+  agg_entry_t                                        agg_out_entry;
+  logic                                              agg_out_current;
+  logic                                              drop_current;
+  logic           [            GEN_W-1:0]            issue_gen;
   logic                                              ca_pop;
   logic                                              ca_in_ready;
   logic                                              agg_out_valid;
@@ -156,7 +192,8 @@ module clm_tx_ba
   tba_sess_word_t                                    word_s3_q;
   logic           [            STA_W-1:0]            station_s3_q;
   tba_sess_word_t                                    word_s3;
-  logic           [                  2:0]            bar_flags_s3_q;
+  logic           [                  4:0]            bar_flags_s3_q;
+  tba_sess_word_t                                    word_kept_s3;
   logic                                              ack_only_s2_q;
   logic                                              forward_s2_q;
   tba_sess_word_t                                    word_s4_q;
@@ -225,7 +262,10 @@ module clm_tx_ba
   logic                                              has_work_s3;
   logic                                              bar_gone_s3;
   logic                                              bar_push_s4_q;
-  bar_req_t                                          bar_data_s4_q;
+  bar_entry_t                                        bar_data_s4_q;
+  bar_entry_t                                        bar_out_entry;
+  logic                                              bar_out_valid;
+  logic                                              bar_out_current;
 
   // Side units
   logic           [  $clog2(CPL_DEPTH):0]            cpl_count;
@@ -286,20 +326,26 @@ module clm_tx_ba
   endfunction
 
   // Queue channel access events, which arrive without a ready
+  assign ca_in_entry.report = ca_tba_event;
+  assign ca_in_entry.stale = ca_tba_event_stale;
+  assign ca_in_entry.bar_clear = ca_tba_event_bar_clear;
+
   clm_fifo #(
-      .WIDTH($bits(tba_event_t)),
+      .WIDTH($bits(ca_entry_t)),
       .DEPTH(EVENT_DEPTH)
   ) u_ca_events (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ca_tba_event_valid),
       .in_ready (ca_in_ready),
-      .in_data  (ca_tba_event),
+      .in_data  (ca_in_entry),
       .out_valid(ca_out_valid),
       .out_ready(ca_pop),
-      .out_data (ca_out),
+      .out_data (ca_out_entry),
       .count    (ca_count)
   );
+
+  assign ca_out = ca_out_entry.report;
 
   // Keep room for the framer's events, which cannot wait, and hold the aggregator's others
   assign tba_agg_event_ready = running_q && ((32'(agg_count) + FRAMER_RESERVE) < EVENT_DEPTH);
@@ -309,20 +355,63 @@ module clm_tx_ba
   // record until its completion has been taken.
   assign tba_agg_event_idle  = running_q && (agg_count == '0) && pipe_empty && cpl_idle;
 
+  // Mark the framer's reports of a PPDU that went on air for an earlier setup
+  assign agg_in_entry.report = agg_tba_event;
+  assign agg_in_entry.stale = ca_tba_stale_valid && (agg_tba_event.txq == ca_tba_stale_txq) &&
+      (agg_tba_event.kind inside {TBA_EV_SENT, TBA_EV_LATE});
+
   clm_fifo #(
-      .WIDTH($bits(tba_event_t)),
+      .WIDTH($bits(agg_entry_t)),
       .DEPTH(EVENT_DEPTH)
   ) u_agg_events (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (agg_tba_event_valid),
       .in_ready (agg_in_ready),
-      .in_data  (agg_tba_event),
+      .in_data  (agg_in_entry),
       .out_valid(agg_out_valid),
       .out_ready(agg_pop),
-      .out_data (agg_out),
+      .out_data (agg_out_entry),
       .count    (agg_count)
   );
+
+  assign agg_out = agg_out_entry.report;
+
+  // Fence off the events of an earlier setup of each session. An event is tagged with the
+  // session's setup count when it is queued, and one whose tag is no longer current at issue
+  // passes the pipeline without effect.
+  clm_tba_fence #(
+      .SESSIONS(SESSIONS),
+      .GEN_W   (GEN_W)
+  ) u_fence (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .setup_valid     (issue.valid && (issue.op == OP_SETUP)),
+      .setup_txq       (queue_of(issue.session)),
+      .ca_push_txq     (ca_tba_event.txq),
+      .ca_push_gen     (ca_in_entry.gen),
+      .agg_push_txq    (agg_tba_event.txq),
+      .agg_push_gen    (agg_in_entry.gen),
+      .bar_head_txq    (bar_out_entry.bar.txq),
+      .bar_head_gen    (bar_out_entry.gen),
+      .bar_head_current(bar_out_current),
+      .issue_txq       (queue_of(issue.session)),
+      .issue_gen       (issue_gen),
+      .ca_head_txq     (ca_out.txq),
+      .ca_head_gen     (ca_out_entry.gen),
+      .ca_head_current (ca_out_current),
+      .agg_head_txq    (agg_out.txq),
+      .agg_head_gen    (agg_out_entry.gen),
+      .agg_head_current(agg_out_current),
+      .retry_load      (s3_q.valid && (s3_q.op == OP_PLAN)),
+      .retry_load_gen  (s3_q.gen),
+      .drop_txq        (queue_of(drop_session)),
+      .drop_current    (drop_current)
+  );
+
+  // Tell channel access of each session write as it is taken
+  assign tba_ca_fence_valid = issue.valid && (issue.op == OP_SETUP);
+  assign tba_ca_fence = queue_of(issue.session);
 
   assign new_session = queue_index(agg_tba_new_txq);
 
@@ -342,8 +431,8 @@ module clm_tx_ba
   );
 
   function automatic logic may_complete(input logic valid, input op_e op);
-    return valid && !(op inside {OP_SETUP, OP_NEW, OP_SENT, OP_PLAN, OP_READ, OP_UNSENT,
-        OP_FLUSH});
+    return valid && !(op inside {OP_NEW, OP_SENT, OP_PLAN, OP_READ, OP_UNSENT, OP_FLUSH,
+        OP_STALE});
   endfunction
 
   // Issue only what the completion queue can take
@@ -379,7 +468,8 @@ module clm_tx_ba
     tba_agg_plan_req_ready = 1'b0;
     if (!running_q) begin
       issue.valid = 1'b0;
-    end else if (reg_tba_tbl_wr_valid) begin
+    end else if (reg_tba_tbl_wr_valid && credit) begin
+      // A write completes the MPDUs the session holds, so it waits for completion room
       issue.valid = 1'b1;
       tba_reg_tbl_wr_ready = 1'b1;
       issue.op = OP_SETUP;
@@ -416,6 +506,9 @@ module clm_tx_ba
       issue.session = queue_index(agg_out.txq);
       issue.sn = agg_out.ssn;
       issue.status = agg_out.status;
+      if (agg_out_entry.stale || !agg_out_current) begin
+        issue.op = OP_STALE;
+      end
     end else if (credit && !agg_out_valid) begin
       issue.valid = 1'b1;
       if (ca_out_valid) begin
@@ -430,9 +523,13 @@ module clm_tx_ba
         issue.sn = ca_out.ssn;
         issue.bits = ca_out.bitmap;
         issue.status = ring_ecc_hit ? TXS_ECC : ca_out.status;
+        issue.bar_clear = ca_out_entry.bar_clear;
+        if (ca_out_entry.stale || !ca_out_current) begin
+          issue.op = OP_STALE;
+        end
       end else if (drop_valid) begin
         drop_ready = 1'b1;
-        issue.op = OP_DROP;
+        issue.op = drop_current ? OP_DROP : OP_STALE;
         issue.session = drop_session;
         issue.sn = drop_sn;
       end else if (agg_tba_plan_req_valid && pipe_empty && retry_idle && cpl_idle) begin
@@ -669,6 +766,7 @@ module clm_tx_ba
       forward_s2_q <= 1'b0;
     end else begin
       s1_q <= issue;
+      s1_q.gen <= issue_gen;
       s2_q <= s1_q;
       s3_q <= s2_q;
       forward_s2_q <= forward_s1;
@@ -766,7 +864,8 @@ module clm_tx_ba
 
   always_ff @(posedge clk) begin
     word_s3_q <= word_out;
-    bar_flags_s3_q <= {word_s2.bar_due, word_s2.bar_queued, word_s2.bar_wait};
+    bar_flags_s3_q <= {word_s2.bar_due, word_s2.bar_queued, word_s2.bar_wait, word_s2.bar_lost,
+        word_s2.bar_stale};
     ok_status_s3_q <= ok_status;
     drop_status_s3_q <= drop_status;
     retries_s3_q <= retries;
@@ -781,8 +880,23 @@ module clm_tx_ba
   assign is_ring_s3 = (s3_q.session < QUEUE_ID_W'(AC_NUM));
   assign bar_room   = (32'(bar_count) + 32'(bar_push_s4_q)) < BAR_DEPTH;
 
+  // Keep a BlockAckReq that a block ack has not answered
+  clm_tba_bar u_bar (
+      .word_in      (word_s3_q),
+      .bitmap       (s3_q.valid && (s3_q.op == OP_BITMAP) && !is_ring_s3 && word_s3_q.valid),
+      .bar_cleared  (s3_q.bar_clear),
+      .event_ssn    (s3_q.sn),
+      .base_ssn     (move_base_s3_q),
+      .due_before   (bar_flags_s3_q[4]),
+      .queued_before(bar_flags_s3_q[3]),
+      .wait_before  (bar_flags_s3_q[2]),
+      .lost_before  (bar_flags_s3_q[1]),
+      .stale_before (bar_flags_s3_q[0]),
+      .word_out     (word_kept_s3)
+  );
+
   clm_tba_advance u_advance (
-      .word_in (word_s3_q),
+      .word_in (word_kept_s3),
       .base_ssn(move_base_s3_q),
       .is_ring   (is_ring_s3),
       .word_out  (word_advanced),
@@ -805,13 +919,13 @@ module clm_tx_ba
 
   // Report work when a due BlockAckReq goes away. The planner may have reported the session
   // empty while the BlockAckReq held it back, with descriptors read that no ring event shows.
-  assign bar_gone_s3 = bar_flags_s3_q[2] && !word_s3.bar_due;
+  assign bar_gone_s3 = bar_flags_s3_q[4] && !word_s3.bar_due;
 
   // Flag a sweep or lifetime drop that changed the session
   assign changed_s3 = s3_q.valid && ((retry_mask_s3_q != '0) || (charge_mask_s3_q != '0) ||
       (drop_mask_s3_q != '0) ||
       bar_push_s3 ||
-      ({word_s3_q.bar_due, word_s3_q.bar_queued, word_s3_q.bar_wait} != bar_flags_s3_q));
+      ({word_s3_q.bar_due, word_s3_q.bar_queued, word_s3_q.bar_wait} != bar_flags_s3_q[4:2]));
 
   // Trust a RAM word once it has been written
   always_ff @(posedge clk or negedge rst_n) begin
@@ -953,12 +1067,14 @@ module clm_tx_ba
 
   always_ff @(posedge clk) begin
     if (bar_push_s3) begin
-      bar_data_s4_q <= bar_push_data;
+      bar_data_s4_q.bar <= bar_push_data;
+      bar_data_s4_q.gen <= s3_q.gen;
     end
   end
 
+  // Discard a BlockAckReq of an earlier setup at the head of the queue
   clm_fifo #(
-      .WIDTH($bits(bar_req_t)),
+      .WIDTH($bits(bar_entry_t)),
       .DEPTH(BAR_DEPTH)
   ) u_bars (
       .clk      (clk),
@@ -966,11 +1082,14 @@ module clm_tx_ba
       .in_valid (bar_push_s4_q),
       .in_ready (bar_in_ready),
       .in_data  (bar_data_s4_q),
-      .out_valid(tba_ca_bar_valid),
-      .out_ready(ca_tba_bar_ready),
-      .out_data (tba_ca_bar),
+      .out_valid(bar_out_valid),
+      .out_ready(ca_tba_bar_ready || !bar_out_current),
+      .out_data (bar_out_entry),
       .count    (bar_count)
   );
+
+  assign tba_ca_bar_valid = bar_out_valid && bar_out_current;
+  assign tba_ca_bar = bar_out_entry.bar;
 
   // Tell channel access and the planner what changed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -983,11 +1102,13 @@ module clm_tx_ba
       tba_ca_qevent_valid <= s3_q.valid && word_s3_q.valid &&
           ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL, OP_LATE, OP_UNSENT, OP_ERROR,
           OP_DROP, OP_SETUP}) || ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
-      tba_agg_merge_valid <= s3_q.valid && word_s3_q.valid &&
+      // A write of the session entry fails every plan of the earlier setup, so the planner
+      // discards a plan that has not started
+      tba_agg_merge_valid <= s3_q.valid && ((word_s3_q.valid &&
           ((s3_q.op inside {OP_BITMAP, OP_TIMEOUT, OP_RTS_FAIL, OP_FLUSH}) ||
-          ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3));
+          ((s3_q.op inside {OP_SWEEP, OP_EXPIRE}) && changed_s3))) || (s3_q.op == OP_SETUP));
       tba_agg_merge_failed <= (retry_mask_s3_q != '0) || (charge_mask_s3_q != '0) ||
-          (drop_mask_s3_q != '0) || (s3_q.op == OP_FLUSH);
+          (drop_mask_s3_q != '0) || (s3_q.op inside {OP_FLUSH, OP_SETUP});
       tba_agg_merge_answer <= s3_q.op inside {OP_BITMAP, OP_TIMEOUT};
     end
   end

@@ -1,4 +1,6 @@
+clm_tba_fence.sv
 clm_tba_merge.sv
+clm_tba_bar.sv
 clm_tba_advance.sv
 clm_tba_offer.sv
 clm_tba_cpl.sv

@@ -86,6 +86,12 @@ module tb_clm_chan_access;
   at_rsp_t                    at_rsp;
   logic                       event_valid;
   tba_event_t                 tba_event;
+  logic                       event_stale;
+  logic                       event_bar_clear;
+  logic                       stale_valid;
+  queue_t                     stale_txq;
+  logic                       fence_valid = 1'b0;
+  queue_t                     fence = '0;
   cnt_ac_event_t              cnt_ac;
 
   clm_chan_access #(
@@ -116,6 +122,8 @@ module tb_clm_chan_access;
       .tba_ca_bar_valid       (bar_valid),
       .tba_ca_bar             (bar),
       .ca_tba_bar_ready       (bar_ready),
+      .tba_ca_fence_valid     (fence_valid),
+      .tba_ca_fence           (fence),
       .ca_agg_plan_req_valid  (plan_req_valid),
       .ca_agg_plan_req        (plan_req),
       .agg_ca_plan_req_ready  (plan_req_ready),
@@ -142,6 +150,10 @@ module tb_clm_chan_access;
       .at_ca_rsp              (at_rsp),
       .ca_tba_event_valid     (event_valid),
       .ca_tba_event           (tba_event),
+      .ca_tba_event_stale     (event_stale),
+      .ca_tba_event_bar_clear (event_bar_clear),
+      .ca_tba_stale_valid     (stale_valid),
+      .ca_tba_stale_txq       (stale_txq),
       .ca_reg_cnt_ac          (cnt_ac)
   );
 
@@ -341,6 +353,8 @@ module tb_clm_chan_access;
   ctrl_frame_t     last_ctrl;
   longint unsigned last_ctrl_cycle = 0;
   tba_event_t      events             [     $];
+  bit              event_stales       [     $];
+  bit              event_bar_clears   [     $];
   bit              quiet_after = 1'b1;
   int unsigned     follow_cycles = 3;
   int unsigned     miss_quiet_cyc = 150 * CYC_PER_US;
@@ -639,6 +653,8 @@ module tb_clm_chan_access;
   always @(posedge clk) begin
     if (rst_n && event_valid) begin
       events.push_back(tba_event);
+      event_stales.push_back(event_stale === 1'b1);
+      event_bar_clears.push_back(event_bar_clear === 1'b1);
     end
   end
 
@@ -751,6 +767,10 @@ module tb_clm_chan_access;
     end
     starts.delete();
     events.delete();
+    event_stales.delete();
+    event_bar_clears.delete();
+    fence_valid <= 1'b0;
+    fence <= '0;
     unstart_ppdus = 0;
     requeue_ppdus = 0;
     requeue_valid = 1'b0;
@@ -1331,6 +1351,125 @@ module tb_clm_chan_access;
           events[1].kind == TBA_EV_BLOCK_ACK && events[1].txq == b.txq && events[1].ssn == 12'd4090,
           "block ack after BlockAckReq forwarded");
     end
+  endtask
+
+  // Count the BlockAckReqs channel access takes, and drop the offer with the handshake
+  int unsigned bars_taken = 0;
+  bit          bar_offering = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && bar_offering && bar_valid && bar_ready) begin
+      bars_taken++;
+      bar_valid <= 1'b0;
+    end
+  end
+
+  // Offer a BlockAckReq and wait until channel access holds it
+  task automatic offer_bar(input int unsigned q, input ac_e ac, input int unsigned ssn);
+    int unsigned taken;
+    bar_req_t b;
+    b = '0;
+    b.ac = ac;
+    b.txq = qof(q);
+    b.station = STA_W'(plan_station[q]);
+    b.tid = TID_W'(plan_tid[q]);
+    b.ssn = SN_W'(ssn);
+    taken = bars_taken;
+    bar_offering = 1'b1;
+    bar_valid <= 1'b1;
+    bar <= b;
+    do tick(); while (bars_taken == taken);
+    bar_offering = 1'b0;
+  endtask
+
+  // Pulse a session entry write as the scoreboard takes it
+  task automatic pulse_fence(input int unsigned q);
+    fence_valid <= 1'b1;
+    fence <= qof(q);
+    tick();
+    fence_valid <= 1'b0;
+  endtask
+
+  task automatic test_bar_fence();
+    int unsigned q;
+    $display("test bar fence: a session write withdraws its held BlockAckReq and flags its exchange");
+    cfg = base_cfg();
+    reset_all();
+    q = AC_NUM + 2;
+
+    // A BlockAckReq held while the medium is busy is withdrawn by the write
+    cca_busy <= 1'b1;
+    offer_bar(q, AC_VO, 1004);
+    wait_cycles(100);
+    pulse_fence(q);
+    wait_cycles(100);
+    medium_quiet(1);
+    wait_cycles(200 * CYC_PER_US);
+    check(ctrl_sent == 0, $sformatf("%0d BlockAckReqs of an earlier setup sent", ctrl_sent));
+
+    // A write while the BlockAckReq waits for its block ack flags the timeout
+    respond = 1'b0;
+    offer_bar(q, AC_VO, 1004);
+    while (ctrl_sent < 1) tick();
+    wait_cycles(5 * CYC_PER_US);
+    pulse_fence(q);
+    wait_phy_idle();
+    check(events.size() == 1 && events[0].kind == TBA_EV_TIMEOUT, "timeout of the BlockAckReq");
+    check(events.size() == 1 && event_stales[0], "timeout of the earlier setup flagged stale");
+
+    // A data exchange on air at the write is flagged, and so are the framer's reports
+    respond = 1'b1;
+    plan_single[q] = 1'b1;
+    add_work(q, AC_VO, 1);
+    wait_starts(1, 400_000);
+    wait_cycles(10);
+    pulse_fence(q);
+    tick();
+    check(stale_valid === 1'b1 && stale_txq == qof(q), "framer reports of the exchange flagged");
+    wait_phy_idle();
+    check(events.size() == 2 && event_stales[1], "answer of the exchange on air flagged");
+
+    // A later exchange of the session is not flagged
+    add_work(q, AC_VO, 1);
+    wait_starts(2, 200_000);
+    wait_phy_idle();
+    check(events.size() == 3 && !event_stales[2], "answer of a later plan not flagged");
+  endtask
+
+  task automatic test_bar_ssn();
+    int unsigned q;
+    $display("test bar ssn: a block ack withdraws a held BlockAckReq only at or past its SSN");
+    cfg = base_cfg();
+    reset_all();
+    q = AC_NUM + 1;
+    plans_left[q] = 0;
+
+    // The peer's block ack still starts at the dropped SN, so the request is sent
+    sn_next = 40;
+    add_work(q, AC_BK, 1);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(1, 200_000);
+    offer_bar(q, AC_BK, 41);
+    wait_phy_idle();
+    check(events.size() >= 1 && events[0].kind == TBA_EV_BLOCK_ACK && events[0].ssn == 12'd40,
+          "block ack at the dropped SN");
+    check(events.size() >= 1 && !event_bar_clears[0], "BlockAckReq kept by an earlier SSN");
+    wait_cycles(300 * CYC_PER_US);
+    check(ctrl_sent == 1 && last_ctrl.kind == CTRL_BAR && last_ctrl.ssn == 12'd41,
+          "BlockAckReq with SSN 41 sent");
+    wait_phy_idle();
+    check(events.size() == 2 && event_bar_clears[1], "block ack to the BlockAckReq clears it");
+
+    // A block ack at the request's SSN withdraws it
+    sn_next = 60;
+    add_work(q, AC_BK, 1);
+    wait_starts(2, 200_000);
+    offer_bar(q, AC_BK, 60);
+    wait_phy_idle();
+    check(events.size() == 3 && event_bar_clears[2], "BlockAckReq withdrawn at its SSN");
+    wait_cycles(300 * CYC_PER_US);
+    check(ctrl_sent == 1, "withdrawn BlockAckReq not sent");
   endtask
 
   task automatic test_drr();
@@ -2102,6 +2241,8 @@ module tb_clm_chan_access;
     test_late_start();
     test_rts_grid();
     test_ack_bar();
+    test_bar_fence();
+    test_bar_ssn();
     test_drr();
     test_drr_leave();
     test_drr_yield();

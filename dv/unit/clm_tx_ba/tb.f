@@ -1,7 +1,9 @@
 rtl/pkg/clm_pkg.sv
 rtl/lib/clm_fifo.sv
 rtl/lib/clm_ram_1r1w.sv
+rtl/tx_ba/clm_tba_fence.sv
 rtl/tx_ba/clm_tba_merge.sv
+rtl/tx_ba/clm_tba_bar.sv
 rtl/tx_ba/clm_tba_advance.sv
 rtl/tx_ba/clm_tba_offer.sv
 rtl/tx_ba/clm_tba_cpl.sv

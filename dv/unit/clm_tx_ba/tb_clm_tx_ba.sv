@@ -97,6 +97,12 @@ module tb_clm_tx_ba;
   tba_event_t                      agg_event;
   logic                            ca_valid;
   tba_event_t                      ca_event;
+  logic                            ca_stale = 1'b0;
+  logic                            ca_bar_clear = 1'b1;
+  logic                            stale_valid = 1'b0;
+  queue_t                          stale_txq = '0;
+  logic                            fence_valid;
+  queue_t                          fence;
   logic                            qevent_valid;
   queue_event_t                    qevent;
   logic                            bar_valid;
@@ -158,9 +164,15 @@ module tb_clm_tx_ba;
       .tba_agg_event_idle    (agg_idle),
       .ca_tba_event_valid    (ca_valid),
       .ca_tba_event          (ca_event),
+      .ca_tba_event_stale    (ca_stale),
+      .ca_tba_event_bar_clear(ca_bar_clear),
+      .ca_tba_stale_valid    (stale_valid),
+      .ca_tba_stale_txq      (stale_txq),
       .dma_tba_ring_restart_valid(ring_restart_valid),
       .dma_tba_ring_restart_ring(ring_restart_ring),
       .dma_tba_ring_restart_epoch(ring_restart_epoch),
+      .tba_ca_fence_valid    (fence_valid),
+      .tba_ca_fence          (fence),
       .tba_ca_qevent_valid   (qevent_valid),
       .tba_ca_qevent         (qevent),
       .tba_ca_bar_valid      (bar_valid),
@@ -352,6 +364,35 @@ module tb_clm_tx_ba;
     end
   endfunction
 
+  // Complete every MPDU an earlier setup still holds as dropped at the retry limit, in SN
+  // order, and forget its BlockAckReqs
+  function automatic void model_setup(input int unsigned q);
+    for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
+      int unsigned sn;
+      sn = mod_sn(m_ssn[q] + k);
+      if (!(m_state[q][sn] inside {M_IDLE, M_ACKED, M_DROPPED})) begin
+        cpl_exp_t e;
+        e.sn = sn;
+        e.status = TXS_RETRY_LIMIT;
+        e.retries = (m_sent[q][sn] == 0) ? 0 : m_sent[q][sn] - 1;
+        e.air_sn = sn;
+        e.known = 0;
+        e.station = 0;
+        m_cpl[q].push_back(e);
+        m_drop_events++;
+      end
+      m_state[q][sn] = M_IDLE;
+      m_retries[q][sn] = 0;
+      m_sent[q][sn] = 0;
+    end
+    for (int i = m_bar.size() - 1; i >= 0; i--) begin
+      if (m_bar[i] == q) begin
+        m_bar.delete(i);
+        m_bar_ssn.delete(i);
+      end
+    end
+  endfunction
+
   function automatic void model_new(input int unsigned q, input int unsigned sn);
     m_next[q] = mod_sn(sn + 1);
     m_state[q][sn]   = M_QUEUED;
@@ -395,8 +436,12 @@ module tb_clm_tx_ba;
     model_state_e prior[SN_MOD];
     bit ahead;
     bit was_due;
+    bit passed;
+    bit kept;
     prior   = m_state[q];
     was_due = m_bar_due[q];
+    // The peer has moved past every drop when the SSN is at or past the window start
+    passed  = mod_sn(ba - m_ssn[q]) < 2048;
     // Only an SSN up to the next SN flushes the MPDUs below it
     ahead   = (mod_sn(ba - m_ssn[q]) >= 1) && (mod_sn(ba - m_ssn[q]) <= mod_sn(m_next[q] - m_ssn[q]));
     for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
@@ -417,8 +462,12 @@ module tb_clm_tx_ba;
         model_fail(q, sn);
       end
     end
-    if (!is_ring(q)) begin
-      m_bar_due[q]   = m_bar_stale[q];
+    // A BlockAckReq that channel access still holds stays, and a due one stays until the peer
+    // has passed the window start
+    kept = !is_ring(q) && m_valid[q] && !ca_bar_clear &&
+        ((m_bar_due[q] && !m_bar_wait[q]) || !passed);
+    if (!is_ring(q) && m_valid[q] && !kept) begin
+      m_bar_due[q]   = m_bar_stale[q] && !passed;
       m_bar_stale[q] = 0;
       m_bar_wait[q]  = 0;
       m_bar_lost[q]  = 0;
@@ -426,7 +475,7 @@ module tb_clm_tx_ba;
     // A ring frame with no response completes as TXS_ECC after an uncorrectable staging word
     if (status == TXS_GROUP_SENT && is_ring(q) && m_ring_ecc[q][ba]) status = TXS_ECC;
     model_finish(q, prior, (status inside {TXS_GROUP_SENT, TXS_ECC}) ? status : TXS_OK,
-                 TXS_RETRY_LIMIT, 1'b0);
+                 TXS_RETRY_LIMIT, kept);
   endfunction
 
   // Age out every MPDU in flight, and charge every other MPDU of a session not yet acked
@@ -564,6 +613,7 @@ module tb_clm_tx_ba;
     while (!tbl_ready) tick();
     @(negedge clk);
     tbl_valid = 1'b0;
+    model_setup(AC_NUM + s);
     m_valid[AC_NUM+s] = 1;
     m_win[AC_NUM+s] = win;
     m_ssn[AC_NUM+s] = ssn;
@@ -575,6 +625,31 @@ module tb_clm_tx_ba;
     m_station[AC_NUM+s] = s + 1;
     m_tid[AC_NUM+s] = s % 8;
     m_lifetime[AC_NUM+s] = lifetime;
+  endtask
+
+  // End a session by writing its entry with valid clear
+  task automatic end_session(input int unsigned s, input int unsigned ssn);
+    tx_sess_entry_t e;
+    e = '0;
+    e.ssn = SN_W'(ssn);
+    drive_begin();
+    tbl_valid = 1'b1;
+    tbl.table_id = TBL_TX_SESS;
+    tbl.index = TBL_INDEX_W'(s);
+    tbl.data = TBL_DATA_W'(e);
+    tick();
+    while (!tbl_ready) tick();
+    @(negedge clk);
+    tbl_valid = 1'b0;
+    model_setup(AC_NUM + s);
+    m_valid[AC_NUM+s] = 0;
+    m_win[AC_NUM+s] = 1;
+    m_ssn[AC_NUM+s] = ssn;
+    m_next[AC_NUM+s] = ssn;
+    m_bar_due[AC_NUM+s] = 0;
+    m_bar_stale[AC_NUM+s] = 0;
+    m_bar_wait[AC_NUM+s] = 0;
+    m_bar_lost[AC_NUM+s] = 0;
   endtask
 
   task automatic send_new(input int unsigned q, input int unsigned sn, input int lifetime);
@@ -660,6 +735,19 @@ module tb_clm_tx_ba;
     model_timeout(q);
   endtask
 
+  // Report a timeout that channel access flags as an exchange of an earlier setup
+  task automatic send_stale_timeout(input int unsigned q);
+    drive_begin();
+    ca_valid = 1'b1;
+    ca_event = '0;
+    ca_event.kind = TBA_EV_TIMEOUT;
+    ca_event.txq = qof(q);
+    ca_stale = 1'b1;
+    @(negedge clk);
+    ca_valid = 1'b0;
+    ca_stale = 1'b0;
+  endtask
+
   task automatic send_rts_fail(input int unsigned q, input int unsigned sn = 0);
     drive_begin();
     ca_valid = 1'b1;
@@ -701,6 +789,13 @@ module tb_clm_tx_ba;
           m_drop_events
           ));
   endtask
+
+  // Count the session writes told to channel access
+  int unsigned fence_seen[QUEUES];
+
+  always @(posedge clk) begin
+    if (rst_n && fence_valid) fence_seen[qindex(fence)]++;
+  end
 
   // Count the retry and drop pulses
   int unsigned retry_seen = 0;
@@ -2293,6 +2388,119 @@ module tb_clm_tx_ba;
   localparam int RANDOM_RUNS = 3;
   localparam int RANDOM_RESET_AT[RANDOM_RUNS] = '{500, -1, 250};
 
+  task automatic test_session_end();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned fences;
+    $display("test session end: MPDUs held at the end complete at the retry limit");
+    q = AC_NUM + 5;
+    setup(5, 500, 16);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 8; k++) send_new(q, 500 + k, -1);
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 500 + k, TXS_OK);
+    send_bitmap(q, 500, 64'h1, TXS_OK);
+    settle();
+    fences = fence_seen[q];
+    end_session(5, 500);
+    settle();
+    check(fence_seen[q] == fences + 1, "session write told to channel access");
+    plan(q, room, next_sn);
+    check(room == 0 && plan_retries.size() == 0, "nothing planned after the end");
+  endtask
+
+  task automatic test_session_reset_bar();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned bars;
+    $display("test session reset bar: a BlockAckReq of the earlier setup is withdrawn");
+    cfg.long_retry_limit = 8'd1;
+    q = AC_NUM + 6;
+    setup(6, 1000, 16);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 4; k++) send_new(q, 1000 + k, -1);
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 1000 + k, TXS_OK);
+    settle();
+    @(negedge clk);
+    bar_hold = 1'b1;
+    bars = bar_seen;
+    send_timeout(q);
+    settle();
+    check(m_bar.size() == 1 && m_bar_ssn[0] == 1004, "BlockAckReq due at 1004");
+    setup(6, 2000, 16);
+    @(negedge clk);
+    bar_hold = 1'b0;
+    wait_us(5);
+    settle();
+    check(bar_seen == bars, "no BlockAckReq of the earlier setup after the write");
+    plan(q, room, next_sn);
+    check(room == 16 && next_sn == 2000, "new setup planned from 2000");
+    cfg.long_retry_limit = 8'd4;
+  endtask
+
+  task automatic test_session_reset_timeout();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test session reset timeout: a timeout of the earlier setup charges nothing");
+    cfg.long_retry_limit = 8'd1;
+    q = AC_NUM + 7;
+    setup(7, 1000, 16);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 4; k++) send_new(q, 1000 + k, -1);
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 1000 + k, TXS_OK);
+    send_timeout(q);
+    settle();
+    wait_bars();
+    setup(7, 3000, 16);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 4; k++) send_new(q, 3000 + k, -1);
+    send_stale_timeout(q);
+    settle();
+    plan(q, room, next_sn);
+    check(room == 12 && plan_retries.size() == 0, "new MPDUs neither charged nor planned again");
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 3000 + k, TXS_OK);
+    send_block_ack(q, 3000, 64'hF);
+    settle();
+    cfg.long_retry_limit = 8'd4;
+  endtask
+
+  task automatic test_bar_after_drop();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test bar after drop: a block ack before the window start keeps the BlockAckReq");
+    cfg.long_retry_limit = 8'd1;
+    q = AC_NUM + 9;
+    setup(9, 40, 16);
+    plan(q, room, next_sn);
+    for (int k = 0; k < 6; k++) send_new(q, 40 + k, -1);
+    send_agg(q, TBA_EV_LATE, 40, TXS_FETCH_ERROR);
+    for (int k = 1; k < 6; k++) send_agg(q, TBA_EV_SENT, 40 + k, TXS_OK);
+    settle();
+    wait_bars();
+    check(m_ssn[q] == 41 && m_bar_due[q], "window at 41 with a BlockAckReq due");
+
+    // The peer never got SN 40, and channel access keeps its BlockAckReq
+    @(negedge clk);
+    ca_bar_clear = 1'b0;
+    send_block_ack(q, 40, 64'h3E);
+    @(negedge clk);
+    ca_valid = 1'b0;
+    ca_bar_clear = 1'b1;
+    settle();
+    plan(q, room, next_sn);
+    check(room == 0 && m_bar_due[q], "BlockAckReq still due after a block ack at SN 40");
+
+    // The block ack to the BlockAckReq releases the session
+    send_block_ack(q, 46, 64'h0);
+    settle();
+    plan(q, room, next_sn);
+    check(room == 16 && !m_bar_due[q], "session planned again after the BlockAckReq's block ack");
+    cfg.long_retry_limit = 8'd4;
+  endtask
+
   initial begin
     rd_valid = 1'b0;
     rd_index = '0;
@@ -2333,6 +2541,10 @@ module tb_clm_tx_ba;
     test_event_ready();
     test_ring_drop_held();
     test_reset_read();
+    test_session_end();
+    test_session_reset_bar();
+    test_session_reset_timeout();
+    test_bar_after_drop();
     // Call the random test from one place, because each call site gets its own
     // inlined copy of the task, and three copies made a fifth of the C++
     for (int k = 0; k < RANDOM_RUNS; k++) test_random(k + 1, 1000, RANDOM_RESET_AT[k]);
