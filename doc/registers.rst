@@ -149,6 +149,11 @@ A change takes effect in the cycle after the write and is used by each unit
 from its next decision on, so you should change addresses and enables only
 while transmit and receive are disabled.
 
+RX_ENABLE is sampled at each receive start (``phy_mac_rxstart``). A PPDU that
+starts while it is clear is passed over whole, with no staging, completion,
+response, NAV update or count, and a PPDU already being received when it
+changes is received to its end.
+
 A MAC address is split over two registers. Bits 7:0 of the LO register hold
 octet 0, the first octet on air, and bits 15:8 of the HI register hold octet
 5. Bits 31:16 of a HI register read zero.

@@ -104,7 +104,7 @@ module clm_rx_deagg
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_tsf_q <= '0;
-    end else if (phy_mac_rxstart && mac_phy_rx_ready) begin
+    end else if (phy_mac_rxstart && mac_phy_rx_ready && reg_all_cfg.rx_enable) begin
       start_tsf_q <= ca_dag_tsf_low;
     end
   end
@@ -114,6 +114,7 @@ module clm_rx_deagg
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_own_addr         (reg_all_cfg.own_addr),
+      .cfg_rx_enable        (reg_all_cfg.rx_enable),
       .phy_mac_rxstart      (phy_mac_rxstart),
       .phy_mac_rxvector     (phy_mac_rxvector),
       .phy_mac_rx_valid     (phy_mac_rx_valid),

@@ -7,6 +7,7 @@ module clm_rx_deagg_scan
     input logic        clk,
     input logic        rst_n,
     input logic [47:0] cfg_own_addr,
+    input logic        cfg_rx_enable,
 
     input  logic                phy_mac_rxstart,
     input  rxvector_t           phy_mac_rxvector,
@@ -59,6 +60,7 @@ module clm_rx_deagg_scan
   } mpdu_attr_t;
 
   logic                              ready_q;
+  logic                              start_taken;
   logic                              start_s0_q;
   logic                              beat_s0_q;
   logic                              end_s0_q;
@@ -150,6 +152,11 @@ module clm_rx_deagg_scan
 
   assign mac_phy_rx_ready = ready_q;
 
+  // Take a PPDU only when the receiver is enabled at its start. Its beats and
+  // end find the scan idle otherwise, so the PPDU is passed over whole, and a
+  // change of the enable during a PPDU acts from the next one.
+  assign start_taken = phy_mac_rxstart && ready_q && cfg_rx_enable;
+
   // Register the PHY inputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,7 +164,7 @@ module clm_rx_deagg_scan
       beat_s0_q  <= 1'b0;
       end_s0_q   <= 1'b0;
     end else begin
-      start_s0_q <= phy_mac_rxstart && ready_q;
+      start_s0_q <= start_taken;
       beat_s0_q  <= phy_mac_rx_valid && ready_q;
       end_s0_q   <= phy_mac_rxend && ready_q;
     end
@@ -177,7 +184,7 @@ module clm_rx_deagg_scan
       if (phy_mac_rxend) begin
         error_s0_q <= phy_mac_rxend_error;
       end
-      if (phy_mac_rxstart && ready_q) begin
+      if (start_taken) begin
         rxvector_q <= phy_mac_rxvector;
       end
     end

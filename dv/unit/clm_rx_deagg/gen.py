@@ -252,6 +252,47 @@ class Writer:
         self.ref.exp["rxend"].append(summary)
         self.ref.exp["req_per_ppdu"].append(len(self.ref.exp["req"]) - requests)
 
+    def ppdu_ignored(self, name, fmt, psdu, enable_at=None):
+        """Drive one PPDU that starts while the receiver is disabled.
+
+        The PPDU leaves no trace, also when the receiver is enabled again at
+        beat enable_at, in the middle of it."""
+        self.emit("NOTE", name)
+        self.emit("SPACE", 1, 1)
+        self.emit("RXEN", 0)
+        self.emit("RXSTART", fmt, len(psdu))
+        for i, beat in enumerate(fr.pack_beats(psdu)[0]):
+            if i == enable_at:
+                self.emit("RXEN", 1)
+            self.emit("BEAT", f"{beat:016x}")
+        self.emit("RXEND", RXEND_OK)
+        self.emit("IDLE", 60)
+        self.emit("RXEN", 1)
+
+    def ppdu_disabled_during(self, name, fmt, psdu, disable_at):
+        """Drive one PPDU whose receiver is disabled at beat disable_at.
+
+        The PPDU started while enabled, so it is received whole."""
+        self.emit("NOTE", name)
+        self.emit("SPACE", 1, 1)
+        self.emit("RXSTART", fmt, len(psdu))
+        beats = fr.pack_beats(psdu)[0]
+        for i, beat in enumerate(beats):
+            if i == disable_at:
+                self.emit("RXEN", 0)
+            self.emit("BEAT", f"{beat:016x}")
+        self.emit("RXEND", RXEND_OK)
+        self.emit("IDLE", 60)
+        self.emit("RXEN", 1)
+        summary = {"vht": int(fmt == FMT_VHT), "any_good": 0, "ack": 0, "ba": 0, "rts": 0,
+                   "bar": 0, "sess_hit": 0}
+        requests = len(self.ref.exp["req"])
+        assert fmt == FMT_NON_HT
+        self.ref.mpdu(psdu, True, True, True, summary)
+        summary["error"] = int(not summary["any_good"])
+        self.ref.exp["rxend"].append(summary)
+        self.ref.exp["req_per_ppdu"].append(len(self.ref.exp["req"]) - requests)
+
     def reset_in_ppdu(self, name, fmt, psdu, beats):
         """Start a PPDU and reset the block after a few beats."""
         self.emit("NOTE", name)
@@ -396,6 +437,19 @@ def main():
     w.ppdu("mgmt_retry_again", FMT_NON_HT, mgmt)
     w.ppdu("qos_tid15_sn_50", FMT_NON_HT, qos_mpdu(5, 50, tid=15, retry=True))
     w.ppdu("data_retry_sn_50", FMT_NON_HT, data_mpdu(5, 50, retry=True))
+
+    # Nothing is taken while the receiver is disabled, and the enable acts
+    # only at a PPDU start
+    w.ppdu_ignored("rx_disabled_qos", FMT_NON_HT, qos_mpdu(5, 3400, tid=2))
+    w.ppdu_ignored("rx_disabled_rts", FMT_NON_HT, fr.rts(OWN, STATIONS[2], 500))
+    w.ppdu_ignored("rx_disabled_elsewhere", FMT_NON_HT, data_mpdu(5, 7, ra=OTHER, duration=300))
+    mp = [qos_mpdu(1, 126 + i, size=120) for i in range(3)]
+    w.ppdu_ignored("rx_disabled_ampdu", FMT_VHT, fr.vht_psdu(mp))
+    w.ppdu_ignored("rx_enabled_mid_ppdu", FMT_NON_HT, qos_mpdu(5, 3401, tid=2, size=200),
+                   enable_at=3)
+    w.ppdu_disabled_during("rx_disabled_mid_ppdu", FMT_NON_HT,
+                           qos_mpdu(5, 3402, tid=2, size=200), disable_at=3)
+    w.ppdu("rx_enabled_again", FMT_NON_HT, qos_mpdu(5, 3400, tid=2, retry=True))
 
     # Reorder answers other than store
     mp = [qos_mpdu(1, 120), qos_mpdu(1, 124), qos_mpdu(1, 124, retry=True)]

@@ -109,12 +109,13 @@ module tb_clm_rx_deagg #(
   int          answer_gen  [       $];
   int          events      [DAG_EV_W];
 
-  // One PHY action per cycle
-  typedef enum logic [1:0] {
+  // One PHY action per cycle, or a receive enable change in line with them
+  typedef enum logic [2:0] {
     PHY_IDLE,
     PHY_START,
     PHY_BEAT,
-    PHY_END
+    PHY_END,
+    PHY_RX_ENABLE
   } phy_action_e;
 
   typedef struct packed {
@@ -170,6 +171,12 @@ module tb_clm_rx_deagg #(
         PHY_END: begin
           phy_mac_rxend <= 1'b1;
           phy_mac_rxend_error <= rxend_error_e'(step.data[2:0]);
+        end
+        PHY_RX_ENABLE: begin
+          reg_all_cfg.rx_enable <= step.data[0];
+          if (log_fd != 0) begin
+            $fdisplay(log_fd, "RXEN %0d %0d", cycle, step.data[0]);
+          end
         end
         default: begin
         end
@@ -352,6 +359,10 @@ module tb_clm_rx_deagg #(
           session.tid = TID_W'(d);
           table_write(TBL_RX_SESS, a, TBL_DATA_W'(session));
         end
+        "RXEN": begin
+          void'($fscanf(fd, "%d", a));
+          phy_steps.push_back({PHY_RX_ENABLE, 64'(a)});
+        end
         "SPACE": begin
           void'($fscanf(fd, "%d %d", a, b));
           @(negedge clk);
@@ -433,6 +444,7 @@ module tb_clm_rx_deagg #(
     rst_n = 1'b1;
     #0 rst_n = 1'b0;
     reg_all_cfg = '0;
+    reg_all_cfg.rx_enable = 1'b1;
     reg_dag_tbl_wr_valid = 1'b0;
     reg_dag_tbl_wr = '0;
     stg_dag_rsv_ok = 1'b1;

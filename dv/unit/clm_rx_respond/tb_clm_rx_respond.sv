@@ -358,6 +358,7 @@ module tb_clm_rx_respond;
     rst_n = 1'b1;
     #0 rst_n = 1'b0;
     reg_all_cfg = '0;
+    reg_all_cfg.rx_enable = 1'b1;
     reg_dag_tbl_wr_valid = 1'b0;
     reg_dag_tbl_wr = '0;
     phy_mac_rxstart = 1'b0;
