@@ -505,6 +505,9 @@ frames. A duplicate is acknowledged as usual, is not stored and is counted.
 
 Space in receive staging and one host receive buffer are reserved at each
 delimiter. Without either the MPDU is dropped, not acknowledged and counted.
+Such an MPDU is not kept, so it changes neither the duplicate record nor any
+receive session. Its retry is taken as a new MPDU, and a retry of a kept MPDU
+that finds no space is counted only in CNT_NO_BUFFER.
 
 The staging space reserved for an MPDU is one 8-octet header word and
 ``ceil(length / 8)`` words for the length in its delimiter (the PSDU length

@@ -122,6 +122,7 @@ module clm_rx_deagg_commit
   logic           [          DUP_SLOT_W-1:0] dup_wr_slot;
   logic           [         USED_SLOT_W-1:0] dup_valid_bit;
   logic           [                    15:0] dup_rd_data;
+  logic                                      dup_kept;
   logic                                      dup_hit;
   logic                                      dup_write;
 
@@ -272,10 +273,13 @@ module clm_rx_deagg_commit
       USED_SLOT_W'(QOS_SLOTS) + USED_SLOT_W'(dup_wr_slot[0]) :
       USED_SLOT_W'(dup_wr_slot[TID_W-1:0]);
   assign dup_entry_valid = dup_valid_q[dup_station][dup_valid_bit];
-  assign dup_hit = pending_q[0].plain && dup_mpdu.hdr.to_us && dup_mpdu.hdr.sta_hit &&
-                   dup_mpdu.hdr.retry && dup_entry_valid &&
+  // Match and record only a staged MPDU. One dropped for want of space is
+  // not kept, so its retry must be taken as new.
+  assign dup_kept = pending_q[0].plain && dup_mpdu.hdr.to_us && dup_mpdu.hdr.sta_hit &&
+                    dup_mpdu.staged;
+  assign dup_hit = dup_kept && dup_mpdu.hdr.retry && dup_entry_valid &&
                    (dup_rd_data == {dup_mpdu.hdr.sn, dup_mpdu.fragment});
-  assign dup_write = pending_q[0].plain && dup_mpdu.hdr.to_us && dup_mpdu.hdr.sta_hit && !dup_hit;
+  assign dup_write = dup_kept && !dup_hit;
 
   // Keep the entry valid bits in flops, one per QoS TID and two per station
   // for data without QoS and for management frames

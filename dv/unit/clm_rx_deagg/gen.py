@@ -132,8 +132,10 @@ class Reference:
         if bar:
             self.exp["req"].append([REQ_BAR, session, hdr.sn])
             self.recipients[session].block_ack_req(hdr.sn)
+        # Only a kept MPDU is recorded, so the retry of one dropped for want of
+        # space is new, and a retry that finds no space is only counted as such
         duplicate = False
-        if plain and to_us and station is not None:
+        if plain and to_us and station is not None and staged:
             # QoS data by TID, data without QoS and management in slots of their own
             key = (station, "qos", tid) if qos else (station, kind)
             duplicate = hdr.retry and self.dup_cache.get(key) == sc
@@ -437,6 +439,25 @@ def main():
     w.ppdu("mgmt_retry_again", FMT_NON_HT, mgmt)
     w.ppdu("qos_tid15_sn_50", FMT_NON_HT, qos_mpdu(5, 50, tid=15, retry=True))
     w.ppdu("data_retry_sn_50", FMT_NON_HT, data_mpdu(5, 50, retry=True))
+
+    # A retry of MPDUs dropped for want of a host buffer or staging space is
+    # stored and acknowledged, and a retry of a kept one without a buffer is
+    # dropped without an ACK and still matches later
+    w.ppdu("qos_no_buffer", FMT_NON_HT, qos_mpdu(5, 3294, tid=3), space=(1, 0))
+    w.ppdu("qos_no_buffer_again", FMT_NON_HT, qos_mpdu(5, 3294, tid=3, retry=True),
+           space=(1, 0))
+    w.ppdu("qos_retry_kept", FMT_NON_HT, qos_mpdu(5, 3294, tid=3, retry=True))
+    w.ppdu("qos_retry_duplicate", FMT_NON_HT, qos_mpdu(5, 3294, tid=3, retry=True))
+    w.ppdu("qos_retry_no_buffer", FMT_NON_HT, qos_mpdu(5, 3294, tid=3, retry=True),
+           space=(1, 0))
+    w.ppdu("qos_retry_duplicate_again", FMT_NON_HT, qos_mpdu(5, 3294, tid=3, retry=True))
+    w.ppdu("qos_next", FMT_NON_HT, qos_mpdu(5, 3295, tid=3))
+    w.ppdu("data_no_staging", FMT_NON_HT, data_mpdu(5, 77), space=(0, 1))
+    w.ppdu("data_retry_kept", FMT_NON_HT, data_mpdu(5, 77, retry=True))
+    mp = [qos_mpdu(5, 900 + i, tid=4, ack_policy=0) for i in range(2)]
+    w.ppdu("ampdu_no_buffer", FMT_VHT, fr.vht_psdu(mp), space=(1, 0))
+    w.ppdu("vht_single_retry_kept", FMT_VHT,
+           fr.vht_psdu([qos_mpdu(5, 901, tid=4, retry=True)]))
 
     # Nothing is taken while the receiver is disabled, and the enable acts
     # only at a PPDU start
