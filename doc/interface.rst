@@ -750,13 +750,23 @@ the ring's consumer index. The block never overwrites an entry the host has
 not consumed. It waits instead.
 
 A completion write answered SLVERR or DECERR halts that completion ring. The
-block sets ``halted`` in the ring's table entry and CPL_WR_ERR in IRQ_RAW,
-writes no further entry to the ring and keeps later completions waiting. The
+block sets CPL_WR_ERR in IRQ_RAW, and no new address of the ring appears on
+the bus after the cycle of the failing response. Later completions wait. The
 other rings go on, so transmit or receive stops only when its waiting
 completions fill the block's queue. The entry whose write failed is not
-written again. To restart the ring, clear its memory and then write its ring
-table entry, which clears ``halted`` and restarts its indices at zero. The
-waiting completions are then written from slot 0 with phase 1.
+written again.
+
+Up to three completion writes of the ring can follow the failed one with
+their addresses on the bus by then. Because AXI4 cannot recall an address,
+each of them still writes its entry into the ring memory, but its response
+completes nothing (an error response is only counted in CNT_DMA_ERR). Its
+completion waits with the others. The block sets
+``halted`` in the ring's table entry once all of these writes have been
+answered, so no write to the old ring is outstanding from then on. To restart
+the ring, wait for ``halted``, clear the ring's memory and then write its ring
+table entry, which clears ``halted`` and restarts its indices at zero. Every
+completion behind the failed one in ring order, including those whose writes
+were on the bus, is then written from slot 0 with phase 1.
 
 A read error on a transmit ring holds up only the MPDU it belongs to, and the
 ring goes on with the next slot. A descriptor read answered SLVERR or DECERR

@@ -73,7 +73,12 @@ rewrites a transmit session entry while completions of its earlier use still
 arrive. The DMA bench holds the counters' ready low at random while the drain
 completes protected MPDUs too short for their MIC, and the reorder bench sets
 up a session entry for another station and TID while MPDUs of the first setup
-wait behind a hole.
+wait behind a hole. The DMA bench also fails a transmit completion write while
+the writes behind it are on the bus, and checks that no completion address
+follows the failing response and that every later completion is written from
+slot 0 after the restart. The deaggregator bench sends PPDUs with RX_ENABLE
+clear, set during a PPDU and cleared during one, and retries of MPDUs that
+were dropped for want of a host buffer or staging space.
 
 The event counters are checked at the top level against ``dv/model/counters.py``,
 which counts from what the testbench sent: the peer's PSDUs, the responses the

@@ -42,6 +42,8 @@ module clm_dma_chk
     input logic            stg_dma_rx_last,
     input logic      [1:0] cpl_halted,
     input logic      [1:0] cpl_take,
+    input logic      [1:0] cpl_aw_valid,
+    input logic      [1:0] cpl_fail,
     input logic            step_push,
     input logic            step_in_ready,
     input logic            rxbuf_discard_held
@@ -54,6 +56,10 @@ module clm_dma_chk
   // A halted completion ring takes nothing
   a_cpl_halted :
   assert property (@(posedge clk) disable iff (!rst_n) (cpl_halted & cpl_take) == '0);
+
+  // No completion address from a failing response until the restart
+  a_cpl_halt_address :
+  assert property (@(posedge clk) disable iff (!rst_n) ((cpl_halted | cpl_fail) & cpl_aw_valid) == '0);
 
   // Consumer steps always find room
   a_step_room :
@@ -210,8 +216,8 @@ bind clm_dma clm_dma_chk u_dma_chk (
       !u_data.u_land.read_valid_q || u_data.u_land.out_fifo_ready,
       !job_valid || u_desc.job_in_ready,
       !u_drain.axi_drain_b_valid || u_drain.b_in_ready,
-      !u_tx_cpl.axi_cpl_b_valid || (u_tx_cpl.side_valid && u_tx_cpl.done_in_ready),
-      !u_rx_cpl.axi_cpl_b_valid || (u_rx_cpl.side_valid && u_rx_cpl.done_in_ready),
+      !u_tx_cpl.answer || ((u_tx_cpl.in_flight != '0) && u_tx_cpl.done_in_ready),
+      !u_rx_cpl.answer || ((u_rx_cpl.in_flight != '0) && u_rx_cpl.done_in_ready),
       !u_rxbuf.axi_rxbuf_r_valid || u_rxbuf.fifo_in_ready,
       !u_drain.drain_rxbuf_ready || u_drain.rxbuf_drain_valid
     }),
@@ -220,6 +226,8 @@ bind clm_dma clm_dma_chk u_dma_chk (
     .stg_dma_rx_last(stg_dma_rx_last),
     .cpl_halted({u_rx_cpl.halted_q, u_tx_cpl.halted_q}),
     .cpl_take({u_rx_cpl.take, u_tx_cpl.take}),
+    .cpl_aw_valid({u_rx_cpl.cpl_axi_aw_valid, u_tx_cpl.cpl_axi_aw_valid}),
+    .cpl_fail({u_rx_cpl.fail, u_tx_cpl.fail}),
     .step_push(u_ring.step_push),
     .step_in_ready(u_ring.step_in_ready),
     .rxbuf_discard_held(u_rxbuf.discard_q <= u_rxbuf.fifo_count),

@@ -295,7 +295,13 @@ module tb_clm_dma
     return addr[7:0] ^ addr[15:8] ^ addr[23:16] ^ 8'h5A;
   endfunction
 
+  // One extra failing slot, outside the error regions
+  longint unsigned fail_slot_addr = '1;
+
   function automatic axi_resp_e region_resp(input longint unsigned addr);
+    if (addr == fail_slot_addr) begin
+      return AXI_RESP_SLVERR;
+    end
     if (addr >= SLVERR_BASE && addr < SLVERR_BASE + ERR_SIZE) begin
       return AXI_RESP_SLVERR;
     end
@@ -1138,6 +1144,121 @@ module tb_clm_dma
     ring_setup(RING_TX_CPL, TX_CPL_BASE, 4);
   endtask
 
+  // Watch the transmit completion writes around a failing response
+  longint unsigned cpl_fail_cycle = 0;
+  int unsigned     cpl_aw_after_fail = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (mem_mac_b_valid && mem_mac_b.id == AXI_ID_TX_CPL && mem_mac_b.resp != AXI_RESP_OKAY &&
+          cpl_fail_cycle == 0) begin
+        cpl_fail_cycle = cycle;
+      end
+      if (mac_mem_aw_valid && mem_mac_aw_ready && mac_mem_aw.id == AXI_ID_TX_CPL &&
+          cpl_fail_cycle != 0 && cycle > cpl_fail_cycle) begin
+        cpl_aw_after_fail++;
+      end
+    end
+  end
+
+  // A completion write fails while the writes behind it are in flight. No
+  // address follows the failing response, and every completion behind it is
+  // written again from slot 0 with phase 1 after the restart.
+  task automatic test_cpl_halt_inflight();
+    localparam logic [39:0] HALT_CPL_BASE = TX_CPL_BASE + 40'h10_0000;
+    localparam int unsigned FAIL_SLOT = 2;
+    localparam int unsigned SENT = 6;
+    logic [7:0] zeros[];
+    logic [127:0] word;
+    dma_ring_rd_t state;
+    int unsigned index;
+    int unsigned guard;
+    $display("phase: completion write fails with the writes behind it in flight");
+    zeros = new[16 * 16];
+    foreach (zeros[k]) zeros[k] = 8'd0;
+    mem_write(HALT_CPL_BASE, zeros);
+    ring_setup(RING_TX_CPL, HALT_CPL_BASE, 4);
+    fail_slot_addr = HALT_CPL_BASE + 16 * FAIL_SLOT;
+    cpl_fail_cycle = 0;
+    cpl_aw_after_fail = 0;
+    lat_min = 30;
+    lat_max = 30;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    table_read(1, state);
+    index = state.hw_index;
+    fork
+      for (int unsigned i = 0; i < SENT; i++) begin
+        tx_cpl_req_t c;
+        c = '0;
+        c.txq.session = 8'd1;
+        c.desc_index = 16'(index + i);
+        c.msdus = 6'd1;
+        c.cpl.cookie = 32'hCA11_0000 + i;
+        c.cpl.sn = SN_W'(300 + i);
+        @(negedge clk);
+        tba_dma_cpl_valid = 1'b1;
+        tba_dma_cpl = with_epoch(c);
+        do @(posedge clk); while (!dma_tba_cpl_ready);
+        tba_dma_cpl_valid <= 1'b0;
+      end
+      begin
+        guard = 0;
+        while (cpl_fail_cycle == 0 && guard < 5000) begin
+          tick();
+          guard++;
+        end
+        tick(400);
+        check(cpl_fail_cycle != 0, "no failing completion response seen");
+        check(cpl_aw_after_fail == 0, $sformatf(
+              "%0d completion addresses after the failing response", cpl_aw_after_fail));
+        table_read(RING_TX_CPL, state);
+        check(state.halted, "completion ring not halted after the failed write");
+        for (int unsigned n = 0; n < FAIL_SLOT; n++) begin
+          tx_cpl_t early;
+          early = tx_cpl_t'(ring_slot(HALT_CPL_BASE, n));
+          check(early.phase && early.cookie == 32'hCA11_0000 + n, $sformatf(
+                "completion %0d before the failure", n));
+        end
+
+        // Restart with a cleared ring
+        fail_slot_addr = '1;
+        mem_write(HALT_CPL_BASE, zeros);
+        ring_setup(RING_TX_CPL, HALT_CPL_BASE, 4);
+      end
+    join
+    index += SENT;
+
+    // Expect every completion behind the failed one in order
+    for (int unsigned n = 0; n < SENT - FAIL_SLOT - 1; n++) begin
+      tx_cpl_t got;
+      wait_cpl(HALT_CPL_BASE, 4, n, 63, word);
+      got = tx_cpl_t'(word);
+      check(got.cookie == 32'hCA11_0000 + FAIL_SLOT + 1 + n && got.phase, $sformatf(
+            "completion in slot %0d after the restart: cookie %h", n, got.cookie));
+    end
+    tick(200);
+    word = ring_slot(HALT_CPL_BASE, SENT - FAIL_SLOT - 1);
+    check(!word[63], "extra completion after the restart");
+    table_read(RING_TX_CPL, state);
+    check(!state.halted && state.hw_index == 16'(SENT - FAIL_SLOT - 1), $sformatf(
+          "completion ring after the restart: halted %0b producer %0d", state.halted,
+          state.hw_index));
+    guard = 0;
+    do begin
+      table_read(1, state);
+      guard++;
+    end while (state.hw_index != 16'(index) && guard < 50);
+    check(state.hw_index == 16'(index), $sformatf(
+          "ring 1 consumer %0d, expected %0d", state.hw_index, index));
+    lat_min = 4;
+    lat_max = 60;
+    aw_ready_pct = 80;
+    w_ready_pct = 80;
+    mem_write(TX_CPL_BASE, zeros);
+    ring_setup(RING_TX_CPL, TX_CPL_BASE, 4);
+  endtask
+
   // Session ring 7 from SSN 4092: completions written out of ring order
   task automatic test_out_of_order();
     tx_sess_entry_t s;
@@ -1761,6 +1882,7 @@ module tb_clm_dma
     test_descriptor_error();
     test_data(60, "transmit data with backpressure and errors");
     test_tx_completions();
+    test_cpl_halt_inflight();
     test_out_of_order();
     test_receive();
     test_reset();
