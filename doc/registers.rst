@@ -152,7 +152,9 @@ while transmit and receive are disabled.
 RX_ENABLE is sampled at each receive start (``phy_mac_rxstart``). A PPDU that
 starts while it is clear is passed over whole, with no staging, completion,
 response, NAV update or count, and a PPDU already being received when it
-changes is received to its end.
+changes is received to its end. The ACKs and block acks that answer the
+block's own frames are PPDUs too, so keep RX_ENABLE set while you transmit
+frames that solicit a response.
 
 A MAC address is split over two registers. Bits 7:0 of the LO register hold
 octet 0, the first octet on air, and bits 15:8 of the HI register hold octet
