@@ -44,6 +44,7 @@ module clm_dma_chk
     input logic      [1:0] cpl_take,
     input logic      [1:0] cpl_aw_valid,
     input logic      [1:0] cpl_fail,
+    input logic      [1:0] cpl_queue_ok,
     input logic            step_push,
     input logic            step_in_ready,
     input logic            rxbuf_discard_held
@@ -60,6 +61,10 @@ module clm_dma_chk
   // No completion address from a failing response until the restart
   a_cpl_halt_address :
   assert property (@(posedge clk) disable iff (!rst_n) ((cpl_halted | cpl_fail) & cpl_aw_valid) == '0);
+
+  // Held completions fit the queue and cover every response still to be counted down
+  a_cpl_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_queue_ok == '1);
 
   // Consumer steps always find room
   a_step_room :
@@ -228,6 +233,10 @@ bind clm_dma clm_dma_chk u_dma_chk (
     .cpl_take({u_rx_cpl.take, u_tx_cpl.take}),
     .cpl_aw_valid({u_rx_cpl.cpl_axi_aw_valid, u_tx_cpl.cpl_axi_aw_valid}),
     .cpl_fail({u_rx_cpl.fail, u_tx_cpl.fail}),
+    .cpl_queue_ok({
+      (u_rx_cpl.held_count <= 3'd4) && (u_rx_cpl.absorb_q <= u_rx_cpl.held_count),
+      (u_tx_cpl.held_count <= 3'd4) && (u_tx_cpl.absorb_q <= u_tx_cpl.held_count)
+    }),
     .step_push(u_ring.step_push),
     .step_in_ready(u_ring.step_in_ready),
     .rxbuf_discard_held(u_rxbuf.discard_q <= u_rxbuf.fifo_count),
