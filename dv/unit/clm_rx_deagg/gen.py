@@ -132,8 +132,10 @@ class Reference:
         if bar:
             self.exp["req"].append([REQ_BAR, session, hdr.sn])
             self.recipients[session].block_ack_req(hdr.sn)
+        # Only a kept MPDU is recorded, so the retry of one dropped for want of
+        # space is new, and a retry that finds no space is only counted as such
         duplicate = False
-        if plain and to_us and station is not None:
+        if plain and to_us and station is not None and staged:
             # QoS data by TID, data without QoS and management in slots of their own
             key = (station, "qos", tid) if qos else (station, kind)
             duplicate = hdr.retry and self.dup_cache.get(key) == sc
@@ -249,6 +251,47 @@ class Writer:
         if error != RXEND_OK:
             self.ref.events["phy_error"] += 1
         summary["error"] = int(error != RXEND_OK or not summary["any_good"])
+        self.ref.exp["rxend"].append(summary)
+        self.ref.exp["req_per_ppdu"].append(len(self.ref.exp["req"]) - requests)
+
+    def ppdu_ignored(self, name, fmt, psdu, enable_at=None):
+        """Drive one PPDU that starts while the receiver is disabled.
+
+        The PPDU leaves no trace, also when the receiver is enabled again at
+        beat enable_at, in the middle of it."""
+        self.emit("NOTE", name)
+        self.emit("SPACE", 1, 1)
+        self.emit("RXEN", 0)
+        self.emit("RXSTART", fmt, len(psdu))
+        for i, beat in enumerate(fr.pack_beats(psdu)[0]):
+            if i == enable_at:
+                self.emit("RXEN", 1)
+            self.emit("BEAT", f"{beat:016x}")
+        self.emit("RXEND", RXEND_OK)
+        self.emit("IDLE", 60)
+        self.emit("RXEN", 1)
+
+    def ppdu_disabled_during(self, name, fmt, psdu, disable_at):
+        """Drive one PPDU whose receiver is disabled at beat disable_at.
+
+        The PPDU started while enabled, so it is received whole."""
+        self.emit("NOTE", name)
+        self.emit("SPACE", 1, 1)
+        self.emit("RXSTART", fmt, len(psdu))
+        beats = fr.pack_beats(psdu)[0]
+        for i, beat in enumerate(beats):
+            if i == disable_at:
+                self.emit("RXEN", 0)
+            self.emit("BEAT", f"{beat:016x}")
+        self.emit("RXEND", RXEND_OK)
+        self.emit("IDLE", 60)
+        self.emit("RXEN", 1)
+        summary = {"vht": int(fmt == FMT_VHT), "any_good": 0, "ack": 0, "ba": 0, "rts": 0,
+                   "bar": 0, "sess_hit": 0}
+        requests = len(self.ref.exp["req"])
+        assert fmt == FMT_NON_HT
+        self.ref.mpdu(psdu, True, True, True, summary)
+        summary["error"] = int(not summary["any_good"])
         self.ref.exp["rxend"].append(summary)
         self.ref.exp["req_per_ppdu"].append(len(self.ref.exp["req"]) - requests)
 
@@ -396,6 +439,38 @@ def main():
     w.ppdu("mgmt_retry_again", FMT_NON_HT, mgmt)
     w.ppdu("qos_tid15_sn_50", FMT_NON_HT, qos_mpdu(5, 50, tid=15, retry=True))
     w.ppdu("data_retry_sn_50", FMT_NON_HT, data_mpdu(5, 50, retry=True))
+
+    # A retry of MPDUs dropped for want of a host buffer or staging space is
+    # stored and acknowledged, and a retry of a kept one without a buffer is
+    # dropped without an ACK and still matches later
+    w.ppdu("qos_no_buffer", FMT_NON_HT, qos_mpdu(5, 3294, tid=3), space=(1, 0))
+    w.ppdu("qos_no_buffer_again", FMT_NON_HT, qos_mpdu(5, 3294, tid=3, retry=True),
+           space=(1, 0))
+    w.ppdu("qos_retry_kept", FMT_NON_HT, qos_mpdu(5, 3294, tid=3, retry=True))
+    w.ppdu("qos_retry_duplicate", FMT_NON_HT, qos_mpdu(5, 3294, tid=3, retry=True))
+    w.ppdu("qos_retry_no_buffer", FMT_NON_HT, qos_mpdu(5, 3294, tid=3, retry=True),
+           space=(1, 0))
+    w.ppdu("qos_retry_duplicate_again", FMT_NON_HT, qos_mpdu(5, 3294, tid=3, retry=True))
+    w.ppdu("qos_next", FMT_NON_HT, qos_mpdu(5, 3295, tid=3))
+    w.ppdu("data_no_staging", FMT_NON_HT, data_mpdu(5, 77), space=(0, 1))
+    w.ppdu("data_retry_kept", FMT_NON_HT, data_mpdu(5, 77, retry=True))
+    mp = [qos_mpdu(5, 900 + i, tid=4, ack_policy=0) for i in range(2)]
+    w.ppdu("ampdu_no_buffer", FMT_VHT, fr.vht_psdu(mp), space=(1, 0))
+    w.ppdu("vht_single_retry_kept", FMT_VHT,
+           fr.vht_psdu([qos_mpdu(5, 901, tid=4, retry=True)]))
+
+    # Nothing is taken while the receiver is disabled, and the enable acts
+    # only at a PPDU start
+    w.ppdu_ignored("rx_disabled_qos", FMT_NON_HT, qos_mpdu(5, 3400, tid=2))
+    w.ppdu_ignored("rx_disabled_rts", FMT_NON_HT, fr.rts(OWN, STATIONS[2], 500))
+    w.ppdu_ignored("rx_disabled_elsewhere", FMT_NON_HT, data_mpdu(5, 7, ra=OTHER, duration=300))
+    mp = [qos_mpdu(1, 126 + i, size=120) for i in range(3)]
+    w.ppdu_ignored("rx_disabled_ampdu", FMT_VHT, fr.vht_psdu(mp))
+    w.ppdu_ignored("rx_enabled_mid_ppdu", FMT_NON_HT, qos_mpdu(5, 3401, tid=2, size=200),
+                   enable_at=3)
+    w.ppdu_disabled_during("rx_disabled_mid_ppdu", FMT_NON_HT,
+                           qos_mpdu(5, 3402, tid=2, size=200), disable_at=3)
+    w.ppdu("rx_enabled_again", FMT_NON_HT, qos_mpdu(5, 3400, tid=2, retry=True))
 
     # Reorder answers other than store
     mp = [qos_mpdu(1, 120), qos_mpdu(1, 124), qos_mpdu(1, 124, retry=True)]
