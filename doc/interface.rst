@@ -319,11 +319,12 @@ long retry limit and a category ring frame to the short one (``RETRY``, where
 * when a PPDU or a BlockAckReq of its session gets no block ack while the MPDU
   waits unacknowledged in the window, also when it was not in that PPDU.
 
-One exchange charges an MPDU at most one attempt. An MPDU that a PPDU carries
-as zero-length delimiters is charged for them, and the answer to that PPDU, a
-block ack or none, charges it nothing more. Its last attempt is then the late
-or failed read, so an MPDU whose reads fail on every attempt completes with
-``TXS_FETCH_ERROR``.
+One exchange charges an MPDU at most one attempt. A PPDU or BlockAckReq that
+gets no block ack is charged when its response timeout ends, however long the
+PPDU is. An MPDU that a PPDU carries as zero-length delimiters is charged for
+them, and the answer to that PPDU, a block ack or none, charges it nothing
+more. Its last attempt is then the late or failed read, so an MPDU whose reads
+fail on every attempt completes with ``TXS_FETCH_ERROR``.
 
 A category ring frame that solicits no response (``group`` or ``no_ack`` in
 its first descriptor) completes with ``TXS_GROUP_SENT`` at the transmit end of

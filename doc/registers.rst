@@ -59,7 +59,7 @@ offset      name                   access  reset         description
 0x0120      MAX_MPDUS              RW      0x00000040    most MPDUs in one A-MPDU, 1 to 64
 0x0124      ACK_TIMEOUT            RW      0x0000002D    ACK and CTS timeout in microseconds
 0x0128      BA_TIMEOUT             RW      0x0000002D    block-ack timeout in microseconds
-0x012C      BAR_TIMEOUT            RW      0x000003E8    time in flight without a block ack before a BlockAckReq, microseconds
+0x012C      BAR_TIMEOUT            RW      0x000003E8    wait before an unanswered BlockAckReq is sent again, microseconds
 0x0130      EIFS                   RW      0x0000005E    EIFS in microseconds
 0x0134      RX_BUF_SIZE            RW      0x00003000    size of every host receive buffer in octets
 0x0138      DRR_QUANTUM            RW      0x00000800    deficit round-robin quantum in microseconds

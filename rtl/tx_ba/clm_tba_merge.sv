@@ -59,9 +59,7 @@ module clm_tba_merge
   logic                      bar_unanswered;
   logic       [         3:0] retry_limit;
   logic       [         3:0] short_limit;
-  logic                      sweep_expired;
   logic                      bar_released;
-  logic                      age_out;
   tba_entry_t [WIN_SIZE-1:0] entries;
   tba_entry_t [WIN_SIZE-1:0] entries_before;
   logic                      unused_lifetime;
@@ -140,9 +138,7 @@ module clm_tba_merge
     flushed = event_ack_only ? '0 : rotate_left(flushed_offset, word_in.ssn[WIN_W-1:0]);
   end
 
-  // Age the oldest MPDU in flight
-  assign sweep_expired = (bar_timeout_us != '0) && ((tsf_us - word_in.flight_since) >= bar_timeout_us);
-  assign age_out = op_timeout || (op_sweep && !is_ring && sweep_expired);
+  // Release a held BlockAckReq after BAR_TIMEOUT
   assign bar_released = op_sweep && word_in.bar_wait && ((bar_timeout_us == '0) ||
       ((tsf_us - word_in.flight_since) >= bar_timeout_us));
 
@@ -232,17 +228,17 @@ module clm_tba_merge
 
     // Charge an unanswered A-MPDU or BlockAckReq to every MPDU of the session not yet acked.
     // Only those on air count as retries, so a silent peer still reaches the retry limit
-    // while BlockAckReqs hold back the data. A zero-length MPDU waits for the timeout of its
-    // own PPDU, because the sweep can age a PPDU of zero-length delimiters alone before its
-    // answer, which would then charge it a second time.
-    if (age_out) begin
+    // while BlockAckReqs hold back the data. The charge waits for the exchange's own timeout,
+    // because the framer reports an MPDU sent well before its PPDU ends and the block ack can
+    // still be on its way long after that report.
+    if (op_timeout) begin
       for (int i = 0; i < WIN_SIZE; i++) begin
         if (entries[i].state == ENTRY_INFLIGHT) begin
           entries[i] = fail_entry(entries[i], retry_limit);
           retry_mask[i] = 1'b1;
-        end else if (op_timeout && (entries[i].state == ENTRY_LATE)) begin
+        end else if (entries[i].state == ENTRY_LATE) begin
           entries[i] = settle_late(entries[i]);
-        end else if (op_timeout && !is_ring &&
+        end else if (!is_ring &&
             (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT})) begin
           entries[i] = fail_entry(entries[i], retry_limit);
           charge_mask[i] = 1'b1;
@@ -308,8 +304,7 @@ module clm_tba_merge
       end
     end
 
-    // Restart the in-flight timer with each MPDU sent, so that a PPDU longer than BAR_TIMEOUT
-    // does not time out its own MPDUs before its block ack
+    // Restart the wait of an unanswered BlockAckReq with each MPDU sent
     if (op_sent) begin
       word_out.flight_since = tsf_us;
     end
@@ -323,7 +318,7 @@ module clm_tba_merge
         word_out.bar_lost = 1'b0;
         word_out.bar_stale = 1'b0;
       end
-      if (age_out && (inflight_before != '0)) begin
+      if (op_timeout && (inflight_before != '0)) begin
         word_out.bar_due = 1'b1;
       end
 

@@ -1226,20 +1226,41 @@ module tb_clm_tx_ba;
     int unsigned room;
     int unsigned next_sn;
     int unsigned bars;
-    $display("test bar timeout: in flight without a block ack");
+    int unsigned retries;
+    $display("test bar timeout: no charge in flight before the exchange's own answer");
     q = AC_NUM + 3;
     setup(3, 500, 8);
     cfg.bar_timeout_us = 16'd20;
+
+    // Answer twice BAR_TIMEOUT after the last report, at the last attempt
+    cfg.long_retry_limit = 8'd1;
     plan(q, room, next_sn);
     for (int k = 0; k < 4; k++) send_new(q, 500 + k, -1);
     for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 500 + k, TXS_OK);
     bars = bar_seen;
-    model_timeout(q);
+    retries = retry_seen;
     wait_us(40);
     settle();
+    check(bar_seen == bars && retry_seen == retries,
+          "no BlockAckReq and no charge while the block ack is still to come");
+    send_block_ack(q, 500, 64'hF);
+    settle();
+    check(m_ssn[q] == 504, "four MPDUs at their last attempt acknowledged");
+    cfg.long_retry_limit = 8'd4;
+
+    // Charge a lost block ack at its timeout, then send a BlockAckReq
+    plan(q, room, next_sn);
+    for (int k = 0; k < 4; k++) send_new(q, 504 + k, -1);
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 504 + k, TXS_OK);
+    wait_us(40);
+    settle();
+    check(bar_seen == bars, "no BlockAckReq before the timeout");
+    send_timeout(q);
+    settle();
+    wait_bars();
+    check(bar_seen == bars + 1, "BlockAckReq after the timeout");
     cfg.bar_timeout_us = 16'd0;
-    check(bar_seen == bars + 1, "BlockAckReq after the in-flight timeout");
-    send_bitmap(q, 500, 64'hF, TXS_OK);
+    send_block_ack(q, 504, 64'hF);
     settle();
   endtask
 
