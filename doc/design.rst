@@ -106,6 +106,7 @@ signal                                     type                meaning
 ``agg_tba_event_valid`` (also to ``ca``)   ``tba_event_t``     channel access takes the SN of a sent MPDU for its ACK
 ``tba_agg_event_ready``                    level               room for planner and plan-store events
 ``tba_agg_event_idle``                     level               every event merged and every completion taken
+``agg_tba_air_valid``                      ``queue_t``, mask   MPDUs of the PPDU on air by window index, from its start to its transmit end
 ``tba_agg_merge_valid``                    session             a merge for the session
 ``tba_agg_merge_failed``                   level               the merge failed an MPDU, rebuild the waiting plan
 ``tba_agg_merge_answer``                   level               the merge is of a response or its timeout
@@ -253,7 +254,11 @@ The planner passes the expiry of each new record in its ``expiry_us`` field
 MPDU's descriptors plus its lifetime. The record sweep,
 the retry stream and the lifetime drop treat ring records as they treat session
 records. A ring frame dropped at its lifetime moves the ring's window past it,
-so the ring's next record is taken. It also records in ``sec_words`` the security header and
+so the ring's next record is taken. The record sweep passes over the MPDUs of
+the PPDU on air, which the plan store names from the start of the PPDU to the
+framer's transmit end, and over a zero-length MPDU until the answer to its
+PPDU, because the framer reports each MPDU only as it reaches it. Such an MPDU
+is dropped only after the answer fails it. The planner also records in ``sec_words`` the security header and
 MIC octets included in ``mpdu_len``, in 8-octet units. A session retry is
 planned with ``mpdu_len`` less those octets plus the octets of its slot as the
 plan finds it, so an MPDU whose slot was first written or changed cipher

@@ -223,6 +223,9 @@ module clm_lmac
   tba_new_t                         agg_tba_new;
   logic                             agg_tba_event_valid;
   tba_event_t                       agg_tba_event;
+  logic                             agg_tba_air_valid;
+  queue_t                           agg_tba_air_txq;
+  logic             [ WIN_SIZE-1:0] agg_tba_air_mask;
   logic                             tba_agg_merge_valid;
   logic                             tba_agg_merge_failed;
   logic                             tba_agg_merge_answer;
@@ -661,6 +664,9 @@ module clm_lmac
       .agg_tba_event           (agg_tba_event),
       .tba_agg_event_ready     (tba_agg_event_ready),
       .tba_agg_event_idle      (tba_agg_event_idle),
+      .agg_tba_air_valid       (agg_tba_air_valid),
+      .agg_tba_air_txq         (agg_tba_air_txq),
+      .agg_tba_air_mask        (agg_tba_air_mask),
       .tba_agg_merge_valid     (tba_agg_merge_valid),
       .tba_agg_merge_failed    (tba_agg_merge_failed),
       .tba_agg_merge_answer    (tba_agg_merge_answer),
@@ -782,6 +788,9 @@ module clm_lmac
       .tba_agg_event_idle    (tba_agg_event_idle),
       .ca_tba_event_valid    (ca_tba_event_valid),
       .ca_tba_event          (ca_tba_event),
+      .agg_tba_air_valid     (agg_tba_air_valid),
+      .agg_tba_air_txq       (agg_tba_air_txq),
+      .agg_tba_air_mask      (agg_tba_air_mask),
       .dma_tba_ring_restart_valid(dma_ring_restart_valid),
       .dma_tba_ring_restart_ring(dma_ring_restart_ring),
       .dma_tba_ring_restart_epoch(dma_ring_restart_epoch),

@@ -83,6 +83,9 @@ module clm_tx_plan_store
     output logic                          str_tba_event_valid,
     input  logic                          tba_str_event_ready,
     output tba_event_t                    str_tba_event,
+    output logic                          str_tba_air_valid,
+    output queue_t                        str_tba_air_txq,
+    output logic       [    WIN_SIZE-1:0] str_tba_air_mask,
     output logic                          str_bld_free_valid,
     input  logic                          bld_str_free_ready,
     output ac_e                           str_bld_free_ac,
@@ -190,6 +193,12 @@ module clm_tx_plan_store
   queue_t                                                           await_txq_q;
   logic                                                             await_hit;
   logic         [      AC_NUM-1:0]                                  offered_q;
+
+  // MPDUs of each plan by window index, and of the PPDU on air
+  logic         [      AC_NUM-1:0][  WIN_SIZE-1:0]                  member_q;
+  logic                                                             air_valid_q;
+  queue_t                                                           air_txq_q;
+  logic         [    WIN_SIZE-1:0]                                  air_mask_q;
 
   // Answer awaited after a category ring PPDU, per ring
   logic         [      AC_NUM-1:0]                                  ring_wait_q;
@@ -399,6 +408,44 @@ module clm_tx_plan_store
       end
     end
   end
+
+  // Mark the window index of each MPDU written to a plan, until the buffer empties. A plan's
+  // records are written only once its buffer is vacant.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member_q <= '0;
+    end else begin
+      if (frm_pln_done_valid) begin
+        member_q[feed_ac_q] <= '0;
+      end
+      if (disc_finish) begin
+        member_q[disc_ac] <= '0;
+      end
+      if (pln_str_rec_wr_valid) begin
+        member_q[pln_str_rec_wr_ac][pln_str_rec_wr.sn[WIN_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Tell the scoreboard which MPDUs the PPDU on air carries, from its start until the framer
+  // has reported every one of them. The lifetime sweep leaves them to their reports and answer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      air_valid_q <= 1'b0;
+      air_txq_q   <= '0;
+      air_mask_q  <= '0;
+    end else if (start_take) begin
+      air_valid_q <= 1'b1;
+      air_txq_q   <= hdr_q[ca_agg_start.ac].info.txq;
+      air_mask_q  <= member_q[ca_agg_start.ac];
+    end else if (frm_pln_done_valid || frm_pln_requeue_valid) begin
+      air_valid_q <= 1'b0;
+    end
+  end
+
+  assign str_tba_air_valid = air_valid_q;
+  assign str_tba_air_txq = air_txq_q;
+  assign str_tba_air_mask = air_mask_q;
 
   // Start a plan that is built, waiting and not being discarded. The PHY start follows
   // channel access, because a plan built for a continuation may open a TXOP of its own.

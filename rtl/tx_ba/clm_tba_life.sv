@@ -21,6 +21,11 @@ module clm_tba_life
     input logic                        rec_wr_valid,
     input logic [QUEUE_ID_W+WIN_W-1:0] rec_wr_addr,
 
+    // MPDUs of the PPDU on air, by window index
+    input logic                  air_valid,
+    input logic [QUEUE_ID_W-1:0] air_session,
+    input logic [  WIN_SIZE-1:0] air_mask,
+
     // Expired records toward the pipeline, by window index
     output logic                  life_expire_valid,
     output logic [QUEUE_ID_W-1:0] life_expire_session,
@@ -53,6 +58,8 @@ module clm_tba_life
   logic                       expired;
   logic                       read_replaced;
   logic                       hold_replaced;
+  logic                       read_on_air;
+  logic                       hold_on_air;
   logic                       unused_fields;
 
   function automatic rec_addr_t next_addr(input rec_addr_t addr);
@@ -71,12 +78,23 @@ module clm_tba_life
   assign rec_rd_addr = request_addr;
   assign grant = rec_rd_req && rec_rd_grant;
 
+  function automatic logic on_air(input rec_addr_t addr);
+    return air_valid && (addr.session == air_session) && air_mask[addr.index];
+  endfunction
+
   // Check the expiry as the record arrives, as the retry stream does
   assign age = tsf_us - rec_rd_data.expiry_us;
   assign expired = !rec_rd_data.no_expiry && !age[15];
   assign read_replaced = read_hit_q || (rec_wr_valid && (rec_wr_addr == read_addr_q));
   assign hold_replaced = rec_wr_valid && (rec_wr_addr == hold_addr_q);
-  assign take = read_q && expired && !read_replaced;
+
+  // Pass over an MPDU of the PPDU on air until the framer reports it, and give up one already
+  // held when its PPDU starts. The framer reports an MPDU only as it reaches it, so a sweep drop
+  // in between would complete an MPDU that is still to be sent. Its report, its answer or the
+  // next pass settles it.
+  assign read_on_air = on_air(read_addr_q);
+  assign hold_on_air = on_air(hold_addr_q);
+  assign take = read_q && expired && !read_replaced && !read_on_air;
   assign resume_addr = next_addr(read_addr_q);
 
   // Resume after a taken record, because the reads behind it are dropped while it is held
@@ -116,13 +134,13 @@ module clm_tba_life
       if (take) begin
         hold_q      <= 1'b1;
         hold_addr_q <= read_addr_q;
-      end else if (hold_q && (life_expire_ready || hold_replaced)) begin
+      end else if (hold_q && (life_expire_ready || hold_replaced || hold_on_air)) begin
         hold_q <= 1'b0;
       end
     end
   end
 
-  assign life_expire_valid = hold_q && !hold_replaced;
+  assign life_expire_valid = hold_q && !hold_replaced && !hold_on_air;
   assign life_expire_session = hold_addr_q.session;
   assign life_expire_index = hold_addr_q.index;
 

@@ -201,10 +201,10 @@ module clm_tba_merge
     end
 
     // The lifetime sweep names a window index, not an SN. It also takes MPDUs of a plan that
-    // has not started, which the planner then plans again without them.
+    // has not started, which the planner then plans again without them. A zero-length MPDU
+    // waits for the answer to its PPDU, which can still acknowledge an earlier transmission.
     if (op_expire && in_window[event_index] &&
-        (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT,
-        ENTRY_LATE})) begin
+        (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT})) begin
       entries[event_index].state = ENTRY_DROPPED;
     end
 

@@ -57,6 +57,11 @@ module clm_tx_ba
     input  logic       ca_tba_event_valid,
     input  tba_event_t ca_tba_event,
 
+    // MPDUs of the PPDU on air, by window index
+    input logic                agg_tba_air_valid,
+    input queue_t              agg_tba_air_txq,
+    input logic [WIN_SIZE-1:0] agg_tba_air_mask,
+
     // Category ring restarts
     input logic       dma_tba_ring_restart_valid,
     input logic [1:0] dma_tba_ring_restart_ring,
@@ -928,6 +933,9 @@ module clm_tx_ba
       .rec_rd_data        (rec_rd_data),
       .rec_wr_valid       (agg_tba_new_valid),
       .rec_wr_addr        ({new_session, agg_tba_new_sn[WIN_W-1:0]}),
+      .air_valid          (agg_tba_air_valid),
+      .air_session        (queue_index(agg_tba_air_txq)),
+      .air_mask           (agg_tba_air_mask),
       .life_expire_valid  (life_expire_valid),
       .life_expire_session(life_expire_session),
       .life_expire_index  (life_expire_index),

@@ -97,6 +97,9 @@ module tb_clm_tx_ba;
   tba_event_t                      agg_event;
   logic                            ca_valid;
   tba_event_t                      ca_event;
+  logic                            air_valid = 1'b0;
+  queue_t                          air_txq = '0;
+  logic         [    WIN_SIZE-1:0] air_mask = '0;
   logic                            qevent_valid;
   queue_event_t                    qevent;
   logic                            bar_valid;
@@ -158,6 +161,9 @@ module tb_clm_tx_ba;
       .tba_agg_event_idle    (agg_idle),
       .ca_tba_event_valid    (ca_valid),
       .ca_tba_event          (ca_event),
+      .agg_tba_air_valid     (air_valid),
+      .agg_tba_air_txq       (air_txq),
+      .agg_tba_air_mask      (air_mask),
       .dma_tba_ring_restart_valid(ring_restart_valid),
       .dma_tba_ring_restart_ring(ring_restart_ring),
       .dma_tba_ring_restart_epoch(ring_restart_epoch),
@@ -1179,14 +1185,15 @@ module tb_clm_tx_ba;
     settle();
   endtask
 
-  // Drop every waiting MPDU past its lifetime, as the record sweep does
+  // Drop every waiting MPDU past its lifetime, as the record sweep does. A zero-length MPDU
+  // waits for the answer to its PPDU.
   function automatic void model_expire(input int unsigned q);
     model_state_e prior[SN_MOD];
     prior = m_state[q];
     for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
       int unsigned sn;
       sn = mod_sn(m_ssn[q] + k);
-      if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT, M_LATE} && m_expires[q][sn] &&
+      if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT} && m_expires[q][sn] &&
           longint'(m_expiry[q][sn]) <= longint'(tsf_us) + 20) begin
         m_state[q][sn] = M_DROPPED;
       end
@@ -2311,6 +2318,72 @@ module tb_clm_tx_ba;
     settle();
   endtask
 
+  // Drop one MPDU at its lifetime, as the record sweep does
+  function automatic void model_expire_one(input int unsigned q, input int unsigned sn);
+    model_state_e prior[SN_MOD];
+    prior = m_state[q];
+    m_state[q][sn] = M_DROPPED;
+    model_finish(q, prior, TXS_OK, TXS_LIFETIME, m_bar_due[q]);
+  endfunction
+
+  // The sweep leaves the MPDUs of a started PPDU to the framer's reports and to the answer,
+  // and still drops a waiting MPDU of the same session that the PPDU does not carry
+  task automatic test_life_on_air();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned seen;
+    $display("test life on air: MPDUs of a PPDU on air are dropped only after its answer");
+    q = AC_NUM + 8;
+    setup(8, 400, 16);
+    plan(q, room, next_sn);
+    send_new(q, 400, -1);
+    send_new(q, 401, 8);
+    send_new(q, 402, 8);
+    for (int k = 0; k < 3; k++) send_agg(q, TBA_EV_SENT, 400 + k, TXS_OK);
+    send_block_ack(q, 400, 64'h1);
+    settle();
+
+    // Start a PPDU of the retry of 401 and the new 403, without 402
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 2, "401 and 402 offered for retry");
+    send_new(q, 403, 8);
+    release_inputs();
+    air_txq = qof(q);
+    air_mask = '0;
+    air_mask[401%WIN_SIZE] = 1'b1;
+    air_mask[403%WIN_SIZE] = 1'b1;
+    air_valid = 1'b1;
+    seen = cpl_seen;
+    model_expire_one(q, 402);
+    wait_us(14);
+    settle();
+    check(cpl_seen == seen + 1, "only 402 completed while the framer has not reached the PPDU");
+
+    // The framer sends 401 and 403 as zero-length delimiters, and the answer is late
+    send_agg(q, TBA_EV_SENT, 401, TXS_OK);
+    send_agg(q, TBA_EV_LATE, 403, TXS_OK);
+    release_inputs();
+    air_valid = 1'b0;
+    wait_us(14);
+    settle();
+
+    // The block ack acknowledges 401, and 403 is dropped once the answer settles it
+    send_block_ack(q, 401, 64'h5);
+    settle();
+    check(m_ssn[q] == 403, "window at 403 after the block ack");
+    model_expire(q);
+    wait_us(14);
+    settle();
+    check(m_ssn[q] == 404, "403 dropped after the answer");
+    wait_bars();
+    send_block_ack(q, 403, 64'h0);
+    settle();
+    wait_bars();
+    send_block_ack(q, 404, 64'h0);
+    settle();
+  endtask
+
   localparam int RANDOM_RUNS = 3;
   localparam int RANDOM_RESET_AT[RANDOM_RUNS] = '{500, -1, 250};
 
@@ -2351,6 +2424,7 @@ module tb_clm_tx_ba;
     test_queued_expire();
     test_bar_stale();
     test_pn_reuse();
+    test_life_on_air();
     test_event_ready();
     test_ring_drop_held();
     test_reset_read();

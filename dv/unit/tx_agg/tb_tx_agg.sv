@@ -72,6 +72,9 @@ module tb_tx_agg;
   logic                        [1:0] dma_agg_ring_restart_ring = '0;
   logic                              tba_agg_event_ready;
   logic                              tba_agg_event_idle;
+  logic                              agg_tba_air_valid;
+  queue_t                            agg_tba_air_txq;
+  logic            [   WIN_SIZE-1:0] agg_tba_air_mask;
   logic            [     AC_NUM-1:0] agg_ca_plan_hold;
   logic                              agg_dma_desc_req_valid;
   logic                              dma_agg_desc_req_ready;
@@ -284,6 +287,9 @@ module tb_tx_agg;
       .agg_tba_event(small_agg_tba_event),
       .tba_agg_event_ready(1'b1),
       .tba_agg_event_idle(1'b1),
+      .agg_tba_air_valid(),
+      .agg_tba_air_txq(),
+      .agg_tba_air_mask(),
       .tba_agg_merge_valid(1'b0),
       .tba_agg_merge_failed(1'b0),
       .tba_agg_merge_answer(1'b0),
