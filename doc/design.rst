@@ -258,11 +258,15 @@ so the ring's next record is taken. The record sweep passes over the MPDUs of
 the PPDU on air, which the plan store names from the start of the PPDU to the
 framer's transmit end, and over a zero-length MPDU until the answer to its
 PPDU, because the framer reports each MPDU only as it reaches it. Such an MPDU
-is dropped only after the answer fails it. The planner also records in ``sec_words`` the security header and
-MIC octets included in ``mpdu_len``, in 8-octet units. A session retry is
-planned with ``mpdu_len`` less those octets plus the octets of its slot as the
-plan finds it, so an MPDU whose slot was first written or changed cipher
-before it was ever sent is sized for its new protection. A category ring
+is dropped only after the answer fails it. The planner also records in
+``sec_words`` the security header and MIC octets included in ``mpdu_len``, in
+8-octet units. A session retry is planned with ``mpdu_len`` less those octets
+plus the octets of its slot as the plan finds it, so an MPDU whose slot was
+first written or changed cipher before it was ever sent is sized for its new
+protection. The scoreboard keeps both fields in a RAM of their own and writes
+them again from each sent report (``size`` of ``tba_event_t``), so a
+completion counts the MPDU as it was last sent and a later retry is sized from
+that. A category ring
 retry is corrected in the same way, but only after its refetched first
 descriptor has named the slot and the planner has read it. Its plan record is
 then written a second time, before the PPDU air time is asked for.

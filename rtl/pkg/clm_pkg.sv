@@ -548,12 +548,19 @@ package clm_pkg;
     TBA_EV_UNSENT   = 3'd7   // planned, plan discarded before it went on air
   } tba_event_e;
 
+  // Length of an MPDU, MAC header to FCS, with the security octets it includes
+  typedef struct packed {
+    logic [MPDU_LEN_W-1:0] mpdu_len;
+    logic [1:0]            sec_words;  // security octets in mpdu_len, 8-octet units
+  } mpdu_size_t;
+
   typedef struct packed {
     tba_event_e      kind;
     queue_t          txq;
     logic [SN_W-1:0] ssn;     // bitmap start, or the MPDU's SN
     logic [63:0]     bitmap;
     tx_status_e      status;
+    mpdu_size_t      size;    // as framed, with a sent report
   } tba_event_t;
 
   // ---------------------------------------------------------------------

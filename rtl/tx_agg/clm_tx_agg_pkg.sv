@@ -35,6 +35,7 @@ package clm_tx_agg_pkg;
     mpdu_state_e            state;
     logic [SN_W-1:0]        sn;
     logic [MPDU_LEN_W-1:0]  mpdu_len;
+    logic [1:0]             sec_words;    // security octets in mpdu_len, 8-octet units
     logic                   retry;
     logic [STG_BLOCK_W-1:0] first_block;
     tx_status_e             status;

@@ -619,6 +619,8 @@ module clm_tx_framer_seq
         agg_tba_event.txq <= ppdu_txq_q;
         agg_tba_event.ssn <= pln_frm_mpdu.sn;
         agg_tba_event.bitmap <= '0;
+        agg_tba_event.size.mpdu_len <= pln_frm_mpdu.mpdu_len;
+        agg_tba_event.size.sec_words <= pln_frm_mpdu.sec_words;
         unique case (pln_frm_mpdu.state)
           MPDU_STAGED: begin
             agg_tba_event.kind   <= TBA_EV_SENT;

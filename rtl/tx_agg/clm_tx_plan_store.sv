@@ -309,6 +309,7 @@ module clm_tx_plan_store
     pln_frm_mpdu = '0;
     pln_frm_mpdu.sn = feed_rec_q.sn;
     pln_frm_mpdu.mpdu_len = feed_rec_q.mpdu_len;
+    pln_frm_mpdu.sec_words = feed_rec_q.sec_words;
     pln_frm_mpdu.retry = feed_rec_q.on_air;
     pln_frm_mpdu.first_block = block_q[feed_ac_q][feed_index_q];
     pln_frm_mpdu.status = (key_lost_q[feed_ac_q][feed_index_q] || feed_key_stale) ?

@@ -16,6 +16,11 @@ module clm_tba_records
     input logic      [      SN_W-1:0] new_sn,
     input mpdu_rec_t                  new_rec,
 
+    // Lengths of new and sent MPDUs
+    input logic                        size_valid,
+    input logic       [REC_ADDR_W-1:0] size_addr,
+    input mpdu_size_t                  size,
+
     // PN writes from the builder
     input  logic                       key_valid,
     input  logic      [REC_ADDR_W-1:0] key_addr,
@@ -30,23 +35,38 @@ module clm_tba_records
     output logic      [      SN_W-1:0] rd_key_sn
 );
 
-  localparam int unsigned KEY_W = $bits(mpdu_key_t);
-  localparam int unsigned REC_W = $bits(mpdu_rec_t);
-  localparam logic [REC_ADDR_W-1:0] LAST_ADDR = REC_ADDR_W'(QUEUES * WIN_SIZE - 1);
-  localparam mpdu_rec_t CLEAR_REC = '{no_expiry: 1'b1, default: '0};
+  // Record fields apart from the length and the key
+  typedef struct packed {
+    logic [31:0] cookie;
+    logic [15:0] desc_index;
+    logic [5:0]  msdus;
+    logic        on_air;
+    logic [15:0] expiry_us;
+    logic        no_expiry;
+  } rec_base_t;
 
-  logic                       clear_q;
-  logic      [REC_ADDR_W-1:0] clear_addr_q;
-  logic                       rd_en_q;
-  logic      [REC_ADDR_W-1:0] rd_addr_q;
-  logic                       rec_wr_en_q;
-  logic      [REC_ADDR_W-1:0] rec_wr_addr_q;
-  mpdu_rec_t                  rec_wr_data_q;
-  logic                       key_wr_en_q;
-  logic      [REC_ADDR_W-1:0] key_wr_addr_q;
-  mpdu_key_t                  key_wr_data_q;
-  logic      [      SN_W-1:0] key_wr_sn_q;
-  logic                       unused_key;
+  localparam int unsigned KEY_W = $bits(mpdu_key_t);
+  localparam logic [REC_ADDR_W-1:0] LAST_ADDR = REC_ADDR_W'(QUEUES * WIN_SIZE - 1);
+  localparam rec_base_t CLEAR_REC = '{no_expiry: 1'b1, default: '0};
+
+  logic                        clear_q;
+  logic       [REC_ADDR_W-1:0] clear_addr_q;
+  logic                        rd_en_q;
+  logic       [REC_ADDR_W-1:0] rd_addr_q;
+  logic                        rec_wr_en_q;
+  logic       [REC_ADDR_W-1:0] rec_wr_addr_q;
+  rec_base_t                   rec_wr_data_q;
+  rec_base_t                   rec_rd_data;
+  logic                        size_wr_en_q;
+  logic       [REC_ADDR_W-1:0] size_wr_addr_q;
+  mpdu_size_t                  size_wr_data_q;
+  mpdu_size_t                  size_rd_data;
+  mpdu_key_t                   key_rd_data;
+  logic                        key_wr_en_q;
+  logic       [REC_ADDR_W-1:0] key_wr_addr_q;
+  mpdu_key_t                   key_wr_data_q;
+  logic       [      SN_W-1:0] key_wr_sn_q;
+  logic                        unused_key;
 
   // Clear every record after reset
   // Each address is written once, one per cycle, with a record the lifetime sweep passes over.
@@ -85,23 +105,75 @@ module clm_tba_records
       rec_wr_data_q <= CLEAR_REC;
     end else if (new_valid) begin
       rec_wr_addr_q <= new_addr;
-      rec_wr_data_q <= new_rec;
+      rec_wr_data_q <= '{
+          cookie: new_rec.cookie,
+          desc_index: new_rec.desc_index,
+          msdus: new_rec.msdus,
+          on_air: new_rec.on_air,
+          expiry_us: new_rec.expiry_us,
+          no_expiry: new_rec.no_expiry
+      };
     end
   end
 
-  // Store each new MPDU record as it arrives, its key fields apart
+  // Store each new MPDU record as it arrives, its length and key fields apart
   clm_ram_1r1w #(
-      .WIDTH(REC_W - KEY_W),
+      .WIDTH($bits(rec_base_t)),
       .DEPTH(QUEUES * WIN_SIZE)
   ) u_rec_ram (
       .clk    (clk),
       .rd_en  (rd_en_q),
       .rd_addr(rd_addr_q),
-      .rd_data(rd_data[REC_W-1:KEY_W]),
+      .rd_data(rec_rd_data),
       .wr_en  (rec_wr_en_q),
       .wr_addr(rec_wr_addr_q),
-      .wr_data(rec_wr_data_q[REC_W-1:KEY_W])
+      .wr_data(rec_wr_data_q)
   );
+
+  // Keep the length of each MPDU as last sent, or as planned before it is sent. The pipeline
+  // writes it in order with its events, for the completion and for the resize of a retry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_wr_en_q <= 1'b0;
+    end else begin
+      size_wr_en_q <= size_valid || clear_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear_q) begin
+      size_wr_addr_q <= clear_addr_q;
+      size_wr_data_q <= '0;
+    end else if (size_valid) begin
+      size_wr_addr_q <= size_addr;
+      size_wr_data_q <= size;
+    end
+  end
+
+  clm_ram_1r1w #(
+      .WIDTH($bits(mpdu_size_t)),
+      .DEPTH(QUEUES * WIN_SIZE)
+  ) u_size_ram (
+      .clk    (clk),
+      .rd_en  (rd_en_q),
+      .rd_addr(rd_addr_q),
+      .rd_data(size_rd_data),
+      .wr_en  (size_wr_en_q),
+      .wr_addr(size_wr_addr_q),
+      .wr_data(size_wr_data_q)
+  );
+
+  always_comb begin
+    rd_data.cookie = rec_rd_data.cookie;
+    rd_data.desc_index = rec_rd_data.desc_index;
+    rd_data.msdus = rec_rd_data.msdus;
+    rd_data.mpdu_len = size_rd_data.mpdu_len;
+    rd_data.sec_words = size_rd_data.sec_words;
+    rd_data.on_air = rec_rd_data.on_air;
+    rd_data.expiry_us = rec_rd_data.expiry_us;
+    rd_data.no_expiry = rec_rd_data.no_expiry;
+    rd_data.key = key_rd_data;
+  end
 
   // Clear the key fields with each new record, and take the builder's PN otherwise. Each key
   // write is tagged with its whole SN, because a PN taken for an MPDU that has since left the
@@ -139,13 +211,13 @@ module clm_tba_records
       .clk    (clk),
       .rd_en  (rd_en_q),
       .rd_addr(rd_addr_q),
-      .rd_data({rd_key_sn, rd_data.key}),
+      .rd_data({rd_key_sn, key_rd_data}),
       .wr_en  (key_wr_en_q),
       .wr_addr(key_wr_addr_q),
       .wr_data({key_wr_sn_q, key_wr_data_q})
   );
 
-  // The key fields of a new record are written through the key RAM
-  assign unused_key = ^rec_wr_data_q.key;
+  // The length and key fields of a new record are written through their own RAMs
+  assign unused_key = ^{new_rec.key, new_rec.mpdu_len, new_rec.sec_words};
 
 endmodule

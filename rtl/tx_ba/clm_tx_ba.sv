@@ -122,12 +122,14 @@ module clm_tx_ba
     logic                  block_ack;
     logic                  in_range;
     logic [RING_EPOCH_W-1:0] epoch;
+    mpdu_size_t            size;
     tx_sess_entry_t        setup;
   } stage_t;
 
   typedef struct packed {
     logic [QUEUE_ID_W-1:0] session;
     logic [SN_W-1:0]       sn;
+    mpdu_size_t            size;
   } new_event_t;
 
   // Input queues
@@ -269,6 +271,11 @@ module clm_tx_ba
   logic                                              count_drop_valid;
   logic                                              count_full;
 
+  // MPDU lengths as sent
+  logic           [             SN_W-1:0]            sent_offset_s3;
+  logic                                              sent_taken_s3;
+  logic                                              size_valid_s3;
+
   function automatic logic [QUEUE_ID_W-1:0] queue_index(input queue_t txq);
     return txq.is_session ? QUEUE_ID_W'(txq.session) + QUEUE_ID_W'(AC_NUM) :
         QUEUE_ID_W'(txq.session[1:0]);
@@ -339,7 +346,8 @@ module clm_tx_ba
       .rst_n    (rst_n),
       .in_valid (agg_tba_new_valid),
       .in_ready (new_in_ready),
-      .in_data  ({new_session, agg_tba_new_sn}),
+      .in_data  ({new_session, agg_tba_new_sn, agg_tba_new_rec.mpdu_len,
+          agg_tba_new_rec.sec_words}),
       .out_valid(new_out_valid),
       .out_ready(new_pop),
       .out_data (new_out),
@@ -407,6 +415,7 @@ module clm_tx_ba
       issue.op = OP_NEW;
       issue.session = new_out.session;
       issue.sn = new_out.sn;
+      issue.size = new_out.size;
     end else if (agg_out_valid && (credit || agg_no_cpl)) begin
       // Take the framer's events first, because they always precede the answer to their PPDU.
       // Sent and unsent reports complete nothing, so they go even while completions wait.
@@ -421,6 +430,7 @@ module clm_tx_ba
       issue.session = queue_index(agg_out.txq);
       issue.sn = agg_out.ssn;
       issue.status = agg_out.status;
+      issue.size = agg_out.size;
     end else if (credit && !agg_out_valid) begin
       issue.valid = 1'b1;
       if (ca_out_valid) begin
@@ -827,6 +837,15 @@ module clm_tx_ba
     end
   end
 
+  // Record the length of each new MPDU, and again each time it is sent. A retry can go with
+  // other security octets than its first plan, after a key write, and its completion counts
+  // the MPDU as sent. A second report of a ring frame with a bad word carries no length.
+  assign sent_offset_s3 = s3_q.sn - word_s3_q.ssn;
+  assign sent_taken_s3 = (s3_q.op == OP_SENT) && (s3_q.status != TXS_ECC) &&
+      (sent_offset_s3 < (word_s3_q.next_sn - word_s3_q.ssn)) &&
+      (word_s3_q.entries[s3_q.sn[WIN_W-1:0]].state == ENTRY_INFLIGHT);
+  assign size_valid_s3 = s3_q.valid && ((s3_q.op == OP_NEW) || sent_taken_s3);
+
   // Keep the MPDU records and their PNs
   assign rec_rd_req  = cpl_rd_req || retry_rd_req || life_rd_req;
   assign rec_rd_addr = cpl_rd_req ? cpl_rd_addr : (retry_rd_req ? retry_rd_addr : life_rd_addr);
@@ -842,6 +861,9 @@ module clm_tx_ba
       .new_addr ({new_session, agg_tba_new_sn[WIN_W-1:0]}),
       .new_sn   (agg_tba_new_sn),
       .new_rec  (agg_tba_new_rec),
+      .size_valid(size_valid_s3),
+      .size_addr({s3_q.session, s3_q.sn[WIN_W-1:0]}),
+      .size     (s3_q.size),
       .key_valid(agg_tba_key_valid),
       .key_addr ({queue_index(agg_tba_key.txq), agg_tba_key.sn[WIN_W-1:0]}),
       .key_sn   (agg_tba_key.sn),
@@ -1026,6 +1048,7 @@ module clm_tx_ba
 
   // Leave fields used elsewhere and the checker's taps
   assign unused_fields = ^{reg_all_cfg, reg_tba_tbl_wr, ca_in_ready, agg_in_ready, new_in_ready,
-      bar_in_ready, ca_count, agg_count, new_count, agg_out, s3_q, ca_all_tsf[63:32], count_full};
+      bar_in_ready, ca_count, agg_count, new_count, agg_out, ca_out.size, s3_q, ca_all_tsf[63:32],
+      count_full};
 
 endmodule

@@ -29,6 +29,7 @@ module tb_clm_tx_ba;
     bit          known;
     int unsigned station;
     int unsigned epoch;
+    int unsigned len;
   } cpl_exp_t;
 
   logic clk = 1'b0;
@@ -204,6 +205,8 @@ module tb_clm_tx_ba;
   logic [47:0]  m_pn               [QUEUES] [SN_MOD];
   int unsigned  m_expiry           [QUEUES] [SN_MOD];
   bit           m_expires          [QUEUES] [SN_MOD];
+  int unsigned  m_len              [QUEUES] [SN_MOD];
+  int unsigned  m_sec              [QUEUES] [SN_MOD];
   cpl_exp_t     m_cpl              [QUEUES] [     $];
   int unsigned  m_bar              [     $];
   int unsigned  m_bar_ssn          [     $];
@@ -320,6 +323,7 @@ module tb_clm_tx_ba;
         e.air_sn = sn;
         e.known = 0;
         e.station = 0;
+        e.len = m_len[q][sn];
         // A ring frame completes only as the window passes it, in ring order
         if (is_ring(q)) m_ring_status[q][sn] = e.status;
         else m_cpl[q].push_back(e);
@@ -338,6 +342,7 @@ module tb_clm_tx_ba;
         e.known = m_ring_known[q][sn];
         e.station = m_ring_station[q][sn];
         e.epoch = m_ring_epoch[q];
+        e.len = m_len[q][sn];
         m_cpl[q].push_back(e);
       end
       if (m_state[q][m_ssn[q]] == M_DROPPED) passed_drop = 1;
@@ -367,7 +372,8 @@ module tb_clm_tx_ba;
   endfunction
 
   function automatic void model_single(input int unsigned q, input tba_event_e kind,
-                                       input int unsigned sn, input tx_status_e status);
+                                       input int unsigned sn, input tx_status_e status,
+                                       input mpdu_size_t size);
     model_state_e prior[SN_MOD];
     bit was_due;
     model_hold_check(q);
@@ -382,6 +388,11 @@ module tb_clm_tx_ba;
           m_state[q][sn] = M_INFLIGHT;
           m_hold_since[q] = longint'(tsf_us);
           if (status != TXS_ECC && m_sent[q][sn] < 15) m_sent[q][sn]++;
+          // The completion and later retries take the MPDU as last sent
+          if (status != TXS_ECC) begin
+            m_len[q][sn] = int'(size.mpdu_len);
+            m_sec[q][sn] = int'(size.sec_words);
+          end
         end
         TBA_EV_LATE: model_late(q, sn);
         TBA_EV_UNSENT: if (m_state[q][sn] == M_QUEUED) m_state[q][sn] = M_UNSENT;
@@ -599,6 +610,8 @@ module tb_clm_tx_ba;
     r.no_expiry = (lifetime < 0);
     m_expiry[q][sn] = int'(tsf_us) + lifetime;
     m_expires[q][sn] = (lifetime >= 0);
+    m_len[q][sn] = int'(r.mpdu_len);
+    m_sec[q][sn] = 0;
     new_valid = 1'b1;
     new_txq = qof(q);
     new_sn = SN_W'(sn);
@@ -613,8 +626,9 @@ module tb_clm_tx_ba;
     model_new(q, sn);
   endtask
 
+  // Report an MPDU, sent with its recorded length unless another is given
   task automatic send_agg(input int unsigned q, input tba_event_e kind, input int unsigned sn,
-                          input tx_status_e status);
+                          input tx_status_e status, input int len = -1, input int sec = -1);
     drive_begin();
     agg_valid = 1'b1;
     agg_event = '0;
@@ -622,7 +636,9 @@ module tb_clm_tx_ba;
     agg_event.txq = qof(q);
     agg_event.ssn = SN_W'(sn);
     agg_event.status = status;
-    model_single(q, kind, sn, status);
+    agg_event.size.mpdu_len = MPDU_LEN_W'((len < 0) ? m_len[q][sn] : len);
+    agg_event.size.sec_words = 2'((sec < 0) ? m_sec[q][sn] : sec);
+    model_single(q, kind, sn, status, agg_event.size);
   endtask
 
   task automatic send_bitmap(input int unsigned q, input int unsigned ba, input logic [63:0] bitmap,
@@ -745,6 +761,9 @@ module tb_clm_tx_ba;
             e.status,
             e.retries
             ));
+        check(int'(cpl.mpdu_len) == e.len, $sformatf(
+              "completion q %0d sn %0d: length %0d, expected %0d", q, cpl.cpl.sn, cpl.mpdu_len,
+              e.len));
         check(!is_ring(q) || (int'(cpl.ring_epoch) == e.epoch), $sformatf(
               "completion q %0d sn %0d: restart count %0d", q, cpl.cpl.sn, cpl.ring_epoch));
         check(cpl.station_known == e.known && (!cpl.station_known ||
@@ -908,6 +927,10 @@ module tb_clm_tx_ba;
             q, retry_sn), $sformatf("retry %0d of q %0d: sn %0d", got, q, retry_sn));
         check(int'(retry_air_sn) == air_of(q, retry_sn), $sformatf(
               "retry of q %0d sn %0d: flow SN %0d", q, retry_sn, retry_air_sn));
+        check(int'(retry_rec.mpdu_len) == m_len[q][retry_sn] &&
+              int'(retry_rec.sec_words) == m_sec[q][retry_sn], $sformatf(
+              "retry of q %0d sn %0d: length %0d with %0d security words", q, retry_sn,
+              retry_rec.mpdu_len, retry_rec.sec_words));
         check(retry_rec.on_air == (m_sent[q][retry_sn] != 0), $sformatf(
               "retry of q %0d sn %0d: on_air %0b", q, retry_sn, retry_rec.on_air));
         check(retry_rec.key.pn_valid == m_pn_valid[q][retry_sn] && (!retry_rec.key.pn_valid ||
@@ -1474,7 +1497,8 @@ module tb_clm_tx_ba;
     agg_event.txq = qof(q);
     agg_event.ssn = SN_W'(sn);
     agg_event.status = TXS_OK;
-    model_single(q, kind, sn, TXS_OK);
+    agg_event.size.mpdu_len = MPDU_LEN_W'(m_len[q][sn]);
+    model_single(q, kind, sn, TXS_OK, agg_event.size);
   endtask
 
   task automatic test_group_ecc();
@@ -2384,6 +2408,42 @@ module tb_clm_tx_ba;
     settle();
   endtask
 
+  // A completion counts the MPDU as last sent, and a retry is sized from that length
+  task automatic test_sent_length();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned sn;
+    $display("test sent length: completions and retries take the length last sent");
+    q = AC_NUM + 8;
+    setup(8, 600, 16);
+    plan(q, room, next_sn);
+    send_new(q, 600, -1);
+    send_new(q, 601, -1);
+    send_agg(q, TBA_EV_SENT, 600, TXS_OK);
+    send_agg(q, TBA_EV_LATE, 601, TXS_OK);
+    send_block_ack(q, 600, 64'h1);
+    settle();
+
+    // The retry goes with 8 security octets more after a key write, and its block ack is lost
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 1, "601 offered for retry");
+    send_agg(q, TBA_EV_SENT, 601, TXS_OK, 100 + 601 + 8, 1);
+    send_block_ack(q, 601, 64'h0);
+    settle();
+    plan(q, room, next_sn);
+    send_agg(q, TBA_EV_SENT, 601, TXS_OK);
+    send_block_ack(q, 601, 64'h1);
+    settle();
+
+    // A ring frame likewise
+    sn = m_next[1];
+    send_new(1, sn, -1);
+    send_agg(1, TBA_EV_SENT, sn, TXS_OK, 100 + int'(sn) + 16, 2);
+    send_bitmap(1, sn, 64'h1, TXS_OK);
+    settle();
+  endtask
+
   localparam int RANDOM_RUNS = 3;
   localparam int RANDOM_RESET_AT[RANDOM_RUNS] = '{500, -1, 250};
 
@@ -2425,6 +2485,7 @@ module tb_clm_tx_ba;
     test_bar_stale();
     test_pn_reuse();
     test_life_on_air();
+    test_sent_length();
     test_event_ready();
     test_ring_drop_held();
     test_reset_read();
