@@ -10,7 +10,8 @@ in ``clm_tx_plan_station``, the MPDU formation in ``clm_tx_plan_mpdu`` with its
 limit checks in ``clm_tx_plan_fit``, its scoreboard records and ring SN
 counters in ``clm_tx_plan_record`` and ``clm_tx_plan_sn``, and its air-time
 sequencer ``clm_tx_plan_time``), the plan buffers (``clm_tx_plan_store``, with
-the discard of stale plans in ``clm_tx_plan_discard``), the
+the discard of stale plans in ``clm_tx_plan_discard`` and the marks of the
+MPDUs on air for the scoreboard in ``clm_tx_plan_air``), the
 MPDU builder (``clm_tx_build``, which writes staging through
 ``clm_tx_build_write``) and the framer (``clm_tx_framer``, made of a
 sequencer, ``clm_tx_framer_seq``, and an assembler, ``clm_tx_framer_asm``).

@@ -194,12 +194,6 @@ module clm_tx_plan_store
   logic                                                             await_hit;
   logic         [      AC_NUM-1:0]                                  offered_q;
 
-  // MPDUs of each plan by window index, and of the PPDU on air
-  logic         [      AC_NUM-1:0][  WIN_SIZE-1:0]                  member_q;
-  logic                                                             air_valid_q;
-  queue_t                                                           air_txq_q;
-  logic         [    WIN_SIZE-1:0]                                  air_mask_q;
-
   // Answer awaited after a category ring PPDU, per ring
   logic         [      AC_NUM-1:0]                                  ring_wait_q;
   logic                                                             ring_wait_set;
@@ -410,43 +404,25 @@ module clm_tx_plan_store
     end
   end
 
-  // Mark the window index of each MPDU written to a plan, until the buffer empties. A plan's
-  // records are written only once its buffer is vacant.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      member_q <= '0;
-    end else begin
-      if (frm_pln_done_valid) begin
-        member_q[feed_ac_q] <= '0;
-      end
-      if (disc_finish) begin
-        member_q[disc_ac] <= '0;
-      end
-      if (pln_str_rec_wr_valid) begin
-        member_q[pln_str_rec_wr_ac][pln_str_rec_wr.sn[WIN_W-1:0]] <= 1'b1;
-      end
-    end
-  end
-
-  // Tell the scoreboard which MPDUs the PPDU on air carries, from its start until the framer
-  // has reported every one of them. The lifetime sweep leaves them to their reports and answer.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      air_valid_q <= 1'b0;
-      air_txq_q   <= '0;
-      air_mask_q  <= '0;
-    end else if (start_take) begin
-      air_valid_q <= 1'b1;
-      air_txq_q   <= hdr_q[ca_agg_start.ac].info.txq;
-      air_mask_q  <= member_q[ca_agg_start.ac];
-    end else if (frm_pln_done_valid || frm_pln_requeue_valid) begin
-      air_valid_q <= 1'b0;
-    end
-  end
-
-  assign str_tba_air_valid = air_valid_q;
-  assign str_tba_air_txq = air_txq_q;
-  assign str_tba_air_mask = air_mask_q;
+  // Name the MPDUs of the PPDU on air to the scoreboard
+  clm_tx_plan_air u_air (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .str_air_rec_valid  (pln_str_rec_wr_valid),
+      .str_air_rec_ac     (pln_str_rec_wr_ac),
+      .str_air_rec_index  (pln_str_rec_wr.sn[WIN_W-1:0]),
+      .str_air_done_valid (frm_pln_done_valid),
+      .str_air_done_ac    (feed_ac_q),
+      .str_air_disc_valid (disc_finish),
+      .str_air_disc_ac    (disc_ac),
+      .str_air_start_valid(start_take),
+      .str_air_start_ac   (ca_agg_start.ac),
+      .str_air_start_txq  (hdr_q[ca_agg_start.ac].info.txq),
+      .str_air_end_valid  (frm_pln_done_valid || frm_pln_requeue_valid),
+      .str_tba_air_valid  (str_tba_air_valid),
+      .str_tba_air_txq    (str_tba_air_txq),
+      .str_tba_air_mask   (str_tba_air_mask)
+  );
 
   // Start a plan that is built, waiting and not being discarded. The PHY start follows
   // channel access, because a plan built for a continuation may open a TXOP of its own.

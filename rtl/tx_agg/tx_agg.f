@@ -13,6 +13,7 @@ clm_tx_plan_mpdu.sv
 clm_tx_plan_seq.sv
 clm_tx_plan.sv
 clm_tx_plan_discard.sv
+clm_tx_plan_air.sv
 clm_tx_plan_store.sv
 clm_tx_build_pack.sv
 clm_tx_build_free.sv
