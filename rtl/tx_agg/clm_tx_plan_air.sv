@@ -2,18 +2,16 @@
 
 module clm_tx_plan_air
   import clm_pkg::*;
+  import clm_tx_agg_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    // Plan records and plan ends
-    input logic             str_air_rec_valid,
-    input ac_e              str_air_rec_ac,
-    input logic [WIN_W-1:0] str_air_rec_index,
-    input logic             str_air_done_valid,
-    input ac_e              str_air_done_ac,
-    input logic             str_air_disc_valid,
-    input ac_e              str_air_disc_ac,
+    // Plan records
+    input logic                    str_air_rec_valid,
+    input ac_e                     str_air_rec_ac,
+    input logic [PLAN_INDEX_W-1:0] str_air_rec_slot,
+    input logic [       WIN_W-1:0] str_air_rec_index,
 
     // PPDU start and end
     input logic   str_air_start_valid,
@@ -32,21 +30,16 @@ module clm_tx_plan_air
   queue_t                              air_txq_q;
   logic   [WIN_SIZE-1:0]               air_mask_q;
 
-  // Mark the window index of each MPDU written to a plan, until the buffer empties. A plan's
-  // records are written only once its buffer is vacant.
+  // Mark the window index of each MPDU written to a plan. The first record of a plan clears the
+  // marks of the plan before, and only a ring plan, which holds one frame, writes it again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       member_q <= '0;
-    end else begin
-      if (str_air_done_valid) begin
-        member_q[str_air_done_ac] <= '0;
+    end else if (str_air_rec_valid) begin
+      if (str_air_rec_slot == '0) begin
+        member_q[str_air_rec_ac] <= '0;
       end
-      if (str_air_disc_valid) begin
-        member_q[str_air_disc_ac] <= '0;
-      end
-      if (str_air_rec_valid) begin
-        member_q[str_air_rec_ac][str_air_rec_index] <= 1'b1;
-      end
+      member_q[str_air_rec_ac][str_air_rec_index] <= 1'b1;
     end
   end
 
