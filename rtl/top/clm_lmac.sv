@@ -229,6 +229,9 @@ module clm_lmac
   tba_new_t                         agg_tba_new;
   logic                             agg_tba_event_valid;
   tba_event_t                       agg_tba_event;
+  logic                             agg_tba_air_valid;
+  queue_t                           agg_tba_air_txq;
+  logic             [ WIN_SIZE-1:0] agg_tba_air_mask;
   logic                             tba_agg_merge_valid;
   logic                             tba_agg_merge_failed;
   logic                             tba_agg_merge_answer;
@@ -673,6 +676,9 @@ module clm_lmac
       .agg_tba_event           (agg_tba_event),
       .tba_agg_event_ready     (tba_agg_event_ready),
       .tba_agg_event_idle      (tba_agg_event_idle),
+      .agg_tba_air_valid       (agg_tba_air_valid),
+      .agg_tba_air_txq         (agg_tba_air_txq),
+      .agg_tba_air_mask        (agg_tba_air_mask),
       .tba_agg_merge_valid     (tba_agg_merge_valid),
       .tba_agg_merge_failed    (tba_agg_merge_failed),
       .tba_agg_merge_answer    (tba_agg_merge_answer),
@@ -798,6 +804,9 @@ module clm_lmac
       .ca_tba_event_bar_clear(ca_tba_event_bar_clear),
       .ca_tba_stale_valid    (ca_tba_stale_valid),
       .ca_tba_stale_txq      (ca_tba_stale_txq),
+      .agg_tba_air_valid     (agg_tba_air_valid),
+      .agg_tba_air_txq       (agg_tba_air_txq),
+      .agg_tba_air_mask      (agg_tba_air_mask),
       .dma_tba_ring_restart_valid(dma_ring_restart_valid),
       .dma_tba_ring_restart_ring(dma_ring_restart_ring),
       .dma_tba_ring_restart_epoch(dma_ring_restart_epoch),

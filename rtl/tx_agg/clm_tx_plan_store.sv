@@ -83,6 +83,9 @@ module clm_tx_plan_store
     output logic                          str_tba_event_valid,
     input  logic                          tba_str_event_ready,
     output tba_event_t                    str_tba_event,
+    output logic                          str_tba_air_valid,
+    output queue_t                        str_tba_air_txq,
+    output logic       [    WIN_SIZE-1:0] str_tba_air_mask,
     output logic                          str_bld_free_valid,
     input  logic                          bld_str_free_ready,
     output ac_e                           str_bld_free_ac,
@@ -300,6 +303,7 @@ module clm_tx_plan_store
     pln_frm_mpdu = '0;
     pln_frm_mpdu.sn = feed_rec_q.sn;
     pln_frm_mpdu.mpdu_len = feed_rec_q.mpdu_len;
+    pln_frm_mpdu.sec_words = feed_rec_q.sec_words;
     pln_frm_mpdu.retry = feed_rec_q.on_air;
     pln_frm_mpdu.first_block = block_q[feed_ac_q][feed_index_q];
     pln_frm_mpdu.status = (key_lost_q[feed_ac_q][feed_index_q] || feed_key_stale) ?
@@ -399,6 +403,23 @@ module clm_tx_plan_store
       end
     end
   end
+
+  // Name the MPDUs of the PPDU on air to the scoreboard
+  clm_tx_plan_air u_air (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .str_air_rec_valid  (pln_str_rec_wr_valid),
+      .str_air_rec_ac     (pln_str_rec_wr_ac),
+      .str_air_rec_slot   (pln_str_rec_wr_index),
+      .str_air_rec_index  (pln_str_rec_wr.sn[WIN_W-1:0]),
+      .str_air_start_valid(start_take),
+      .str_air_start_ac   (ca_agg_start.ac),
+      .str_air_start_txq  (hdr_q[ca_agg_start.ac].info.txq),
+      .str_air_end_valid  (frm_pln_done_valid || frm_pln_requeue_valid),
+      .str_tba_air_valid  (str_tba_air_valid),
+      .str_tba_air_txq    (str_tba_air_txq),
+      .str_tba_air_mask   (str_tba_air_mask)
+  );
 
   // Start a plan that is built, waiting and not being discarded. The PHY start follows
   // channel access, because a plan built for a continuation may open a TXOP of its own.

@@ -29,6 +29,7 @@ module tb_clm_tx_ba;
     bit          known;
     int unsigned station;
     int unsigned epoch;
+    int unsigned len;
   } cpl_exp_t;
 
   logic clk = 1'b0;
@@ -103,6 +104,9 @@ module tb_clm_tx_ba;
   queue_t                          stale_txq = '0;
   logic                            fence_valid;
   queue_t                          fence;
+  logic                            air_valid = 1'b0;
+  queue_t                          air_txq = '0;
+  logic         [    WIN_SIZE-1:0] air_mask = '0;
   logic                            qevent_valid;
   queue_event_t                    qevent;
   logic                            bar_valid;
@@ -168,6 +172,9 @@ module tb_clm_tx_ba;
       .ca_tba_event_bar_clear(ca_bar_clear),
       .ca_tba_stale_valid    (stale_valid),
       .ca_tba_stale_txq      (stale_txq),
+      .agg_tba_air_valid     (air_valid),
+      .agg_tba_air_txq       (air_txq),
+      .agg_tba_air_mask      (air_mask),
       .dma_tba_ring_restart_valid(ring_restart_valid),
       .dma_tba_ring_restart_ring(ring_restart_ring),
       .dma_tba_ring_restart_epoch(ring_restart_epoch),
@@ -210,6 +217,8 @@ module tb_clm_tx_ba;
   logic [47:0]  m_pn               [QUEUES] [SN_MOD];
   int unsigned  m_expiry           [QUEUES] [SN_MOD];
   bit           m_expires          [QUEUES] [SN_MOD];
+  int unsigned  m_len              [QUEUES] [SN_MOD];
+  int unsigned  m_sec              [QUEUES] [SN_MOD];
   cpl_exp_t     m_cpl              [QUEUES] [     $];
   int unsigned  m_bar              [     $];
   int unsigned  m_bar_ssn          [     $];
@@ -326,6 +335,7 @@ module tb_clm_tx_ba;
         e.air_sn = sn;
         e.known = 0;
         e.station = 0;
+        e.len = m_len[q][sn];
         // A ring frame completes only as the window passes it, in ring order
         if (is_ring(q)) m_ring_status[q][sn] = e.status;
         else m_cpl[q].push_back(e);
@@ -344,6 +354,7 @@ module tb_clm_tx_ba;
         e.known = m_ring_known[q][sn];
         e.station = m_ring_station[q][sn];
         e.epoch = m_ring_epoch[q];
+        e.len = m_len[q][sn];
         m_cpl[q].push_back(e);
       end
       if (m_state[q][m_ssn[q]] == M_DROPPED) passed_drop = 1;
@@ -378,6 +389,7 @@ module tb_clm_tx_ba;
         e.air_sn = sn;
         e.known = 0;
         e.station = 0;
+        e.len = m_len[q][sn];
         m_cpl[q].push_back(e);
         m_drop_events++;
       end
@@ -402,7 +414,8 @@ module tb_clm_tx_ba;
   endfunction
 
   function automatic void model_single(input int unsigned q, input tba_event_e kind,
-                                       input int unsigned sn, input tx_status_e status);
+                                       input int unsigned sn, input tx_status_e status,
+                                       input mpdu_size_t size);
     model_state_e prior[SN_MOD];
     bit was_due;
     model_hold_check(q);
@@ -417,6 +430,11 @@ module tb_clm_tx_ba;
           m_state[q][sn] = M_INFLIGHT;
           m_hold_since[q] = longint'(tsf_us);
           if (status != TXS_ECC && m_sent[q][sn] < 15) m_sent[q][sn]++;
+          // The completion and later retries take the MPDU as last sent
+          if (status != TXS_ECC) begin
+            m_len[q][sn] = int'(size.mpdu_len);
+            m_sec[q][sn] = int'(size.sec_words);
+          end
         end
         TBA_EV_LATE: model_late(q, sn);
         TBA_EV_UNSENT: if (m_state[q][sn] == M_QUEUED) m_state[q][sn] = M_UNSENT;
@@ -668,6 +686,8 @@ module tb_clm_tx_ba;
     r.no_expiry = (lifetime < 0);
     m_expiry[q][sn] = int'(tsf_us) + lifetime;
     m_expires[q][sn] = (lifetime >= 0);
+    m_len[q][sn] = int'(r.mpdu_len);
+    m_sec[q][sn] = 0;
     new_valid = 1'b1;
     new_txq = qof(q);
     new_sn = SN_W'(sn);
@@ -682,8 +702,9 @@ module tb_clm_tx_ba;
     model_new(q, sn);
   endtask
 
+  // Report an MPDU, sent with its recorded length unless another is given
   task automatic send_agg(input int unsigned q, input tba_event_e kind, input int unsigned sn,
-                          input tx_status_e status);
+                          input tx_status_e status, input int len = -1, input int sec = -1);
     drive_begin();
     agg_valid = 1'b1;
     agg_event = '0;
@@ -691,7 +712,9 @@ module tb_clm_tx_ba;
     agg_event.txq = qof(q);
     agg_event.ssn = SN_W'(sn);
     agg_event.status = status;
-    model_single(q, kind, sn, status);
+    agg_event.size.mpdu_len = MPDU_LEN_W'((len < 0) ? m_len[q][sn] : len);
+    agg_event.size.sec_words = 2'((sec < 0) ? m_sec[q][sn] : sec);
+    model_single(q, kind, sn, status, agg_event.size);
   endtask
 
   task automatic send_bitmap(input int unsigned q, input int unsigned ba, input logic [63:0] bitmap,
@@ -834,6 +857,9 @@ module tb_clm_tx_ba;
             e.status,
             e.retries
             ));
+        check(int'(cpl.mpdu_len) == e.len, $sformatf(
+              "completion q %0d sn %0d: length %0d, expected %0d", q, cpl.cpl.sn, cpl.mpdu_len,
+              e.len));
         check(!is_ring(q) || (int'(cpl.ring_epoch) == e.epoch), $sformatf(
               "completion q %0d sn %0d: restart count %0d", q, cpl.cpl.sn, cpl.ring_epoch));
         check(cpl.station_known == e.known && (!cpl.station_known ||
@@ -997,6 +1023,10 @@ module tb_clm_tx_ba;
             q, retry_sn), $sformatf("retry %0d of q %0d: sn %0d", got, q, retry_sn));
         check(int'(retry_air_sn) == air_of(q, retry_sn), $sformatf(
               "retry of q %0d sn %0d: flow SN %0d", q, retry_sn, retry_air_sn));
+        check(int'(retry_rec.mpdu_len) == m_len[q][retry_sn] &&
+              int'(retry_rec.sec_words) == m_sec[q][retry_sn], $sformatf(
+              "retry of q %0d sn %0d: length %0d with %0d security words", q, retry_sn,
+              retry_rec.mpdu_len, retry_rec.sec_words));
         check(retry_rec.on_air == (m_sent[q][retry_sn] != 0), $sformatf(
               "retry of q %0d sn %0d: on_air %0b", q, retry_sn, retry_rec.on_air));
         check(retry_rec.key.pn_valid == m_pn_valid[q][retry_sn] && (!retry_rec.key.pn_valid ||
@@ -1274,14 +1304,15 @@ module tb_clm_tx_ba;
     settle();
   endtask
 
-  // Drop every waiting MPDU past its lifetime, as the record sweep does
+  // Drop every waiting MPDU past its lifetime, as the record sweep does. A zero-length MPDU
+  // waits for the answer to its PPDU.
   function automatic void model_expire(input int unsigned q);
     model_state_e prior[SN_MOD];
     prior = m_state[q];
     for (int k = 0; k < mod_sn(m_next[q] - m_ssn[q]); k++) begin
       int unsigned sn;
       sn = mod_sn(m_ssn[q] + k);
-      if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT, M_LATE} && m_expires[q][sn] &&
+      if (m_state[q][sn] inside {M_QUEUED, M_FAILED, M_UNSENT} && m_expires[q][sn] &&
           longint'(m_expiry[q][sn]) <= longint'(tsf_us) + 20) begin
         m_state[q][sn] = M_DROPPED;
       end
@@ -1321,20 +1352,41 @@ module tb_clm_tx_ba;
     int unsigned room;
     int unsigned next_sn;
     int unsigned bars;
-    $display("test bar timeout: in flight without a block ack");
+    int unsigned retries;
+    $display("test bar timeout: no charge in flight before the exchange's own answer");
     q = AC_NUM + 3;
     setup(3, 500, 8);
     cfg.bar_timeout_us = 16'd20;
+
+    // Answer twice BAR_TIMEOUT after the last report, at the last attempt
+    cfg.long_retry_limit = 8'd1;
     plan(q, room, next_sn);
     for (int k = 0; k < 4; k++) send_new(q, 500 + k, -1);
     for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 500 + k, TXS_OK);
     bars = bar_seen;
-    model_timeout(q);
+    retries = retry_seen;
     wait_us(40);
     settle();
+    check(bar_seen == bars && retry_seen == retries,
+          "no BlockAckReq and no charge while the block ack is still to come");
+    send_block_ack(q, 500, 64'hF);
+    settle();
+    check(m_ssn[q] == 504, "four MPDUs at their last attempt acknowledged");
+    cfg.long_retry_limit = 8'd4;
+
+    // Charge a lost block ack at its timeout, then send a BlockAckReq
+    plan(q, room, next_sn);
+    for (int k = 0; k < 4; k++) send_new(q, 504 + k, -1);
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 504 + k, TXS_OK);
+    wait_us(40);
+    settle();
+    check(bar_seen == bars, "no BlockAckReq before the timeout");
+    send_timeout(q);
+    settle();
+    wait_bars();
+    check(bar_seen == bars + 1, "BlockAckReq after the timeout");
     cfg.bar_timeout_us = 16'd0;
-    check(bar_seen == bars + 1, "BlockAckReq after the in-flight timeout");
-    send_bitmap(q, 500, 64'hF, TXS_OK);
+    send_block_ack(q, 504, 64'hF);
     settle();
   endtask
 
@@ -1541,7 +1593,8 @@ module tb_clm_tx_ba;
     agg_event.txq = qof(q);
     agg_event.ssn = SN_W'(sn);
     agg_event.status = TXS_OK;
-    model_single(q, kind, sn, TXS_OK);
+    agg_event.size.mpdu_len = MPDU_LEN_W'(m_len[q][sn]);
+    model_single(q, kind, sn, TXS_OK, agg_event.size);
   endtask
 
   task automatic test_group_ecc();
@@ -2385,6 +2438,108 @@ module tb_clm_tx_ba;
     settle();
   endtask
 
+  // Drop one MPDU at its lifetime, as the record sweep does
+  function automatic void model_expire_one(input int unsigned q, input int unsigned sn);
+    model_state_e prior[SN_MOD];
+    prior = m_state[q];
+    m_state[q][sn] = M_DROPPED;
+    model_finish(q, prior, TXS_OK, TXS_LIFETIME, m_bar_due[q]);
+  endfunction
+
+  // The sweep leaves the MPDUs of a started PPDU to the framer's reports and to the answer,
+  // and still drops a waiting MPDU of the same session that the PPDU does not carry
+  task automatic test_life_on_air();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned seen;
+    $display("test life on air: MPDUs of a PPDU on air are dropped only after its answer");
+    q = AC_NUM + 8;
+    setup(8, 400, 16);
+    plan(q, room, next_sn);
+    send_new(q, 400, -1);
+    send_new(q, 401, 8);
+    send_new(q, 402, 8);
+    for (int k = 0; k < 3; k++) send_agg(q, TBA_EV_SENT, 400 + k, TXS_OK);
+    send_block_ack(q, 400, 64'h1);
+    settle();
+
+    // Start a PPDU of the retry of 401 and the new 403, without 402
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 2, "401 and 402 offered for retry");
+    send_new(q, 403, 8);
+    release_inputs();
+    air_txq = qof(q);
+    air_mask = '0;
+    air_mask[401%WIN_SIZE] = 1'b1;
+    air_mask[403%WIN_SIZE] = 1'b1;
+    air_valid = 1'b1;
+    seen = cpl_seen;
+    model_expire_one(q, 402);
+    wait_us(14);
+    settle();
+    check(cpl_seen == seen + 1, "only 402 completed while the framer has not reached the PPDU");
+
+    // The framer sends 401 and 403 as zero-length delimiters, and the answer is late
+    send_agg(q, TBA_EV_SENT, 401, TXS_OK);
+    send_agg(q, TBA_EV_LATE, 403, TXS_OK);
+    release_inputs();
+    air_valid = 1'b0;
+    wait_us(14);
+    settle();
+
+    // The block ack acknowledges 401, and 403 is dropped once the answer settles it
+    send_block_ack(q, 401, 64'h5);
+    settle();
+    check(m_ssn[q] == 403, "window at 403 after the block ack");
+    model_expire(q);
+    wait_us(14);
+    settle();
+    check(m_ssn[q] == 404, "403 dropped after the answer");
+    wait_bars();
+    send_block_ack(q, 403, 64'h0);
+    settle();
+    wait_bars();
+    send_block_ack(q, 404, 64'h0);
+    settle();
+  endtask
+
+  // A completion counts the MPDU as last sent, and a retry is sized from that length
+  task automatic test_sent_length();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned sn;
+    $display("test sent length: completions and retries take the length last sent");
+    q = AC_NUM + 8;
+    setup(8, 600, 16);
+    plan(q, room, next_sn);
+    send_new(q, 600, -1);
+    send_new(q, 601, -1);
+    send_agg(q, TBA_EV_SENT, 600, TXS_OK);
+    send_agg(q, TBA_EV_LATE, 601, TXS_OK);
+    send_block_ack(q, 600, 64'h1);
+    settle();
+
+    // The retry goes with 8 security octets more after a key write, and its block ack is lost
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 1, "601 offered for retry");
+    send_agg(q, TBA_EV_SENT, 601, TXS_OK, 100 + 601 + 8, 1);
+    send_block_ack(q, 601, 64'h0);
+    settle();
+    plan(q, room, next_sn);
+    send_agg(q, TBA_EV_SENT, 601, TXS_OK);
+    send_block_ack(q, 601, 64'h1);
+    settle();
+
+    // A ring frame likewise
+    sn = m_next[1];
+    send_new(1, sn, -1);
+    send_agg(1, TBA_EV_SENT, sn, TXS_OK, 100 + int'(sn) + 16, 2);
+    send_bitmap(1, sn, 64'h1, TXS_OK);
+    settle();
+  endtask
+
   localparam int RANDOM_RUNS = 3;
   localparam int RANDOM_RESET_AT[RANDOM_RUNS] = '{500, -1, 250};
 
@@ -2538,6 +2693,8 @@ module tb_clm_tx_ba;
     test_queued_expire();
     test_bar_stale();
     test_pn_reuse();
+    test_life_on_air();
+    test_sent_length();
     test_event_ready();
     test_ring_drop_held();
     test_reset_read();
