@@ -221,7 +221,10 @@ The builder takes the planned MPDUs of every category in plan order, the
 highest category first, as soon as they are planned. For each MPDU it reads
 the descriptors again, asks for every buffer at once and writes the MPDU into
 256-octet staging blocks, which it takes one at a time and chains in its link
-table. The MAC header is built from the first descriptor and the plan, as the
+table. The DMA hands each buffer over in 16-octet words from its first octet,
+and the octets of the last word past the buffer end are zero. The builder
+zeroes every octet past a word's ``bytes`` again before packing, so host data
+behind a buffer never reaches staging, the crypto engine or the FCS. The MAC header is built from the first descriptor and the plan, as the
 interface specification gives it in its section on transmitted MPDUs, with a
 zero Duration that the framer fills in.
 
@@ -405,7 +408,9 @@ and without RTS, the A-MPDU exponent, the maximum MPDU length, ``max_mpdus``
 and the window. A further case asks with the window full and merges a block
 ack that opens it while the plan is being planned, and expects the plan built
 with the new room. Further cases send descriptor chains with odd lengths, MPDUs
-without A-MSDU, a first MPDU alone past the TXOP, a first MSDU dropped as
+without A-MSDU, the same two kinds with nonzero host octets behind every buffer
+(the bench's DMA model hands them over in the last word, as the AXI beat
+carries them), a first MPDU alone past the TXOP, a first MSDU dropped as
 too long, retries ahead of new MPDUs,
 a late fetch, a buffer read error, a descriptor read error on the first
 descriptor of a chained MSDU, a failed first descriptor of a plan that is

@@ -123,6 +123,11 @@ module clm_dma_chk
     dma_agg_data_valid |-> dma_agg_data.bytes != '0 && dma_agg_data.bytes <= 5'd16
                            && (dma_agg_data.last || dma_agg_data.bytes == 5'd16));
 
+  // Octets past a buffer word's length are zero
+  a_data_tail_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_agg_data_valid |-> (dma_agg_data.data >> (8 * dma_agg_data.bytes)) == '0);
+
   // No AXI valid while in reset, once the first edge has cleared the flops
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !mac_mem_ar_valid && !mac_mem_aw_valid && !mac_mem_w_valid);

@@ -20,6 +20,8 @@ module clm_tx_build_chk
     input logic                                     tba_agg_key_ready,
     input tba_key_t                                 agg_tba_key,
     input logic                                     pack_in_valid,
+    input logic                    [           191:0] acc,
+    input logic                    [             4:0] acc_len,
     input logic                                     pack_last_seen,
     input logic                                     job_take,
     input logic                                     job_skip,
@@ -64,6 +66,10 @@ module clm_tx_build_chk
   a_pack_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) pack_in_valid |-> !pack_last_seen);
 
+  // The accumulator holds zeros above its length
+  a_acc_tail_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) (acc >> (8 * acc_len)) == '0);
+
   // Only protected plans hand over MPDUs the framer has passed
   a_skip_protected :
   assert property (@(posedge clk) disable iff (!rst_n) job_take && job_skip |-> job_protect);
@@ -92,6 +98,8 @@ bind clm_tx_build clm_tx_build_chk u_tx_build_chk (
     .tba_agg_key_ready   (tba_agg_key_ready),
     .agg_tba_key         (agg_tba_key),
     .pack_in_valid       (pack_in_valid),
+    .acc                 (acc_q),
+    .acc_len             (acc_len_q),
     .pack_last_seen      (u_write.u_pack.last_seen_q),
     .job_take            (bld_str_job_ready && str_bld_job_valid),
     .job_skip            (str_bld_job_skip),

@@ -83,6 +83,8 @@ module clm_dma_data_rd
   logic  [    2*AXI_DATA_W-1:0] pair;
   logic  [      AXI_DATA_W-1:0] word;
   logic                         word_error;
+  logic  [                 4:0] word_bytes;
+  logic  [      AXI_DATA_W-1:0] word_masked;
 
   // Start a request when its realignment record fits
   assign start = !active_q && agg_dma_data_req_valid && info_in_ready;
@@ -243,10 +245,18 @@ module clm_dma_data_rd
     end
   end
 
+  // Zero the octets of the last word past the buffer end
+  always_comb begin
+    word_bytes = (words_left_q == 12'd1) ? info.last_bytes : 5'd16;
+    for (int j = 0; j < AXI_STRB_W; j++) begin
+      word_masked[8*j+:8] = (5'(j) < word_bytes) ? word[8*j+:8] : 8'h00;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (emit) begin
-      dma_agg_data.data  <= word;
-      dma_agg_data.bytes <= (words_left_q == 12'd1) ? info.last_bytes : 5'd16;
+      dma_agg_data.data  <= word_masked;
+      dma_agg_data.bytes <= word_bytes;
       dma_agg_data.tag   <= info.tag;
       dma_agg_data.error <= word_error;
       dma_agg_data.last  <= (words_left_q == 12'd1);

@@ -326,6 +326,13 @@ module clm_tx_build
         chunk_valid = 1'b0;
       end
     endcase
+
+    // Zero the octets past the chunk's length, which the accumulator ORs in above its own
+    for (int j = 0; j < CHUNK_BYTES; j++) begin
+      if (5'(j) >= chunk_bytes) begin
+        chunk_data[8*j+:8] = 8'h00;
+      end
+    end
   end
 
   assign agg_dma_data_ready = (state_q == BD_DATA) && chunk_take;

@@ -22,12 +22,17 @@ class Host:
     def __init__(self):
         self.lines = []
         self.next_addr = 0x1000
+        self.tail = None
 
     def buffer(self, octets):
         addr = self.next_addr
         self.next_addr += (len(octets) + 63) // 64 * 64 + 64
         for off in range(0, len(octets), 32):
             self.lines.append(f"MEM {addr + off} {octets[off:off + 32].hex()}")
+        # Fill the 16 octets behind the buffer when asked, none of them zero
+        if self.tail is not None:
+            fill = bytes(self.tail.randrange(1, 256) for _ in range(16))
+            self.lines.append(f"MEM {addr + len(octets)} {fill.hex()}")
         return addr
 
 
@@ -241,6 +246,20 @@ def main():
     case(host, cases, "eviction", msdus=[[1500]] * 2 + [[3800]] * 6, first_new=2, room_next=4090,
          room_count=10, max_mpdus=4, amsdu_ok=0, pool=20,
          rebuild={"mode": 1, "sn": 4087, "desc_index": 1, "descs": 1, "mpdu_len": 26 + 1500 + 4})
+
+    # Nonzero host octets behind every buffer must not reach the air: odd chains in A-MSDUs,
+    # then single buffers. The cases draw from their own generator, so the later cases keep
+    # their lengths, payloads and keys.
+    saved = rng.getstate()
+    tail_rng = random.Random(2828)
+    host.tail = tail_rng
+    case(host, cases, "buffer_tail_amsdu",
+         msdus=[[tail_rng.randrange(1, 300) for _ in range(tail_rng.randrange(1, 4))]
+                for _ in range(16)])
+    case(host, cases, "buffer_tail_single", amsdu_ok=0,
+         msdus=[[tail_rng.randrange(40, 302)] for _ in range(24)])
+    host.tail = None
+    rng.setstate(saved)
 
     # Protected sessions, last because their key stays written. The session's pairwise slot is
     # 2 x station 3 + key ID 0.

@@ -458,7 +458,8 @@ module tb_tx_agg;
     dma_agg_desc <= (desc_beats.size() != 0) ? desc_beats[0] : '0;
   end
 
-  // Buffer data model: 16 octets a beat after a fixed latency
+  // Buffer data model: 16 octets a beat after a fixed latency. The last beat of a buffer carries
+  // the host octets behind it, as an AXI beat does.
   data_rsp_t       data_beats     [$];
   longint unsigned error_addr;
   int unsigned     slow_after;
@@ -481,7 +482,7 @@ module tb_tx_agg;
         beat = '0;
         beat.tag = agg_dma_data_req.tag;
         beat.bytes = 5'(take);
-        for (int unsigned b = 0; b < take; b++) begin
+        for (int unsigned b = 0; b < 16; b++) begin
           beat.data[8*b+:8] = host_mem.exists(addr + b) ? host_mem[addr+b] : 8'h00;
         end
         left -= take;
