@@ -218,10 +218,18 @@ Building
 --------
 
 The builder takes the planned MPDUs of every category in plan order, the
-highest category first, as soon as they are planned. For each MPDU it reads
-the descriptors again, asks for every buffer at once and writes the MPDU into
-256-octet staging blocks, which it takes one at a time and chains in its link
-table. The DMA hands each buffer over in 16-octet words from its first octet,
+highest category first, as soon as they are planned. Its fetch stage
+(``clm_tx_build_fetch``) runs up to 32 MPDUs ahead of the packer, all of one
+category, and reads their descriptors again. The descriptors of MPDUs that
+follow on in the same ring are read together, up to eight in one read. A read
+goes out when the next MPDU does not follow on or would take it past eight
+descriptors, and otherwise once no MPDU has been offered for four cycles. Each
+buffer is asked for as soon as its descriptor is in, so the buffer reads of
+later MPDUs are in flight while earlier ones are packed. Every MPDU taken
+reserves room for its descriptors and buffer requests in the builder's queues
+(32 of each), so the DMA's answers never wait for room. The packer then takes
+the MPDUs in order and writes each into 256-octet staging blocks, which it
+takes one at a time and chains in its link table. The DMA hands each buffer over in 16-octet words from its first octet,
 and the octets of the last word past the buffer end are zero. The builder
 zeroes every octet past a word's ``bytes`` again before packing, so host data
 behind a buffer never reaches staging, the crypto engine or the FCS. The MAC header is built from the first descriptor and the plan, as the
@@ -271,9 +279,17 @@ and takes a fresh PN when it is built again. One sent before is reported
 ``TBA_EV_ERROR`` with ``TXS_KEY_REPLACED``. Its blocks are queued for the
 return walk ahead of the discard.
 
-A read error on any descriptor or buffer marks the MPDU failed. The blocks of a
-failed MPDU, and of an MPDU that the framer passed while it was still being
-fetched, are handed to the return walk.
+A read error on any descriptor or buffer marks the MPDU failed. A read of a
+ring that is no longer valid is answered by one empty descriptor, which the
+builder counts for every descriptor of that read, and it asks for no buffer of
+them and reports their MPDUs failed. The blocks of a failed MPDU, and of an
+MPDU that the framer passed while it was still being fetched, are handed to
+the return walk.
+
+The plan buffers see the category busy while the builder holds any MPDU of
+it, fetched or being packed. A plan of another category therefore waits until
+those MPDUs are packed, and a stale plan is discarded only after its fetched
+MPDUs are built and, because they are marked passed, handed back.
 
 Framing
 -------

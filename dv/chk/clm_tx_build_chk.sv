@@ -21,6 +21,18 @@ module clm_tx_build_chk
     input tba_key_t                                 agg_tba_key,
     input logic                                     pack_in_valid,
     input logic                    [           191:0] acc,
+    input logic                                     fetch_job_take,
+    input logic                                     fetch_in_flight,
+    input logic                                     fetch_same_plan,
+    input logic                                     fetch_desc_push,
+    input logic                                     fetch_desc_room,
+    input logic                                     fetch_buf_push,
+    input logic                                     fetch_buf_room,
+    input logic                                     fetch_answer_last,
+    input logic                                     fetch_read_known,
+    input logic                                     desc_req_valid,
+    input logic                                     desc_req_ready,
+    input desc_req_t                                desc_req,
     input logic                    [             4:0] acc_len,
     input logic                                     pack_last_seen,
     input logic                                     job_take,
@@ -70,6 +82,32 @@ module clm_tx_build_chk
   a_acc_tail_zero :
   assert property (@(posedge clk) disable iff (!rst_n) (acc >> (8 * acc_len)) == '0);
 
+  // Jobs fetched ahead belong to the plan and category already in flight
+  a_fetch_one_plan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_job_take && fetch_in_flight |-> fetch_same_plan);
+
+  // Reservations keep the landing queues from filling, so answers are never held for room
+  a_fetch_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_desc_push |-> fetch_desc_room);
+
+  a_fetch_buf_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_buf_push |-> fetch_buf_room);
+
+  a_fetch_answer_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_answer_last |-> fetch_read_known);
+
+  // A descriptor read stays offered until taken, and reads at most one MPDU's worth
+  a_fetch_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid && !desc_req_ready |=> desc_req_valid && $stable(
+      desc_req
+  ));
+
+  a_fetch_read_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid |-> desc_req.count != '0 && desc_req.count <= 4'd8);
+
   // Only protected plans hand over MPDUs the framer has passed
   a_skip_protected :
   assert property (@(posedge clk) disable iff (!rst_n) job_take && job_skip |-> job_protect);
@@ -99,11 +137,23 @@ bind clm_tx_build clm_tx_build_chk u_tx_build_chk (
     .agg_tba_key         (agg_tba_key),
     .pack_in_valid       (pack_in_valid),
     .acc                 (acc_q),
+    .fetch_job_take      (u_fetch.job_take),
+    .fetch_in_flight     (u_fetch.in_flight),
+    .fetch_same_plan     ((str_bld_job_ac == u_fetch.ac_q) && (str_bld_job_hdr == u_fetch.hdr_q)),
+    .fetch_desc_push     (u_fetch.land_valid),
+    .fetch_desc_room     (u_fetch.desc_in_ready),
+    .fetch_buf_push      (u_fetch.buf_valid),
+    .fetch_buf_room      (u_fetch.buf_in_ready),
+    .fetch_answer_last   (dma_bld_desc_valid && dma_bld_desc.last && !bld_dma_desc_hold),
+    .fetch_read_known    (u_fetch.read_valid),
+    .desc_req_valid      (bld_dma_desc_req_valid),
+    .desc_req_ready      (dma_bld_desc_req_ready),
+    .desc_req            (bld_dma_desc_req),
     .acc_len             (acc_len_q),
     .pack_last_seen      (u_write.u_pack.last_seen_q),
-    .job_take            (bld_str_job_ready && str_bld_job_valid),
-    .job_skip            (str_bld_job_skip),
-    .job_protect         (str_bld_job_hdr.key_protect),
+    .job_take            (job_take),
+    .job_skip            (job.skip),
+    .job_protect         (fetch_hdr.key_protect),
     .done_valid          (bld_str_done_valid),
     .done_key_lost       (bld_str_done_key_lost),
     .done_failed         (!bld_str_done_ok)

@@ -233,6 +233,7 @@ module clm_tx_agg
   logic                                bld_dma_desc_req_valid;
   logic                                dma_bld_desc_req_ready;
   desc_req_t                           bld_dma_desc_req;
+  logic                                bld_dma_desc_hold;
   logic                                owner_in_ready;
   logic                                owner_out_valid;
   logic                                owner_is_builder;
@@ -288,7 +289,7 @@ module clm_tx_agg
   assign agg_rsp_ctrl_ready = rsp_ctrl_ready && active_q;
   assign retry_valid = tba_agg_retry_valid && active_q;
   assign agg_tba_retry_ready = retry_ready && active_q;
-  assign desc_valid = dma_agg_desc_valid && active_q;
+  assign desc_valid = dma_agg_desc_valid && agg_dma_desc_ready;
   assign data_valid = dma_agg_data_valid && active_q;
   assign agg_dma_data_ready = data_ready && active_q;
   assign at_rsp_valid = at_agg_rsp_valid && active_q;
@@ -508,6 +509,7 @@ module clm_tx_agg
       .bld_dma_desc_req      (bld_dma_desc_req),
       .dma_bld_desc_valid    (desc_valid && owner_out_valid && owner_is_builder),
       .dma_bld_desc          (dma_agg_desc),
+      .bld_dma_desc_hold     (bld_dma_desc_hold),
       .agg_dma_data_req_valid(agg_dma_data_req_valid),
       .dma_agg_data_req_ready(dma_agg_data_req_ready),
       .agg_dma_data_req      (agg_dma_data_req),
@@ -596,7 +598,7 @@ module clm_tx_agg
   assign dma_pln_desc_req_ready = dma_agg_desc_req_ready && owner_in_ready;
   assign dma_bld_desc_req_ready = dma_agg_desc_req_ready && owner_in_ready &&
                                   !pln_dma_desc_req_valid;
-  assign agg_dma_desc_ready = active_q;
+  assign agg_dma_desc_ready = active_q && !(bld_dma_desc_hold && owner_is_builder);
   assign owner_pop = desc_valid && dma_agg_desc.last;
 
   clm_fifo #(

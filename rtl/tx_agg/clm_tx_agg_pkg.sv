@@ -104,6 +104,21 @@ package clm_tx_agg_pkg;
     logic [15:0]           expiry_us;     // TSF bits 15:0 at which the first of them expires
   } pln_hdr_t;
 
+  // MPDU job fetched ahead of the builder
+  typedef struct packed {
+    ac_e                     ac;
+    logic [PLAN_INDEX_W-1:0] index;
+    pln_rec_t                rec;
+    logic                    skip;  // passed by the framer, only its PN is taken
+  } bld_job_t;
+
+  // Descriptor read again for the builder
+  typedef struct packed {
+    tx_desc_t desc;
+    logic     error;
+    logic     empty;  // answered without a descriptor, so no buffer was asked for
+  } bld_desc_t;
+
   // Descriptors not yet planned, per queue. Each carries the TSF microsecond of its first
   // read, the first front_count of them front_us and the rest back_us.
   typedef struct packed {

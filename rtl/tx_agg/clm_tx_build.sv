@@ -42,6 +42,7 @@ module clm_tx_build
     output desc_req_t bld_dma_desc_req,
     input  logic      dma_bld_desc_valid,
     input  desc_rsp_t dma_bld_desc,
+    output logic      bld_dma_desc_hold,
     output logic      agg_dma_data_req_valid,
     input  logic      dma_agg_data_req_ready,
     output data_req_t agg_dma_data_req,
@@ -94,7 +95,6 @@ module clm_tx_build
 
   typedef enum logic [4:0] {
     BD_IDLE     = 5'd0,
-    BD_DESC_REQ = 5'd1,
     BD_DESC     = 5'd2,
     BD_HDR0     = 5'd3,
     BD_HDR1     = 5'd4,
@@ -114,6 +114,18 @@ module clm_tx_build
   bd_state_e                            state_q;
   bd_state_e                            state_next;
 
+  // Fetch ahead
+  logic                                 fetch_busy;
+  ac_e                                  fetch_ac;
+  pln_hdr_t                             fetch_hdr;
+  logic                                 job_valid;
+  logic                                 job_take;
+  bld_job_t                             job;
+  logic                                 desc_valid;
+  logic                                 desc_take;
+  bld_desc_t                            desc;
+  logic                                 empty_q;
+
   // Job
   ac_e                                  ac_q;
   logic       [ PLAN_INDEX_W-1:0]       index_q;
@@ -125,7 +137,6 @@ module clm_tx_build
   tx_desc_t   [MPDU_DESC_MAX-1:0]       desc_q;
   logic       [MPDU_DESC_MAX-1:0][15:0] msdu_len_q;
   logic       [         DESC_W:0]       desc_got_q;
-  logic       [         DESC_W:0]       data_req_q;
   logic       [         DESC_W:0]       desc_cur_q;
   logic       [       DESC_W-1:0]       chain_first_q;
   logic       [             15:0]       chain_len_q;
@@ -251,31 +262,45 @@ module clm_tx_build
     end
   end
 
-  // Take a job when idle
-  assign bld_str_job_ready = (state_q == BD_IDLE);
-  assign bld_str_busy = (state_q != BD_IDLE);
-  assign bld_str_busy_ac = ac_q;
+  // Fetch descriptors and buffers ahead of the packer
+  clm_tx_build_fetch u_fetch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .str_bld_job_valid     (str_bld_job_valid),
+      .bld_str_job_ready     (bld_str_job_ready),
+      .str_bld_job_ac        (str_bld_job_ac),
+      .str_bld_job_index     (str_bld_job_index),
+      .str_bld_job_rec       (str_bld_job_rec),
+      .str_bld_job_hdr       (str_bld_job_hdr),
+      .str_bld_job_skip      (str_bld_job_skip),
+      .bld_fetch_idle        (state_q == BD_IDLE),
+      .fetch_bld_busy        (fetch_busy),
+      .fetch_bld_ac          (fetch_ac),
+      .fetch_bld_hdr         (fetch_hdr),
+      .fetch_bld_job_valid   (job_valid),
+      .bld_fetch_job_ready   (state_q == BD_IDLE),
+      .fetch_bld_job         (job),
+      .fetch_bld_desc_valid  (desc_valid),
+      .bld_fetch_desc_ready  (desc_take),
+      .fetch_bld_desc        (desc),
+      .bld_dma_desc_req_valid(bld_dma_desc_req_valid),
+      .dma_bld_desc_req_ready(dma_bld_desc_req_ready),
+      .bld_dma_desc_req      (bld_dma_desc_req),
+      .dma_bld_desc_valid    (dma_bld_desc_valid),
+      .dma_bld_desc          (dma_bld_desc),
+      .bld_dma_desc_hold     (bld_dma_desc_hold),
+      .agg_dma_data_req_valid(agg_dma_data_req_valid),
+      .dma_agg_data_req_ready(dma_agg_data_req_ready),
+      .agg_dma_data_req      (agg_dma_data_req)
+  );
 
-  // Read the descriptors of the MPDU again
-  assign bld_dma_desc_req_valid = (state_q == BD_DESC_REQ);
-  always_comb begin
-    bld_dma_desc_req = '0;
-    bld_dma_desc_req.txq = hdr_q.info.txq;
-    bld_dma_desc_req.index = rec_q.desc_index;
-    bld_dma_desc_req.count = rec_q.descs;
-    bld_dma_desc_req.refetch = 1'b1;
-    bld_dma_desc_req.planned = 1'b1;
-  end
+  // Take a job when idle; the plan buffers see the category busy while any MPDU is held
+  assign job_take = (state_q == BD_IDLE) && job_valid;
+  assign bld_str_busy = (state_q != BD_IDLE) || fetch_busy;
+  assign bld_str_busy_ac = fetch_ac;
 
-  // Ask for each buffer as soon as its descriptor is in
-  assign agg_dma_data_req_valid = (state_q != BD_IDLE) && (state_q != BD_DESC_REQ) &&
-                                  (data_req_q < desc_got_q);
-  always_comb begin
-    agg_dma_data_req = '0;
-    agg_dma_data_req.addr = desc_q[data_req_q[DESC_W-1:0]].buf_addr;
-    agg_dma_data_req.len = desc_q[data_req_q[DESC_W-1:0]].buf_len;
-    agg_dma_data_req.tag = DATA_TAG_W'(data_req_q);
-  end
+  // Take the MPDU's descriptors, one a cycle
+  assign desc_take = (state_q == BD_DESC) && desc_valid && (desc_got_q < (DESC_W + 1)'(rec_q.descs));
 
   // Build the MAC header
   clm_tx_build_hdr u_hdr (
@@ -388,7 +413,7 @@ module clm_tx_build
   clm_tx_build_write u_write (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .bld_write_clear      (bld_str_job_ready && str_bld_job_valid),
+      .bld_write_clear      (job_take),
       .bld_write_busy       (state_q != BD_IDLE),
       .bld_write_ac         (ac_q),
       .bld_write_in_valid   (pack_in_valid),
@@ -428,18 +453,13 @@ module clm_tx_build
     state_next = state_q;
     unique case (state_q)
       BD_IDLE: begin
-        if (str_bld_job_valid) begin
-          state_next = str_bld_job_skip ? BD_KEY_READ : BD_DESC_REQ;
-        end
-      end
-      BD_DESC_REQ: begin
-        if (dma_bld_desc_req_ready) begin
-          state_next = BD_DESC;
+        if (job_valid) begin
+          state_next = job.skip ? BD_KEY_READ : BD_DESC;
         end
       end
       BD_DESC: begin
         if (desc_got_q == (DESC_W + 1)'(rec_q.descs)) begin
-          state_next = BD_KEY_READ;
+          state_next = empty_q ? BD_DONE : BD_KEY_READ;
         end
       end
       BD_KEY_READ: begin
@@ -545,20 +565,20 @@ module clm_tx_build
       planned_sec_q <= '0;
       failed_q <= 1'b0;
       desc_got_q <= '0;
-      data_req_q <= '0;
+      empty_q <= 1'b0;
       desc_cur_q <= '0;
       chain_first_q <= '0;
       chain_len_q <= '0;
       pad_q <= '0;
       msdu_first_q <= '0;
     end else begin
-      if (bld_str_job_ready && str_bld_job_valid) begin
-        ac_q <= str_bld_job_ac;
-        index_q <= str_bld_job_index;
-        rec_q <= str_bld_job_rec;
-        hdr_q <= str_bld_job_hdr;
-        protect_q <= str_bld_job_hdr.key_protect;
-        skip_q <= str_bld_job_skip;
+      if (job_take) begin
+        ac_q <= job.ac;
+        index_q <= job.index;
+        rec_q <= job.rec;
+        hdr_q <= fetch_hdr;
+        protect_q <= fetch_hdr.key_protect;
+        skip_q <= job.skip;
         pn_ok_q <= 1'b0;
         key_lost_q <= 1'b0;
         key_late_q <= 1'b0;
@@ -566,25 +586,25 @@ module clm_tx_build
         last_pad_q <= '0;
         failed_q <= 1'b0;
         desc_got_q <= '0;
-        data_req_q <= '0;
+        empty_q <= 1'b0;
         desc_cur_q <= '0;
         pad_q <= '0;
         msdu_first_q <= '0;
       end
-      if ((state_q == BD_DESC) && dma_bld_desc_valid) begin
+      if (desc_take) begin
         desc_got_q <= desc_got_q + 1'b1;
-        if (dma_bld_desc.error) begin
+        if (desc.error) begin
           failed_q <= 1'b1;
         end
-        if (dma_bld_desc.desc.first) begin
-          chain_first_q <= desc_got_q[DESC_W-1:0];
-          chain_len_q   <= dma_bld_desc.desc.buf_len;
-        end else begin
-          chain_len_q <= chain_len_q + dma_bld_desc.desc.buf_len;
+        if (desc.empty) begin
+          empty_q <= 1'b1;
         end
-      end
-      if (agg_dma_data_req_valid && dma_agg_data_req_ready) begin
-        data_req_q <= data_req_q + 1'b1;
+        if (desc.desc.first) begin
+          chain_first_q <= desc_got_q[DESC_W-1:0];
+          chain_len_q   <= desc.desc.buf_len;
+        end else begin
+          chain_len_q <= chain_len_q + desc.desc.buf_len;
+        end
       end
 
       // Read the slot and the protection octets the plan allowed for
@@ -639,8 +659,8 @@ module clm_tx_build
 
       // Sum the body octets of the MPDU from its descriptors. The pad of an A-MSDU subframe
       // is added with the next subframe, so the last one is never counted.
-      if ((state_q == BD_DESC) && dma_bld_desc_valid && dma_bld_desc.desc.last) begin
-        body_q <= body_q + msdu_head + chain_part + MPDU_LEN_W'(dma_bld_desc.desc.buf_len);
+      if (desc_take && desc.desc.last) begin
+        body_q <= body_q + msdu_head + chain_part + MPDU_LEN_W'(desc.desc.buf_len);
         if (rec_q.amsdu) begin
           last_pad_q <= msdu_pad;
         end
@@ -662,20 +682,20 @@ module clm_tx_build
     end
   end
 
-  assign msdu_total = dma_bld_desc.desc.first ? MPDU_LEN_W'(dma_bld_desc.desc.buf_len) :
-                       MPDU_LEN_W'(chain_len_q + dma_bld_desc.desc.buf_len);
+  assign msdu_total = desc.desc.first ? MPDU_LEN_W'(desc.desc.buf_len) :
+                       MPDU_LEN_W'(chain_len_q + desc.desc.buf_len);
   assign msdu_pad = 2'd0 - (msdu_total[1:0] + 2'd2);
-  assign chain_part = dma_bld_desc.desc.first ? '0 : MPDU_LEN_W'(chain_len_q);
+  assign chain_part = desc.desc.first ? '0 : MPDU_LEN_W'(chain_len_q);
   assign msdu_head = rec_q.amsdu ? MPDU_LEN_W'(SUBFRAME_HDR) + MPDU_LEN_W'(last_pad_q) : '0;
 
   // Keep descriptors and the length of each MSDU at its first descriptor
   always_ff @(posedge clk) begin
-    if ((state_q == BD_DESC) && dma_bld_desc_valid) begin
-      desc_q[desc_got_q[DESC_W-1:0]] <= dma_bld_desc.desc;
-      if (dma_bld_desc.desc.first && dma_bld_desc.desc.last) begin
-        msdu_len_q[desc_got_q[DESC_W-1:0]] <= dma_bld_desc.desc.buf_len;
-      end else if (dma_bld_desc.desc.last) begin
-        msdu_len_q[chain_first_q] <= chain_len_q + dma_bld_desc.desc.buf_len;
+    if (desc_take) begin
+      desc_q[desc_got_q[DESC_W-1:0]] <= desc.desc;
+      if (desc.desc.first && desc.desc.last) begin
+        msdu_len_q[desc_got_q[DESC_W-1:0]] <= desc.desc.buf_len;
+      end else if (desc.desc.last) begin
+        msdu_len_q[chain_first_q] <= chain_len_q + desc.desc.buf_len;
       end
     end
   end
