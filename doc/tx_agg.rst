@@ -218,23 +218,31 @@ Building
 --------
 
 The builder takes the planned MPDUs of every category in plan order, the
-highest category first, as soon as they are planned. Its fetch stage
-(``clm_tx_build_fetch``) runs up to 32 MPDUs ahead of the packer, all of one
-category, and reads their descriptors again. The descriptors of MPDUs that
-follow on in the same ring are read together, up to eight in one read. A read
-goes out when the next MPDU does not follow on or would take it past eight
-descriptors, and otherwise once no MPDU has been offered for four cycles. Each
-buffer is asked for as soon as its descriptor is in, so the buffer reads of
-later MPDUs are in flight while earlier ones are packed. Every MPDU taken
-reserves room for its descriptors and buffer requests in the builder's queues
-(32 of each), so the DMA's answers never wait for room. The packer then takes
-the MPDUs in order and writes each into 256-octet staging blocks, which it
-takes one at a time and chains in its link table. The DMA hands each buffer over in 16-octet words from its first octet,
-and the octets of the last word past the buffer end are zero. The builder
-zeroes every octet past a word's ``bytes`` again before packing, so host data
-behind a buffer never reaches staging, the crypto engine or the FCS. The MAC header is built from the first descriptor and the plan, as the
+highest category first, as soon as they are planned. It writes each MPDU into
+256-octet staging blocks, which it takes one at a time and chains in its link
+table. The MAC header is built from the first descriptor and the plan, as the
 interface specification gives it in its section on transmitted MPDUs, with a
 zero Duration that the framer fills in.
+
+The builder's fetch stage (``clm_tx_build_fetch``) runs up to 32 MPDUs ahead
+of the packer, all of one category, and reads their descriptors again. The
+descriptors of MPDUs that follow on in the same ring are read together, up to
+eight in one read. A read goes out when the next MPDU offered cannot join it
+(it does not follow on, it would take the read past eight descriptors, or it
+cannot be taken yet), and otherwise once no MPDU has been offered for four
+cycles. Each buffer is asked for as soon as its descriptor is in, so the
+buffer reads of later MPDUs are in flight while earlier ones are packed. Every
+MPDU taken reserves room for its descriptors and buffer requests in the
+builder's queues (32 of each), so the DMA's answers never wait for room. An
+MPDU waits two host round trips, one for its descriptors and one for its
+buffers. With 64-octet MSDUs and a host that answers in 1,280 cycles, the 32
+MPDUs in flight stage one MPDU about every 80 cycles, so a PPDU of 64 such
+MPDUs is staged before the end of its preamble.
+
+The DMA hands each buffer over in 16-octet words from its first octet, and
+the octets of the last word past the buffer end are zero. The builder zeroes
+every octet past a word's ``bytes`` again before packing, so host data behind
+a buffer never reaches staging, the crypto engine or the FCS.
 
 A protected MPDU passes through the transmit engine of the crypto unit on its
 way to staging. Once its descriptors are in, the builder reads its key slot
