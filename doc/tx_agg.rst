@@ -222,12 +222,31 @@ Building
 --------
 
 The builder takes the planned MPDUs of every category in plan order, the
-highest category first, as soon as they are planned. For each MPDU it reads
-the descriptors again, asks for every buffer at once and writes the MPDU into
+highest category first, as soon as they are planned. It writes each MPDU into
 256-octet staging blocks, which it takes one at a time and chains in its link
 table. The MAC header is built from the first descriptor and the plan, as the
 interface specification gives it in its section on transmitted MPDUs, with a
 zero Duration that the framer fills in.
+
+The builder's fetch stage (``clm_tx_build_fetch``) runs up to 32 MPDUs ahead
+of the packer, all of one category, and reads their descriptors again. The
+descriptors of MPDUs that follow on in the same ring are read together, up to
+eight in one read. A read goes out when the next MPDU offered cannot join it
+(it does not follow on, it would take the read past eight descriptors, or it
+cannot be taken yet), and otherwise once no MPDU has been offered for four
+cycles. Each buffer is asked for as soon as its descriptor is in, so the
+buffer reads of later MPDUs are in flight while earlier ones are packed. Every
+MPDU taken reserves room for its descriptors and buffer requests in the
+builder's queues (32 of each), so the DMA's answers never wait for room. An
+MPDU waits two host round trips, one for its descriptors and one for its
+buffers. With 64-octet MSDUs and a host that answers in 1,280 cycles, the 32
+MPDUs in flight stage one MPDU about every 80 cycles, so a PPDU of 64 such
+MPDUs is staged before the end of its preamble.
+
+The DMA hands each buffer over in 16-octet words from its first octet, and
+the octets of the last word past the buffer end are zero. The builder zeroes
+every octet past a word's ``bytes`` again before packing, so host data behind
+a buffer never reaches staging, the crypto engine or the FCS.
 
 A protected MPDU passes through the transmit engine of the crypto unit on its
 way to staging. Once its descriptors are in, the builder reads its key slot
@@ -272,9 +291,17 @@ and takes a fresh PN when it is built again. One sent before is reported
 ``TBA_EV_ERROR`` with ``TXS_KEY_REPLACED``. Its blocks are queued for the
 return walk ahead of the discard.
 
-A read error on any descriptor or buffer marks the MPDU failed. The blocks of a
-failed MPDU, and of an MPDU that the framer passed while it was still being
-fetched, are handed to the return walk.
+A read error on any descriptor or buffer marks the MPDU failed. A read of a
+ring that is no longer valid is answered by one empty descriptor, which the
+builder counts for every descriptor of that read, and it asks for no buffer of
+them and reports their MPDUs failed. The blocks of a failed MPDU, and of an
+MPDU that the framer passed while it was still being fetched, are handed to
+the return walk.
+
+The plan buffers see the category busy while the builder holds any MPDU of
+it, fetched or being packed. A plan of another category therefore waits until
+those MPDUs are packed, and a stale plan is discarded only after its fetched
+MPDUs are built and, because they are marked passed, handed back.
 
 Framing
 -------
@@ -417,7 +444,9 @@ and without RTS, the A-MPDU exponent, the maximum MPDU length, ``max_mpdus``
 and the window. A further case asks with the window full and merges a block
 ack that opens it while the plan is being planned, and expects the plan built
 with the new room. Further cases send descriptor chains with odd lengths, MPDUs
-without A-MSDU, a first MPDU alone past the TXOP, a first MSDU dropped as
+without A-MSDU, the same two kinds with nonzero host octets behind every buffer
+(the bench's DMA model hands them over in the last word, as the AXI beat
+carries them), a first MPDU alone past the TXOP, a first MSDU dropped as
 too long, retries ahead of new MPDUs,
 a late fetch, a buffer read error, a descriptor read error on the first
 descriptor of a chained MSDU, a failed first descriptor of a plan that is
