@@ -387,7 +387,8 @@ due, because its block ack came or a block ack withdrew it, the session
 contends again for every MPDU it held back, including new MPDUs of its ring
 that were read before the drop. When the window moves past
 another drop after the BlockAckReq was queued, a second one with the newer SSN
-follows the block ack that answers the first. The ``retries`` field of a
+follows the block ack that answers the first. An ACK of a single MPDU of the
+session withdraws no BlockAckReq, because it carries no SSN. The ``retries`` field of a
 completion counts the MPDU's transmissions less one, for an acknowledged and a
 dropped MPDU alike, so attempts charged without a transmission are not in it.
 The completion of a category ring frame carries the SN the frame was given
