@@ -16,8 +16,14 @@ module clm_tba_fence
     // Tags of queued events
     input  queue_t             ca_push_txq,
     output logic   [GEN_W-1:0] ca_push_gen,
+    input  logic               plan_valid,
+    input  queue_t             plan_txq,
     input  queue_t             agg_push_txq,
     output logic   [GEN_W-1:0] agg_push_gen,
+    input  queue_t             new_push_txq,
+    output logic   [GEN_W-1:0] new_push_gen,
+    input  queue_t             life_push_txq,
+    output logic   [GEN_W-1:0] life_push_gen,
     input  queue_t             bar_head_txq,
     input  logic   [GEN_W-1:0] bar_head_gen,
     output logic               bar_head_current,
@@ -31,6 +37,12 @@ module clm_tba_fence
     input  queue_t             agg_head_txq,
     input  logic   [GEN_W-1:0] agg_head_gen,
     output logic               agg_head_current,
+    input  queue_t             new_head_txq,
+    input  logic   [GEN_W-1:0] new_head_gen,
+    output logic               new_head_current,
+    input  queue_t             life_head_txq,
+    input  logic   [GEN_W-1:0] life_head_gen,
+    output logic               life_head_current,
 
     // Drops of the plan the retry unit walks
     input  logic               retry_load,
@@ -42,10 +54,15 @@ module clm_tba_fence
   localparam int unsigned INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
 
   logic [SESSIONS-1:0][GEN_W-1:0] gen_q;
+  logic [SESSIONS-1:0][GEN_W-1:0] plan_gen_q;
   logic [   GEN_W-1:0]            retry_gen_q;
 
   function automatic logic [GEN_W-1:0] gen_of(input queue_t txq);
     return txq.is_session ? gen_q[INDEX_W'(txq.session)] : '0;
+  endfunction
+
+  function automatic logic [GEN_W-1:0] plan_gen_of(input queue_t txq);
+    return txq.is_session ? plan_gen_q[INDEX_W'(txq.session)] : '0;
   endfunction
 
   // Count the writes of each session entry
@@ -57,15 +74,30 @@ module clm_tba_fence
     end
   end
 
-  // Tag each event with the count when it is queued
-  assign ca_push_gen  = gen_of(ca_push_txq);
-  assign agg_push_gen = gen_of(agg_push_txq);
-  assign issue_gen    = gen_of(issue_txq);
+  // Keep the count of each session's latest plan
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_gen_q <= '0;
+    end else if (plan_valid && plan_txq.is_session) begin
+      plan_gen_q[INDEX_W'(plan_txq.session)] <= gen_of(plan_txq);
+    end
+  end
+
+  // Tag each event with the count when it is queued. A planner or framer report belongs to a
+  // plan, and can be queued after a write that came between the plan and the report, so it
+  // takes the count of the session's latest plan instead.
+  assign ca_push_gen       = gen_of(ca_push_txq);
+  assign agg_push_gen      = plan_gen_of(agg_push_txq);
+  assign new_push_gen      = plan_gen_of(new_push_txq);
+  assign life_push_gen     = gen_of(life_push_txq);
+  assign issue_gen         = gen_of(issue_txq);
 
   // Compare the tag at the head of each queue with the count now
-  assign ca_head_current  = (ca_head_gen == gen_of(ca_head_txq));
-  assign agg_head_current = (agg_head_gen == gen_of(agg_head_txq));
-  assign bar_head_current = (bar_head_gen == gen_of(bar_head_txq));
+  assign ca_head_current   = (ca_head_gen == gen_of(ca_head_txq));
+  assign agg_head_current  = (agg_head_gen == gen_of(agg_head_txq));
+  assign bar_head_current  = (bar_head_gen == gen_of(bar_head_txq));
+  assign new_head_current  = (new_head_gen == gen_of(new_head_txq));
+  assign life_head_current = (life_head_gen == gen_of(life_head_txq));
 
   // Keep the count of the plan the retry unit walks
   always_ff @(posedge clk or negedge rst_n) begin

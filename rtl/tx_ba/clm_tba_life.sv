@@ -4,7 +4,8 @@ module clm_tba_life
   import clm_pkg::*;
 #(
     parameter int unsigned QUEUES = 20,
-    parameter int unsigned QUEUE_ID_W = 5
+    parameter int unsigned QUEUE_ID_W = 5,
+    parameter int unsigned GEN_W = 4
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -14,6 +15,7 @@ module clm_tba_life
     input  logic                             rec_cleared,
     output logic                             rec_rd_req,
     output logic      [QUEUE_ID_W+WIN_W-1:0] rec_rd_addr,
+    input  logic      [           GEN_W-1:0] rec_rd_gen,
     input  logic                             rec_rd_grant,
     input  mpdu_rec_t                        rec_rd_data,
 
@@ -30,6 +32,7 @@ module clm_tba_life
     output logic                  life_expire_valid,
     output logic [QUEUE_ID_W-1:0] life_expire_session,
     output logic [     WIN_W-1:0] life_expire_index,
+    output logic [     GEN_W-1:0] life_expire_gen,
     input  logic                  life_expire_ready
 );
 
@@ -49,11 +52,14 @@ module clm_tba_life
   logic                       wait_q;
   logic                       wait_hit_q;
   rec_addr_t                  wait_addr_q;
+  logic      [     GEN_W-1:0] wait_gen_q;
   logic                       read_q;
   logic                       read_hit_q;
   rec_addr_t                  read_addr_q;
+  logic      [     GEN_W-1:0] read_gen_q;
   logic                       hold_q;
   rec_addr_t                  hold_addr_q;
+  logic      [     GEN_W-1:0] hold_gen_q;
   logic      [          15:0] age;
   logic                       expired;
   logic                       read_replaced;
@@ -113,27 +119,35 @@ module clm_tba_life
 
   // Hold an expired record until the pipeline takes it. A new MPDU written to the same record
   // from the cycle of the request on cancels it, because the RAM's registered write lands no
-  // earlier than its registered read and the drop would then name the new MPDU.
+  // earlier than its registered read and the drop would then name the new MPDU. The session's
+  // setup count at the request goes with the record, so that a drop read before a write of the
+  // session entry is fenced off at issue.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q      <= 1'b0;
       wait_hit_q  <= 1'b0;
       wait_addr_q <= '0;
+      wait_gen_q  <= '0;
       read_q      <= 1'b0;
       read_hit_q  <= 1'b0;
       read_addr_q <= '0;
+      read_gen_q  <= '0;
       hold_q      <= 1'b0;
       hold_addr_q <= '0;
+      hold_gen_q  <= '0;
     end else begin
       wait_q <= grant && !take;
       wait_hit_q <= rec_wr_valid && (rec_wr_addr == request_addr);
       wait_addr_q <= request_addr;
+      wait_gen_q <= rec_rd_gen;
       read_q <= wait_q && !take;
       read_hit_q <= wait_hit_q || (rec_wr_valid && (rec_wr_addr == wait_addr_q));
       read_addr_q <= wait_addr_q;
+      read_gen_q <= wait_gen_q;
       if (take) begin
         hold_q      <= 1'b1;
         hold_addr_q <= read_addr_q;
+        hold_gen_q  <= read_gen_q;
       end else if (hold_q && (life_expire_ready || hold_replaced || hold_on_air)) begin
         hold_q <= 1'b0;
       end
@@ -143,6 +157,7 @@ module clm_tba_life
   assign life_expire_valid = hold_q && !hold_replaced && !hold_on_air;
   assign life_expire_session = hold_addr_q.session;
   assign life_expire_index = hold_addr_q.index;
+  assign life_expire_gen = hold_gen_q;
 
   assign unused_fields = ^{rec_rd_data.cookie, rec_rd_data.desc_index, rec_rd_data.msdus,
       rec_rd_data.mpdu_len, rec_rd_data.sec_words, rec_rd_data.on_air, rec_rd_data.key, age[14:0]};

@@ -140,6 +140,7 @@ module clm_tx_ba
     logic [QUEUE_ID_W-1:0] session;
     logic [SN_W-1:0]       sn;
     mpdu_size_t            size;
+    logic [GEN_W-1:0]      gen;
   } new_event_t;
 
   typedef struct packed {
@@ -169,6 +170,11 @@ module clm_tx_ba
   agg_entry_t                                        agg_in_entry;
   agg_entry_t                                        agg_out_entry;
   logic                                              agg_out_current;
+  logic                                              new_out_current;
+  logic           [            GEN_W-1:0]            new_push_gen;
+  logic           [            GEN_W-1:0]            life_rd_gen;
+  logic           [            GEN_W-1:0]            life_expire_gen;
+  logic                                              life_expire_current;
   logic                                              drop_current;
   logic           [            GEN_W-1:0]            issue_gen;
   logic                                              ca_pop;
@@ -396,29 +402,41 @@ module clm_tx_ba
       .SESSIONS(SESSIONS),
       .GEN_W   (GEN_W)
   ) u_fence (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .setup_valid     (issue.valid && (issue.op == OP_SETUP)),
-      .setup_txq       (queue_of(issue.session)),
-      .ca_push_txq     (ca_tba_event.txq),
-      .ca_push_gen     (ca_in_entry.gen),
-      .agg_push_txq    (agg_tba_event.txq),
-      .agg_push_gen    (agg_in_entry.gen),
-      .bar_head_txq    (bar_out_entry.bar.txq),
-      .bar_head_gen    (bar_out_entry.gen),
-      .bar_head_current(bar_out_current),
-      .issue_txq       (queue_of(issue.session)),
-      .issue_gen       (issue_gen),
-      .ca_head_txq     (ca_out.txq),
-      .ca_head_gen     (ca_out_entry.gen),
-      .ca_head_current (ca_out_current),
-      .agg_head_txq    (agg_out.txq),
-      .agg_head_gen    (agg_out_entry.gen),
-      .agg_head_current(agg_out_current),
-      .retry_load      (s3_q.valid && (s3_q.op == OP_PLAN)),
-      .retry_load_gen  (s3_q.gen),
-      .drop_txq        (queue_of(drop_session)),
-      .drop_current    (drop_current)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .setup_valid      (issue.valid && (issue.op == OP_SETUP)),
+      .setup_txq        (queue_of(issue.session)),
+      .ca_push_txq      (ca_tba_event.txq),
+      .ca_push_gen      (ca_in_entry.gen),
+      .plan_valid       (issue.valid && (issue.op == OP_PLAN)),
+      .plan_txq         (queue_of(issue.session)),
+      .agg_push_txq     (agg_tba_event.txq),
+      .agg_push_gen     (agg_in_entry.gen),
+      .new_push_txq     (agg_tba_new_txq),
+      .new_push_gen     (new_push_gen),
+      .life_push_txq    (queue_of(life_rd_addr[REC_ADDR_W-1:WIN_W])),
+      .life_push_gen    (life_rd_gen),
+      .bar_head_txq     (bar_out_entry.bar.txq),
+      .bar_head_gen     (bar_out_entry.gen),
+      .bar_head_current (bar_out_current),
+      .issue_txq        (queue_of(issue.session)),
+      .issue_gen        (issue_gen),
+      .ca_head_txq      (ca_out.txq),
+      .ca_head_gen      (ca_out_entry.gen),
+      .ca_head_current  (ca_out_current),
+      .agg_head_txq     (agg_out.txq),
+      .agg_head_gen     (agg_out_entry.gen),
+      .agg_head_current (agg_out_current),
+      .new_head_txq     (queue_of(new_out.session)),
+      .new_head_gen     (new_out.gen),
+      .new_head_current (new_out_current),
+      .life_head_txq    (queue_of(life_expire_session)),
+      .life_head_gen    (life_expire_gen),
+      .life_head_current(life_expire_current),
+      .retry_load       (s3_q.valid && (s3_q.op == OP_PLAN)),
+      .retry_load_gen   (s3_q.gen),
+      .drop_txq         (queue_of(drop_session)),
+      .drop_current     (drop_current)
   );
 
   // Tell channel access of each session write as it is taken
@@ -436,7 +454,7 @@ module clm_tx_ba
       .in_valid (agg_tba_new_valid),
       .in_ready (new_in_ready),
       .in_data  ({new_session, agg_tba_new_sn, agg_tba_new_rec.mpdu_len,
-          agg_tba_new_rec.sec_words}),
+          agg_tba_new_rec.sec_words, new_push_gen}),
       .out_valid(new_out_valid),
       .out_ready(new_pop),
       .out_data (new_out),
@@ -502,7 +520,7 @@ module clm_tx_ba
     end else if (new_out_valid) begin
       issue.valid = 1'b1;
       new_pop = 1'b1;
-      issue.op = OP_NEW;
+      issue.op = new_out_current ? OP_NEW : OP_STALE;
       issue.session = new_out.session;
       issue.sn = new_out.sn;
       issue.size = new_out.size;
@@ -557,7 +575,7 @@ module clm_tx_ba
       end else if (life_expire_valid && !agg_tba_plan_req_valid) begin
         // Take lifetime drops in idle cycles, behind plan requests
         life_expire_ready = 1'b1;
-        issue.op = OP_EXPIRE;
+        issue.op = life_expire_current ? OP_EXPIRE : OP_STALE;
         issue.session = life_expire_session;
         issue.sn = SN_W'(life_expire_index);
       end else begin
@@ -1057,7 +1075,8 @@ module clm_tx_ba
   // Sweep the records for waiting MPDUs past their lifetime
   clm_tba_life #(
       .QUEUES    (QUEUES),
-      .QUEUE_ID_W(QUEUE_ID_W)
+      .QUEUE_ID_W(QUEUE_ID_W),
+      .GEN_W     (GEN_W)
   ) u_life (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -1065,6 +1084,7 @@ module clm_tx_ba
       .rec_cleared        (rec_cleared),
       .rec_rd_req         (life_rd_req),
       .rec_rd_addr        (life_rd_addr),
+      .rec_rd_gen         (life_rd_gen),
       .rec_rd_grant       (!cpl_rd_req && !retry_rd_req),
       .rec_rd_data        (rec_rd_data),
       .rec_wr_valid       (agg_tba_new_valid),
@@ -1075,6 +1095,7 @@ module clm_tx_ba
       .life_expire_valid  (life_expire_valid),
       .life_expire_session(life_expire_session),
       .life_expire_index  (life_expire_index),
+      .life_expire_gen    (life_expire_gen),
       .life_expire_ready  (life_expire_ready)
   );
 

@@ -613,7 +613,7 @@ module tb_clm_tx_ba;
   endtask
 
   task automatic setup(input int unsigned s, input int unsigned ssn, input int unsigned win,
-                       input int unsigned lifetime = 0);
+                       input int unsigned lifetime = 0, input bit at_once = 1'b0);
     tx_sess_entry_t e;
     e = '0;
     e.valid = 1'b1;
@@ -622,7 +622,7 @@ module tb_clm_tx_ba;
     e.win_size = 7'(win);
     e.ssn = SN_W'(ssn);
     e.lifetime_us = 16'(lifetime);
-    drive_begin();
+    if (!at_once) drive_begin();
     tbl_valid = 1'b1;
     tbl.table_id = TBL_TX_SESS;
     tbl.index = TBL_INDEX_W'(s);
@@ -2656,6 +2656,101 @@ module tb_clm_tx_ba;
     cfg.long_retry_limit = 8'd4;
   endtask
 
+  // Drive a new record of a plan made before a session write, which the model leaves out
+  task automatic drive_stale_new(input int unsigned q, input int unsigned sn);
+    mpdu_rec_t r;
+    r = '0;
+    r.desc_index = desc_of(q, sn);
+    r.msdus = 6'd1;
+    r.mpdu_len = 14'(100 + sn);
+    r.no_expiry = 1'b1;
+    drive_begin();
+    new_valid = 1'b1;
+    new_txq = qof(q);
+    new_sn = SN_W'(sn);
+    new_air_sn = SN_W'(air_of(q, sn));
+    new_rec = r;
+    new_station_known = 1'b0;
+    new_station = '0;
+  endtask
+
+  // Drive a planner report of a plan made before a session write
+  task automatic drive_stale_agg(input int unsigned q, input tba_event_e kind,
+                                 input int unsigned sn, input tx_status_e status);
+    drive_begin();
+    agg_valid = 1'b1;
+    agg_event = '0;
+    agg_event.kind = kind;
+    agg_event.txq = qof(q);
+    agg_event.ssn = SN_W'(sn);
+    agg_event.status = status;
+  endtask
+
+  task automatic test_session_reset_plan();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test session reset plan: reports of a plan made before the write act on nothing");
+    q = AC_NUM + 12;
+    setup(12, 100, 16);
+    plan(q, room, next_sn);
+    setup(12, 100, 16);
+
+    // The earlier plan records SN 100 after the write, then fails its fetch and is discarded
+    drive_stale_new(q, 100);
+    drive_stale_agg(q, TBA_EV_ERROR, 100, TXS_FETCH_ERROR);
+    drive_stale_agg(q, TBA_EV_UNSENT, 100, TXS_OK);
+    release_inputs();
+    settle();
+    plan(q, room, next_sn);
+    check(room == 16 && next_sn == 100, "new setup planned from 100");
+    for (int k = 0; k < 4; k++) send_new(q, 100 + k, -1);
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 100 + k, TXS_OK);
+    send_block_ack(q, 100, 64'hF);
+    settle();
+  endtask
+
+  task automatic test_session_reset_expire();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned waited;
+    int unsigned expiries;
+    $display("test session reset expire: a lifetime drop read before the write acts on nothing");
+    q = AC_NUM + 13;
+    setup(13, 300, 16, 2);
+    plan(q, room, next_sn);
+    send_new(q, 300, 2);
+    release_inputs();
+
+    // Write the entry again in the cycle the sweep offers the expired MPDU
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(u_dut.life_expire_valid && int'(u_dut.life_expire_session) == q) &&
+               waited < 100000);
+    check(waited < 100000, "sweep offered the expired MPDU");
+    setup(13, 300, 16, 0, 1'b1);
+
+    // Watch the pipeline for the drop of the earlier setup
+    expiries = 0;
+    for (int k = 0; k < 200; k++) begin
+      @(negedge clk);
+      if (u_dut.s1_q.valid && (4'(u_dut.s1_q.op) == 4'd9) && int'(u_dut.s1_q.session) == q) begin
+        expiries++;
+      end
+    end
+    check(expiries == 0, $sformatf("%0d lifetime drops of the earlier setup issued", expiries));
+    settle();
+    plan(q, room, next_sn);
+    check(room == 16 && next_sn == 300, "new setup planned from 300");
+    send_new(q, 300, -1);
+    send_agg(q, TBA_EV_SENT, 300, TXS_OK);
+    send_block_ack(q, 300, 64'h1);
+    settle();
+  endtask
+
   initial begin
     rd_valid = 1'b0;
     rd_index = '0;
@@ -2702,6 +2797,8 @@ module tb_clm_tx_ba;
     test_session_reset_bar();
     test_session_reset_timeout();
     test_bar_after_drop();
+    test_session_reset_plan();
+    test_session_reset_expire();
     // Call the random test from one place, because each call site gets its own
     // inlined copy of the task, and three copies made a fifth of the C++
     for (int k = 0; k < RANDOM_RUNS; k++) test_random(k + 1, 1000, RANDOM_RESET_AT[k]);
