@@ -256,11 +256,14 @@ least one MPDU.
 A session entry write completes every MPDU the session holds as dropped with
 ``TXS_RETRY_LIMIT`` and waits for completion room like any other event that
 completes. The scoreboard keeps a setup count of four bits per session, which
-the write steps. Each event from channel access and the aggregator is tagged
-with the count when it is queued, a BlockAckReq with the count of the event
-that pushed it, and the retry stream with the count of its plan. An event
-whose tag differs from the count at issue passes the pipeline without effect,
-and a stale BlockAckReq at the head of its queue is dropped. Events produced
+the write steps. Each event from channel access is tagged with the count when
+it is queued, a BlockAckReq with the count of the event that pushed it, and a
+lifetime drop of the sweep with the count when its record was read. A new
+record and a report of the planner or framer take the count of the session's
+latest plan grant, because a plan made before the write can still report after
+it. The retry stream carries the count of its plan. An event whose tag differs
+from the count at issue passes the pipeline without effect, and a stale
+BlockAckReq at the head of its queue is dropped. Events produced
 after the write for an exchange that began before it are flagged by channel
 access, which learns of the write from ``tba_ca_fence_valid``. Channel access
 flags the answer, timeout and RTS failure of an exchange of the session that
