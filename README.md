@@ -126,10 +126,17 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   with CCMP-128 and GCMP-256 protection in line (PN taken at first build and
   kept by retries, plans of a rewritten key slot discarded and rebuilt,
   category-ring plans included, and an MPDU of a started PPDU whose key slot
-  was written since it was sealed sent as zero-length delimiters), staging returns that run beside the builder with
-  the copies of a stale plan evicted, and a framer with VHT delimiters, CRC-8, CRC-32 at 64 bits a cycle,
+  was written since it was sealed sent as zero-length delimiters), a fetch
+  stage that reads the descriptors of up to 32 MPDUs ahead of the packer, up
+  to eight in one read, and asks for each buffer as its descriptor lands,
+  staging returns that run beside the builder with the copies of a stale plan
+  evicted, and a framer with VHT delimiters, CRC-8, CRC-32 at 64 bits a cycle,
   padding, EOF padding, zero-length delimiters for late MPDUs and the
-  control-frame port with responses first. A non-HT PPDU is started only
+  control-frame port with responses first. The framer's output queue is a RAM
+  of 256 words (large) or 64 (small), more than one symbol at the peak rate,
+  and a VHT PSDU fills it before the PHY's first pull, so a PHY that pulls each
+  symbol in one burst never waits. A plan made when the TXOP has no time left
+  holds its first MPDU alone. A non-HT PPDU is started only
   once its MPDU is checked whole and under its key slot's present state, and
   only if the medium stayed idle from the win to its request. Otherwise the
   start is given back and contends again without a charge.
@@ -147,7 +154,9 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 - Receive deaggregator: delimiter scan with resynchronization on every
   4-octet boundary behind a header check, FCS per MPDU, header parse, address
   filter with the BSSID check for group data, station match in parallel,
-  duplicate cache, staging and host buffer reserved at each delimiter.
+  duplicate cache written only for staged MPDUs, staging and host buffer
+  reserved at each delimiter. `RX_ENABLE` is taken at each receive start, and
+  a PPDU already under way is received whole.
 - Response generator: ACK, CTS (on the NAV alone) and compressed block ack at
   the non-HT reference rate lowered to the basic rate set, Duration, NAV with
   CF-End and the RTS rule. A session MPDU is acknowledged only when the reorder
@@ -162,7 +171,13 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   yet started, and a waiting plan is withdrawn in the microsecond its first
   MPDU expires. An unanswered A-MPDU or BlockAckReq charges one attempt to every
   unacknowledged MPDU of the window, so a session whose peer has left drains
-  at the retry limit, and a BlockAckReq answered meanwhile is withdrawn. A session whose BlockAckReq goes
+  at the retry limit, and a BlockAckReq is withdrawn only by a block ack at or
+  past its SSN. An MPDU of a started PPDU, one sent as zero-length delimiters
+  included, waits for the answer to its PPDU, an unanswered exchange is charged
+  at its own response timeout, and completions and `CNT_STA_TX_OCTETS` take the
+  MPDU as last sent. A write of a session entry completes the MPDUs it holds
+  with `TXS_RETRY_LIMIT`, withdraws the earlier setup's BlockAckReqs and fences
+  off the earlier setup's events by a setup count. A session whose BlockAckReq goes
   unanswered is planned at its turns until a block ack comes, and a
   zero-length MPDU is charged once per exchange. The
   completion's `retries` is the MPDU's transmissions less one, and Retry is set
@@ -193,7 +208,9 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   unprotected group data is dropped while a group key is valid.
 - Host DMA: AXI4 manager with one ID per client, at most 32 reads, reads issued
   only with landing space reserved, descriptor bursts of eight, completion
-  rings with phase bits, a completion ring halted by a write error, descriptor
+  rings with phase bits, a completion ring halted by a write error before any
+  further address (completions behind it, a write already on the bus included,
+  are written again after the restart), descriptor
   read errors completed per slot without halting the ring (A-MSDU chains split
   by the error completed as the specification gives), buffer read errors sent
   as zero-length delimiters and retried to the limit, receive buffer ring read
@@ -227,6 +244,8 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | transmit at the peak PHY rate with CCMP-128, 64-octet MSDUs in A-MSDUs | 3,466.7 and 866.7 Mb/s PHY rate sustained | no zero-length delimiter and no underrun in 3 PPDUs in both builds; MSDU rate on air 493.5 Mb/s (large) and 334.4 Mb/s (small) | `make test` (`top_*_crypto_tx_peak_64`) |
 | receive at the peak PHY rate with GCMP-256, 64-octet MSDUs | every MPDU stored and delivered | four A-MPDUs of 64 MPDUs, all 256 acknowledged and delivered decrypted in both builds, block-ack TXSTART 39 cycles | `make test` (`top_*_crypto_rx_peak_gcmp_64`) |
 | transmit data never runs dry inside a PPDU while the PHY pulls symbol bursts during heavy fetch (DR-10) | no underrun | 20 PSDUs, 104 MSDUs, 0 underruns and 0 zero-length delimiters at a host latency of 1,024 to 1,280 cycles, in both builds | `make test` (`top_*_tx_underrun_fetch`) |
+| transmit at the peak PHY rate, 64-octet MSDUs without A-MSDU, every host read answered in exactly 1,280 cycles, a PHY that pulls each symbol in one burst | no underrun and no zero-length delimiter | PEAK64 | `make test` (`top_*_tx_peak_64`) |
+| the same with 1,500-octet MSDUs, large build | no underrun and no zero-length delimiter | PEAK1500 | `make test` (`top_large_tx_peak_1500`) |
 | host latency swept to 20 µs (DR-11) | late MPDUs sent as zero-length delimiters keeping the PSDU length, retried, no endless late loop | 170 MSDUs delivered once in both builds; at 5,760 to 6,400 cycles 4 late subframes (large) and 5 (small), 21 and 25 MSDUs retried, none dropped | `make test` (`top_*_tx_late_sweep`) |
 | receive at the peak PHY rate with GCMP-256 | every MPDU stored and delivered | 64 MPDUs of the largest size delivered decrypted, the last completion 15,359 cycles after receive end | `make test` (`top_*_crypto_rx_peak_gcmp`) |
 | crypto engine throughput per direction, 1,500- and 64-octet MSDUs | 433 MB/s (large), 108 MB/s (small) | CCMP-128 985.6 and 553.5 MB/s, GCMP-256 721.8 and 538.9 MB/s, unit bench only | `make test` (`clm_crypto`) |
@@ -241,6 +260,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, the four settled without simulation, on a clean clone of this tree | `make mutants` |
 | synthesis, large build | 320 MHz on ASAP7 | 951,704 cells, 118,782 flops, 1,061 macros, 515,456 µm²; at the slow corner after a coarse placement and buffering, worst slack -62.9 ps (TNS -2,748.2 ps, 145 failing endpoints), every failing path inside the transmit scoreboard, from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the best figure, -25.7 ps, came from an earlier tree before the read-stage forwarding select and the key and lifetime changes; this run's tree has the category-ring bursts and is the one before the fixes of RB-12 to RB-21, the lifetime start at the first descriptor read and the record clear | `make synth` |
+| synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on the tree before the changes listed under the synthesis row's known issue (35 minutes) | `make gates` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 | layout of `clm_airtime`, small build | the same | 13,787 instances, 12,885 nets routed, 0 DRC violations, worst setup slack +970.6 ps and hold slack +36.6 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_airtime` |
 
@@ -274,7 +294,6 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A key generation comes back after 256 writes of its slot spread over more than 104.9 ms | an MPDU held that long across exactly 256 writes passes the old-key check; the write wait is asserted (`a_lap_held`), but no test writes a slot 255 times within one period, so it is not exercised |
 | The lifetime sweep takes the expired record of an MPDU that has already completed on every pass, and the merge then ignores it (found by reading) | a record keeps its expiry until the MPDU 64 SNs later overwrites it, and each such record costs the sweep at least three cycles, so once queues with lifetimes have completed a window of MPDUs a pass can exceed 2,000 cycles (small) or 17,000 (large) and a lifetime drop of an MPDU with no plan completes later; nothing is lost or duplicated; a live bit per record cleared when its MPDU resolves would skip them, not built |
 | The first descriptor read of a carried MSDU that spans three descriptor reads times the middle read's descriptors too, and a carry older than its lifetime plus 32.8 ms reads as fresh | a carry keeps two 16-bit TSF stamps, one for its leading descriptors and one for the last burst read; the first makes such an MPDU expire early, the second sends it late instead of dropping it; no test reaches either |
-| An MPDU whose lifetime ends after its PPDU has started is still sent, and the sweep can drop an MPDU of a started PPDU before the framer reports it sent, so it completes with `TXS_LIFETIME` while on air (found by reading) | the scoreboard learns of a start only from the framer's report of each MPDU sent, and until then takes a sweep expiry for the MPDU; a waiting plan is withdrawn in the microsecond its first MPDU expires, and an MPDU waiting with no plan is completed by the sweep, which visits each record within 2,000 cycles (small) or 17,000 (large) while no stale records slow it (below); a lifetime above 32,767 µs is taken as 32,767 because expiry is timed on 16 TSF bits; a local fix (the merge taking no sweep expiry for a queued MPDU and leaving it to the plan withdrawal) is not built |
 | A TXOP continuation carries a rebuilt plan only if its first MPDU is staged within 616 cycles of the block ack's `phy_mac_rxend` | the rebuild took 399 cycles in `top_large_tx_retry_cont` (merge 16, discard 25 with the planner working beside it, planning to header 120, refetch of the retried MPDU 262, read with a probe bound into the testbench that is not committed); a discard that meets the builder mid-MPDU on the category waits for that MPDU (about 250 cycles), and with a slower host the TXOP ends and the retry leads the next one |
 | A data PPDU's start is not withdrawn once handed to the transmitter | control frames are withdrawn when their moment passes; a data request rises in the cycle after channel access found the medium idle, so the window is the time the PHY takes to accept it |
 | A failing merge or a key write aimed at a non-HT plan in the about 5 cycles between its win and a give-back of its start is not seen by the plan buffers | the plan store ignores those events for a started plan; a stale key is still caught by the MPDU check at the next start, so the frame goes out under no wrong key but is charged one attempt, and a failed MPDU waits for the next plan |
@@ -303,10 +322,23 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back, and the reorder pipeline model leaves out the register stage added for timing | with the stage the model did not finish in five minutes; the unit benches cover these |
 | The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it; the hole-timeout flush is proved on the reorder step only, and the proofs assume one setup per session | each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step |
 | Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof; in simulation the framer checker asserts that a plan's request without `sifs_start` rises only if CCA, the NAV and receptions stayed idle from its win to the edge before it (`clm_tx_framer_chk`), and `tx_cca_slot` (VHT, CCA from two cycles before a slot boundary to five after it) and `tx_cca_nonht` (non-HT, CCA in each cycle from 8 before the request to the request) check it at the PHY |
+| A session setup is told from the next by a 4-bit count, so an event of an earlier setup that waits while 16 or more later writes of the same entry are taken can act on the newest setup | the count is carried with every queued event; a write waits for completion room and the events drain within microseconds, so 16 writes of one entry inside that time are not expected from a host |
+| Channel access takes an exchange that starts within 8 cycles after a session write for one of the earlier setup | the planner marks its waiting plan stale 5 cycles after the write, and the 8-cycle window covers that; it is not asserted |
+| A BlockAckReq that the framer has already taken when its session entry is written is still sent, and its answer or timeout is ignored | a start handed to the transmitter is not withdrawn, as for data PPDUs |
+| A BlockAckReq still queued in the scoreboard when a block ack at or past its SSN arrives is sent once more | only a BlockAckReq held in channel access is withdrawn in that case; the peer answers it and nothing is charged |
+| The scoreboard's on-air marks, which keep the lifetime sweep off the MPDUs of a started PPDU, are argued correct and not asserted | they rely on one PPDU at a time, on the sweep and the plan store reading the same registered TSF, and on no plan starting in the cycle after an expiry was seen |
+| A late MPDU of a non-HT PPDU that was not started is dropped at its lifetime only at the next plan of its queue or the session's next answer | the sweep leaves a late MPDU to the answer of its PPDU, and a PPDU that did not start gets none; the planner drops it at the next plan if it has expired |
+| The builder fetches for one category at a time, so a plan of a higher category waits until the up to 32 MPDUs fetched for the category in hand are packed, about one host round trip | the fetch queues are shared by the categories and drained in plan order |
+| With 64-octet MSDUs the builder stages about one MPDU every 80 cycles, against 74 at the large build's peak rate | `tx_peak_64` passes because the framer holds a VHT PSDU for 30 µs after TXSTART and the queue covers a symbol; a longer burst of such MPDUs would fall behind by 6 cycles an MPDU |
+| The framer reads up to 2,048 octets (large) or 512 (small) ahead of the PHY, so at a low rate and a slow host more MPDUs go as zero-length delimiters than with a shallower queue | the queue is sized for the peak rate and no fill limit per rate is built |
+| The framer's 30 µs fill hold relies on the PHY asking for the first symbol at least 36 µs after it takes TXSTART | the shortest VHT preamble less one symbol, stated in the interface specification |
+| A TXOP-continuation plan started after a new contention keeps only the MPDUs the time left allowed when it was made, one when none was left | the plan is not rebuilt for the new TXOP; it never exceeds the TXOP limit |
+| A refetch answered by an empty beat (the ring no longer valid), which fails every MPDU of that read, is reached by no test, and a descriptor whose refetch fails with SLVERR still asks for a buffer at its address and length | found by reading the fetch stage; the buffer read of such a descriptor is answered and its MPDU fails at the descriptor error |
+| With `RX_ENABLE` clear the block takes no ACK or block ack either, so its own data exchanges fail and are retried | the enable gates every PPDU at its start, as the register map states |
+| RB-10, RB-11 and RB-14 are reached only in the `clm_dma` and `tx_agg` unit benches | the benches drive the completion ring and the scoreboard's room directly; no top-level test fills a ring window with drops, restarts a ring after a carry read or restarts it twice under a waiting completion |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
-| The synthesized small-build netlist has not been simulated since the transmit scoreboard began clearing its MPDU records after reset (`make gates` not rerun; a run takes about 1.5 hours and 7.6 GB) | the last run left reset with `mac_mem_ar_valid` unknown in Icarus, because the lifetime sweep (`clm_tba_life`) read MPDU records that were never written; the scoreboard now writes every record once after reset (1,280 cycles in the small build, 16,640 in the large) and no reader reads a record before that ends (asserted by `p_rec_cleared` in the `clm_tx_ba` bench), so no unknown record reaches the sweep; whether every output leaves reset known is unconfirmed until `make gates` passes |
-| 320 MHz is missed at synthesis by 62.9 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement) | all 145 failing endpoints are inside the transmit scoreboard, on paths from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the category-ring window added to that path; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
+| 320 MHz is missed at synthesis by 62.9 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement), and the present tree was not synthesized | the builder's fetch stage, the framer's RAM queue, the session setup fence, the BlockAckReq SSN rule, the on-air marks, the split length RAM of the scoreboard and a new path from the AXI write response to the completion address offer came after that run and are untimed; in that run all 145 failing endpoints are inside the transmit scoreboard, on paths from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the category-ring window added to that path; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
 | CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 114 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
-| `clm_tx_ba.sv` has 869 lines of logic, `clm_tx_plan.sv` 707, `clm_tx_plan_store.sv` 616 and `clm_chan_access.sv` 613 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait and the non-HT start give-back added to them; the other files named for splitting are under 600 (the aggregator top, the builder, the DMA top); the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
+| `clm_tx_ba.sv` has 992 lines of logic, `clm_tx_plan.sv` 707, `clm_chan_access.sv` 689, `clm_tx_plan_store.sv` 622 and `clm_tx_build.sv` 620 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session setup fence and the on-air marks added to them, and the builder's buffer-tail masks; the aggregator top and the DMA top are under 600; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
