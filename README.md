@@ -293,7 +293,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 |---|---|
 | A key generation comes back after 256 writes of its slot spread over more than 104.9 ms | an MPDU held that long across exactly 256 writes passes the old-key check; the write wait is asserted (`a_lap_held`), but no test writes a slot 255 times within one period, so it is not exercised |
 | The lifetime sweep takes the expired record of an MPDU that has already completed on every pass, and the merge then ignores it (found by reading) | a record keeps its expiry until the MPDU 64 SNs later overwrites it, and each such record costs the sweep at least three cycles, so once queues with lifetimes have completed a window of MPDUs a pass can exceed 2,000 cycles (small) or 17,000 (large) and a lifetime drop of an MPDU with no plan completes later; nothing is lost or duplicated; a live bit per record cleared when its MPDU resolves would skip them, not built |
-| The first descriptor read of a carried MSDU that spans three descriptor reads times the middle read's descriptors too, and a carry older than its lifetime plus 32.8 ms reads as fresh | a carry keeps two 16-bit TSF stamps, one for its leading descriptors and one for the last burst read; the first makes such an MPDU expire early, the second sends it late instead of dropping it; no test reaches either |
+| The first descriptor read of a carried MSDU that spans three descriptor reads times the middle read's descriptors too, and a carry older than its lifetime plus 32.8 ms reads as fresh, so a frame can be sent long after its lifetime ended (design review RC-5) | a carry keeps two 16-bit TSF stamps, one for its leading descriptors and one for the last burst read; the first makes such an MPDU expire early, the second sends it late instead of dropping it; no test reaches either |
 | A TXOP continuation carries a rebuilt plan only if its first MPDU is staged within 616 cycles of the block ack's `phy_mac_rxend` | the rebuild took 399 cycles in `top_large_tx_retry_cont` (merge 16, discard 25 with the planner working beside it, planning to header 120, refetch of the retried MPDU 262, read with a probe bound into the testbench that is not committed); a discard that meets the builder mid-MPDU on the category waits for that MPDU (about 250 cycles), and with a slower host the TXOP ends and the retry leads the next one |
 | A data PPDU's start is not withdrawn once handed to the transmitter | control frames are withdrawn when their moment passes; a data request rises in the cycle after channel access found the medium idle, so the window is the time the PHY takes to accept it |
 | A failing merge or a key write aimed at a non-HT plan in the about 5 cycles between its win and a give-back of its start is not seen by the plan buffers | the plan store ignores those events for a started plan; a stale key is still caught by the MPDU check at the next start, so the frame goes out under no wrong key but is charged one attempt, and a failed MPDU waits for the next plan |
@@ -336,6 +336,9 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A refetch answered by an empty beat (the ring no longer valid), which fails every MPDU of that read, is reached by no test, and a descriptor whose refetch fails with SLVERR still asks for a buffer at its address and length | found by reading the fetch stage; the buffer read of such a descriptor is answered and its MPDU fails at the descriptor error |
 | With `RX_ENABLE` clear the block takes no ACK or block ack either, so its own data exchanges fail and are retried | the enable gates every PPDU at its start, as the register map states |
 | RB-10, RB-11 and RB-14 are reached only in the `clm_dma` and `tx_agg` unit benches | the benches drive the completion ring and the scoreboard's room directly; no top-level test fills a ring window with drops, restarts a ring after a carry read or restarts it twice under a waiting completion |
+| A session MPDU sent once under a key whose slot is then written with `valid` clear may be retried in plaintext, and a never-sent MPDU whose slot became valid after its plan may be completed with `TXS_KEY_REPLACED` (design review RC-3) | found in the documents, whose three statements of the rule for protected retries disagree; not run against the RTL, and no test writes a slot invalid while a retry waits |
+| A rebuilt TXOP continuation may send the short MPDUs behind its first one as zero-length delimiters (design review RC-6) | the plan is offered once its first MPDU is staged, and the framer's early 32 words can reach MPDUs not yet staged; outside continuations AIFS hides the gap |
+| The register map names two stations for the drop counts of a session write that moves the entry to another station, and the transmit aggregator guide gives two orders for the discard of a stale plan (design review RC-7 and RC-8) | the documents were not brought to one statement in this change |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
 | 320 MHz is missed at synthesis by 62.9 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement), and the present tree was not synthesized | the builder's fetch stage, the framer's RAM queue, the session setup fence, the BlockAckReq SSN rule, the on-air marks, the split length RAM of the scoreboard and a new path from the AXI write response to the completion address offer came after that run and are untimed; in that run all 145 failing endpoints are inside the transmit scoreboard, on paths from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the category-ring window added to that path; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
