@@ -263,9 +263,13 @@ record and a report of the planner or framer take the count of the session's
 latest plan grant, because a plan made before the write can still report after
 it. The retry stream carries the count of its plan. An event whose tag differs
 from the count at issue passes the pipeline without effect, and a stale
-BlockAckReq at the head of its queue is dropped. Events produced
-after the write for an exchange that began before it are flagged by channel
-access, which learns of the write from ``tba_ca_fence_valid``. Channel access
+BlockAckReq at the head of its queue is dropped. A stale new record is the
+exception. The write did not hold its MPDU, which is therefore completed at
+once as dropped with ``TXS_RETRY_LIMIT`` from its record, under the station of
+its plan and with no retry charge. It waits for completion room, and the
+events behind it wait with it. Events produced after the write for an
+exchange that began before it are flagged by channel access, which learns of
+the write from ``tba_ca_fence_valid``. Channel access
 flags the answer, timeout and RTS failure of an exchange of the session that
 runs at the write or starts within eight cycles of it, and marks the framer's
 reports of such a data exchange through ``ca_tba_stale_valid``. It also

@@ -132,6 +132,8 @@ module clm_tx_ba
     logic [RING_EPOCH_W-1:0] epoch;
     logic [GEN_W-1:0]      gen;
     logic                  bar_clear;
+    logic                  retire;
+    logic [STA_W-1:0]      station;
     mpdu_size_t            size;
     tx_sess_entry_t        setup;
   } stage_t;
@@ -139,6 +141,7 @@ module clm_tx_ba
   typedef struct packed {
     logic [QUEUE_ID_W-1:0] session;
     logic [SN_W-1:0]       sn;
+    logic [STA_W-1:0]      station;
     mpdu_size_t            size;
     logic [GEN_W-1:0]      gen;
   } new_event_t;
@@ -263,6 +266,9 @@ module clm_tx_ba
   logic           [         WIN_SIZE-1:0]            drop_mask_s3_q;
   tx_status_e                                        ok_status_s3_q;
   tx_status_e                                        drop_status_s3_q;
+  logic           [         WIN_SIZE-1:0]            retire_mask_s3;
+  logic           [         WIN_SIZE-1:0]            session_drop_mask_s3;
+  tx_status_e                                        session_drop_status_s3;
   logic           [         WIN_SIZE-1:0][      3:0] retries_s3_q;
   logic           [             SN_W-1:0]            base_s3_q;
   logic                                              is_ring_s3;
@@ -453,7 +459,7 @@ module clm_tx_ba
       .rst_n    (rst_n),
       .in_valid (agg_tba_new_valid),
       .in_ready (new_in_ready),
-      .in_data  ({new_session, agg_tba_new_sn, agg_tba_new_rec.mpdu_len,
+      .in_data  ({new_session, agg_tba_new_sn, agg_tba_new_station, agg_tba_new_rec.mpdu_len,
           agg_tba_new_rec.sec_words, new_push_gen}),
       .out_valid(new_out_valid),
       .out_ready(new_pop),
@@ -461,20 +467,20 @@ module clm_tx_ba
       .count    (new_count)
   );
 
-  function automatic logic may_complete(input logic valid, input op_e op);
-    return valid && !(op inside {OP_NEW, OP_SENT, OP_PLAN, OP_READ, OP_UNSENT, OP_FLUSH,
-        OP_STALE});
+  function automatic logic may_complete(input logic valid, input op_e op, input logic retire);
+    return valid && (retire || !(op inside {OP_NEW, OP_SENT, OP_PLAN, OP_READ, OP_UNSENT, OP_FLUSH,
+        OP_STALE}));
   endfunction
 
   // Issue only what the completion queue can take
   assign agg_no_cpl = (agg_out.kind == TBA_EV_SENT) || (agg_out.kind == TBA_EV_UNSENT);
   assign pipe_empty = !s1_q.valid && !s2_q.valid && !s3_q.valid;
   assign credit = (32'(cpl_count) + 32'(may_complete(
-      s1_q.valid, s1_q.op
+      s1_q.valid, s1_q.op, s1_q.retire
   )) + 32'(may_complete(
-      s2_q.valid, s2_q.op
+      s2_q.valid, s2_q.op, s2_q.retire
   )) + 32'(may_complete(
-      s3_q.valid, s3_q.op
+      s3_q.valid, s3_q.op, s3_q.retire
   ))) < CPL_DEPTH;
 
   // Open the ports once the records are cleared
@@ -518,12 +524,19 @@ module clm_tx_ba
       issue.session = QUEUE_ID_W'(flush_ring);
       issue.epoch = flush_epoch_q[flush_ring];
     end else if (new_out_valid) begin
-      issue.valid = 1'b1;
-      new_pop = 1'b1;
-      issue.op = new_out_current ? OP_NEW : OP_STALE;
-      issue.session = new_out.session;
-      issue.sn = new_out.sn;
-      issue.size = new_out.size;
+      // Retire a record of an earlier setup at once as dropped at the retry limit, under the
+      // station of its plan, because the write that ended its setup did not hold it. It waits
+      // for completion room, and the events behind it wait too, to keep their order.
+      if (new_out_current || credit) begin
+        issue.valid = 1'b1;
+        new_pop = 1'b1;
+        issue.op = new_out_current ? OP_NEW : OP_STALE;
+        issue.retire = !new_out_current;
+        issue.station = new_out.station;
+        issue.session = new_out.session;
+        issue.sn = new_out.sn;
+        issue.size = new_out.size;
+      end
     end else if (agg_out_valid && (credit || agg_no_cpl)) begin
       // Take the framer's events first, because they always precede the answer to their PPDU.
       // Sent and unsent reports complete nothing, so they go even while completions wait.
@@ -679,13 +692,19 @@ module clm_tx_ba
     end
   end
 
+  // Add a retired record of an earlier setup to the session drops
+  assign retire_mask_s3 = (s3_q.valid && s3_q.retire) ? (WIN_SIZE'(1) << s3_q.sn[WIN_W-1:0]) :
+      '0;
+  assign session_drop_mask_s3 = drop_mask_s3_q | retire_mask_s3;
+  assign session_drop_status_s3 = s3_q.retire ? TXS_RETRY_LIMIT : drop_status_s3_q;
+
   // Complete ring frames as the window passes them, and session MPDUs as they resolve
   always_comb begin
     for (int i = 0; i < WIN_SIZE; i++) begin
       cpl_ok_mask_s3[i] = is_ring_s3 ? (s3_q.valid && passed_s3[i] &&
           (word_s3_q.entries[i].state == ENTRY_ACKED)) : ok_mask_s3_q[i];
       cpl_drop_mask_s3[i] = is_ring_s3 ? (s3_q.valid && passed_s3[i] &&
-          (word_s3_q.entries[i].state == ENTRY_DROPPED)) : drop_mask_s3_q[i];
+          (word_s3_q.entries[i].state == ENTRY_DROPPED)) : session_drop_mask_s3[i];
     end
   end
 
@@ -976,7 +995,9 @@ module clm_tx_ba
   assign sent_taken_s3 = (s3_q.op == OP_SENT) && (s3_q.status != TXS_ECC) &&
       (sent_offset_s3 < (word_s3_q.next_sn - word_s3_q.ssn)) &&
       (word_s3_q.entries[s3_q.sn[WIN_W-1:0]].state == ENTRY_INFLIGHT);
-  assign size_valid_s3 = s3_q.valid && ((s3_q.op == OP_NEW) || sent_taken_s3);
+  // A retired record's length is written in the cycle its completion is queued. It lands a
+  // cycle ahead of the completion's record read, because the completion queue has no bypass.
+  assign size_valid_s3 = s3_q.valid && ((s3_q.op == OP_NEW) || s3_q.retire || sent_taken_s3);
 
   // Keep the MPDU records and their PNs
   assign rec_rd_req  = cpl_rd_req || retry_rd_req || life_rd_req;
@@ -1017,13 +1038,13 @@ module clm_tx_ba
       .push_valid        ((cpl_ok_mask_s3 | cpl_drop_mask_s3) != '0),
       .push_session      (s3_q.session),
       .push_epoch        (ring_epoch_q[s3_q.session[1:0]]),
-      .push_station      (station_s3_q),
-      .push_base         (is_ring_s3 ? move_base_s3_q : base_s3_q),
+      .push_station      (s3_q.retire ? s3_q.station : station_s3_q),
+      .push_base         (is_ring_s3 ? move_base_s3_q : (s3_q.retire ? s3_q.sn : base_s3_q)),
       .push_ok_mask      (cpl_ok_mask_s3),
       .push_drop_mask    (cpl_drop_mask_s3),
       .push_ok_status    (ok_status_s3_q),
-      .push_drop_status  (drop_status_s3_q),
-      .push_retries      (retries_s3_q),
+      .push_drop_status  (session_drop_status_s3),
+      .push_retries      (s3_q.retire ? '0 : retries_s3_q),
       .count             (cpl_count),
       .idle              (cpl_idle),
       .rec_rd_req        (cpl_rd_req),
@@ -1175,7 +1196,7 @@ module clm_tx_ba
   end
 
   // Count retries and drops at the retry limit or lifetime
-  assign count_drop_valid = (drop_status_s3_q inside {TXS_RETRY_LIMIT, TXS_LIFETIME});
+  assign count_drop_valid = (session_drop_status_s3 inside {TXS_RETRY_LIMIT, TXS_LIFETIME});
 
   clm_tba_count u_count (
       .clk          (clk),
@@ -1183,7 +1204,7 @@ module clm_tx_ba
       .retry_valid  (s3_q.valid),
       .retry_mask   (retry_mask_s3_q),
       .drop_valid   (s3_q.valid && count_drop_valid),
-      .drop_mask    (drop_mask_s3_q),
+      .drop_mask    (session_drop_mask_s3),
       .tba_reg_event(tba_reg_event),
       .pending_full (count_full)
   );

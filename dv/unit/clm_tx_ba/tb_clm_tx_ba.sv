@@ -2690,13 +2690,19 @@ module tb_clm_tx_ba;
     int unsigned q;
     int unsigned room;
     int unsigned next_sn;
-    $display("test session reset plan: reports of a plan made before the write act on nothing");
+    cpl_exp_t e;
+    $display("test session reset plan: a plan made before the write retires its record");
     q = AC_NUM + 12;
     setup(12, 100, 16);
     plan(q, room, next_sn);
     setup(12, 100, 16);
 
-    // The earlier plan records SN 100 after the write, then fails its fetch and is discarded
+    // The earlier plan records SN 100 after the write, then fails its fetch and is discarded.
+    // The record is completed at once at the retry limit and its reports act on nothing.
+    e = '{sn: 100, status: TXS_RETRY_LIMIT, retries: 0, air_sn: 100, known: 0, station: 0,
+          epoch: 0, len: 200};
+    m_cpl[q].push_back(e);
+    m_drop_events++;
     drive_stale_new(q, 100);
     drive_stale_agg(q, TBA_EV_ERROR, 100, TXS_FETCH_ERROR);
     drive_stale_agg(q, TBA_EV_UNSENT, 100, TXS_OK);
@@ -2707,6 +2713,36 @@ module tb_clm_tx_ba;
     for (int k = 0; k < 4; k++) send_new(q, 100 + k, -1);
     for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 100 + k, TXS_OK);
     send_block_ack(q, 100, 64'hF);
+    settle();
+  endtask
+
+  // Write the entry between new records of one plan. SN 700 and 701 are held by the earlier
+  // setup, and SN 702 is queued in the cycle of the write, so it issues after it.
+  task automatic test_session_reset_record();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    $display("test session reset record: a record queued before the write completes");
+    q = AC_NUM + 14;
+    setup(14, 700, 16);
+    plan(q, room, next_sn);
+    send_new(q, 700, -1);
+    send_new(q, 701, -1);
+    release_inputs();
+    repeat (8) tick();
+
+    // Queue SN 702 and write the entry in the same cycle
+    send_new(q, 702, -1);
+    setup(14, 900, 16, 0, 1'b1);
+    new_valid = 1'b0;
+    settle();
+
+    // Run the new setup
+    plan(q, room, next_sn);
+    check(room == 16 && next_sn == 900, "new setup planned from 900");
+    for (int k = 0; k < 2; k++) send_new(q, 900 + k, -1);
+    for (int k = 0; k < 2; k++) send_agg(q, TBA_EV_SENT, 900 + k, TXS_OK);
+    send_block_ack(q, 900, 64'h3);
     settle();
   endtask
 
@@ -2799,6 +2835,7 @@ module tb_clm_tx_ba;
     test_bar_after_drop();
     test_session_reset_plan();
     test_session_reset_expire();
+    test_session_reset_record();
     // Call the random test from one place, because each call site gets its own
     // inlined copy of the task, and three copies made a fifth of the C++
     for (int k = 0; k < RANDOM_RUNS; k++) test_random(k + 1, 1000, RANDOM_RESET_AT[k]);
