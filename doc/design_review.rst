@@ -319,15 +319,15 @@ order as the window passes them.
      - The completion ring halts on a write error while resolved ring frames
        wait in the window for their completions, and the host restarts it.
      - serious
-     - The waiting completions stay queued and are written from slot 0 after
-       the restart, in ring order, as the specification gives for every
-       transmit completion. The burst adds no other state that the halt
+     - The failed completion and those waiting behind it stay queued and are
+       written from slot 0 after the restart, in ring order, as the
+       specification gives for every transmit completion. The burst adds no other state that the halt
        touches. Resolved ring frames wait in the ring's window until the
        completion sequencer takes them, and the ring plans nothing new once
        its four places are full.
      - The top-level test ``ring_cpl_halt`` (completion slot 2 answers
-       DECERR under an eight-frame AC_VO burst, the last five completions
-       follow from slot 0 after the restart)
+       DECERR under an eight-frame AC_VO burst, the failed entry and the last
+       five completions follow from slot 0 after the restart)
    * - RB-6
      - The host rewrites a category ring's table entry while one of its
        frames is in flight.

@@ -767,8 +767,8 @@ A completion write answered SLVERR or DECERR halts that completion ring. The
 block sets CPL_WR_ERR in IRQ_RAW, and no new address of the ring appears on
 the bus after the cycle of the failing response. Later completions wait. The
 other rings go on, so transmit or receive stops only when its waiting
-completions fill the block's queue. The entry whose write failed is not
-written again.
+completions fill the block's queue. The completion whose write failed is
+kept at the head of the ring's queue.
 
 Up to three completion writes of the ring can follow the failed one with
 their addresses on the bus by then. Because AXI4 cannot recall an address,
@@ -778,9 +778,11 @@ completion waits with the others. The block sets
 ``halted`` in the ring's table entry once all of these writes have been
 answered, so no write to the old ring is outstanding from then on. To restart
 the ring, wait for ``halted``, clear the ring's memory and then write its ring
-table entry, which clears ``halted`` and restarts its indices at zero. Every
-completion behind the failed one in ring order, including those whose writes
-were on the bus, is then written from slot 0 with phase 1.
+table entry, which clears ``halted`` and restarts its indices at zero. The
+failed completion is then written first, at slot 0 with phase 1, and every
+completion behind it follows in ring order, including those whose writes were
+on the bus. Because you cleared the ring, each completion reaches you exactly
+once.
 
 A read error on a transmit ring holds up only the MPDU it belongs to, and the
 ring goes on with the next slot. A descriptor read answered SLVERR or DECERR

@@ -75,8 +75,8 @@ completes protected MPDUs too short for their MIC, and the reorder bench sets
 up a session entry for another station and TID while MPDUs of the first setup
 wait behind a hole. The DMA bench also fails a transmit completion write while
 the writes behind it are on the bus, and checks that no completion address
-follows the failing response and that every later completion is written from
-slot 0 after the restart. The deaggregator bench sends PPDUs with RX_ENABLE
+follows the failing response and that the failed completion is written at
+slot 0 after the restart, followed by every later one. The deaggregator bench sends PPDUs with RX_ENABLE
 clear, set during a PPDU and cleared during one, and retries of MPDUs that
 were dropped for want of a host buffer or staging space.
 
@@ -481,8 +481,8 @@ test                       case
                            with ``TXS_OK`` in ring order, and the hardware index reads 2
 ``ring_cpl_halt``          completion slot 2 answers DECERR under an eight-frame AC_VO
                            burst. The ring halts after two completions, and after the host
-                           clears and restarts it the last five follow from slot 0 in ring
-                           order
+                           clears and restarts it the failed entry is written at slot 0 and
+                           the last five follow in ring order
 ``rx_late_start``          the peer starts a second A-MPDU 32 cycles after the first ends.
                            No transmit request rises while it is on air, and one block ack
                            for both A-MPDUs starts within 640 cycles of its end
@@ -672,9 +672,9 @@ test                      case
 ``cpl_halt_inflight``     24 short session MSDUs behind one doorbell, the completion write
                           of slot 9 answered SLVERR once while later writes follow. No
                           completion address rises after the failing response. The host
-                          takes slots 0 to 8, clears and restarts the ring, and every later
-                          completion follows from slot 0 with phase 1, so each MSDU is
-                          completed exactly once (the failed entry counting as written).
+                          takes slots 0 to 8, clears and restarts the ring, and the failed
+                          entry is written at slot 0 with phase 1 ahead of every later
+                          completion, so each MSDU is completed exactly once.
                           CPL_WR_ERR is set and CNT_DMA_ERR counts one error
 ``cnt_tx_octets_rekey``   three MSDUs of 300 octets to station 0 under CCMP-128 at VHT-MCS
                           7, one stream, 80 MHz, the last two late. The slot is written with

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """A transmit completion write answered SLVERR while later ones follow: the
 host takes the entries before the failed slot, clears and restarts the ring,
-and every later completion follows from slot 0 with phase 1, so each MSDU is
-completed exactly once (the failed entry counting as written)"""
+and the failed entry is written again at slot 0 with phase 1, ahead of every
+later completion, so each MSDU is completed exactly once"""
 
 import os
 import sys
@@ -63,10 +63,12 @@ def main(out_dir):
     after = taken(out_dir, "tx_cpl.txt")
     if len(before) != fail_slot:
         report.error(f"{len(before)} entries before the halt, model {fail_slot}")
-    got = [tf.field(e, 31, 0) for e in before]
-    if failed is not None:
-        got.append(failed & 0xFFFFFFFF)
-    got += [tf.field(e, 31, 0) for e in after]
+    if failed is not None and after and tf.field(after[0], 31, 0) != failed & 0xFFFFFFFF:
+        report.error(f"slot 0 after the restart holds cookie {tf.field(after[0], 31, 0):08x}, "
+                     f"not that of the failed write {failed & 0xFFFFFFFF:08x}")
+    if len(after) != len(cookies) - fail_slot:
+        report.error(f"{len(after)} entries after the restart, model {len(cookies) - fail_slot}")
+    got = [tf.field(e, 31, 0) for e in before + after]
     for e in before + after:
         if tf.field(e, 47, 44) != TXS_OK:
             report.error(f"completion of cookie {tf.field(e, 31, 0):08x}: status "

@@ -94,7 +94,7 @@ task automatic test_cpl_halt_inflight();
   halt_watching = 1'b0;
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, HALT_CPL_EXP);
   progress("completion ring cleared and restarted");
-  wait_completions(TX_CPL_BASE, HALT_MSDUS - HALT_FAIL_SLOT - 1, 600000,
+  wait_completions(TX_CPL_BASE, HALT_MSDUS - HALT_FAIL_SLOT, 600000,
                    "completions after the restart", 200000);
   repeat (100 * CYC_PER_US) @(posedge clk);
   dump_region("tx_cpl.txt", TX_CPL_BASE, 16 * 64);

@@ -486,17 +486,22 @@ task automatic test_host_write_err();
   cpl = peek128(RX_CPL_BASE + 16 * 5);
   expect_equal("no receive completion while halted", cpl.phase, 1'b0);
 
-  // Restart with a cleared ring, and the waiting completion lands in slot 0
+  // Restart with a cleared ring, and the failed completion is written first, at slot 0
   progress("restart the receive completion ring");
   u_mem.set_error_range('1, '0, AXI_RESP_SLVERR);
   for (int i = 0; i < (1 << HOST_RING_EXP); i++) begin
     for (int k = 0; k < 16; k += 4) u_mem.poke_word32(RX_CPL_BASE + 16 * i + k, 32'd0);
   end
   ring_setup(TABLE_RING_RX_CPL, RX_CPL_BASE, HOST_RING_EXP);
-  wait_completions(RX_CPL_BASE, 1, 100000, "completion after the restart");
-  cpl = peek128(RX_CPL_BASE);
-  expect_equal("SN of the completion after the restart", cpl.sn, 12'd205);
-  expect_equal("status of the completion after the restart", cpl.status, RXS_OK);
+  wait_completions(RX_CPL_BASE, 2, 100000, "completions after the restart");
+  for (int i = 0; i < 2; i++) begin
+    cpl = peek128(RX_CPL_BASE + 16 * i);
+    expect_equal($sformatf("SN of completion %0d after the restart", i), cpl.sn, 12'(204 + i));
+    expect_equal($sformatf("status of completion %0d after the restart", i), cpl.status, RXS_OK);
+  end
+  repeat (2000) @(posedge clk);
+  cpl = peek128(RX_CPL_BASE + 16 * 2);
+  expect_equal("no third completion after the restart", cpl.phase, 1'b0);
   table_read(TBL_RING, TABLE_RING_RX_CPL, entry);
   state = dma_ring_rd_t'(entry);
   expect_equal("receive completion ring running again", state.halted, 1'b0);

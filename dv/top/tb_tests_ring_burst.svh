@@ -248,21 +248,21 @@ task automatic test_ring_cpl_halt();
   expect_equal("completions before the halt", cpls.size(), FAIL_SLOT);
   progress($sformatf("%0d PSDUs sent while the completion ring is halted", u_phy.psdus_sent));
 
-  // Clear the ring and restart it, and the waiting completions follow from slot 0
+  // Clear the ring and restart it, and the failed entry and those behind it follow from slot 0
   u_mem.set_error_range('1, '0, AXI_RESP_SLVERR);
   for (int i = 0; i < 32; i++) begin
     for (int k = 0; k < 16; k += 4) u_mem.poke_word32(TX_CPL_BASE + 16 * i + k, 32'd0);
   end
   ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 5);
   progress("completion ring restarted");
-  wait_completions(TX_CPL_BASE, BURST_FRAMES - FAIL_SLOT - 1, 1000000, "completions after restart");
+  wait_completions(TX_CPL_BASE, BURST_FRAMES - FAIL_SLOT, 1000000, "completions after restart");
   repeat (200 * CYC_PER_US) @(posedge clk);
   collect_completions(cpls);
   dump_region("tx_cpl.txt", TX_CPL_BASE, 16 * cpls.size());
-  expect_equal("completions after the restart", cpls.size(), BURST_FRAMES - FAIL_SLOT - 1);
+  expect_equal("completions after the restart", cpls.size(), BURST_FRAMES - FAIL_SLOT);
   foreach (cpls[i]) begin
     expect_equal($sformatf("completion %0d after the restart in ring order", i), cpls[i].cookie,
-                 32'hD200_0000 + FAIL_SLOT + 1 + i);
+                 32'hD200_0000 + FAIL_SLOT + i);
     expect_equal($sformatf("completion %0d after the restart status", i), cpls[i].status, TXS_OK);
   end
   table_read(TBL_RING, AC_VO, entry);

@@ -164,7 +164,6 @@ module clm_dma
   logic                                            tx_done_valid;
   logic                                            tx_done_ready;
   logic         [   TX_SIDE_W-1:0]                 tx_done_side;
-  logic                                            tx_done_error;
   logic                                            tx_cpl_written;
   logic                                            tx_cpl_error;
   logic                                            rx_cpl_valid;
@@ -174,7 +173,6 @@ module clm_dma
   rx_cpl_t                                         rx_cpl_data;
   logic                                            rx_done_valid;
   logic         [             0:0]                 rx_done_side;
-  logic                                            rx_done_error;
   logic                                            rx_cpl_written;
   logic                                            rx_cpl_error;
   logic                                            rx_pick_release_q;
@@ -495,7 +493,6 @@ module clm_dma
       .cpl_src_done_valid(tx_done_valid),
       .src_cpl_done_ready(tx_done_ready),
       .cpl_src_done_side(tx_done_side),
-      .cpl_src_done_error(tx_done_error),
       .cpl_top_written(tx_cpl_written),
       .cpl_top_error(tx_cpl_error)
   );
@@ -557,7 +554,6 @@ module clm_dma
       .cpl_src_done_valid(rx_done_valid),
       .src_cpl_done_ready(1'b1),
       .cpl_src_done_side(rx_done_side),
-      .cpl_src_done_error(rx_done_error),
       .cpl_top_written(rx_cpl_written),
       .cpl_top_error(rx_cpl_error)
   );

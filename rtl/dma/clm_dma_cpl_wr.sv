@@ -38,7 +38,6 @@ module clm_dma_cpl_wr
     output logic              cpl_src_done_valid,
     input  logic              src_cpl_done_ready,
     output logic [SIDE_W-1:0] cpl_src_done_side,
-    output logic              cpl_src_done_error,
 
     // Events
     output logic cpl_top_written,
@@ -82,6 +81,7 @@ module clm_dma_cpl_wr
   logic                           take;
   logic                           issue;
   logic                           answer;
+  logic                           written;
   logic                           absorb;
   logic                           fail;
   logic                           stop;
@@ -106,11 +106,12 @@ module clm_dma_cpl_wr
   assign in_flight = issue_q - head_q;
 
   // Sort the responses. After a failure, the responses still due for the
-  // writes issued behind it only count down, because those completions are
-  // written again after the restart.
+  // writes issued behind it only count down, because the failed completion
+  // and those behind it are written again after the restart.
   assign absorb = axi_cpl_b_valid && (absorb_q != '0);
   assign answer = axi_cpl_b_valid && (absorb_q == '0);
   assign fail = answer && axi_cpl_b_error;
+  assign written = answer && !axi_cpl_b_error;
 
   // Stop in the cycle of the failing response, so no address follows it
   assign stop = halted_q || fail;
@@ -155,8 +156,8 @@ module clm_dma_cpl_wr
     end
   end
 
-  // Step the held completions. A failure answers the head with its error and
-  // puts the writes issued behind it back to wait for the restart.
+  // Step the held completions. A failure keeps the head and puts it and the
+  // writes issued behind it back to wait for the restart.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q   <= '0;
@@ -167,11 +168,11 @@ module clm_dma_cpl_wr
       if (take) begin
         tail_q <= tail_q + 1'b1;
       end
-      if (answer) begin
+      if (written) begin
         head_q <= head_q + 1'b1;
       end
       if (fail) begin
-        issue_q  <= head_q + 1'b1;
+        issue_q  <= head_q;
         absorb_q <= in_flight - 1'b1;
       end else begin
         if (issue) begin
@@ -227,21 +228,21 @@ module clm_dma_cpl_wr
       .count(w_count)
   );
 
-  // Pass answered completions on in order
+  // Pass written completions on in order
   assign answer_entry = held_q[head_q[SLOT_W-1:0]];
 
   clm_fifo #(
-      .WIDTH(SIDE_W + 1),
+      .WIDTH(SIDE_W),
       .DEPTH(FLIGHT_DEPTH)
   ) u_done (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(answer),
+      .in_valid(written),
       .in_ready(done_in_ready),
-      .in_data({answer_entry.side, axi_cpl_b_error}),
+      .in_data(answer_entry.side),
       .out_valid(cpl_src_done_valid),
       .out_ready(src_cpl_done_ready),
-      .out_data({cpl_src_done_side, cpl_src_done_error}),
+      .out_data(cpl_src_done_side),
       .count(done_count)
   );
 
@@ -251,7 +252,7 @@ module clm_dma_cpl_wr
       cpl_top_written <= 1'b0;
       cpl_top_error   <= 1'b0;
     end else begin
-      cpl_top_written <= answer && !axi_cpl_b_error;
+      cpl_top_written <= written;
       cpl_top_error   <= axi_cpl_b_valid && axi_cpl_b_error;
     end
   end

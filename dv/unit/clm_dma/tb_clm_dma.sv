@@ -1095,7 +1095,8 @@ module tb_clm_dma
     check(event_count[DMA_EV_CPL_WR_ERR] == 1, "no completion write error event");
     check(event_count[DMA_EV_TX_CPL] == 20, "failed completion counted as written");
     table_read(1, state);
-    check(state.hw_index == 16'(index), "slots not returned after a failed completion write");
+    check(state.hw_index == 16'(index - 3), $sformatf(
+          "ring 1 consumer %0d before the failed completion is written", state.hw_index));
 
     $display("phase: the failed completion ring halts until its entry is written again");
     table_read(RING_TX_CPL, state);
@@ -1106,6 +1107,7 @@ module tb_clm_dma
       logic [7:0] zeros[];
       tx_cpl_t written;
       bit taken;
+      int unsigned guard;
       c = '0;
       c.txq.session = 8'd1;
       c.desc_index = 16'(index - 10);
@@ -1132,9 +1134,19 @@ module tb_clm_dma
       join
       wait_cpl(TX_CPL_BASE, 4, 0, 63, word);
       written = tx_cpl_t'(word);
+      check(written.cookie == 32'd0, "failed completion not written first after the restart");
+      wait_cpl(TX_CPL_BASE, 4, 1, 63, word);
+      written = tx_cpl_t'(word);
       check(written.cookie == 32'hC0FF_EE01, "waiting completion not written after the restart");
       table_read(RING_TX_CPL, state);
-      check(!state.halted && state.hw_index == 16'd1, "completion ring state after the restart");
+      check(!state.halted && state.hw_index == 16'd2, "completion ring state after the restart");
+      guard = 0;
+      do begin
+        table_read(1, state);
+        guard++;
+      end while (state.hw_index != 16'(index) && guard < 50);
+      check(state.hw_index == 16'(index), $sformatf(
+            "ring 1 consumer %0d after the failed completion is written", state.hw_index));
     end
 
     $display("phase: a late completion never moves the consumer index back");
@@ -1162,8 +1174,8 @@ module tb_clm_dma
   end
 
   // A completion write fails while the writes behind it are in flight. No
-  // address follows the failing response, and every completion behind it is
-  // written again from slot 0 with phase 1 after the restart.
+  // address follows the failing response, and after the restart the failed
+  // completion and every one behind it are written from slot 0 with phase 1.
   task automatic test_cpl_halt_inflight();
     localparam logic [39:0] HALT_CPL_BASE = TX_CPL_BASE + 40'h10_0000;
     localparam int unsigned FAIL_SLOT = 2;
@@ -1229,19 +1241,19 @@ module tb_clm_dma
     join
     index += SENT;
 
-    // Expect every completion behind the failed one in order
-    for (int unsigned n = 0; n < SENT - FAIL_SLOT - 1; n++) begin
+    // Expect the failed completion first, then every one behind it in order
+    for (int unsigned n = 0; n < SENT - FAIL_SLOT; n++) begin
       tx_cpl_t got;
       wait_cpl(HALT_CPL_BASE, 4, n, 63, word);
       got = tx_cpl_t'(word);
-      check(got.cookie == 32'hCA11_0000 + FAIL_SLOT + 1 + n && got.phase, $sformatf(
+      check(got.cookie == 32'hCA11_0000 + FAIL_SLOT + n && got.phase, $sformatf(
             "completion in slot %0d after the restart: cookie %h", n, got.cookie));
     end
     tick(200);
-    word = ring_slot(HALT_CPL_BASE, SENT - FAIL_SLOT - 1);
+    word = ring_slot(HALT_CPL_BASE, SENT - FAIL_SLOT);
     check(!word[63], "extra completion after the restart");
     table_read(RING_TX_CPL, state);
-    check(!state.halted && state.hw_index == 16'(SENT - FAIL_SLOT - 1), $sformatf(
+    check(!state.halted && state.hw_index == 16'(SENT - FAIL_SLOT), $sformatf(
           "completion ring after the restart: halted %0b producer %0d", state.halted,
           state.hw_index));
     guard = 0;
