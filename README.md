@@ -209,8 +209,9 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 - Host DMA: AXI4 manager with one ID per client, at most 32 reads, reads issued
   only with landing space reserved, descriptor bursts of eight, completion
   rings with phase bits, a completion ring halted by a write error before any
-  further address (completions behind it, a write already on the bus included,
-  are written again after the restart), descriptor
+  further address (the failed completion is written first after the restart,
+  at slot 0, and those behind it, a write already on the bus included, follow
+  it), descriptor
   read errors completed per slot without halting the ring (A-MSDU chains split
   by the error completed as the specification gives), buffer read errors sent
   as zero-length delimiters and retried to the limit, receive buffer ring read
@@ -322,6 +323,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back, and the reorder pipeline model leaves out the register stage added for timing | with the stage the model did not finish in five minutes; the unit benches cover these |
 | The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it; the hole-timeout flush is proved on the reorder step only, and the proofs assume one setup per session | each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step |
 | Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof; in simulation the framer checker asserts that a plan's request without `sifs_start` rises only if CCA, the NAV and receptions stayed idle from its win to the edge before it (`clm_tx_framer_chk`), and `tx_cca_slot` (VHT, CCA from two cycles before a slot boundary to five after it) and `tx_cca_nonht` (non-HT, CCA in each cycle from 8 before the request to the request) check it at the PHY |
+| A report of a session's plan made before a write of its entry (unsent, late, drop) that arrives after a newer plan of the session was granted can return an MPDU of the new setup for retry or charge it, and an entry written between the planner's entry read and its retry read does not mark that plan (design review RC-1) | reports are tagged with the setup count of the session's latest plan grant, not of their own plan; carrying the count through the planner, plan store and framer is not built; a new record of an earlier setup is completed at once, so no MPDU is left without a completion |
 | A session setup is told from the next by a 4-bit count, so an event of an earlier setup that waits while 16 or more later writes of the same entry are taken can act on the newest setup | the count is carried with every queued event; a write waits for completion room and the events drain within microseconds, so 16 writes of one entry inside that time are not expected from a host |
 | Channel access takes an exchange that starts within 8 cycles after a session write for one of the earlier setup | the planner marks its waiting plan stale 5 cycles after the write, and the 8-cycle window covers that; it is not asserted |
 | A BlockAckReq that the framer has already taken when its session entry is written is still sent, and its answer or timeout is ignored | a start handed to the transmitter is not withdrawn, as for data PPDUs |
@@ -334,6 +336,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The framer's 30 µs fill hold relies on the PHY asking for the first symbol at least 36 µs after it takes TXSTART | the shortest VHT preamble less one symbol, stated in the interface specification |
 | A TXOP-continuation plan started after a new contention keeps only the MPDUs the time left allowed when it was made, one when none was left | the plan is not rebuilt for the new TXOP; it never exceeds the TXOP limit |
 | A refetch answered by an empty beat (the ring no longer valid), which fails every MPDU of that read, is reached by no test, and a descriptor whose refetch fails with SLVERR still asks for a buffer at its address and length | found by reading the fetch stage; the buffer read of such a descriptor is answered and its MPDU fails at the descriptor error |
+| A completion write that fails again after its ring's restart halts the ring again with the same entry at its head, and no test covers a second failure of that write | the rule is the same for every failed write; the tests fail one write once |
 | With `RX_ENABLE` clear the block takes no ACK or block ack either, so its own data exchanges fail and are retried | the enable gates every PPDU at its start, as the register map states |
 | RB-10, RB-11 and RB-14 are reached only in the `clm_dma` and `tx_agg` unit benches | the benches drive the completion ring and the scoreboard's room directly; no top-level test fills a ring window with drops, restarts a ring after a carry read or restarts it twice under a waiting completion |
 | A session MPDU sent once under a key whose slot is then written with `valid` clear may be retried in plaintext, and a never-sent MPDU whose slot became valid after its plan may be completed with `TXS_KEY_REPLACED` (design review RC-3) | found in the documents, whose three statements of the rule for protected retries disagree; not run against the RTL, and no test writes a slot invalid while a retry waits |
