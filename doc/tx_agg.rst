@@ -303,6 +303,14 @@ it, fetched or being packed. A plan of another category therefore waits until
 those MPDUs are packed, and a stale plan is discarded only after its fetched
 MPDUs are built and, because they are marked passed, handed back.
 
+Before a buffer request goes to the DMA, the fetch stage looks up whether its
+MPDU is marked passed. The request of a passed MPDU is dropped instead of
+sent, unless it is already offered, and the packer writes zeros of the
+buffer's length in place of its data and reports the MPDU failed. Its blocks
+are handed back as for any passed MPDU. Only the buffer reads already sent are
+waited for, so a PPDU that passes many MPDUs on a slow host does not hold the
+category busy for their reads before the plan can be made again.
+
 Framing
 -------
 

@@ -30,6 +30,14 @@ module clm_tx_build_chk
     input logic                                     fetch_buf_room,
     input logic                                     fetch_answer_last,
     input logic                                     fetch_read_known,
+    input logic                                     fetch_fate_push,
+    input logic                                     fetch_fate_room,
+    input logic                                     fetch_land_job_known,
+    input logic                                     fetch_land_job_room,
+    input logic                                     fetch_land_job_push,
+    input logic                                     data_take,
+    input logic                                     fate_dropped,
+    input logic                                     fate_valid,
     input logic                                     desc_req_valid,
     input logic                                     desc_req_ready,
     input desc_req_t                                desc_req,
@@ -97,6 +105,19 @@ module clm_tx_build_chk
   a_fetch_answer_asked :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_answer_last |-> fetch_read_known);
 
+  a_fetch_fate_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_fate_push |-> fetch_fate_room);
+
+  a_fetch_land_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_land_job_push |-> fetch_land_job_room);
+
+  a_fetch_land_job_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_desc_push |-> fetch_land_job_known);
+
+  // Buffer data is taken only for a request that was sent
+  a_data_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) data_take |-> fate_valid && !fate_dropped);
+
   // A descriptor read stays offered until taken, and reads at most one MPDU's worth
   a_fetch_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,6 +167,14 @@ bind clm_tx_build clm_tx_build_chk u_tx_build_chk (
     .fetch_buf_room      (u_fetch.buf_in_ready),
     .fetch_answer_last   (dma_bld_desc_valid && dma_bld_desc.last && !bld_dma_desc_hold),
     .fetch_read_known    (u_fetch.read_valid),
+    .fetch_fate_push     (u_fetch.buf_pop),
+    .fetch_fate_room     (u_fetch.fate_in_ready),
+    .fetch_land_job_known(u_fetch.land_job_valid),
+    .fetch_land_job_room (u_fetch.land_job_in_ready),
+    .fetch_land_job_push (u_fetch.land_job_push),
+    .data_take           (dma_agg_data_valid && agg_dma_data_ready),
+    .fate_dropped        (fate_dropped),
+    .fate_valid          (fate_valid),
     .desc_req_valid      (bld_dma_desc_req_valid),
     .desc_req_ready      (dma_bld_desc_req_ready),
     .desc_req            (bld_dma_desc_req),

@@ -197,6 +197,8 @@ module clm_tx_agg
   logic                                str_bld_job_skip;
   logic                                bld_str_busy;
   ac_e                                 bld_str_busy_ac;
+  logic        [     PLAN_INDEX_W-1:0] bld_str_pass_index;
+  logic                                str_bld_passed;
   logic                                bld_str_done_valid;
   ac_e                                 bld_str_done_ac;
   logic        [     PLAN_INDEX_W-1:0] bld_str_done_index;
@@ -439,6 +441,8 @@ module clm_tx_agg
       .str_bld_job_skip       (str_bld_job_skip),
       .bld_str_busy           (bld_str_busy),
       .bld_str_busy_ac        (bld_str_busy_ac),
+      .bld_str_pass_index     (bld_str_pass_index),
+      .str_bld_passed         (str_bld_passed),
       .bld_str_done_valid     (bld_str_done_valid),
       .bld_str_done_ac        (bld_str_done_ac),
       .bld_str_done_index     (bld_str_done_index),
@@ -495,6 +499,8 @@ module clm_tx_agg
       .str_bld_job_skip      (str_bld_job_skip),
       .bld_str_busy          (bld_str_busy),
       .bld_str_busy_ac       (bld_str_busy_ac),
+      .bld_str_pass_index    (bld_str_pass_index),
+      .str_bld_passed        (str_bld_passed),
       .bld_str_done_valid    (bld_str_done_valid),
       .bld_str_done_ac       (bld_str_done_ac),
       .bld_str_done_index    (bld_str_done_index),

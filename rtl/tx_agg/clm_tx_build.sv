@@ -28,6 +28,8 @@ module clm_tx_build
     output logic                        bld_str_done_sealed,
     output logic     [   KEY_GEN_W-1:0] bld_str_done_key_gen,
     input  logic                        str_bld_done_keep,
+    output logic     [PLAN_INDEX_W-1:0] bld_str_pass_index,
+    input  logic                        str_bld_passed,
 
     // Staged MPDUs of a discarded plan
     input  logic                    str_bld_free_valid,
@@ -125,6 +127,16 @@ module clm_tx_build
   logic                                 desc_take;
   bld_desc_t                            desc;
   logic                                 empty_q;
+  logic                                 fate_valid;
+  logic                                 fate_take;
+  logic                                 fate_dropped;
+
+  // Buffer data, or zeros in place of a dropped buffer
+  logic                                 data_valid;
+  logic                                 data_last;
+  logic                                 data_error;
+  logic       [             15:0]       drop_left;
+  logic       [             15:0]       drop_done_q;
 
   // Job
   ac_e                                  ac_q;
@@ -283,6 +295,11 @@ module clm_tx_build
       .fetch_bld_desc_valid  (desc_valid),
       .bld_fetch_desc_ready  (desc_take),
       .fetch_bld_desc        (desc),
+      .fetch_bld_fate_valid  (fate_valid),
+      .bld_fetch_fate_ready  (fate_take),
+      .fetch_bld_fate_dropped(fate_dropped),
+      .fetch_bld_buf_index   (bld_str_pass_index),
+      .bld_fetch_buf_passed  (str_bld_passed),
       .bld_dma_desc_req_valid(bld_dma_desc_req_valid),
       .dma_bld_desc_req_ready(dma_bld_desc_req_ready),
       .bld_dma_desc_req      (bld_dma_desc_req),
@@ -343,9 +360,13 @@ module clm_tx_build
         chunk_bytes = 5'(SUBFRAME_HDR);
       end
       BD_DATA: begin
-        chunk_valid = dma_agg_data_valid;
-        chunk_data  = dma_agg_data.data;
-        chunk_bytes = dma_agg_data.bytes;
+        chunk_valid = data_valid;
+        if (!fate_dropped) begin
+          chunk_data  = dma_agg_data.data;
+          chunk_bytes = dma_agg_data.bytes;
+        end else begin
+          chunk_bytes = (drop_left > 16'(CHUNK_BYTES)) ? 5'(CHUNK_BYTES) : 5'(drop_left);
+        end
       end
       default: begin
         chunk_valid = 1'b0;
@@ -360,7 +381,23 @@ module clm_tx_build
     end
   end
 
-  assign agg_dma_data_ready = (state_q == BD_DATA) && chunk_take;
+  // Stand zeros in for a buffer whose request was dropped, so the MPDU keeps its length
+  assign drop_left = cur_desc.buf_len - drop_done_q;
+  assign data_valid = fate_valid && (fate_dropped || dma_agg_data_valid);
+  assign data_last = fate_dropped ? (drop_left <= 16'(CHUNK_BYTES)) : dma_agg_data.last;
+  assign data_error = fate_dropped || dma_agg_data.error;
+  assign fate_take = (state_q == BD_DATA) && chunk_take && data_last;
+  assign agg_dma_data_ready = (state_q == BD_DATA) && chunk_take && !fate_dropped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_done_q <= '0;
+    end else if (fate_take) begin
+      drop_done_q <= '0;
+    end else if ((state_q == BD_DATA) && chunk_take && fate_dropped) begin
+      drop_done_q <= drop_done_q + 16'(CHUNK_BYTES);
+    end
+  end
 
   // Pack chunks into beats; a protected header ends its own beat
   assign protect_on = protect_q && pn_ok_q;
@@ -512,7 +549,7 @@ module clm_tx_build
         end
       end
       BD_DATA: begin
-        if (chunk_take && dma_agg_data.last) begin
+        if (chunk_take && data_last) begin
           if (desc_cur_q + 1'b1 == (DESC_W + 1)'(rec_q.descs)) begin
             state_next = BD_FLUSH;
           end else if (rec_q.amsdu && desc_q[desc_cur_q[DESC_W-1:0]+1'b1].first) begin
@@ -666,10 +703,10 @@ module clm_tx_build
         end
       end
       if ((state_q == BD_DATA) && chunk_take) begin
-        if (dma_agg_data.error) begin
+        if (data_error) begin
           failed_q <= 1'b1;
         end
-        if (dma_agg_data.last) begin
+        if (data_last) begin
           desc_cur_q <= desc_cur_q + 1'b1;
           if (cur_desc.last) begin
             pad_q <= subframe_pad;

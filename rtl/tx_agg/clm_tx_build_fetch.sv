@@ -30,6 +30,13 @@ module clm_tx_build_fetch
     output logic     fetch_bld_desc_valid,
     input  logic     bld_fetch_desc_ready,
     output bld_desc_t fetch_bld_desc,
+    output logic      fetch_bld_fate_valid,
+    input  logic      bld_fetch_fate_ready,
+    output logic      fetch_bld_fate_dropped,
+
+    // Passed state of the MPDU whose buffer is next
+    output logic [PLAN_INDEX_W-1:0] fetch_bld_buf_index,
+    input  logic                    bld_fetch_buf_passed,
 
     // Descriptor reads and buffer requests
     output logic      bld_dma_desc_req_valid,
@@ -45,12 +52,20 @@ module clm_tx_build_fetch
 
   localparam int unsigned HOLD_CYCLES = 4;
   localparam int unsigned READ_DEPTH = 8;
+  localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH) + 1;
   localparam int unsigned RESV_W = $clog2(DESC_DEPTH) + 2;
+  localparam int unsigned FATE_DEPTH = 2 * DESC_DEPTH;
 
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [15:0]           len;
+    logic [PLAN_INDEX_W-1:0] index;
+    logic [AXI_ADDR_W-1:0]   addr;
+    logic [15:0]             len;
   } buf_t;
+
+  typedef struct packed {
+    logic [PLAN_INDEX_W-1:0] index;
+    logic [3:0]              descs;
+  } land_job_t;
 
   // Category and plan in flight
   logic                              in_flight;
@@ -90,6 +105,24 @@ module clm_tx_build_fetch
   logic     [$clog2(DESC_DEPTH)+1:0] buf_count;
   logic                              land_valid;
   logic                              buf_valid;
+
+  // MPDU of each landing descriptor
+  logic                              land_job_push;
+  logic                              land_job_in_ready;
+  logic                              land_job_valid;
+  land_job_t                         land_job_in;
+  land_job_t                         land_job;
+  logic                              land_job_pop;
+  logic     [       JOB_COUNT_W-1:0] land_job_count;
+  logic     [                   3:0] land_got_q;
+
+  // Buffer requests sent or dropped, in order
+  logic                              buf_head_valid;
+  logic                              buf_pop;
+  logic                              buf_drop;
+  logic                              offered_q;
+  logic                              fate_in_ready;
+  logic     [  $clog2(FATE_DEPTH):0] fate_count;
 
   // Reads in flight, to fill out a read answered without descriptors
   logic                              read_in_ready;
@@ -209,6 +242,7 @@ module clm_tx_build_fetch
   // Reserve room for every descriptor asked for, so that answers are never held
   assign desc_pop = fetch_bld_desc_valid && bld_fetch_desc_ready;
   assign data_pop = agg_dma_data_req_valid && dma_agg_data_req_ready;
+  assign buf_pop  = data_pop || buf_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,7 +250,7 @@ module clm_tx_build_fetch
       data_resv_q <= '0;
     end else begin
       desc_resv_q <= desc_resv_q + (job_take ? job_descs : '0) - RESV_W'(desc_pop);
-      data_resv_q <= data_resv_q + (job_take ? job_descs : '0) - RESV_W'(data_pop) -
+      data_resv_q <= data_resv_q + (job_take ? job_descs : '0) - RESV_W'(buf_pop) -
                      RESV_W'(land_valid && desc_in.empty);
     end
   end
@@ -279,7 +313,11 @@ module clm_tx_build_fetch
   // Ask for each buffer as soon as its descriptor is in, ahead of the packer. An empty
   // descriptor asks for nothing, and its reservation is given back at once.
   assign buf_valid = dma_bld_desc_valid && !bld_dma_desc_hold && !dma_bld_desc.empty;
-  assign buf_in = '{addr: dma_bld_desc.desc.buf_addr, len: dma_bld_desc.desc.buf_len};
+  assign buf_in = '{
+          index: land_job.index,
+          addr: dma_bld_desc.desc.buf_addr,
+          len: dma_bld_desc.desc.buf_len
+      };
 
   clm_tx_build_queue #(
       .WIDTH($bits(buf_t)),
@@ -291,10 +329,71 @@ module clm_tx_build_fetch
       .in_ready (buf_in_ready),
       .in_data  (buf_in),
       .count    (buf_count),
-      .out_valid(agg_dma_data_req_valid),
-      .out_ready(dma_agg_data_req_ready),
+      .out_valid(buf_head_valid),
+      .out_ready(buf_pop),
       .out_data (buf_out)
   );
+
+  // Drop the buffer request of an MPDU the framer has passed, unless it is already offered.
+  // A passed MPDU is handed back whatever its data, and its reads would hold the category
+  // busy for a slow host's round trips before the plan can be made again.
+  assign fetch_bld_buf_index = buf_out.index;
+  assign buf_drop = buf_head_valid && bld_fetch_buf_passed && !offered_q;
+  assign agg_dma_data_req_valid = buf_head_valid && (offered_q || !bld_fetch_buf_passed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= agg_dma_data_req_valid && !dma_agg_data_req_ready;
+    end
+  end
+
+  // Tell the packer, for each buffer in order, whether its data will come
+  clm_fifo #(
+      .WIDTH(1),
+      .DEPTH(FATE_DEPTH)
+  ) u_fates (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (buf_pop),
+      .in_ready (fate_in_ready),
+      .in_data  (buf_drop),
+      .out_valid(fetch_bld_fate_valid),
+      .out_ready(bld_fetch_fate_ready),
+      .out_data (fetch_bld_fate_dropped),
+      .count    (fate_count)
+  );
+
+  // Follow the MPDU of each landing descriptor, an empty answer's stand-ins included
+  assign land_job_push = job_take && !str_bld_job_skip;
+  assign land_job_in   = '{index: str_bld_job_index, descs: str_bld_job_rec.descs};
+  assign land_job_pop  = land_valid && desc_in_ready && (land_got_q + 1'b1 == land_job.descs);
+
+  clm_fifo #(
+      .WIDTH($bits(land_job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_land_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (land_job_push),
+      .in_ready (land_job_in_ready),
+      .in_data  (land_job_in),
+      .out_valid(land_job_valid),
+      .out_ready(land_job_pop),
+      .out_data (land_job),
+      .count    (land_job_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_got_q <= '0;
+    end else if (land_job_pop) begin
+      land_got_q <= '0;
+    end else if (land_valid && desc_in_ready) begin
+      land_got_q <= land_got_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,7 +412,8 @@ module clm_tx_build_fetch
 
   // The reservations keep every queue from filling, which the checker asserts
   assign unused_fetch = ^{desc_in_ready, desc_count, buf_in_ready, buf_count, read_valid,
-                          read_fifo_count, dma_bld_desc.txq, dma_bld_desc.index};
+                          read_fifo_count, dma_bld_desc.txq, dma_bld_desc.index, fate_in_ready,
+                          fate_count, land_job_in_ready, land_job_valid, land_job_count};
 
   // Report MPDUs held here
   assign fetch_bld_busy = (job_count != '0) || open_valid_q || (desc_resv_q != '0) ||

@@ -45,6 +45,8 @@ module clm_tx_plan_store
     output pln_hdr_t                    str_bld_job_hdr,
     output logic                        str_bld_job_skip,
     input  logic                        bld_str_busy,
+    input  logic     [PLAN_INDEX_W-1:0] bld_str_pass_index,
+    output logic                        str_bld_passed,
     input  ac_e                         bld_str_busy_ac,
     input  logic                        bld_str_done_valid,
     input  ac_e                         bld_str_done_ac,
@@ -474,6 +476,9 @@ module clm_tx_plan_store
                         (feed_take && (feed_ac_q == bld_str_done_ac) &&
                          (feed_index_q == bld_str_done_index));
   assign str_bld_done_keep = bld_str_done_ok && !done_skipped;
+
+  // Tell the fetch stage which of its MPDUs the framer has passed
+  assign str_bld_passed = stage_q[bld_str_busy_ac][bld_str_pass_index] == STAGE_SKIPPED;
 
   // Track plans and MPDU staging states
   always_ff @(posedge clk or negedge rst_n) begin
