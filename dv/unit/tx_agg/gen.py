@@ -117,6 +117,8 @@ def case(host, cases, name, **kw):
         r = c["rebuild"]
         host.lines.append(f"REBUILD {r['mode']} {r['sn']} {r['desc_index']} {r['descs']} "
                           f"{r['mpdu_len']}")
+    if "reads_max" in c:
+        host.lines.append(f"READS {c['reads_max']}")
     if c.get("hold_answer"):
         host.lines.append("AWAIT")
     host.lines.append("RUN2" if c.get("pair") else ("" if c["hold"] else "RUN"))
@@ -314,6 +316,12 @@ def main():
                    "gen": 3, "pn": 0x600}])
     case(host, cases, "rekey_live", msdus=[[1500]] * 12, amsdu_ok=0, max_mpdus=12,
          key_kept=key4, rekey=dict(key5, mode=1))
+
+    # A PPDU that passes most of its MPDUs on a slow host leaves their buffers unread, so the
+    # category is free for the next plan once the reads already sent are in. The session's
+    # station keeps the last key written, so its MPDUs are sealed.
+    case(host, cases, "late_passed_unread", msdus=[[1500]] * 32, max_mpdus=32, amsdu_ok=0,
+         key_kept=key5, slow_after=4, reads_max=24)
 
     # Planner hazards on category rings, run and checked in the testbench: a control-frame
     # lookup inside a ring plan, the key of the frame behind a ring drop, ring restarts while a

@@ -11,9 +11,9 @@ module tb_tx_agg;
   localparam int unsigned AT_LATENCY = 6;
   localparam int unsigned DATA_LATENCY = 24;
   localparam int unsigned SLOW_DATA_LATENCY = 8000;
-  // Stop a hung run at about three times the length of a passing one, which ends near cycle
-  // 333,000, because a mutant that hangs in a wait without a case limit runs to this limit
-  localparam int unsigned WATCHDOG_CYCLES = 1_000_000;
+  // Stop a hung run at about one and a half times the length of a passing one, which ends near
+  // cycle 1,037,000, because a mutant that hangs in a wait without a case limit runs to this limit
+  localparam int unsigned WATCHDOG_CYCLES = 1_500_000;
   localparam int unsigned CASE_CYCLES = 1_000_000;
   localparam int unsigned AWAIT_CYCLES = 300;
   localparam int unsigned STATION = 3;
@@ -471,6 +471,7 @@ module tb_tx_agg;
   int unsigned     slow_after;
   int unsigned     data_reqs_seen;
   int unsigned     slow_base;
+  int unsigned     reads_max;
   longint unsigned data_due       [$];
 
   always @(posedge clk) begin
@@ -1704,6 +1705,9 @@ module tb_tx_agg;
         retry.rec.on_air = 1'b1;
         retry.rec.no_expiry = 1'b1;
         rebuild_retries = {retry};
+      end else if (cmd == "READS") begin
+        n = $sscanf(line, "READS %d", a[0]);
+        reads_max = 32'(a[0]);
       end else if (cmd == "AWAIT") begin
         await_check = 1'b1;
       end else if (cmd == "WAKE") begin
@@ -1893,6 +1897,17 @@ module tb_tx_agg;
             $display("FAIL tb_tx_agg: case %0d holds %0d blocks", cases_done, blocks_used);
             $fatal(1);
           end
+        end
+
+        // Check that passed MPDUs left their buffers unread
+        if (reads_max != 0) begin
+          $display("tb: case %0d read %0d buffers, at most %0d expected", cases_done,
+                   data_reqs_seen - slow_base, reads_max);
+          if (data_reqs_seen - slow_base > reads_max) begin
+            $display("FAIL tb_tx_agg: case %0d read the buffers of passed MPDUs", cases_done);
+            $fatal(1);
+          end
+          reads_max = 0;
         end
         $fdisplay(fout, "RATE %0d %0d", build_words * 8, build_busy_cycles);
         cases_done++;
