@@ -331,6 +331,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The scoreboard's on-air marks, which keep the lifetime sweep off the MPDUs of a started PPDU, are argued correct and not asserted | they rely on one PPDU at a time, on the sweep and the plan store reading the same registered TSF, and on no plan starting in the cycle after an expiry was seen |
 | A late MPDU of a non-HT PPDU that was not started is dropped at its lifetime only at the next plan of its queue or the session's next answer | the sweep leaves a late MPDU to the answer of its PPDU, and a PPDU that did not start gets none; the planner drops it at the next plan if it has expired |
 | The builder fetches for one category at a time, so a plan of a higher category waits until the up to 32 MPDUs fetched for the category in hand are packed, about one host round trip | the fetch queues are shared by the categories and drained in plan order |
+| A buffer read already offered to or taken by the DMA before the framer passes its MPDU still completes at host speed, and that MPDU is read again when planned again | only requests not yet offered are dropped, so the DMA needs no change; with slow hosts this costs reads, not order or data |
 | With 64-octet MSDUs the builder stages about one MPDU every 80 cycles, against 74 at the large build's peak rate | `tx_peak_64` passes because the framer holds a VHT PSDU for 30 µs after TXSTART and the queue covers a symbol; a longer burst of such MPDUs would fall behind by 6 cycles an MPDU |
 | The framer reads up to 2,048 octets (large) or 512 (small) ahead of the PHY, so at a low rate and a slow host more MPDUs go as zero-length delimiters than with a shallower queue | the queue is sized for the peak rate and no fill limit per rate is built |
 | The framer's 30 µs fill hold relies on the PHY asking for the first symbol at least 36 µs after it takes TXSTART | the shortest VHT preamble less one symbol, stated in the interface specification |
@@ -343,7 +344,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A rebuilt TXOP continuation may send the short MPDUs behind its first one as zero-length delimiters (design review RC-6) | the plan is offered once its first MPDU is staged, and the framer's early 32 words can reach MPDUs not yet staged; outside continuations AIFS hides the gap |
 | The register map names two stations for the drop counts of a session write that moves the entry to another station, and the transmit aggregator guide gives two orders for the discard of a stale plan (design review RC-7 and RC-8) | the documents were not brought to one statement in this change |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
-| 320 MHz is missed at synthesis by 62.9 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement), and the present tree was not synthesized | the builder's fetch stage, the framer's RAM queue, the session setup fence, the BlockAckReq SSN rule, the on-air marks, the split length RAM of the scoreboard and a new path from the AXI write response to the completion address offer came after that run and are untimed; in that run all 145 failing endpoints are inside the transmit scoreboard, on paths from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the category-ring window added to that path; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
+| 320 MHz is missed at synthesis by 62.9 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement), and the present tree was not synthesized | the builder's fetch stage with its passed-MPDU lookup (a path from the head of the buffer-request queue through a 4-by-64 select in the plan buffers to the DMA request valid), the framer's RAM queue, the session setup fence, the BlockAckReq SSN rule, the on-air marks, the split length RAM of the scoreboard and a new path from the AXI write response to the completion address offer came after that run and are untimed; in that run all 145 failing endpoints are inside the transmit scoreboard, on paths from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the category-ring window added to that path; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
 | CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 114 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
