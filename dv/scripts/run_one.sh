@@ -101,6 +101,10 @@ if [[ $name == top_* ]]; then
     finish FAIL "no top build for $cfg"
     exit
   fi
+
+  # Start from an empty folder, because tests append to their output files
+  rm -rf "$out"
+  mkdir -p "$out"
   start=$(date +%s.%N)
   "$bin" +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" +test="$test" +out="$out" \
     +verilator+coverage+file+"$out/coverage.dat" \
