@@ -681,11 +681,17 @@ task automatic test_reset_mid();
   u_mem.latency_max = 800;
   rx_session_setup(0, 1, RX_TID, 12'd0, 16'd2000);
   rx_rings_setup(5, 32);
-  reg_write(ring_host_reg(4), 32'd48);
   build_rx_ampdu(rate, 8, 12'd0, 1000, 1500, psdu, mpdus);
   fork
     u_phy.send_ppdu(rate, psdu, 1'b1);
   join_none
+
+  // Post the transmit frames once receive data is being written, because the
+  // builder reads ahead and would finish its reads before the first write
+  progress("wait for the first receive write burst");
+  start = cycle;
+  while (u_mem.beat_index == 0 && cycle - start < 300000) @(posedge clk);
+  reg_write(ring_host_reg(4), 32'd48);
 
   // Wait for reads outstanding and a write burst cut in the middle
   progress("wait for reads and a write burst in flight");

@@ -245,8 +245,8 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | transmit at the peak PHY rate with CCMP-128, 64-octet MSDUs in A-MSDUs | 3,466.7 and 866.7 Mb/s PHY rate sustained | no zero-length delimiter and no underrun in 3 PPDUs in both builds; MSDU rate on air 493.5 Mb/s (large) and 334.4 Mb/s (small) | `make test` (`top_*_crypto_tx_peak_64`) |
 | receive at the peak PHY rate with GCMP-256, 64-octet MSDUs | every MPDU stored and delivered | four A-MPDUs of 64 MPDUs, all 256 acknowledged and delivered decrypted in both builds, block-ack TXSTART 39 cycles | `make test` (`top_*_crypto_rx_peak_gcmp_64`) |
 | transmit data never runs dry inside a PPDU while the PHY pulls symbol bursts during heavy fetch (DR-10) | no underrun | 20 PSDUs, 104 MSDUs, 0 underruns and 0 zero-length delimiters at a host latency of 1,024 to 1,280 cycles, in both builds | `make test` (`top_*_tx_underrun_fetch`) |
-| transmit at the peak PHY rate, 64-octet MSDUs without A-MSDU, every host read answered in exactly 1,280 cycles, a PHY that pulls each symbol in one burst | no underrun and no zero-length delimiter | PEAK64 | `make test` (`top_*_tx_peak_64`) |
-| the same with 1,500-octet MSDUs, large build | no underrun and no zero-length delimiter | PEAK1500 | `make test` (`top_large_tx_peak_1500`) |
+| transmit at the peak PHY rate, 64-octet MSDUs without A-MSDU, every host read answered in exactly 1,280 cycles, a PHY that pulls each symbol in one burst | no underrun and no zero-length delimiter | 0 zero-length delimiters and 0 underruns in both builds, at most 21 (small) and 32 (large) host reads outstanding; MSDU octets over the data PPDU 311.5 Mb/s (small) and 468.1 Mb/s (large), 64 MSDUs in one PPDU | `make test` (`top_*_tx_peak_64`) |
+| the same with 1,500-octet MSDUs, large build | no underrun and no zero-length delimiter | 0 zero-length delimiters and 0 underruns, at most 12 host reads outstanding, MSDU octets over the data PPDU 2,719.5 Mb/s | `make test` (`top_large_tx_peak_1500`) |
 | host latency swept to 20 µs (DR-11) | late MPDUs sent as zero-length delimiters keeping the PSDU length, retried, no endless late loop | 170 MSDUs delivered once in both builds; at 5,760 to 6,400 cycles 4 late subframes (large) and 5 (small), 21 and 25 MSDUs retried, none dropped | `make test` (`top_*_tx_late_sweep`) |
 | receive at the peak PHY rate with GCMP-256 | every MPDU stored and delivered | 64 MPDUs of the largest size delivered decrypted, the last completion 15,359 cycles after receive end | `make test` (`top_*_crypto_rx_peak_gcmp`) |
 | crypto engine throughput per direction, 1,500- and 64-octet MSDUs | 433 MB/s (large), 108 MB/s (small) | CCMP-128 985.6 and 553.5 MB/s, GCMP-256 721.8 and 538.9 MB/s, unit bench only | `make test` (`clm_crypto`) |
