@@ -270,6 +270,9 @@ flags the answer, timeout and RTS failure of an exchange of the session that
 runs at the write or starts within eight cycles of it, and marks the framer's
 reports of such a data exchange through ``ca_tba_stale_valid``. It also
 withdraws a held BlockAckReq of the session that the framer has not taken.
+A request the framer holds at the write is marked, and it is dropped when the
+framer gives it back, so it never contends again. If the PHY takes it, its
+answer or timeout is flagged like that of any exchange running at the write.
 The write's merge is reported with ``tba_agg_merge_failed``, so the planner
 discards a plan of the earlier setup that has not started.
 

@@ -1014,8 +1014,10 @@ Writing an entry with ``valid`` set starts the session at ``ssn``. Writing it
 with ``valid`` clear ends it. Transmit MPDUs still held are then completed as
 dropped with ``TXS_RETRY_LIMIT``. The write also withdraws every BlockAckReq of
 the earlier setup, and no event of the earlier setup charges, acknowledges or
-completes an MPDU of the new one. The scoreboard tells the setups apart by a
-count of the writes of each entry, kept modulo 16, so this holds for an event
+completes an MPDU of the new one. A BlockAckReq whose request the PHY has
+already taken still goes on air, and its answer is ignored. One that is given
+back after the write does not contend again. The scoreboard tells the setups
+apart by a count of the writes of each entry, kept modulo 16, so this holds for an event
 that waits while at most 15 later writes of the same entry are taken. Receive MPDUs held for reordering are
 completed as described under Receive reordering: in SN order when their drain
 result has come, and as ``RXS_FLUSHED`` when it comes later. Holes get no

@@ -23,6 +23,7 @@ module clm_ca_ctrl
     input logic                  rts_match,
     input logic       [US_W-1:0] rts_duration,
     input logic                  bar_sent,
+    input logic                  bar_given_back,
     input logic                  bar_done,
     input logic                  merge_valid,
     input queue_t                merge_txq,
@@ -49,7 +50,10 @@ module clm_ca_ctrl
   logic        [AC_NUM-1:0] bar_turn_q;
   bar_req_t    [AC_NUM-1:0] bar_q;
   logic        [AC_NUM-1:0] answered;
+  logic        [AC_NUM-1:0] fence_match;
   logic        [AC_NUM-1:0] fenced;
+  logic        [AC_NUM-1:0] bar_fenced_q;
+  logic        [AC_NUM-1:0] dropped;
   ctrl_frame_t              ctrl_q;
   logic                     unused_fields;
 
@@ -78,15 +82,18 @@ module clm_ca_ctrl
   // Withdraw a BlockAckReq once a block ack of its session starts at or past its SSN, modulo
   // 4,096, and one of a session whose entry is written. A block ack with an earlier SSN shows
   // that the peer still holds MPDUs behind a drop, so the request is still sent. A request
-  // already handed to the framer stays until its exchange ends.
+  // already handed to the framer at the write stays until its exchange ends, and is dropped if
+  // the framer gives it back, because it must not contend again.
   always_comb begin
     for (int c = 0; c < AC_NUM; c++) begin
       logic [SN_W-1:0] distance;
       distance = merge_ssn - bar_q[c].ssn;
       answered[c] = bar_pending_q[c] && merge_valid && (merge_txq == bar_q[c].txq) &&
           !distance[SN_W-1];
-      fenced[c] = bar_pending_q[c] && fence_valid && (fence_txq == bar_q[c].txq) &&
-          !(bar_sent && (exchange_ac == ac_e'(c)));
+      fence_match[c] = bar_pending_q[c] && fence_valid && (fence_txq == bar_q[c].txq);
+      fenced[c] = fence_match[c] && !(bar_sent && (exchange_ac == ac_e'(c)));
+      dropped[c] = bar_given_back && (exchange_ac == ac_e'(c)) &&
+          (bar_fenced_q[c] || fence_match[c]);
     end
   end
 
@@ -101,8 +108,23 @@ module clm_ca_ctrl
           bar_pending_q[c] <= 1'b1;
         end else if (bar_done && (exchange_ac == ac_e'(c))) begin
           bar_pending_q[c] <= 1'b0;
-        end else if (answered[c] || fenced[c]) begin
+        end else if (answered[c] || fenced[c] || dropped[c]) begin
           bar_pending_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Mark a request the framer holds at a write of its session entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_fenced_q <= '0;
+    end else begin
+      for (int c = 0; c < AC_NUM; c++) begin
+        if (tba_ca_bar_valid && ca_tba_bar_ready && (tba_ca_bar.ac == ac_e'(c))) begin
+          bar_fenced_q[c] <= 1'b0;
+        end else if (fence_match[c] && bar_sent && (exchange_ac == ac_e'(c))) begin
+          bar_fenced_q[c] <= 1'b1;
         end
       end
     end

@@ -140,6 +140,7 @@ module clm_chan_access
   logic                                   merge_valid;
   logic                                   merge_cleared;
   logic                                   bar_withdrawn;
+  logic                                   bar_given_back;
 
   // Session writes met by an exchange
   queue_t                                 exchange_txq;
@@ -700,6 +701,8 @@ module clm_chan_access
 
   // Give up a BlockAckReq withdrawn before the framer took it
   assign bar_withdrawn = (state_q == ST_BAR_SEND) && (!bar_pending[xac_q] || fence_hit);
+  assign bar_given_back = (state_q == ST_BAR_TX) && withdrawn && agg_ca_txend.ctrl &&
+      (agg_ca_txend.ctrl_kind == CTRL_BAR);
 
   // Hold BlockAckReqs and build control frames
   assign bar_done = (state_q == ST_WAIT_BAR) && (ba_match || timer_expired);
@@ -723,6 +726,7 @@ module clm_chan_access
       .rts_match       (rts_match[xac_q]),
       .rts_duration    (rts_duration[xac_q]),
       .bar_sent        (state_q inside {ST_BAR_TX, ST_WAIT_BAR}),
+      .bar_given_back  (bar_given_back),
       .bar_done        (bar_done),
       .merge_valid     (merge_valid),
       .merge_txq       (event_next.txq),

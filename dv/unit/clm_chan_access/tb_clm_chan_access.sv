@@ -344,6 +344,8 @@ module tb_clm_chan_access;
   longint unsigned req_cycles         [     $];
   bit              cts_respond = 1'b1;
   bit              withdraw_next_ctrl = 1'b0;
+  bit              fence_next_ctrl = 1'b0;
+  int unsigned     fence_ctrl_queue = 0;
   int unsigned     unstart_ppdus = 0;
   int unsigned     requeue_ppdus = 0;
   int unsigned     requeue_busy_cyc = 50 * CYC_PER_US;
@@ -571,6 +573,15 @@ module tb_clm_chan_access;
     last_ctrl_cycle = cycle;
     answered = 1'b0;
 
+    // Write the session entry in the first cycle the framer holds the frame
+    if (fence_next_ctrl) begin
+      fence_next_ctrl = 1'b0;
+      fence_valid <= 1'b1;
+      fence <= qof(fence_ctrl_queue);
+      tick();
+      fence_valid <= 1'b0;
+    end
+
     // Withdraw the frame as the framer does when the medium turns busy first
     if (withdraw_next_ctrl) begin
       withdraw_next_ctrl = 1'b0;
@@ -781,6 +792,7 @@ module tb_clm_chan_access;
     ctrl_sent = 0;
     ctrl_withdrawn = 0;
     withdraw_next_ctrl = 1'b0;
+    fence_next_ctrl = 1'b0;
     respond = 1'b1;
     cts_respond = 1'b1;
     quiet_after = 1'b1;
@@ -1434,6 +1446,47 @@ module tb_clm_chan_access;
     wait_starts(2, 200_000);
     wait_phy_idle();
     check(events.size() == 3 && !event_stales[2], "answer of a later plan not flagged");
+  endtask
+
+  task automatic test_bar_fence_held();
+    int unsigned q;
+    $display("test bar fence held: a write while the framer holds the BlockAckReq drops it");
+    cfg = base_cfg();
+    reset_all();
+    q = AC_NUM + 2;
+
+    // Give the request back the cycle after the write, and wait out the busy medium
+    fence_ctrl_queue = q;
+    fence_next_ctrl = 1'b1;
+    withdraw_next_ctrl = 1'b1;
+    offer_bar(q, AC_VO, 1004);
+    wait_cycles(200);
+    medium_quiet(1);
+    while (ctrl_withdrawn < 1) tick();
+    wait_phy_idle();
+    wait_cycles(300 * CYC_PER_US);
+    check(ctrl_sent == 0, $sformatf("%0d BlockAckReqs given back at the write sent again, SSN %0d",
+                                    ctrl_sent, last_ctrl.ssn));
+    check(events.size() == 0, $sformatf("%0d events for a BlockAckReq not sent", events.size()));
+
+    // The new setup's request is taken and sent
+    offer_bar(q, AC_VO, 0);
+    while (ctrl_sent < 1) tick();
+    wait_phy_idle();
+    check(ctrl_sent == 1 && last_ctrl.kind == CTRL_BAR && last_ctrl.ssn == 12'd0,
+          "BlockAckReq of the new setup sent");
+    check(events.size() == 1 && !event_stales[0], "answer of the new setup not flagged");
+
+    // One the PHY takes after the write goes on air, and its answer is flagged
+    fence_ctrl_queue = q;
+    fence_next_ctrl = 1'b1;
+    offer_bar(q, AC_VO, 2004);
+    while (ctrl_sent < 2) tick();
+    wait_phy_idle();
+    check(events.size() == 2 && event_stales[1],
+          "answer of the BlockAckReq held at the write flagged");
+    wait_cycles(300 * CYC_PER_US);
+    check(ctrl_sent == 2, $sformatf("%0d BlockAckReqs sent, 2 expected", ctrl_sent));
   endtask
 
   task automatic test_bar_ssn();
@@ -2242,6 +2295,7 @@ module tb_clm_chan_access;
     test_rts_grid();
     test_ack_bar();
     test_bar_fence();
+    test_bar_fence_held();
     test_bar_ssn();
     test_drr();
     test_drr_leave();
