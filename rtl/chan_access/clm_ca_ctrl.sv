@@ -54,6 +54,7 @@ module clm_ca_ctrl
   logic        [AC_NUM-1:0] fenced;
   logic        [AC_NUM-1:0] bar_fenced_q;
   logic        [AC_NUM-1:0] dropped;
+  logic                     taken_fenced;
   ctrl_frame_t              ctrl_q;
   logic                     unused_fields;
 
@@ -99,13 +100,17 @@ module clm_ca_ctrl
 
   assign merge_cleared = (answered != '0);
 
+  // Drop a request handed over in the cycle of a write of its session entry. The scoreboard
+  // steps its setup count only after that cycle, so the request still looks current there.
+  assign taken_fenced = fence_valid && (fence_txq == tba_ca_bar.txq);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bar_pending_q <= '0;
     end else begin
       for (int c = 0; c < AC_NUM; c++) begin
         if (tba_ca_bar_valid && ca_tba_bar_ready && (tba_ca_bar.ac == ac_e'(c))) begin
-          bar_pending_q[c] <= 1'b1;
+          bar_pending_q[c] <= !taken_fenced;
         end else if (bar_done && (exchange_ac == ac_e'(c))) begin
           bar_pending_q[c] <= 1'b0;
         end else if (answered[c] || fenced[c] || dropped[c]) begin

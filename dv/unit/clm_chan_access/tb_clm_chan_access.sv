@@ -1469,6 +1469,33 @@ module tb_clm_chan_access;
                                     ctrl_sent, last_ctrl.ssn));
     check(events.size() == 0, $sformatf("%0d events for a BlockAckReq not sent", events.size()));
 
+    // One handed over in the cycle of the write is not sent
+    begin
+      int unsigned taken;
+      bar_req_t    b;
+      b = '0;
+      b.ac = AC_VO;
+      b.txq = qof(q);
+      b.station = STA_W'(plan_station[q]);
+      b.tid = TID_W'(plan_tid[q]);
+      b.ssn = SN_W'(1008);
+      taken = bars_taken;
+      bar_offering = 1'b1;
+      bar_valid <= 1'b1;
+      bar <= b;
+      fence_valid <= 1'b1;
+      fence <= qof(q);
+      tick();
+      fence_valid <= 1'b0;
+      #1;
+      check(bars_taken == taken + 1, "BlockAckReq taken in the cycle of the write");
+      bar_offering = 1'b0;
+      tick();
+    end
+    wait_cycles(300 * CYC_PER_US);
+    check(ctrl_sent == 0, $sformatf("BlockAckReq taken at the write sent, SSN %0d",
+                                    last_ctrl.ssn));
+
     // The new setup's request is taken and sent
     offer_bar(q, AC_VO, 0);
     while (ctrl_sent < 1) tick();
