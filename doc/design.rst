@@ -269,7 +269,9 @@ access, which learns of the write from ``tba_ca_fence_valid``. Channel access
 flags the answer, timeout and RTS failure of an exchange of the session that
 runs at the write or starts within eight cycles of it, and marks the framer's
 reports of such a data exchange through ``ca_tba_stale_valid``. It also
-withdraws a held BlockAckReq of the session that the framer has not taken.
+withdraws a held BlockAckReq of the session that the framer has not taken,
+and drops one handed over in the cycle of the write, which the scoreboard still
+sees as current because its count steps a cycle later.
 A request the framer holds at the write is marked, and it is dropped when the
 framer gives it back, so it never contends again. If the PHY takes it, its
 answer or timeout is flagged like that of any exchange running at the write.
