@@ -548,3 +548,108 @@ order as the window passes them.
        medium and checks of the TXOP count and deficit charge of starts not
        raised. The framer checker asserts that a plan's request never rises
        after a busy cycle since its win.
+
+Fetch-ahead, output queue and session fence
+-------------------------------------------
+
+The builder's fetch stage, the framer's RAM output queue, the zero TXOP budget,
+the session setup fence, the BlockAckReq SSN rule, the lifetime sweep's on-air
+marks and the completion halt change the architecture, so the plan of these
+changes was reviewed in the same way from the documents alone, without the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix, or the reason for none
+     - covering test or run
+   * - RC-1
+     - A session entry is written while a plan of the session is being made.
+       Records of that plan queued before the write but issued after it were
+       taken as stale and dropped, so their MPDUs were never completed and the
+       session ring's consumer index stopped at their slot. Reports of the
+       old plan (unsent, late, drop) that arrive after a newer plan of the
+       session was granted carry the newer setup count.
+     - serious
+     - A new record of an earlier setup is completed at once with
+       ``TXS_RETRY_LIMIT`` under its plan's station, in order with the events
+       behind it. The reports of an old plan are still tagged with the count
+       of the latest plan grant rather than of their own plan, which needs
+       the count carried through the planner, plan store and framer; not
+       built, and listed in the README's known issues.
+     - ``clm_tx_ba`` unit test, session reset record and session reset plan
+   * - RC-2
+     - The framer holds a session's BlockAckReq when the session entry is
+       written. CCA rises before the PHY takes it, so the request is given
+       back, contends again and is sent after the write with the earlier
+       setup's SSN, and the peer's new window jumps past the new setup's SNs.
+     - serious
+     - Channel access marks a BlockAckReq the framer holds at a write of its
+       session and drops it when it is given back. A request handed over in
+       the cycle of the write is not held. One the PHY has already taken
+       still goes on air, and its answer or timeout is flagged stale.
+     - ``clm_chan_access`` unit test, bar fence held (no top-level test
+       reaches it, because ``tx_session_reset_bar`` keeps the medium busy)
+   * - RC-3
+     - A CCMP-128 MPDU is sent once and its block ack is lost. The host then
+       writes its key slot with ``valid`` clear. The retry is sized without
+       protection and the builder's first table row sends it in plaintext,
+       where the specification completes an MPDU that was on air with its PN
+       with ``TXS_KEY_REPLACED``. The interface specification, the design
+       guide and the builder's table give three rules for protected retries.
+     - serious
+     - None yet. The case was found in the documents and has not been run
+       against the RTL. One rule is needed in the interface specification,
+       checked before a retry is sized, with builder rows that do not
+       overlap.
+     - none yet (listed in the README's known issues)
+   * - RC-4
+     - A completion write is answered SLVERR and its ring halts. After the
+       host restarts the ring, the completions behind the failed one are
+       written from slot 0, but the failed entry itself was never written
+       again, so its MPDU and receive buffer, or its transmit status and
+       cookie, were lost.
+     - serious
+     - A completion leaves the writer's queue only when its write is answered
+       OKAY. A failed one stays at the head and is written first after the
+       restart, at slot 0 with phase 1, followed by the rest in ring order.
+       The host clears the ring before the restart, so each completion
+       arrives exactly once.
+     - ``clm_dma`` unit test, the top-level tests ``cpl_halt_inflight``,
+       ``ring_cpl_halt`` and ``host_write_err``
+   * - RC-5
+     - A category ring frame with a 20 ms lifetime is carried for 70 ms while
+       higher categories hold the medium. Its 16-bit read stamp makes it look
+       4.5 ms old, so it is sent about 50 ms after its lifetime ended.
+     - serious
+     - None yet. A sweep of the carried stamps every 16 ms, or wider stamps,
+       would close it. The weakness was already listed for carries older than
+       their lifetime plus 32.8 ms.
+     - none yet (listed in the README's known issues)
+   * - RC-6
+     - A rebuilt TXOP continuation starts as soon as its first MPDU is
+       staged. The framer may reach the next short MPDUs inside the first 32
+       words before the builder has staged them, so they go out as
+       zero-length delimiters and are charged an attempt.
+     - minor
+     - None yet. Holding the early queue at the end of the first MPDU would
+       close it. Outside continuations AIFS hides the gap.
+     - none yet (listed in the README's known issues)
+   * - RC-7
+     - The transmit aggregator guide gives two orders for discarding a stale
+       plan, one of which would wait for fetched MPDUs that wait for blocks
+       only the discard frees.
+     - minor
+     - None yet in the guide. The eviction case of the ``tx_agg`` unit test
+       passes, so the RTL does not follow the order that hangs.
+     - ``tx_agg`` unit test, eviction case
+   * - RC-8
+     - The register map names two stations for the drop counts of a session
+       write that moves the entry to another station.
+     - minor
+     - None yet. The statement to keep is the station of the entry before
+       the write, once the RTL has been read for it.
+     - none yet (listed in the README's known issues)

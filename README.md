@@ -259,7 +259,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | Murphi block-ack exchange | no error | 3,609,063 states, 22 s, no error | `make model` |
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 255 s on a loaded machine (70 s unloaded before), no error | `make model` |
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
-| planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 28 killed, M27 and M32 proved equivalent, M20 and M21 waived, the four settled without simulation, on a clean clone of this tree | `make mutants` |
+| planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 29 killed, M27 and M32 proved equivalent, M20 waived, the three settled without simulation | `make mutants` |
 | synthesis, large build | 320 MHz on ASAP7 | 951,704 cells, 118,782 flops, 1,061 macros, 515,456 µm²; at the slow corner after a coarse placement and buffering, worst slack -62.9 ps (TNS -2,748.2 ps, 145 failing endpoints), every failing path inside the transmit scoreboard, from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the best figure, -25.7 ps, came from an earlier tree before the read-stage forwarding select and the key and lifetime changes; this run's tree has the category-ring bursts and is the one before the fixes of RB-12 to RB-21, the lifetime start at the first descriptor read and the record clear | `make synth` |
 | synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on the tree before the changes listed under the synthesis row's known issue (35 minutes) | `make gates` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
@@ -326,7 +326,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A report of a session's plan made before a write of its entry (unsent, late, drop) that arrives after a newer plan of the session was granted can return an MPDU of the new setup for retry or charge it, and an entry written between the planner's entry read and its retry read does not mark that plan (design review RC-1) | reports are tagged with the setup count of the session's latest plan grant, not of their own plan; carrying the count through the planner, plan store and framer is not built; a new record of an earlier setup is completed at once, so no MPDU is left without a completion |
 | A session setup is told from the next by a 4-bit count, so an event of an earlier setup that waits while 16 or more later writes of the same entry are taken can act on the newest setup | the count is carried with every queued event; a write waits for completion room and the events drain within microseconds, so 16 writes of one entry inside that time are not expected from a host |
 | Channel access takes an exchange that starts within 8 cycles after a session write for one of the earlier setup | the planner marks its waiting plan stale 5 cycles after the write, and the 8-cycle window covers that; it is not asserted |
-| A BlockAckReq that the framer has already taken when its session entry is written is still sent, and its answer or timeout is ignored | a start handed to the transmitter is not withdrawn, as for data PPDUs |
+| A BlockAckReq that the PHY has already taken when its session entry is written is still sent, and its answer or timeout is ignored, and only the `clm_chan_access` unit test reaches one that the framer gives back after such a write (design review RC-2) | a start handed to the transmitter is not withdrawn, as for data PPDUs; `tx_session_reset_bar` keeps the medium busy, so its request never reaches the framer |
 | A BlockAckReq still queued in the scoreboard when a block ack at or past its SSN arrives is sent once more | only a BlockAckReq held in channel access is withdrawn in that case; the peer answers it and nothing is charged |
 | The scoreboard's on-air marks, which keep the lifetime sweep off the MPDUs of a started PPDU, are argued correct and not asserted | they rely on one PPDU at a time, on the sweep and the plan store reading the same registered TSF, and on no plan starting in the cycle after an expiry was seen |
 | A late MPDU of a non-HT PPDU that was not started is dropped at its lifetime only at the next plan of its queue or the session's next answer | the sweep leaves a late MPDU to the answer of its PPDU, and a PPDU that did not start gets none; the planner drops it at the next plan if it has expired |
