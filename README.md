@@ -98,17 +98,15 @@ build at `-O0`, except `clm_chan_access`, which names `-O2` in
 `dv/unit/clm_chan_access/opt` because it simulates for minutes, and ccache is
 used where it is installed.
 
-A `.ci/run` of this tree on a clean clone with an empty HOME passed on 8
-cores of this machine in 25.4 minutes (`make test` 19.7 minutes with 8,368 CPU
-seconds in its jobs and 186 passed, 0 failed and 0 known failures, formal with
-8 proofs passed, mutants 28 killed, 2 proved equivalent, 2 waived). A run with
-`JOBS=2` of an earlier tree, before the category-ring bursts, on a clean clone
-with an empty HOME and an empty ccache, held to two cores with `taskset` while
-the other six ran other work, passed in 82.3 minutes (`make test` 67.2 minutes
-with 7,793 CPU seconds, 162 passed, 0 failed and 2 known failures; mutants 28
-killed, 2 proved equivalent, 2 waived). This tree's suite takes about 7% more
-CPU seconds than that run's, so a two-core run is expected near 88 minutes; it
-was not repeated.
+A `.ci/run` of this tree on a clean clone with an empty HOME and an empty
+ccache passed on 8 cores of this machine in 20.3 minutes (`make test` 14.0
+minutes with 6,452 CPU seconds in its jobs and 204 passed, 0 failed and 0 known
+failures, formal with 8 proofs passed, mutants 29 killed, 2 proved equivalent,
+1 waived), using 137 CPU minutes in all. A run with `JOBS=2` of an earlier
+tree, before the category-ring bursts, held to two cores with `taskset`, passed
+in 82.3 minutes with 7,793 CPU seconds in `make test`. This tree's run was not
+repeated on two cores. From its CPU minutes a two-core run is expected near 75
+minutes.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
