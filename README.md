@@ -71,7 +71,7 @@ test, every top-level test in the small build, and in the large build the
 large-only tests and the tests named in `dv/top/ci_large.list`, which exercise
 what only the large build has (four streams, 160 MHz, 11,454-octet MPDUs, its
 table and staging sizes). `make test-full` runs every top-level test in each
-build that `dv/top/tests.list` names (114 large-build runs more than CI) and
+build that `dv/top/tests.list` names (115 large-build runs more than CI) and
 the jobs that `dv/full_only.list` keeps out of CI, worked example 1 and
 `loop_smoke`. They are kept out of CI because the large build simulates at
 about half the speed of the small one, and CI must finish on two cores.
@@ -345,5 +345,5 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | 320 MHz is missed at synthesis by 62.9 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement), and the present tree was not synthesized | the builder's fetch stage with its passed-MPDU lookup (a path from the head of the buffer-request queue through a 4-by-64 select in the plan buffers to the DMA request valid), the framer's RAM queue, the session setup fence, the BlockAckReq SSN rule, the on-air marks, the split length RAM of the scoreboard and a new path from the AXI write response to the completion address offer came after that run and are untimed; in that run all 145 failing endpoints are inside the transmit scoreboard, on paths from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the category-ring window added to that path; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
-| CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 114 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
+| CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
 | `clm_tx_ba.sv` has 992 lines of logic, `clm_tx_plan.sv` 707, `clm_chan_access.sv` 689, `clm_tx_plan_store.sv` 622 and `clm_tx_build.sv` 620 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session setup fence and the on-air marks added to them, and the builder's buffer-tail masks; the aggregator top and the DMA top are under 600; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
