@@ -39,9 +39,7 @@ def main(out_dir):
         cpls = ta.completions(out_dir)
         writes = ta.completion_writes(out_dir)
         reads = first_reads(out_dir)
-        answers = {int(f[0]): (int(f[2]), int(f[3], 16))
-                   for kind, f in tf.phy_events(out_dir) if kind == "PEER_BA"}
-        acks = {int(f[0]) for kind, f in tf.phy_events(out_dir) if kind == "PEER_ACK"}
+        answers, acks = ta.peer_answers(out_dir)
         lost = {int(f[-1]) for kind, f in tf.phy_events(out_dir) if kind == "LOST" and len(f) > 1}
     except (OSError, ValueError, KeyError) as exc:
         report.error(f"cannot read the run: {exc}")

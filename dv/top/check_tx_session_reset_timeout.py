@@ -9,7 +9,6 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import tx_air as ta  # noqa: E402
 from model import baseq  # noqa: E402
 from model import frames as fr  # noqa: E402
-from model import tbfiles as tf  # noqa: E402
 
 
 def main(out_dir):
@@ -26,9 +25,7 @@ def main(out_dir):
         queued = ta.queued(out_dir)
         frames, _ = ta.frames_on_air(out_dir, report)
         cpls = ta.completions(out_dir)
-        answered = {int(f[0]): (int(f[2]), int(f[3], 16))
-                    for kind, f in tf.phy_events(out_dir) if kind == "PEER_BA"}
-        acks = {int(f[0]) for kind, f in tf.phy_events(out_dir) if kind == "PEER_ACK"}
+        answered, acks = ta.peer_answers(out_dir)
     except (OSError, ValueError, KeyError) as exc:
         report.error(f"cannot read the run: {exc}")
         return report.finish()

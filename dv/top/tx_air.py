@@ -103,3 +103,15 @@ def completion_writes(out_dir):
 def events(out_dir, kind):
     """Integer fields of every PHY model event of one kind."""
     return [[int(v) for v in fields] for k, fields in tf.phy_events(out_dir) if k == kind]
+
+
+def peer_answers(out_dir):
+    """The peer's block acks by PSDU, as (SSN, bitmap), and the PSDUs it acknowledged."""
+    block_acks = {}
+    acks = set()
+    for kind, fields in tf.phy_events(out_dir):
+        if kind == "PEER_BA":
+            block_acks[int(fields[0])] = (int(fields[2]), int(fields[3], 16))
+        elif kind == "PEER_ACK":
+            acks.add(int(fields[0]))
+    return block_acks, acks
