@@ -205,6 +205,8 @@ module clm_tx_plan
   // Retry beat decode
   logic                                retry_take;
   logic                                retry_ok;
+  logic                                retry_lost;
+  logic                                key_drop;
   logic                                retry_beat_valid_q;
   tba_retry_t                          retry_beat_q;
   tba_room_t                           room_q;
@@ -389,6 +391,9 @@ module clm_tx_plan
       .pln_mpd_ampdu_limit     (ampdu_limit_q),
       .pln_mpd_mpdu_limit      (mpdu_limit_q),
       .pln_mpd_count_limit     (count_limit_q),
+      .pln_mpd_key_protect     (key_protect_q),
+      .pln_mpd_key_slot        (key_slot_q),
+      .pln_mpd_key_gen         (key_gen_q),
       .pln_mpd_key_seen        (key_seen_q),
       .pln_mpd_sec_len_new     (sec_len_new),
       .tba_agg_retry_valid     (tba_agg_retry_valid),
@@ -402,6 +407,7 @@ module clm_tx_plan
       .mpd_pln_room            (room_q),
       .mpd_pln_retry_take      (retry_take),
       .mpd_pln_retry_ok        (retry_ok),
+      .mpd_pln_retry_lost      (retry_lost),
       .mpd_pln_open_valid      (open_valid_q),
       .mpd_pln_open_cookie     (open_cookie_q),
       .mpd_pln_grow            (grow_open),
@@ -467,6 +473,8 @@ module clm_tx_plan
       .rec_pln_drop_pending     (drop_pending),
       .pln_rec_lost_valid       (ring_lost && !restart_hit_q),
       .pln_rec_lost_sn          (ring_retry_sn_q),
+      .pln_rec_key_drop_valid   (key_drop),
+      .pln_rec_key_drop_sn      (retry_beat_q.sn),
       .agg_tba_new_valid        (agg_tba_new_valid),
       .agg_tba_new              (agg_tba_new),
       .pln_tba_event_valid      (pln_tba_event_valid),
@@ -645,9 +653,12 @@ module clm_tx_plan
         new_count_q <= new_count_q + 1'b1;
       end
 
-      // Stop at the first limit a retry would break
-      if (retry_take && !retry_ok) begin
+      // Stop at the first limit a retry would break, or at a second retry lost with its key
+      if (retry_take && !retry_ok && !key_drop) begin
         stop_q <= 1'b1;
+      end
+      if (retry_lost && drop_pending) begin
+        drop_wait_q <= 1'b1;
       end
 
       // Close a ring plan on its retry and fetch its first descriptor for the station
@@ -799,6 +810,10 @@ module clm_tx_plan
   // scoreboard counts a retry, and drops it with a fetch error at the limit, once an earlier drop
   // has been reported.
   assign ring_lost = (state_q == PL_CLOSE) && ring_retry_q && !station_known_q && !drop_pending;
+
+  // Complete a session retry lost with its key at once. Only one drop waits at a time, so a
+  // second one ends the plan, and an empty plan is planned again once the first is reported.
+  assign key_drop = retry_lost && !drop_pending;
 
   // Hand the finished plan to its buffer
   assign pln_str_hdr_valid = (state_q == PL_DONE) && (count_q != '0) && !ring_lost_q &&

@@ -32,9 +32,12 @@ module clm_tx_plan_mpdu
     input logic [MPDU_LEN_W-1:0] pln_mpd_mpdu_limit,
     input logic [           6:0] pln_mpd_count_limit,
 
-    // Key of a ring frame, learnt after its length
-    input logic       pln_mpd_key_seen,
-    input logic [5:0] pln_mpd_sec_len_new,
+    // Key slot of the plan, and that of a ring frame learnt after its length
+    input logic                  pln_mpd_key_protect,
+    input logic [KEY_SLOT_W-1:0] pln_mpd_key_slot,
+    input logic [ KEY_GEN_W-1:0] pln_mpd_key_gen,
+    input logic                  pln_mpd_key_seen,
+    input logic [           5:0] pln_mpd_sec_len_new,
 
     // Retries from the scoreboard and MSDUs from the descriptors
     input logic       tba_agg_retry_valid,
@@ -50,6 +53,7 @@ module clm_tx_plan_mpdu
     output tba_room_t  mpd_pln_room,
     output logic       mpd_pln_retry_take,
     output logic       mpd_pln_retry_ok,
+    output logic       mpd_pln_retry_lost,
 
     // MSDU decisions and the committed MPDU
     output logic                      mpd_pln_open_valid,
@@ -83,6 +87,8 @@ module clm_tx_plan_mpdu
   logic                        retry_take;
   logic                        retry_fits;
   logic                        retry_ok;
+  logic                        retry_key_kept;
+  logic                        retry_lost;
 
   // Open MPDU
   logic                        open_valid_q;
@@ -146,9 +152,18 @@ module clm_tx_plan_mpdu
     end
   end
 
-  // Take at most one retry on a category ring, which sends one frame per plan
+  // Drop a session retry that went on air with a PN its slot no longer holds, before it takes
+  // any room. A ring retry learns its slot later, so the builder fails it instead.
   assign retry_take = retry_beat_valid_q && !retry_beat_q.last;
-  assign retry_ok   = !pln_mpd_stop && (pln_mpd_session ? retry_fits : (pln_mpd_count == '0));
+  assign retry_key_kept = pln_mpd_key_protect &&
+                          (retry_beat_q.rec.key.key_slot == pln_mpd_key_slot) &&
+                          (retry_beat_q.rec.key.key_gen == pln_mpd_key_gen);
+  assign retry_lost = retry_take && pln_mpd_session && !pln_mpd_stop &&
+                      retry_beat_q.rec.on_air && retry_beat_q.rec.key.pn_valid && !retry_key_kept;
+
+  // Take at most one retry on a category ring, which sends one frame per plan
+  assign retry_ok = !pln_mpd_stop && !retry_lost &&
+                    (pln_mpd_session ? retry_fits : (pln_mpd_count == '0));
 
   // Decide whether the MSDU joins the open A-MSDU, opens an MPDU, or trims the plan
   clm_tx_plan_fit u_fit (
@@ -316,6 +331,7 @@ module clm_tx_plan_mpdu
   assign mpd_pln_room = room_q;
   assign mpd_pln_retry_take = retry_take;
   assign mpd_pln_retry_ok = retry_ok;
+  assign mpd_pln_retry_lost = retry_lost;
   assign mpd_pln_open_valid = open_valid_q;
   assign mpd_pln_open_cookie = open_cookie_q;
   assign mpd_pln_grow = grow_open;

@@ -39,9 +39,11 @@ module clm_tx_plan_record
     input  logic                      pln_rec_drop_first_seen,
     output logic                      rec_pln_drop_pending,
 
-    // Ring retries whose refetch failed
+    // Ring retries whose refetch failed, and session retries sent under a replaced key
     input logic            pln_rec_lost_valid,
     input logic [SN_W-1:0] pln_rec_lost_sn,
+    input logic            pln_rec_key_drop_valid,
+    input logic [SN_W-1:0] pln_rec_key_drop_sn,
 
     // Scoreboard
     output logic       agg_tba_new_valid,
@@ -179,6 +181,14 @@ module clm_tx_plan_record
       drop_sn_q <= pln_rec_lost_sn;
       drop_status_q <= TXS_FETCH_ERROR;
       drop_kind_q <= TBA_EV_LATE;
+    end else if (pln_rec_key_drop_valid) begin
+      drop_txq_q <= pln_rec_txq;
+      drop_pending_q <= 1'b1;
+      drop_aged_q <= 1'b0;
+      drop_ripe_q <= 1'b0;
+      drop_sn_q <= pln_rec_key_drop_sn;
+      drop_status_q <= TXS_KEY_REPLACED;
+      drop_kind_q <= TBA_EV_ERROR;
     end else if (pln_tba_event_valid && tba_pln_event_ready) begin
       drop_pending_q <= 1'b0;
     end else begin

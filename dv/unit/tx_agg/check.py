@@ -138,8 +138,17 @@ def expected_table(cases, events):
 
 
 def key_in_force(c):
-    """The session key written for the case, or kept from an earlier case."""
-    return c.get("key") or c.get("key_kept")
+    """The session key written for the case, or kept from an earlier case, None while the slot
+    is not valid."""
+    key = c.get("key") or c.get("key_kept")
+    return key if key and key.get("valid", True) else None
+
+
+def lost_with_key(c, r):
+    """A session retry sent with a PN that its slot no longer holds is never sent again."""
+    key = key_in_force(c)
+    kept = key and key["slot"] == r.get("slot") and key["gen"] == r.get("gen")
+    return c["ring"] is None and "pn" in r and r.get("on_air", True) and not kept
 
 
 def security_octets(c):
@@ -221,12 +230,26 @@ def expected_plan(c, ring_sn):
         plan.append(m)
         total += subframe(m["len"])
 
+    # A session retry lost with its key is dropped as key replaced before it is sized. One
+    # drop is reported at a time, so a second such retry ends the plan.
     stop = False
+    key_drops = []
     for r in c["retries"]:
-        if not stop and len(plan) < count_limit and fits(total + subframe(r["mpdu_len"]),
+        if not stop and lost_with_key(c, r):
+            if key_drops:
+                stop = True
+            else:
+                key_drops.append({"retry": True, "key": True, "sn": r["sn"], "len": 0,
+                                  "descs": []})
+            continue
+        # A session retry takes the security octets of its slot as it is now
+        length = r["mpdu_len"]
+        if session and "sec" in r:
+            length += security_octets(c) - r["sec"]
+        if not stop and len(plan) < count_limit and fits(total + subframe(length),
                                                          len(plan) + 1, not plan):
             commit({"retry": True, "on_air": r.get("on_air", True), "sn": r["sn"],
-                    "len": r["mpdu_len"], "rkey": r,
+                    "len": length, "rkey": r,
                     "descs": list(range(r["desc_index"], r["desc_index"] + r["descs"]))})
         else:
             stop = True
@@ -288,7 +311,7 @@ def expected_plan(c, ring_sn):
             m["air"] = 0 if m.get("fault") and not session else air % 4096
             if session or not m.get("fault"):
                 air += 1
-    return plan, dropped
+    return plan, dropped + key_drops
 
 
 def rebuilt_plan(c):
@@ -582,7 +605,8 @@ def main():
                 print(f"check: {name}: records name station "
                       f"{[s if k else None for k, s in r['newsta']]}")
         too_long = [sn for kind, sn, status in r["events"] if kind == EV_ERROR and status == 6]
-        want_long = [m["sn"] for m in dropped if not m.get("fault")]
+        want_long = [m["sn"] for m in dropped if not m.get("fault") and not m.get("key")]
+        key_drops = [m["sn"] for m in dropped if m.get("key")]
         if too_long != want_long:
             errors.append(f"{name}: too-long drops {too_long}, want {want_long}")
         # Failed descriptors and orphan MSDUs are dropped with a fetch error
@@ -599,7 +623,8 @@ def main():
         if not plan:
             # Nothing to send: only the scoreboard records of the drops are seen
             seen = new_seen.get(c["queue"], 0)
-            want_new = [(m["sn"], m["descs"][0], len(m["descs"]), m["len"]) for m in dropped]
+            want_new = [(m["sn"], m["descs"][0], len(m["descs"]), m["len"]) for m in dropped
+                        if not m["retry"]]
             got_new = new_by_queue.get(c["queue"], [])[seen:seen + len(want_new)]
             new_seen[c["queue"]] = seen + len(want_new)
             if got_new != want_new or r["ppdus"]:
@@ -652,6 +677,9 @@ def main():
         mpdus = deaggregate(bytes(ppdu["data"][:ppdu["psdu"]]), plan, errors, name)
         pns = [None] * len(plan)
         key = key_in_force(c)
+        dropped_key = []
+        if not key and r.get("keyrec"):
+            errors.append(f"{name}: PNs recorded {r['keyrec'][:3]} with the slot not valid")
         if key:
             slot = key["slot"]
             if "key" in c:
@@ -669,18 +697,22 @@ def main():
                 errors.append(f"{name}: PNs recorded {r.get('keyrec', [])[:3]}, "
                               f"want {want_rec[:3]}")
             dropped_key = [m["sn"] for m, pn in zip(plan, pns) if pn is None]
-            got_key = [sn for kind, sn, status in r["events"]
-                       if kind == EV_ERROR and status == TXS_KEY_REPLACED]
-            if got_key != dropped_key and "rekey" not in c:
-                errors.append(f"{name}: key-replaced drops {got_key}, want {dropped_key}")
             print(f"check: {name}: {len(fresh)} fresh PNs from {fresh[0][1] if fresh else 0:#x}, "
-                  f"{sum(1 for m in plan if 'pn' in m.get('rkey', {}))} retries with a PN, "
-                  f"{len(dropped_key)} dropped as key replaced")
+                  f"{sum(1 for m in plan if 'pn' in m.get('rkey', {}))} retries with a PN")
+        # Retries dropped by the planner are reported first, then those the framer passes
+        got_key = [sn for kind, sn, status in r["events"]
+                   if kind == EV_ERROR and status == TXS_KEY_REPLACED]
+        if got_key != key_drops + dropped_key and "rekey" not in c:
+            errors.append(f"{name}: key-replaced drops {got_key}, want {key_drops + dropped_key}")
+        if key_drops or dropped_key:
+            print(f"check: {name}: SNs {key_drops} dropped as key replaced before planning, "
+                  f"{dropped_key} in the PPDU")
         # A failed buffer read is charged like a late MPDU, with its status
         late = {sn for kind, sn, status in r["events"]
                 if kind == EV_LATE and status != TXS_FETCH_ERROR}
         failed = {sn for kind, sn, status in r["events"]
-                  if (kind == EV_ERROR and status != 6 and sn not in want_faults) or
+                  if (kind == EV_ERROR and status != 6 and sn not in want_faults and
+                      sn not in key_drops) or
                   (kind == EV_LATE and status == TXS_FETCH_ERROR)}
         if "error_msdu" in c:
             bad_index = c["descs"][c["error_msdu"]]["index"]

@@ -82,7 +82,8 @@ def case(host, cases, name, **kw):
     if "key" in c:
         k = c["key"]
         host.lines.append(f"KEY {k['slot']} {int(k['cipher'] == 'gcmp256')} {k['pn']} "
-                          f"{int.from_bytes(bytes.fromhex(k['key']), 'little'):064x}")
+                          f"{int.from_bytes(bytes.fromhex(k['key']), 'little'):064x} "
+                          f"{int(k.get('valid', True))}")
     # Retries point at the first descriptors of the ring, which the host keeps for refetch
     sta_rate = (c["format"], c["mcs"], c["nss"] - 1, c["sgi"])
     host.lines.append(
@@ -108,8 +109,9 @@ def case(host, cases, name, **kw):
                           f"{k['pn']} {int.from_bytes(bytes.fromhex(k['key']), 'little'):064x}")
     for r in c["retries"]:
         line = f"RETRY {r['sn']} {r['desc_index']} {r['descs']} {r['mpdu_len']}"
-        if "pn" in r:
-            line += f" {int(r['on_air'])} 1 {r['slot']} {r['gen']} {r['pn']} {r['sec'] // 8}"
+        if "on_air" in r:
+            line += (f" {int(r['on_air'])} {int('pn' in r)} {r['slot']} {r['gen']} "
+                     f"{r.get('pn', 0)} {r['sec'] // 8}")
         host.lines.append(line)
     if c.get("wake"):
         host.lines.append(f"WAKE {c['room_count']}")
@@ -322,6 +324,32 @@ def main():
     # station keeps the last key written, so its MPDUs are sealed.
     case(host, cases, "late_passed_unread", msdus=[[1500]] * 32, max_mpdus=32, amsdu_ok=0,
          key_kept=key5, slow_after=4, reads_max=24)
+
+    # The slot is written with valid clear before the session is planned again. A retry sent
+    # with its PN is dropped as key replaced before it is sized, while a retry whose PN was
+    # taken but never sent and one sent before the slot had a key go out plain.
+    cleared = {"slot": slot, "cipher": "ccmp128", "pn": 0x70, "gen": 6, "valid": False,
+               "key": rng.randbytes(16).hex()}
+    room_next = rng.randrange(3, 4096)
+    case(host, cases, "retry_key_cleared", msdus=[[600]] * 3 + [[400]] * 3, first_new=3,
+         amsdu_ok=0, room_next=room_next, key=cleared,
+         retries=[{"sn": (room_next - 3 + i) % 4096, "desc_index": i, "descs": 1,
+                   "mpdu_len": 26 + sec + 600 + 4, "sec": sec, "on_air": on_air, "slot": slot,
+                   "gen": 5, **pn}
+                  for i, (on_air, sec, pn) in enumerate(((1, 16, {"pn": 0x41}),
+                                                         (0, 16, {"pn": 0x42}), (1, 0, {})))])
+
+    # The slot then takes a key again. Retries planned plain, one never sent and one sent
+    # before, are sized for the key and sent protected with fresh PNs.
+    key6 = {"slot": slot, "cipher": "ccmp128", "pn": 0x3000, "gen": 7,
+            "key": rng.randbytes(16).hex()}
+    room_next = rng.randrange(2, 4096)
+    case(host, cases, "retry_key_valid_late", msdus=[[500]] * 2 + [[300]] * 3, first_new=2,
+         amsdu_ok=0, room_next=room_next, key=key6,
+         retries=[{"sn": (room_next - 2 + i) % 4096, "desc_index": i, "descs": 1,
+                   "mpdu_len": 26 + 500 + 4, "sec": 0, "on_air": on_air, "slot": slot,
+                   "gen": 6}
+                  for i, on_air in enumerate((0, 1))])
 
     # Planner hazards on category rings, run and checked in the testbench: a control-frame
     # lookup inside a ring plan, the key of the frame behind a ring drop, ring restarts while a

@@ -926,7 +926,7 @@ module tb_tx_agg;
 
   // Write a key slot of the crypto unit: two key halves, then the control word
   task automatic key_write(input int unsigned slot, input logic gcmp, input logic [PN_W-1:0] pn,
-                           input logic [255:0] key);
+                           input logic [255:0] key, input logic valid = 1'b1);
     for (int unsigned step = 0; step < 3; step++) begin
       @(negedge clk);
       cry_reg_tbl_wr_valid = 1'b1;
@@ -935,7 +935,7 @@ module tb_tx_agg;
       unique case (step)
         0: cry_reg_tbl_wr.data = key[127:0];
         1: cry_reg_tbl_wr.data = key[255:128];
-        default: cry_reg_tbl_wr.data = TBL_DATA_W'({1'b1, 1'b0, gcmp, pn});
+        default: cry_reg_tbl_wr.data = TBL_DATA_W'({valid, 1'b0, gcmp, pn});
       endcase
       do @(posedge clk); while (!cry_reg_tbl_wr_ready);
       @(negedge clk);
@@ -1737,9 +1737,14 @@ module tb_tx_agg;
         retries_of[case_session].push_back(retry);
       end else if (cmd == "KEY") begin
         logic [255:0] key;
-        n = $sscanf(line, "KEY %d %d %d %h", a[0], a[1], a[2], key);
-        $display("tb: key slot %0d written, cipher %0d, PN %0d", a[0], a[1], a[2]);
-        key_write(32'(a[0]), a[1][0], PN_W'(a[2]), key);
+        n = $sscanf(line, "KEY %d %d %d %h %d", a[0], a[1], a[2], key, a[3]);
+        // Write the slot with valid clear when the line says so
+        if (n < 5) begin
+          a[3] = 1;
+        end
+        $display("tb: key slot %0d written, cipher %0d, PN %0d, valid %0d", a[0], a[1], a[2],
+                 a[3]);
+        key_write(32'(a[0]), a[1][0], PN_W'(a[2]), key, a[3][0]);
       end else if (cmd == "RUN2") begin
         case_start = cycle;
         slow_base  = data_reqs_seen;
