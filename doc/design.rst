@@ -300,16 +300,21 @@ framer's transmit end, and over a zero-length MPDU until the answer to its
 PPDU, because the framer reports each MPDU only as it reaches it. Such an MPDU
 is dropped only after the answer fails it. The planner also records in
 ``sec_words`` the security header and MIC octets included in ``mpdu_len``, in
-8-octet units. A session retry is planned with ``mpdu_len`` less those octets
-plus the octets of its slot as the plan finds it, so an MPDU whose slot was
-first written or changed cipher before it was ever sent is sized for its new
-protection. The scoreboard keeps both fields in a RAM of their own and writes
+8-octet units. A session retry that has been on air with a PN of another slot
+state than the plan finds is not planned. The planner completes it with
+``TXS_KEY_REPLACED`` through its drop report before it is sized, as the
+interface specification gives in its section on protected MPDUs. Every other
+session retry is planned with ``mpdu_len`` less those octets plus the octets of
+its slot as the plan finds it, so an MPDU whose slot was written before it was
+ever sent with a PN is sized for its new protection, or for none. The scoreboard keeps both fields in a RAM of their own and writes
 them again from each sent report (``size`` of ``tba_event_t``), so a
 completion counts the MPDU as it was last sent and a later retry is sized from
 that. A category ring
 retry is corrected in the same way, but only after its refetched first
 descriptor has named the slot and the planner has read it. Its plan record is
-then written a second time, before the PPDU air time is asked for.
+then written a second time, before the PPDU air time is asked for. A ring
+retry that has been on air with a PN of another slot state is left to the
+builder, which fails it with ``TXS_KEY_REPLACED``.
 Each window entry keeps two counts: the attempts charged against the retry limit and the transmissions on air. The second gives the
 completion's ``retries`` and the ``on_air`` flag of a retry beat, which sets
 the Retry bit and lets the builder keep the recorded PN. The key fields of a

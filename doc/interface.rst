@@ -414,33 +414,45 @@ taken in plan order, also for an MPDU that goes out as zero-length delimiters
 before it is built. Failed MPDUs lead every plan of a session in SN order, so
 PNs rise with SN within a session, also after a key write.
 
-A write of the slot (``TBL_KEY_CTRL``) steps its generation. Every plan of that
-slot that has not started, of a session or of a category ring, is then planned
-again, plain plans of data included, so no MPDU staged under the old slot state
-is sent, and the discarded plan charges its MPDUs nothing. A plan keeps the
-generation its slot had when the plan was made. An MPDU of a data plan whose
-slot generation has changed since then is not built in that plan. It is sent
-as zero-length delimiters in the PPDU of its plan and handled as follows:
+A write of the slot (``TBL_KEY_CTRL``) steps its generation, whether it clears
+``valid``, loads a new key or changes the cipher. After a write, one rule
+decides what becomes of each MPDU of that slot:
 
-* An MPDU that has been on air with its PN is completed with
-  ``TXS_KEY_REPLACED``, because its PN belongs to the old key.
-* Any other MPDU is left for retry, counts a retry as a late MPDU does, and
-  takes a fresh PN when it is built in a later plan. This holds also when the
-  slot has become invalid or changed its cipher, in which case the later plan
-  gives the MPDU its new length, or sends it plain. Such an MPDU is sent as
-  zero-length delimiters only in the PPDU that was planned before the write.
-  The next plan of its session or category ring sizes and builds it under the
-  slot state of that plan. A category ring retry learns its slot from its
-  first descriptor, so its length is corrected once the plan has read the
-  slot, before the PPDU length is taken.
+* An MPDU that has been on air with its PN is sent again only while its slot
+  is valid with the generation under which it took that PN. After any write
+  of the slot it is never sent again, neither in plaintext nor under the new
+  key, and it is completed with ``TXS_KEY_REPLACED`` when its retry comes up,
+  unless its lifetime or retry limit has completed it before.
+* Any other MPDU, one never on air or one sent only in plaintext, takes the
+  slot state of the next plan that carries it. That plan sizes it for the
+  slot as it finds it, and the MPDU is protected with a fresh PN when the slot
+  is valid and sent plain when it is not. Such an MPDU is never completed with
+  ``TXS_KEY_REPLACED``.
 
-A PPDU that has started when its slot is written is not planned again. Each of
-its staged data MPDUs, plain ones included, is checked against the slot's
-valid bit and generation when the framer reaches it. One built under another
-slot state is sent as zero-length delimiters and handled as above. Every later MPDU of that
-PPDU is not built in it either, so no MPDU of the session takes a PN under the
-new key before every never-sent MPDU with a lower SN has taken its own. A PN
-take that meets a slot write is discarded, and that PN value is never sent.
+A session retry is checked against this rule when its plan is made, before it
+is sized. One that has been on air with a PN that its slot no longer holds is
+completed at once and takes no place in the PPDU. A category ring retry learns
+its slot only from its first descriptor, which the plan reads again after the
+retry is taken, so it is sized under the slot state of its plan before the
+PPDU length is taken. One that has been on air with its PN is then sent as
+zero-length delimiters (a non-HT PPDU is not started) and completed with
+``TXS_KEY_REPLACED``.
+
+A write also meets plans made before it. Every plan of the slot that has not
+started, of a session or of a category ring, is planned again, plain plans of
+data included, so no MPDU staged under the old slot state is sent, and the
+discarded plan charges its MPDUs nothing. A PPDU that has started when its
+slot is written is not planned again. Each of its staged data MPDUs, plain
+ones included, is checked against the slot's valid bit and generation when
+the framer reaches it, and an MPDU of it that is built after the write is
+checked in the same way. One that fails the check is sent as zero-length
+delimiters. Under the rule above, it is completed with ``TXS_KEY_REPLACED`` if
+it has been on air with its PN. Otherwise it is left for retry, counts a retry
+as a late MPDU does and is built under the slot state of its next plan. Every
+later MPDU of that PPDU is not built in it either, so no MPDU of the session
+takes a PN under the new key before every never-sent MPDU with a lower SN has
+taken its own. A PN take that meets a slot write is discarded, and that PN
+value is never sent.
 
 The framer reaches the MPDU of a non-HT PPDU before the start request of that
 PPDU is raised. An MPDU that fails the check there is not sent at all, and its

@@ -114,8 +114,18 @@ slot 2 x stations + ``key_id`` when its first descriptor sets ``group``, and
 a management frame is never protected. When the slot is valid every new MPDU
 of the plan is counted 16 octets longer with CCMP-128 and 24 with GCMP-256
 (security header and MIC), and the plan carries the slot, key ID and cipher
-to the builder. A retried MPDU keeps the length, PN, slot and generation of
-its record.
+to the builder. A retried MPDU keeps the PN, slot and generation of its
+record, and a session retry is sized for its slot as the plan finds it.
+
+A session retry that has been on air with its PN is planned only while the
+slot the plan reads is valid with the generation of that PN. Any other such
+retry is not sized or planned. The planner reports it as ``TBA_EV_ERROR``
+with status ``TXS_KEY_REPLACED`` through the drop report that too-long MSDUs
+use, and planning goes on with the next retry. While that report waits, a
+second such retry ends the plan, and a plan left empty by it is planned again
+with the same request once the report is taken. A ring retry learns its slot
+only after its first descriptor is read again, so the builder fails one that
+was sent under another slot state.
 
 The finished plan holds the TXVECTOR, whose PSDU length includes the VHT EOF
 padding reported by the air-time unit, the Duration, the station and TID, and
@@ -250,27 +260,35 @@ a buffer never reaches staging, the crypto engine or the FCS.
 
 A protected MPDU passes through the transmit engine of the crypto unit on its
 way to staging. Once its descriptors are in, the builder reads its key slot
-again and compares the protection octets that the plan allowed for (the MPDU
-length less header, body and FCS) with the slot's present cipher.
+again. It compares the slot's generation with the plan's, and the protection
+octets that the plan allowed for (the MPDU length less header, body and FCS)
+with the slot's present cipher. The slot is as the plan found it when both
+match.
 
-=============================================  ==========================================
-slot and record                                action
-=============================================  ==========================================
-slot not valid, no protection planned          built plain
-protection planned differs from the slot       failed, completed with ``TXS_KEY_REPLACED``
-record holds a PN of the slot's generation     built with that PN
-record holds an older PN, MPDU sent before     failed, completed with ``TXS_KEY_REPLACED``
-no PN, or an older PN never sent               a fresh PN is taken and recorded
-=============================================  ==========================================
+==================================================  ====================================  ==========================================
+MPDU                                                slot now                              action
+==================================================  ====================================  ==========================================
+on air with its PN                                  valid, with the generation of the PN  built with that PN
+on air with its PN                                  not valid, or another generation      failed, reported with ``TXS_KEY_REPLACED``
+never on air with a PN                              not as the plan found it              failed, reported late and left for retry
+never on air with a PN                              as the plan found it, not valid       built plain
+holds a PN of the slot's generation, never on air   as the plan found it, valid           built with that PN
+no PN, or one of an older generation, never on air  as the plan found it, valid           a fresh PN is taken and recorded
+==================================================  ====================================  ==========================================
+
+An MPDU sent only in plaintext counts as never on air with a PN. A session
+retry of the second row reaches the builder only when its slot is written
+after its plan was made, because the planner drops the others.
 
 A fresh PN is taken from ``agg_cry_pn_req`` and written into the MPDU's
 scoreboard record (``agg_tba_key``) before the builder takes the next PN, so
 the PN of every later retry is the first one. The builder ends the MAC header
 in its own beats, sends header and body to the engine and packs the returned
 beats (header with Protected set, security header, ciphertext and MIC) into
-staging words. The engine's status on the last beat is checked, and a key
-written between the PN take and the engine's key read also fails the MPDU with
-``TXS_KEY_REPLACED``. Plain MPDUs take the same packer without the engine.
+staging words. The engine's status on the last beat is checked. A key written
+between the PN take and the engine's key read fails the MPDU too, with
+``TXS_KEY_REPLACED`` if it was on air with its PN, and otherwise it is
+reported late and left for retry. Plain MPDUs take the same packer without the engine.
 An MPDU of a protected plan that the framer passes before it is built still
 reaches the builder in its turn, which only takes and records its PN, so PNs
 follow plan order.
@@ -286,9 +304,9 @@ MPDU whether it was sealed and under which slot generation. When the framer take
 generation with the slot's present one, read through ``agg_cry_frm_slot``. A
 changed generation, an emptied slot, or a write to the slot in that cycle or
 the one before (the slot read is registered) sends the MPDU as zero-length
-delimiters. An MPDU never on air is reported ``TBA_EV_LATE``, stays for retry
-and takes a fresh PN when it is built again. One sent before is reported
-``TBA_EV_ERROR`` with ``TXS_KEY_REPLACED``. Its blocks are queued for the
+delimiters. An MPDU never on air with a PN is reported ``TBA_EV_LATE``, stays
+for retry and is built under the slot state of its next plan. One on air with
+its PN is reported ``TBA_EV_ERROR`` with ``TXS_KEY_REPLACED``. Its blocks are queued for the
 return walk ahead of the discard.
 
 A read error on any descriptor or buffer marks the MPDU failed. A read of a
@@ -478,8 +496,8 @@ idle instance is built small): reads back to back, a read meeting a write to
 the same entry, indices outside the build, and reads after the mid-PPDU
 reset, which forgets every earlier write. The last three cases key the crypto unit that the bench
 instantiates: A-MSDUs under CCMP-128, single MPDUs under GCMP-256 of which two
-go out late, and retries that keep their PN, are dropped because they were sent
-under a replaced key, or take a fresh PN. The checker opens every protected
+go out late, and retries that keep their PN, are dropped by the planner
+because they were sent under a replaced key, or take a fresh PN. The checker opens every protected
 MPDU with the reference model and Python ``cryptography`` and compares its PN,
 and the PNs recorded with the scoreboard, with the PNs it expects in plan order.
 Three more cases write the key slot under a waiting ring frame, under a
@@ -487,7 +505,13 @@ waiting ring retry that was sent before, and under a session PPDU on air. For
 the ring cases the bench waits until the plan is withdrawn and offered again,
 and the checker expects the frame returned unsent and uncharged, then sent
 whole under the new key, and the retry sent empty and dropped with
-``TXS_KEY_REPLACED``.
+``TXS_KEY_REPLACED``. Two session cases then write the slot with ``valid``
+clear and with a new key before the plan. With the slot cleared, a retry sent
+with its PN must be dropped with ``TXS_KEY_REPLACED`` before it is sized,
+while a retry whose PN was taken but never sent and one sent in plaintext go
+out plain at their plain length. With the new key, a never-sent retry and one
+sent in plaintext, both planned plain before, go out protected with fresh PNs
+and are never dropped.
 The builder must stage at least 1.35 octets per busy cycle with
 1,500-octet MSDUs, and it reaches about 5.2 against a host that answers in 24
 cycles.
