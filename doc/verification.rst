@@ -676,6 +676,13 @@ test                      case
                           entry is written at slot 0 with phase 1 ahead of every later
                           completion, so each MSDU is completed exactly once.
                           CPL_WR_ERR is set and CNT_DMA_ERR counts one error
+``cpl_halt_twice``        the case of ``cpl_halt_inflight``, with the failed entry answered
+                          SLVERR again at slot 0 after the first restart. The host takes
+                          nothing from the second halt, clears and restarts the ring once
+                          more, and the entry comes back at slot 0 with the rest behind
+                          it. Each MSDU is completed exactly once with ``TXS_OK``, in the
+                          order the block first wrote the completions, and CNT_DMA_ERR
+                          counts two errors
 ``cnt_tx_octets_rekey``   three MSDUs of 300 octets to station 0 under CCMP-128 at VHT-MCS
                           7, one stream, 80 MHz, the last two late. The slot is written with
                           GCMP-256 after the first PPDU, and the two go out in 354 octets.

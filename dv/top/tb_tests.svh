@@ -1025,6 +1025,7 @@ task automatic run_test(input string name);
     "ring_cpl_full_retry": fork test_ring_cpl_full_retry(); join
     "ring_rekey_staged": fork test_ring_rekey_staged(); join
     "ring_group_refetch": fork test_ring_group_refetch(); join
+    "cpl_halt_twice": fork test_cpl_halt_twice(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
