@@ -301,6 +301,19 @@ test                          case
                               whole frame under the new key, the three in ring order with its
                               first three PNs. ``CNT_TXOP_WON`` counts three TXOPs, one
                               per frame sent, and ``CNT_LATE_START`` none
+``tx_key_invalid_retry``      small build. SNs 0 to 3 of a session go out under CCMP-128, the
+                              block ack is lost and the peer loses SNs 1 and 2. With the retry
+                              held by a busy medium, SNs 4 to 7 are queued and the slot is
+                              written with ``valid`` clear. No SN that was on air with its PN
+                              goes out again, in plaintext or under any key, and each completes
+                              with ``TXS_KEY_REPLACED`` unless a block ack reported it. SNs 4
+                              to 7 go out plain and are acknowledged
+``tx_key_valid_late``         small build. Four session MSDUs with the pairwise slot empty, the
+                              buffers of SNs 1 and 2 late, so the first A-MPDU carries them as
+                              zero-length delimiters. A key is written while a busy medium
+                              holds their retry. They go out under the new key with its first
+                              PNs in SN order, Retry clear, and complete with ``TXS_OK`` and
+                              ``retries`` 0, never ``TXS_KEY_REPLACED``
 ============================  ==================================================================
 
 Transmit under host latency

@@ -873,6 +873,7 @@ endtask
 `include "tb_tests_counters_model.svh"
 `include "tb_tests_stress_mix.svh"
 `include "tb_tests_ring_rules.svh"
+`include "tb_tests_key_retry.svh"
 
 task automatic run_test(input string name);
   // Run each test in a process of its own. Verilator then emits each one as a separate
@@ -1025,6 +1026,8 @@ task automatic run_test(input string name);
     "ring_cpl_full_retry": fork test_ring_cpl_full_retry(); join
     "ring_rekey_staged": fork test_ring_rekey_staged(); join
     "ring_group_refetch": fork test_ring_group_refetch(); join
+    "tx_key_invalid_retry": fork test_tx_key_invalid_retry(); join
+    "tx_key_valid_late": fork test_tx_key_valid_late(); join
     "cpl_halt_twice": fork test_cpl_halt_twice(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
