@@ -601,11 +601,17 @@ changes was reviewed in the same way from the documents alone, without the RTL.
        with ``TXS_KEY_REPLACED``. The interface specification, the design
        guide and the builder's table give three rules for protected retries.
      - serious
-     - None yet. The case was found in the documents and has not been run
-       against the RTL. One rule is needed in the interface specification,
-       checked before a retry is sized, with builder rows that do not
-       overlap.
-     - none yet (listed in the README's known issues)
+     - The interface specification now gives one rule. An MPDU on air with
+       its PN is sent again only under the slot state that gave it that PN
+       and is otherwise completed with ``TXS_KEY_REPLACED``, and every other
+       MPDU takes the slot state of its next plan. The RTL did not send the
+       retry in plaintext, because the builder failed it, but it sized and
+       planned it plain and sent it as zero-length delimiters. The planner now
+       drops such a session retry before it is sized. A ring retry is still
+       failed by the builder, as listed in the README's known issues.
+     - ``tx_agg`` unit cases ``retry_key_cleared`` and
+       ``retry_key_valid_late``, top tests ``tx_key_invalid_retry`` and
+       ``tx_key_valid_late`` (small build)
    * - RC-4
      - A completion write is answered SLVERR and its ring halts. After the
        host restarts the ring, the completions behind the failed one are

@@ -431,7 +431,7 @@ decides what becomes of each MPDU of that slot:
 
 A session retry is checked against this rule when its plan is made, before it
 is sized. One that has been on air with a PN that its slot no longer holds is
-completed at once and takes no place in the PPDU. A category ring retry learns
+completed without being planned, so it takes no place in any PPDU. A category ring retry learns
 its slot only from its first descriptor, which the plan reads again after the
 retry is taken, so it is sized under the slot state of its plan before the
 PPDU length is taken. One that has been on air with its PN is then sent as

@@ -122,8 +122,9 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   window limits, plan rebuild after a merge that failed an MPDU (offered plans
   included, with a TXOP continuation waiting for the merge), A-MSDU builder
   with CCMP-128 and GCMP-256 protection in line (PN taken at first build and
-  kept by retries, plans of a rewritten key slot discarded and rebuilt,
-  category-ring plans included, and an MPDU of a started PPDU whose key slot
+  kept by retries, a session retry sent with its PN under a slot written since
+  dropped with `TXS_KEY_REPLACED` before it is sized, plans of a rewritten key
+  slot discarded and rebuilt, category-ring plans included, and an MPDU of a started PPDU whose key slot
   was written since it was sealed sent as zero-length delimiters), a fetch
   stage that reads the descriptors of up to 32 MPDUs ahead of the packer, up
   to eight in one read, and asks for each buffer as its descriptor lands,
@@ -338,7 +339,9 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A completion write that fails again after its ring's restart halts the ring again with the same entry at its head, and no test covers a second failure of that write | the rule is the same for every failed write; the tests fail one write once |
 | With `RX_ENABLE` clear the block takes no ACK or block ack either, so its own data exchanges fail and are retried | the enable gates every PPDU at its start, as the register map states |
 | RB-10, RB-11 and RB-14 are reached only in the `clm_dma` and `tx_agg` unit benches | the benches drive the completion ring and the scoreboard's room directly; no top-level test fills a ring window with drops, restarts a ring after a carry read or restarts it twice under a waiting completion |
-| A session MPDU sent once under a key whose slot is then written with `valid` clear may be retried in plaintext, and a never-sent MPDU whose slot became valid after its plan may be completed with `TXS_KEY_REPLACED` (design review RC-3) | found in the documents, whose three statements of the rule for protected retries disagree; not run against the RTL, and no test writes a slot invalid while a retry waits |
+| A category ring retry that was on air with its PN before its slot was written is planned, sized and sent as zero-length delimiters (a non-HT PPDU is not started) before it completes with `TXS_KEY_REPLACED` | a ring retry learns its slot only from its refetched first descriptor, after the planner has taken it; session retries are dropped before they are sized |
+| The planner reports one key-replaced retry of a session at a time, so a session with N such retries needs N plans, each planned again when it is left empty, before its other MPDUs are planned | the planner's drop report has one place, shared with too-long MSDUs and descriptor faults |
+| An MPDU first sent in plaintext whose PN is then taken in a PPDU that passes it, and whose slot is written again before it is sent protected, is completed with `TXS_KEY_REPLACED` | the scoreboard keeps whether an MPDU was on air and whether it holds a PN, not whether it was on air with that PN; found by reading the builder, no test reaches it |
 | A rebuilt TXOP continuation may send the short MPDUs behind its first one as zero-length delimiters (design review RC-6) | the plan is offered once its first MPDU is staged, and the framer's early 32 words can reach MPDUs not yet staged; outside continuations AIFS hides the gap |
 | The register map names two stations for the drop counts of a session write that moves the entry to another station, and the transmit aggregator guide gives two orders for the discard of a stale plan (design review RC-7 and RC-8) | the documents were not brought to one statement in this change |
 | The builder's fetch stage keeps its own RAM queue (`clm_tx_build_queue`) beside the library's `clm_fifo_ram`, which does the same job at one word a cycle | a swap to `clm_fifo_ram` tripped that FIFO checker's order assertion (`RAM FIFO word out of order`) five cycles after reset in several small-build tests, the cause was not found, and the swap was taken back |
