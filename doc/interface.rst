@@ -431,12 +431,12 @@ decides what becomes of each MPDU of that slot:
 
 A session retry is checked against this rule when its plan is made, before it
 is sized. One that has been on air with a PN that its slot no longer holds is
-completed without being planned, so it takes no place in any PPDU. A category ring retry learns
-its slot only from its first descriptor, which the plan reads again after the
-retry is taken, so it is sized under the slot state of its plan before the
-PPDU length is taken. One that has been on air with its PN is then sent as
-zero-length delimiters (a non-HT PPDU is not started) and completed with
-``TXS_KEY_REPLACED``.
+completed without being planned, so it takes no place in any PPDU. A category
+ring retry learns its slot only from its first descriptor, which the plan reads
+again after the retry is taken, so it is sized under the slot state of its plan
+before the PPDU length is taken. One that has been on air with its PN is then
+sent as zero-length delimiters (a non-HT PPDU is not started) and completed
+with ``TXS_KEY_REPLACED``.
 
 A write also meets plans made before it. Every plan of the slot that has not
 started, of a session or of a category ring, is planned again, plain plans of
