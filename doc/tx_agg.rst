@@ -123,7 +123,9 @@ retry is not sized or planned. The planner reports it as ``TBA_EV_ERROR``
 with status ``TXS_KEY_REPLACED`` through the drop report that too-long MSDUs
 use, and planning goes on with the next retry. While that report waits, a
 second such retry ends the plan, and a plan left empty by it is planned again
-with the same request once the report is taken. A ring retry learns its slot
+with the same request once the report is taken. The scoreboard offers a retry
+beat every five cycles, so this happens only while its event queue holds the
+first report back. A ring retry learns its slot
 only after its first descriptor is read again, so the builder fails one that
 was sent under another slot state.
 
@@ -511,7 +513,11 @@ with its PN must be dropped with ``TXS_KEY_REPLACED`` before it is sized,
 while a retry whose PN was taken but never sent and one sent in plaintext go
 out plain at their plain length. With the new key, a never-sent retry and one
 sent in plaintext, both planned plain before, go out protected with fresh PNs
-and are never dropped.
+and are never dropped. A last case leads a session with two retries sent under
+an older key. The bench offers retry beats back to back, so the second arrives
+while the first drop waits, ends the first plan, and the plan made again drops
+it. The bench forgets a session retry once it is reported dropped as key
+replaced, as the scoreboard does.
 The builder must stage at least 1.35 octets per busy cycle with
 1,500-octet MSDUs, and it reaches about 5.2 against a host that answers in 24
 cycles.

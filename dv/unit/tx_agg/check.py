@@ -231,12 +231,13 @@ def expected_plan(c, ring_sn):
         total += subframe(m["len"])
 
     # A session retry lost with its key is dropped as key replaced before it is sized. One
-    # drop is reported at a time, so a second such retry ends the plan.
+    # drop is reported at a time, so a second such retry ends the plan, and a plan left empty
+    # by it is made again, which drops that retry in turn.
     stop = False
     key_drops = []
     for r in c["retries"]:
         if not stop and lost_with_key(c, r):
-            if key_drops:
+            if key_drops and plan:
                 stop = True
             else:
                 key_drops.append({"retry": True, "key": True, "sn": r["sn"], "len": 0,

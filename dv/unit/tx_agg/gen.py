@@ -351,6 +351,18 @@ def main():
                    "gen": 6}
                   for i, on_air in enumerate((0, 1))])
 
+    # Two retries sent with PNs of an older key lead the session. The first is dropped, the
+    # second ends the plan, and the plan left empty is made again, which drops the second and
+    # sends the never-sent retry behind it with a fresh PN.
+    room_next = rng.randrange(3, 4096)
+    case(host, cases, "retry_key_two_lost", msdus=[[300]] * 3 + [[200]] * 2, first_new=3,
+         amsdu_ok=0, room_next=room_next, key_kept=key6,
+         retries=[{"sn": (room_next - 3 + i) % 4096, "desc_index": i, "descs": 1,
+                   "mpdu_len": 26 + 16 + 300 + 4, "sec": 16, "on_air": on_air, "slot": slot,
+                   "gen": 5, **pn}
+                  for i, (on_air, pn) in enumerate(((1, {"pn": 0x43}), (1, {"pn": 0x44}),
+                                                    (0, {})))])
+
     # Planner hazards on category rings, run and checked in the testbench: a control-frame
     # lookup inside a ring plan, the key of the frame behind a ring drop, ring restarts while a
     # plan waits for the scoreboard or for its descriptors or has taken carried descriptors, and

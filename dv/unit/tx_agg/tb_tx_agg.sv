@@ -612,6 +612,20 @@ module tb_tx_agg;
       $fdisplay(fout, "EV %0d %0d %0d", agg_tba_event.kind, agg_tba_event.ssn,
                 agg_tba_event.status);
     end
+
+    // Forget a session retry dropped as key replaced, as the scoreboard does, so a plan made
+    // again within the case is not offered it
+    if (rst_n && agg_tba_event_valid && agg_tba_event.txq.is_session &&
+        (agg_tba_event.kind == TBA_EV_ERROR) && (agg_tba_event.status == TXS_KEY_REPLACED) &&
+        retries_of.exists(agg_tba_event.txq.session)) begin
+      automatic int unsigned s = agg_tba_event.txq.session;
+      foreach (retries_of[s][i]) begin
+        if (retries_of[s][i].sn == agg_tba_event.ssn) begin
+          retries_of[s].delete(i);
+          break;
+        end
+      end
+    end
   end
 
   // Air-time model with VHT at 80 MHz and non-HT rates

@@ -340,7 +340,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | With `RX_ENABLE` clear the block takes no ACK or block ack either, so its own data exchanges fail and are retried | the enable gates every PPDU at its start, as the register map states |
 | RB-10, RB-11 and RB-14 are reached only in the `clm_dma` and `tx_agg` unit benches | the benches drive the completion ring and the scoreboard's room directly; no top-level test fills a ring window with drops, restarts a ring after a carry read or restarts it twice under a waiting completion |
 | A category ring retry that was on air with its PN before its slot was written is planned, sized and sent as zero-length delimiters (a non-HT PPDU is not started) before it completes with `TXS_KEY_REPLACED` | a ring retry learns its slot only from its refetched first descriptor, after the planner has taken it; session retries are dropped before they are sized |
-| The planner reports one key-replaced retry of a session at a time, so a session with N such retries needs N plans, each planned again when it is left empty, before its other MPDUs are planned | the planner's drop report has one place, shared with too-long MSDUs and descriptor faults |
+| A key-replaced session retry that reaches the planner while its report of the one before still waits ends the plan, and the MPDUs behind it wait for the next plan (an empty plan is planned again at once) | the planner's drop report has one place, shared with too-long MSDUs and descriptor faults; the scoreboard offers a retry every five cycles, so this happens only while its event queue is short of room |
 | An MPDU first sent in plaintext whose PN is then taken in a PPDU that passes it, and whose slot is written again before it is sent protected, is completed with `TXS_KEY_REPLACED` | the scoreboard keeps whether an MPDU was on air and whether it holds a PN, not whether it was on air with that PN; found by reading the builder, no test reaches it |
 | A rebuilt TXOP continuation may send the short MPDUs behind its first one as zero-length delimiters (design review RC-6) | the plan is offered once its first MPDU is staged, and the framer's early 32 words can reach MPDUs not yet staged; outside continuations AIFS hides the gap |
 | The register map names two stations for the drop counts of a session write that moves the entry to another station, and the transmit aggregator guide gives two orders for the discard of a stale plan (design review RC-7 and RC-8) | the documents were not brought to one statement in this change |
