@@ -609,8 +609,8 @@ changes was reviewed in the same way from the documents alone, without the RTL.
        planned it plain and sent it as zero-length delimiters. The planner now
        drops such a session retry before it is sized. A ring retry is still
        failed by the builder, as listed in the README's known issues.
-     - ``tx_agg`` unit cases ``retry_key_cleared`` and
-       ``retry_key_valid_late``, top tests ``tx_key_invalid_retry`` and
+     - ``tx_agg`` unit cases ``retry_key_cleared``,
+       ``retry_key_valid_late`` and ``retry_key_two_lost``, top tests ``tx_key_invalid_retry`` and
        ``tx_key_valid_late`` (small build)
    * - RC-4
      - A completion write is answered SLVERR and its ring halts. After the
