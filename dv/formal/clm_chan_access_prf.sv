@@ -66,5 +66,5 @@ bind clm_chan_access clm_chan_access_prf u_prf (
     .ca_agg_start      (ca_agg_start),
     .ca_agg_ctrl_valid (ca_agg_ctrl_valid),
     .agg_ca_ctrl_ready (agg_ca_ctrl_ready),
-    .exchange_idle     (state_q == ST_CONTEND)
+    .exchange_idle     (contending)
 );

@@ -80,136 +80,67 @@ module clm_chan_access
 );
 
   localparam int unsigned TIME_W = 26;
-  localparam int unsigned GRACE_CYC = 64;
-  localparam int unsigned RXEND_W = 10;
-  localparam logic [RXEND_W-1:0] SIFS_LATE_CYC = RXEND_W'(632);
 
-  // A continuation start passes to the PHY in two cycles. Taking it by 616 cycles after the
-  // receive end keeps the request well inside the framer's late mark.
-  localparam logic [RXEND_W-1:0] NEXT_LAST_CYC = RXEND_W'(616);
-
-  // A plan of a session waits in the aggregator for five cycles after a write of the session
-  // entry, until the scoreboard's merge of the write marks it stale. An exchange started within
-  // eight cycles of a write belongs to the earlier setup. Writes come at least two cycles apart,
-  // so four are remembered.
-  localparam int unsigned FENCE_HOLD_W = 3;
-  localparam int unsigned FENCE_DEPTH = 4;
-
-  typedef enum logic [3:0] {
-    ST_CONTEND,
-    ST_WIN,
-    ST_RTS_DURATION,
-    ST_RTS_SEND,
-    ST_RTS_TX,
-    ST_WAIT_CTS,
-    ST_DATA_TX,
-    ST_WAIT_RESP,
-    ST_BAR_SEND,
-    ST_BAR_TX,
-    ST_WAIT_BAR,
-    ST_NEXT,
-    ST_END
-  } state_e;
-
-  state_e                                 state_q;
-  ac_e                                    xac_q;
-  logic          [ TIME_W-1:0]            timer_q;
-  logic                                   rx_busy_q;
-  queue_t                                 x_txq_q;
-  logic                                   x_needs_ack_q;
-  logic                                   x_needs_ba_q;
-  logic                                   x_single_q;
-  logic                                   x_long_q;
-  logic          [   SN_W-1:0]            ack_sn_q;
-  logic          [   SN_W-1:0]            x_ssn_q;
-  logic          [  STA_W-1:0]            x_station_q;
-  logic          [  TID_W-1:0]            x_tid_q;
+  // Exchange
+  ac_e                                 xac_q;
+  logic                                contending;
+  logic                                exchange_open;
+  logic                                idle_counts;
+  logic                                win;
+  logic                                rts_wait;
+  logic                                start_now;
+  logic                                nonht_start;
+  logic                                nonht_request;
+  logic                                nonht_cancel;
+  logic                                ba_from_peer;
 
   // TXOP time and plan budgets
-  logic          [ AC_NUM-1:0][CYC_W-1:0] budget_cycles;
-  logic          [ AC_NUM-1:0]            budget_continuation;
-  logic                                   txop_on;
-  logic                                   next_fits;
-  logic          [ AC_NUM-1:0]            hold_q;
+  logic        [AC_NUM-1:0][CYC_W-1:0] budget_cycles;
+  logic        [AC_NUM-1:0]            budget_continuation;
+  logic                                txop_on;
+  logic                                next_fits;
+  logic        [AC_NUM-1:0]            hold_q;
 
   // BlockAckReqs
-  logic          [ AC_NUM-1:0]            bar_pending;
-  logic                                   bar_first;
-  bar_req_t                               xbar;
-  logic                                   bar_done;
-  logic                                   merge_valid;
-  logic                                   merge_cleared;
-  logic                                   bar_withdrawn;
-  logic                                   bar_given_back;
-
-  // Session writes met by an exchange
-  queue_t                                 exchange_txq;
-  logic                                   fence_hit;
-  queue_t        [FENCE_DEPTH-1:0]        fence_txq_q;
-  logic          [FENCE_DEPTH-1:0][FENCE_HOLD_W-1:0] fence_age_q;
-  logic                                   x_stale_q;
-  logic                                   event_stale_q;
-  logic                                   event_bar_clear_q;
+  logic        [AC_NUM-1:0]            bar_pending;
+  logic                                bar_first;
+  bar_req_t                            xbar;
+  logic                                bar_sent;
+  logic                                bar_given_back;
+  logic                                bar_done;
+  logic                                merge_valid;
+  queue_t                              merge_txq;
+  logic        [  SN_W-1:0]            merge_ssn;
+  logic                                merge_cleared;
 
   // RTS Duration per category, asked before the win
-  logic          [ AC_NUM-1:0]            rts_match;
-  logic          [ AC_NUM-1:0][ US_W-1:0] rts_duration;
+  logic        [AC_NUM-1:0]            rts_match;
+  logic        [AC_NUM-1:0][ US_W-1:0] rts_duration;
 
-  // Exchange decode
-  logic                                   medium_free;
-  logic                                   own_tx_q;
-  logic                                   own_tx_busy;
-  logic                                   medium_idle;
-  logic          [ AC_NUM-1:0]            contend;
-  logic                                   win_valid;
-  ac_e                                    win_ac;
-  logic          [ AC_NUM-1:0]            collision;
-  logic          [ AC_NUM-1:0]            cw_fail;
-  logic          [ AC_NUM-1:0]            cw_fail_long;
-  logic          [ AC_NUM-1:0]            cw_success;
-  logic          [ AC_NUM-1:0]            draw;
-  plan_info_t                             xplan;
-  logic                                   xplan_valid;
-  logic                                   use_rts;
-  logic                                   start_now;
-  logic                                   start_sifs;
-  logic                                   start_rts;
-  logic                                   timer_load;
-  logic          [       15:0]            timer_load_us;
-  logic                                   timer_expired;
-  logic                                   resp_match;
-  logic                                   cts_match;
-  logic                                   ba_match;
-  logic          [  STA_W-1:0]            peer_station;
-  logic          [  TID_W-1:0]            peer_tid;
-  logic                                   ba_from_peer;
-  logic                                   foreign_now;
-  logic                                   txop_won;
-  cnt_ac_event_t                          count_next;
-  cnt_ac_event_t                          count_q;
-  logic                                   fail_now;
-  logic                                   fail_long;
-  logic                                   success_now;
-  logic                                   event_valid;
-  tba_event_t                             event_next;
-  logic                                   event_valid_q;
-  tba_event_t                             event_q;
-  nonht_rate_e                            control_rate;
-  logic                                   charge_valid;
-  ac_e                                    charge_ac;
-  logic          [  CYC_W-1:0]            charge_cycles;
-  logic          [        1:0]            append_overflow;
-  state_e                                 state_next;
-  logic                                   unused_fields;
-  logic          [RXEND_W-1:0]            since_phy_rxend_q;
-  logic                                   withdrawn;
+  // Medium and contention
+  logic                                medium_free;
+  logic                                own_tx_q;
+  logic                                own_tx_busy;
+  logic                                medium_idle;
+  logic        [AC_NUM-1:0]            contend;
+  logic                                win_valid;
+  ac_e                                 win_ac;
+  logic        [AC_NUM-1:0]            collision;
+  logic        [AC_NUM-1:0]            cw_fail;
+  logic        [AC_NUM-1:0]            cw_fail_long;
+  logic        [AC_NUM-1:0]            cw_success;
+  logic        [AC_NUM-1:0]            draw;
 
-  // Non-HT start waiting for its request
-  logic                                   nonht_start;
-  logic                                   nonht_wait_q;
-  logic                                   nonht_opens_q;
-  logic                                   nonht_request;
-  logic                                   nonht_cancel_q;
+  // Plan of the exchange and its charges
+  plan_info_t                          xplan;
+  logic                                xplan_valid;
+  logic                                use_rts;
+  nonht_rate_e                         control_rate;
+  logic                                charge_valid;
+  ac_e                                 charge_ac;
+  logic        [ CYC_W-1:0]            charge_cycles;
+  logic        [       1:0]            append_overflow;
+  logic                                unused_fields;
 
   // Keep the TSF
   clm_ca_tsf u_tsf (
@@ -236,10 +167,7 @@ module clm_chan_access
   // Decode the medium
   assign medium_free = !phy_mac_cca_busy && !rsp_ca_nav_busy && !rsp_ca_resp_busy &&
       !dag_ca_rx_busy && !own_tx_busy;
-  // Count the medium idle from the win until the framer raises its start, so that an exchange
-  // that sends nothing keeps the slot grid of the idle medium
-  assign medium_idle = medium_free &&
-      (state_q inside {ST_CONTEND, ST_WIN, ST_DATA_TX, ST_NEXT, ST_END});
+  assign medium_idle = medium_free && idle_counts;
   assign contend = (agg_ca_plan_valid | bar_pending) & {AC_NUM{reg_all_cfg.tx_enable}};
 
   clm_ca_backoff u_backoff (
@@ -271,8 +199,8 @@ module clm_chan_access
       .edca               (reg_all_cfg.edca),
       .agg_ca_plan_valid  (agg_ca_plan_valid),
       .agg_ca_plan_info   (agg_ca_plan_info),
-      .contending         (state_q == ST_CONTEND),
-      .exchange_open      ((state_q != ST_CONTEND) && (state_q != ST_END)),
+      .contending         (contending),
+      .exchange_open      (exchange_open),
       .win_valid          (win_valid),
       .win_ac             (win_ac),
       .exchange_ac        (xac_q),
@@ -319,426 +247,111 @@ module clm_chan_access
       xplan.txvector.psdu_length, reg_all_cfg.rts_threshold
   );
 
-  // Match received control frames. A block ack must come from the exchange's peer and name its
-  // TID, because another station's block ack would otherwise merge into this session. The peer
-  // answers a VHT single MPDU of a session with an ACK.
-  assign peer_station = (state_q == ST_WAIT_BAR) ? xbar.station : x_station_q;
-  assign peer_tid = (state_q == ST_WAIT_BAR) ? xbar.tid : x_tid_q;
-  assign ba_from_peer = dag_ca_ctrl.sta_hit && (dag_ca_ctrl.station == peer_station) &&
-      (dag_ca_ctrl.tid == peer_tid);
-  assign cts_match = dag_ca_ctrl_valid && (dag_ca_ctrl.frame == RXF_CTS);
-  assign ba_match = dag_ca_ctrl_valid && (dag_ca_ctrl.frame == RXF_BA) && ba_from_peer;
-  assign resp_match = dag_ca_ctrl_valid &&
-      ((x_needs_ba_q && (dag_ca_ctrl.frame == RXF_BA) && ba_from_peer) ||
-      ((x_needs_ack_q || x_single_q) && (dag_ca_ctrl.frame == RXF_ACK)));
-
-  // Ignore and count any other ACK or block ack while a response is due
-  assign foreign_now = dag_ca_ctrl_valid &&
-      ((dag_ca_ctrl.frame == RXF_ACK) || (dag_ca_ctrl.frame == RXF_BA)) &&
-      (((state_q == ST_WAIT_RESP) && !resp_match) || ((state_q == ST_WAIT_BAR) && !ba_match));
-
   // Run the exchange
-  always_comb begin
-    state_next = state_q;
-    start_now = 1'b0;
-    start_sifs = 1'b0;
-    start_rts = 1'b0;
-    timer_load = 1'b0;
-    timer_load_us = reg_all_cfg.ack_timeout_us;
-    fail_now = 1'b0;
-    fail_long = 1'b0;
-    success_now = 1'b0;
-    event_valid = 1'b0;
-    event_next = '0;
-    event_next.txq = x_txq_q;
-    ca_agg_ctrl_valid = 1'b0;
+  clm_ca_exchange #(
+      .TIME_W(TIME_W)
+  ) u_exchange (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rts_threshold         (reg_all_cfg.rts_threshold),
+      .ack_timeout_us        (reg_all_cfg.ack_timeout_us),
+      .ba_timeout_us         (reg_all_cfg.ba_timeout_us),
+      .medium_free           (medium_free),
+      .own_tx_busy           (own_tx_busy),
+      .mac_phy_txstart_valid (mac_phy_txstart_valid),
+      .phy_mac_rxend         (phy_mac_rxend),
+      .rsp_ca_resp_busy      (rsp_ca_resp_busy),
+      .dag_ca_rx_busy        (dag_ca_rx_busy),
+      .dag_ca_ctrl_valid     (dag_ca_ctrl_valid),
+      .dag_ca_ctrl           (dag_ca_ctrl),
+      .win_valid             (win_valid),
+      .win_ac                (win_ac),
+      .collision             (collision),
+      .txop_on               (txop_on),
+      .next_fits             (next_fits),
+      .exchange_ac           (xac_q),
+      .contending            (contending),
+      .exchange_open         (exchange_open),
+      .idle_counts           (idle_counts),
+      .cw_fail               (cw_fail),
+      .cw_fail_long          (cw_fail_long),
+      .cw_success            (cw_success),
+      .draw                  (draw),
+      .exchange_plan         (xplan),
+      .exchange_plan_valid   (xplan_valid),
+      .agg_ca_plan_hold      (agg_ca_plan_hold),
+      .use_rts               (use_rts),
+      .rts_match             (rts_match),
+      .win                   (win),
+      .rts_wait              (rts_wait),
+      .ca_agg_start_valid    (start_now),
+      .ca_agg_start          (ca_agg_start),
+      .ca_agg_ctrl_valid     (ca_agg_ctrl_valid),
+      .agg_ca_ctrl_ready     (agg_ca_ctrl_ready),
+      .ca_agg_sifs_late      (ca_agg_sifs_late),
+      .agg_ca_txend_valid    (agg_ca_txend_valid),
+      .agg_ca_txend          (agg_ca_txend),
+      .agg_tba_event_valid   (agg_tba_event_valid),
+      .agg_tba_event         (agg_tba_event),
+      .nonht_start           (nonht_start),
+      .nonht_request         (nonht_request),
+      .nonht_cancel          (nonht_cancel),
+      .bar_pending           (bar_pending),
+      .bar_first             (bar_first),
+      .exchange_bar          (xbar),
+      .merge_cleared         (merge_cleared),
+      .bar_sent              (bar_sent),
+      .bar_given_back        (bar_given_back),
+      .bar_done              (bar_done),
+      .merge_valid           (merge_valid),
+      .merge_txq             (merge_txq),
+      .merge_ssn             (merge_ssn),
+      .tba_ca_fence_valid    (tba_ca_fence_valid),
+      .tba_ca_fence          (tba_ca_fence),
+      .ca_tba_event_valid    (ca_tba_event_valid),
+      .ca_tba_event          (ca_tba_event),
+      .ca_tba_event_stale    (ca_tba_event_stale),
+      .ca_tba_event_bar_clear(ca_tba_event_bar_clear),
+      .ca_tba_stale_valid    (ca_tba_stale_valid),
+      .ca_tba_stale_txq      (ca_tba_stale_txq),
+      .ba_from_peer          (ba_from_peer),
+      .ca_reg_cnt_ac         (ca_reg_cnt_ac)
+  );
 
-    case (state_q)
-      ST_CONTEND: begin
-        if (win_valid) begin
-          state_next = ST_WIN;
-        end
-      end
-
-      ST_WIN: begin
-        if (bar_first) begin
-          state_next = ST_BAR_SEND;
-        end else if (!xplan_valid) begin
-          state_next = ST_CONTEND;
-        end else if (use_rts) begin
-          state_next = rts_match[xac_q] ? ST_RTS_SEND : ST_RTS_DURATION;
-        end else if (medium_free) begin
-          start_now  = 1'b1;
-          state_next = ST_DATA_TX;
-        end else begin
-          state_next = ST_CONTEND;
-        end
-      end
-
-      // Wait for a Duration asked after a late plan change
-      ST_RTS_DURATION: begin
-        if (!xplan_valid || !use_rts) begin
-          state_next = ST_CONTEND;
-        end else if (rts_match[xac_q]) begin
-          state_next = ST_RTS_SEND;
-        end
-      end
-
-      ST_RTS_SEND, ST_BAR_SEND: begin
-        ca_agg_ctrl_valid = medium_free && !bar_withdrawn;
-        if (!medium_free || bar_withdrawn) begin
-          state_next = ST_CONTEND;
-        end else if (agg_ca_ctrl_ready) begin
-          state_next = (state_q == ST_RTS_SEND) ? ST_RTS_TX : ST_BAR_TX;
-        end
-      end
-
-      // Contend again for a frame withdrawn before the PHY took it
-      ST_RTS_TX, ST_BAR_TX: begin
-        if (agg_ca_txend_valid && agg_ca_txend.ctrl &&
-            (agg_ca_txend.ctrl_kind == ((state_q == ST_RTS_TX) ? CTRL_RTS : CTRL_BAR))) begin
-          if (agg_ca_txend.withdrawn) begin
-            state_next = ST_CONTEND;
-          end else begin
-            timer_load = 1'b1;
-            timer_load_us = (state_q == ST_RTS_TX) ? reg_all_cfg.ack_timeout_us :
-                reg_all_cfg.ba_timeout_us;
-            state_next = (state_q == ST_RTS_TX) ? ST_WAIT_CTS : ST_WAIT_BAR;
-          end
-        end
-      end
-
-      ST_WAIT_CTS: begin
-        if (cts_match) begin
-          if (xplan_valid) begin
-            start_now  = 1'b1;
-            start_sifs = 1'b1;
-            start_rts  = 1'b1;
-            state_next = ST_DATA_TX;
-          end else begin
-            state_next = ST_END;
-          end
-        end else if (timer_expired) begin
-          fail_now = 1'b1;
-          event_valid = 1'b1;
-          event_next.kind = TBA_EV_RTS_FAIL;
-          event_next.txq = xplan.txq;
-          event_next.ssn = xplan.ssn;
-          state_next = ST_END;
-        end
-      end
-
-      ST_DATA_TX: begin
-        if (agg_ca_txend_valid && !agg_ca_txend.ctrl) begin
-          // Contend again for a non-HT TXOP start the framer did not raise, with the backoff and
-          // contention window as they were, because nothing went on air. One inside a TXOP
-          // ends it.
-          if (agg_ca_txend.withdrawn) begin
-            state_next = (nonht_wait_q && nonht_opens_q) ? ST_CONTEND : ST_END;
-          end else if (agg_ca_txend.aborted) begin
-            fail_now = 1'b1;
-            fail_long = x_long_q;
-            event_valid = 1'b1;
-            event_next.kind = TBA_EV_TIMEOUT;
-            state_next = ST_END;
-          end else if (x_needs_ba_q || x_needs_ack_q) begin
-            timer_load = 1'b1;
-            timer_load_us = x_needs_ba_q ? reg_all_cfg.ba_timeout_us : reg_all_cfg.ack_timeout_us;
-            state_next = ST_WAIT_RESP;
-          end else begin
-            // Complete a frame that solicits no response at its transmit end. The TXOP ends
-            // here, because a continuation is timed SIFS from a response.
-            success_now       = 1'b1;
-            event_valid       = 1'b1;
-            event_next.kind   = TBA_EV_BITMAP;
-            event_next.ssn    = x_ssn_q;
-            event_next.bitmap = 64'h1;
-            event_next.status = TXS_GROUP_SENT;
-            state_next        = ST_END;
-          end
-        end
-      end
-
-      ST_WAIT_RESP: begin
-        if (resp_match) begin
-          success_now = 1'b1;
-          event_valid = 1'b1;
-          event_next.kind = TBA_EV_BITMAP;
-          if (dag_ca_ctrl.frame == RXF_BA) begin
-            event_next.kind = TBA_EV_BLOCK_ACK;
-            event_next.ssn = dag_ca_ctrl.ssn;
-            event_next.bitmap = dag_ca_ctrl.bitmap;
-          end else begin
-            event_next.ssn = ack_sn_q;
-            event_next.bitmap = 64'h1;
-          end
-          state_next = ST_NEXT;
-        end else if (timer_expired) begin
-          fail_now = 1'b1;
-          fail_long = x_long_q;
-          event_valid = 1'b1;
-          event_next.kind = TBA_EV_TIMEOUT;
-          state_next = ST_END;
-        end
-      end
-
-      ST_WAIT_BAR: begin
-        event_next.txq = xbar.txq;
-        if (ba_match) begin
-          success_now = 1'b1;
-          event_valid = 1'b1;
-          event_next.kind = TBA_EV_BLOCK_ACK;
-          event_next.ssn = dag_ca_ctrl.ssn;
-          event_next.bitmap = dag_ca_ctrl.bitmap;
-          state_next = ST_NEXT;
-        end else if (timer_expired) begin
-          fail_now = 1'b1;
-          event_valid = 1'b1;
-          event_next.kind = TBA_EV_TIMEOUT;
-          state_next = ST_END;
-        end
-      end
-
-      // Continue SIFS after the peer's response once its reception has closed. A response
-      // this block owes in the meantime goes first and ends the TXOP. A plan the aggregator
-      // still holds for the merge is waited for only while a SIFS start can still be made. The
-      // idle medium counts toward AIFS during that wait, so that a TXOP that ends after it keeps
-      // the slot grid.
-      ST_NEXT: begin
-        if (rsp_ca_resp_busy || own_tx_busy) begin
-          state_next = ST_END;
-        end else if (dag_ca_rx_busy) begin
-          state_next = ST_NEXT;
-        end else if (txop_on && agg_ca_plan_hold[xac_q]) begin
-          state_next = (since_phy_rxend_q < NEXT_LAST_CYC) ? ST_NEXT : ST_END;
-        end else if (txop_on && xplan_valid && next_fits) begin
-          start_now  = 1'b1;
-          start_sifs = 1'b1;
-          state_next = ST_DATA_TX;
-        end else begin
-          state_next = ST_END;
-        end
-      end
-
-      default: begin
-        state_next = ST_CONTEND;
-      end
-    endcase
-  end
-
-  // Start the head plan
   assign ca_agg_start_valid = start_now;
-  assign ca_agg_start.ac = xac_q;
-  assign ca_agg_start.with_rts = start_rts;
-  assign ca_agg_start.sifs_start = start_sifs;
-
-  // Follow a non-HT start to its request. The framer raises it only after the MPDU check and
-  // may give the start back, so its TXOP and its air time count from the request. The hold on
-  // the ring's deficit ends a cycle after a start given back, once the plan is offered again.
-  assign nonht_start = start_now && (xplan.txvector.rate.format != FMT_VHT);
-  assign nonht_request = nonht_wait_q && mac_phy_txstart_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nonht_wait_q   <= 1'b0;
-      nonht_opens_q  <= 1'b0;
-      nonht_cancel_q <= 1'b0;
-    end else begin
-      if (nonht_start) begin
-        nonht_wait_q  <= 1'b1;
-        nonht_opens_q <= !start_sifs;
-      end else if (nonht_request || (agg_ca_txend_valid && !agg_ca_txend.ctrl)) begin
-        nonht_wait_q <= 1'b0;
-      end
-      nonht_cancel_q <= nonht_wait_q && withdrawn && !agg_ca_txend.ctrl;
-    end
-  end
-
-  // Update the contention windows
-  always_comb begin
-    cw_fail = '0;
-    cw_fail_long = '0;
-    cw_success = '0;
-    draw = '0;
-    cw_fail[xac_q] = fail_now;
-    cw_fail_long[xac_q] = fail_long;
-    cw_success[xac_q] = success_now;
-    draw[xac_q] = (state_q == ST_END);
-  end
-
-  // Track the exchange
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q       <= ST_CONTEND;
-      xac_q         <= AC_BK;
-      x_txq_q       <= '0;
-      x_needs_ack_q <= 1'b0;
-      x_needs_ba_q  <= 1'b0;
-      x_single_q    <= 1'b0;
-      x_long_q      <= 1'b0;
-      ack_sn_q      <= '0;
-      x_ssn_q       <= '0;
-      x_station_q   <= '0;
-      x_tid_q       <= '0;
-    end else begin
-      state_q <= state_next;
-
-      if ((state_q == ST_CONTEND) && win_valid) begin
-        xac_q <= win_ac;
-      end
-
-      if (start_now) begin
-        x_txq_q <= xplan.txq;
-        x_needs_ack_q <= xplan.needs_ack;
-        x_needs_ba_q <= xplan.needs_ba;
-        x_single_q    <= xplan.needs_ba && (xplan.mpdus == 7'd1) &&
-            (xplan.txvector.rate.format == FMT_VHT);
-        x_long_q <= rts_length_above(xplan.txvector.psdu_length, reg_all_cfg.rts_threshold);
-        x_station_q <= xplan.station;
-        x_tid_q <= xplan.tid;
-        x_ssn_q <= xplan.ssn;
-      end
-
-      if (agg_tba_event_valid && (agg_tba_event.kind == TBA_EV_SENT) &&
-          (state_q == ST_DATA_TX) && (agg_tba_event.txq == x_txq_q)) begin
-        ack_sn_q <= agg_tba_event.ssn;
-      end
-    end
-  end
-
-  // Tell the framer when a waiting start has missed its moment. A SIFS start must be taken
-  // 4,480 cycles before its preamble, and the margin covers the framer's register stage.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_phy_rxend_q <= '1;
-    end else if (phy_mac_rxend) begin
-      since_phy_rxend_q <= '0;
-    end else if (since_phy_rxend_q != '1) begin
-      since_phy_rxend_q <= since_phy_rxend_q + 1'b1;
-    end
-  end
-
-  assign ca_agg_sifs_late = (since_phy_rxend_q >= SIFS_LATE_CYC);
-  assign ca_agg_slot_late = phy_mac_cca_busy || rsp_ca_nav_busy || dag_ca_rx_busy;
-  assign withdrawn = agg_ca_txend_valid && agg_ca_txend.withdrawn;
-
-  // Time the response. The timer pauses during a reception and restarts with a short grace
-  // afterwards, because the control-frame report can trail the end of reception.
-  assign timer_expired = (timer_q == '0) && !dag_ca_rx_busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timer_q   <= '0;
-      rx_busy_q <= 1'b0;
-    end else begin
-      rx_busy_q <= dag_ca_rx_busy;
-      if (timer_load) begin
-        timer_q <= TIME_W'({timer_load_us, 8'd0}) + TIME_W'({timer_load_us, 6'd0});
-      end else if (rx_busy_q && !dag_ca_rx_busy && (timer_q < TIME_W'(GRACE_CYC))) begin
-        timer_q <= TIME_W'(GRACE_CYC);
-      end else if (!dag_ca_rx_busy && (timer_q != '0)) begin
-        timer_q <= timer_q - 1'b1;
-      end
-    end
-  end
-
-  // Name the session of the exchange
-  always_comb begin
-    case (state_q)
-      ST_WIN: exchange_txq = bar_first ? xbar.txq : xplan.txq;
-      ST_BAR_SEND, ST_BAR_TX, ST_WAIT_BAR: exchange_txq = xbar.txq;
-      ST_RTS_DURATION, ST_RTS_SEND, ST_RTS_TX, ST_WAIT_CTS: exchange_txq = xplan.txq;
-      default: exchange_txq = x_txq_q;
-    endcase
-  end
-
-  // Mark an exchange of a session whose entry is written while it runs, or shortly before a
-  // plan of it starts. The scoreboard ignores its answer, its timeout and the framer's reports.
-  assign fence_hit = tba_ca_fence_valid && (tba_ca_fence == exchange_txq) &&
-      !(state_q inside {ST_CONTEND, ST_END});
-
-  function automatic logic fenced_recently(input queue_t txq);
-    logic hit;
-    hit = tba_ca_fence_valid && (tba_ca_fence == txq);
-    for (int k = 0; k < FENCE_DEPTH; k++) begin
-      hit = hit || ((fence_age_q[k] != '0) && (fence_txq_q[k] == txq));
-    end
-    return hit;
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fence_txq_q <= '0;
-      fence_age_q <= '0;
-      x_stale_q   <= 1'b0;
-    end else begin
-      // Remember the latest writes and age them
-      for (int k = 0; k < FENCE_DEPTH; k++) begin
-        if (fence_age_q[k] != '0) begin
-          fence_age_q[k] <= fence_age_q[k] - 1'b1;
-        end
-      end
-      if (tba_ca_fence_valid) begin
-        fence_txq_q <= {fence_txq_q[FENCE_DEPTH-2:0], tba_ca_fence};
-        fence_age_q[0] <= '1;
-        for (int k = 1; k < FENCE_DEPTH; k++) begin
-          fence_age_q[k] <= (fence_age_q[k-1] != '0) ? fence_age_q[k-1] - 1'b1 : '0;
-        end
-      end
-
-      if (state_q == ST_WIN) begin
-        x_stale_q <= bar_first ? fence_hit : fenced_recently(xplan.txq);
-      end else if (start_now) begin
-        x_stale_q <= fenced_recently(xplan.txq) || ((state_q == ST_WAIT_CTS) && x_stale_q);
-      end else if (fence_hit) begin
-        x_stale_q <= 1'b1;
-      end
-    end
-  end
-
-  assign ca_tba_stale_valid = x_stale_q && (state_q inside {ST_DATA_TX, ST_WAIT_RESP});
-  assign ca_tba_stale_txq = x_txq_q;
-
-  // Give up a BlockAckReq withdrawn before the framer took it
-  assign bar_withdrawn = (state_q == ST_BAR_SEND) && (!bar_pending[xac_q] || fence_hit);
-  assign bar_given_back = (state_q == ST_BAR_TX) && withdrawn && agg_ca_txend.ctrl &&
-      (agg_ca_txend.ctrl_kind == CTRL_BAR);
+  assign ca_agg_slot_late   = phy_mac_cca_busy || rsp_ca_nav_busy || dag_ca_rx_busy;
 
   // Hold BlockAckReqs and build control frames
-  assign bar_done = (state_q == ST_WAIT_BAR) && (ba_match || timer_expired);
-  assign merge_valid = event_valid && (event_next.kind == TBA_EV_BLOCK_ACK) &&
-      (state_q != ST_WAIT_BAR);
-
   clm_ca_ctrl u_ctrl (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .basic_rates     (reg_all_cfg.basic_rates),
-      .own_addr        (reg_all_cfg.own_addr),
-      .tba_ca_bar_valid(tba_ca_bar_valid),
-      .tba_ca_bar      (tba_ca_bar),
-      .ca_tba_bar_ready(ca_tba_bar_ready),
-      .exchange_ac     (xac_q),
-      .exchange_plan   (xplan),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .basic_rates        (reg_all_cfg.basic_rates),
+      .own_addr           (reg_all_cfg.own_addr),
+      .tba_ca_bar_valid   (tba_ca_bar_valid),
+      .tba_ca_bar         (tba_ca_bar),
+      .ca_tba_bar_ready   (ca_tba_bar_ready),
+      .exchange_ac        (xac_q),
+      .exchange_plan      (xplan),
       .exchange_plan_valid(xplan_valid),
-      .win             (state_q == ST_WIN),
-      .use_rts         (use_rts),
-      .rts_wait        (state_q == ST_RTS_DURATION),
-      .rts_match       (rts_match[xac_q]),
-      .rts_duration    (rts_duration[xac_q]),
-      .bar_sent        (state_q inside {ST_BAR_TX, ST_WAIT_BAR}),
-      .bar_given_back  (bar_given_back),
-      .bar_done        (bar_done),
-      .merge_valid     (merge_valid),
-      .merge_txq       (event_next.txq),
-      .merge_ssn       (event_next.ssn),
-      .fence_valid     (tba_ca_fence_valid),
-      .fence_txq       (tba_ca_fence),
-      .bar_pending     (bar_pending),
-      .merge_cleared   (merge_cleared),
-      .bar_first       (bar_first),
-      .exchange_bar    (xbar),
-      .control_rate    (control_rate),
-      .ca_agg_ctrl     (ca_agg_ctrl)
+      .win                (win),
+      .use_rts            (use_rts),
+      .rts_wait           (rts_wait),
+      .rts_match          (rts_match[xac_q]),
+      .rts_duration       (rts_duration[xac_q]),
+      .bar_sent           (bar_sent),
+      .bar_given_back     (bar_given_back),
+      .bar_done           (bar_done),
+      .merge_valid        (merge_valid),
+      .merge_txq          (merge_txq),
+      .merge_ssn          (merge_ssn),
+      .fence_valid        (tba_ca_fence_valid),
+      .fence_txq          (tba_ca_fence),
+      .bar_pending        (bar_pending),
+      .merge_cleared      (merge_cleared),
+      .bar_first          (bar_first),
+      .exchange_bar       (xbar),
+      .control_rate       (control_rate),
+      .ca_agg_ctrl        (ca_agg_ctrl)
   );
 
   // Ask the RTS Durations and the PPDU charges
@@ -752,7 +365,7 @@ module clm_chan_access
       .charge_start       (start_now),
       .charge_defer       (nonht_start),
       .charge_commit      (nonht_request),
-      .charge_cancel      (nonht_cancel_q),
+      .charge_cancel      (nonht_cancel),
       .charge_start_ac    (xac_q),
       .charge_start_rate  (xplan.txvector.rate),
       .charge_start_length(xplan.txvector.psdu_length),
@@ -769,60 +382,7 @@ module clm_chan_access
       .at_ca_rsp          (at_ca_rsp)
   );
 
-  // Report merges and timeouts to the scoreboard
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_valid_q <= 1'b0;
-      event_q       <= '0;
-      event_stale_q <= 1'b0;
-      event_bar_clear_q <= 1'b0;
-    end else begin
-      event_valid_q <= event_valid;
-      if (event_valid) begin
-        event_q <= event_next;
-        event_stale_q <= x_stale_q || fence_hit;
-        event_bar_clear_q <= ((state_q == ST_WAIT_BAR) && ba_match) || merge_cleared;
-      end
-    end
-  end
-
-  // Pulse the per-category counter events. A TXOP is won by the first frame sent after
-  // contention, which is the data PPDU, an RTS or a BlockAckReq.
-  assign txop_won = (start_now && !start_sifs && !nonht_start) ||
-      (nonht_request && nonht_opens_q) ||
-      (((state_q == ST_RTS_SEND) || (state_q == ST_BAR_SEND)) && medium_free && agg_ca_ctrl_ready);
-
-  always_comb begin
-    count_next = '0;
-    count_next.txop_won[xac_q] = txop_won;
-    count_next.internal_collision = collision;
-    count_next.rts_fail[xac_q] = (state_q == ST_WAIT_CTS) && !cts_match && timer_expired;
-    count_next.response_timeout[xac_q] = ((state_q == ST_WAIT_RESP) && !resp_match &&
-        timer_expired) || ((state_q == ST_WAIT_BAR) && !ba_match && timer_expired);
-    count_next.foreign_ignored[xac_q] = foreign_now;
-    count_next.session_timeout = event_valid && ((event_next.kind == TBA_EV_TIMEOUT) ||
-        (event_next.kind == TBA_EV_RTS_FAIL));
-    count_next.session_timeout_txq = event_next.txq;
-    count_next.late_start = withdrawn && agg_ca_txend.ctrl;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_q <= '0;
-    end else begin
-      count_q <= count_next;
-    end
-  end
-
-  assign ca_reg_cnt_ac = count_q;
-
   // Leave the fields used elsewhere, and the checker's taps
-  assign unused_fields = ^{reg_all_cfg, dag_ca_ctrl.ta, agg_ca_txend.ac, agg_tba_event.bitmap,
-      agg_tba_event.status, agg_tba_event.size, append_overflow, xplan.ppdu_cycles, xbar};
-
-  assign ca_tba_event_valid = event_valid_q;
-  assign ca_tba_event = event_q;
-  assign ca_tba_event_stale = event_stale_q;
-  assign ca_tba_event_bar_clear = event_bar_clear_q;
+  assign unused_fields = ^{reg_all_cfg, append_overflow, ba_from_peer};
 
 endmodule

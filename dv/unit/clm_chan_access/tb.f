@@ -7,6 +7,7 @@ rtl/chan_access/clm_ca_drr.sv
 rtl/chan_access/clm_ca_airtime.sv
 rtl/chan_access/clm_ca_txop.sv
 rtl/chan_access/clm_ca_ctrl.sv
+rtl/chan_access/clm_ca_exchange.sv
 rtl/chan_access/clm_chan_access.sv
 dv/chk/clm_chan_access_chk.sv
 dv/chk/clm_chan_access_prf_chk.sv
