@@ -68,17 +68,21 @@ module clm_fifo_ram_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     hold_q |-> out_valid && (out_data == held_data_q));
 
-  // Words leave in the order they came
+  // Words leave in the order they came. The shadow starts at a reset, because an edge before
+  // the first reset can pop a power-up word that was never pushed (a reset taken from a flop
+  // can power up released). The check is an assertion, so it obeys $assertoff like the rest.
   logic [WIDTH-1:0] shadow[$];
+  logic             shadow_valid_q = 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow.delete();
-    end else begin
+      shadow_valid_q <= 1'b1;
+    end else if (shadow_valid_q) begin
       if (pop) begin
-        if (shadow.size() == 0 || shadow[0] !== out_data) begin
-          $error("RAM FIFO word out of order");
-        end
+        a_order :
+        assert (shadow.size() != 0 && shadow[0] === out_data)
+        else $error("RAM FIFO word out of order");
         if (shadow.size() != 0) begin
           void'(shadow.pop_front());
         end

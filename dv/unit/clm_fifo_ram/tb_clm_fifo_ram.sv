@@ -31,6 +31,25 @@ module tb_clm_fifo_ram;
   logic [WIDTH-1:0] odd_out_data;
   logic [      3:0] odd_count;
 
+  // An instance whose reset powers up released, as a reset taken from a flop can, so that its
+  // first edge runs on power-up state
+  logic             powered_q = 1'b0;
+  logic             power_rst_n;
+  logic             power_in_valid;
+  logic             power_in_ready;
+  logic [WIDTH-1:0] power_in_data;
+  logic             power_out_valid;
+  logic             power_out_ready;
+  logic [WIDTH-1:0] power_out_data;
+  logic [      3:0] power_count;
+  int unsigned      power_up_pops = 0;
+
+  always @(posedge clk) begin
+    powered_q <= 1'b1;
+  end
+
+  assign power_rst_n = rst_n || !powered_q;
+
   clm_fifo_ram #(
       .WIDTH(WIDTH),
       .DEPTH(32)
@@ -61,6 +80,21 @@ module tb_clm_fifo_ram;
       .count(odd_count)
   );
 
+  clm_fifo_ram #(
+      .WIDTH(WIDTH),
+      .DEPTH(8)
+  ) u_power (
+      .clk(clk),
+      .rst_n(power_rst_n),
+      .in_valid(power_in_valid),
+      .in_ready(power_in_ready),
+      .in_data(power_in_data),
+      .out_valid(power_out_valid),
+      .out_ready(power_out_ready),
+      .out_data(power_out_data),
+      .count(power_count)
+  );
+
   // Each model entry keeps its word and the cycle it was pushed in
   typedef struct {
     logic [WIDTH-1:0] data;
@@ -69,8 +103,10 @@ module tb_clm_fifo_ram;
 
   entry_t deep_model[$];
   entry_t odd_model[$];
+  entry_t power_model[$];
   int unsigned deep_pops = 0;
   int unsigned odd_pops = 0;
+  int unsigned power_pops = 0;
   int unsigned deep_full = 0;
   int unsigned push_bias = 50;
   int unsigned pop_bias = 50;
@@ -83,6 +119,9 @@ module tb_clm_fifo_ram;
     odd_in_valid <= ($urandom_range(99) < push_bias);
     odd_in_data <= WIDTH'($urandom);
     odd_out_ready <= ($urandom_range(99) < pop_bias);
+    power_in_valid <= ($urandom_range(99) < push_bias);
+    power_in_data <= WIDTH'($urandom);
+    power_out_ready <= ($urandom_range(99) < pop_bias);
   endtask
 
   // Check one instance against its queue: count, order, and a word ready once it is two cycles
@@ -124,12 +163,15 @@ module tb_clm_fifo_ram;
       $display("FAIL tb_clm_fifo_ram watchdog");
       $fatal(1);
     end
+    if (!powered_q && power_out_valid && power_out_ready) power_up_pops++;
     if (rst_n) begin
       if (deep_count == 6'd32) deep_full++;
       compare("deep", 32, deep_count, deep_in_valid, deep_in_ready, deep_in_data, deep_out_valid,
               deep_out_ready, deep_out_data, deep_model, deep_pops);
       compare("six-entry", 6, odd_count, odd_in_valid, odd_in_ready, odd_in_data, odd_out_valid,
               odd_out_ready, odd_out_data, odd_model, odd_pops);
+      compare("power-up", 8, power_count, power_in_valid, power_in_ready, power_in_data,
+              power_out_valid, power_out_ready, power_out_data, power_model, power_pops);
     end
   end
 
@@ -140,6 +182,15 @@ module tb_clm_fifo_ram;
   end
 
   initial begin
+    // Check from the first reset on, as the top-level bench does, because the power-up state
+    // is random
+    $assertoff;
+
+    // Leave a word in the output buffer at power-up and take it on the first edge
+    u_power.u_buffer.count_q = 3'd1;
+    power_in_valid = 1'b0;
+    power_in_data = '0;
+    power_out_ready = 1'b1;
     deep_in_valid = 1'b0;
     deep_out_ready = 1'b0;
     odd_in_valid = 1'b0;
@@ -147,7 +198,9 @@ module tb_clm_fifo_ram;
     deep_in_data = '0;
     odd_in_data = '0;
     repeat (3) @(posedge clk);
+    $asserton;
     rst_n <= 1'b1;
+    $display("tb: %0d pop on the power-up edge, reset released", power_up_pops);
 
     // Run random traffic in phases: balanced, filling, draining, then a full queue drained
     // every cycle
@@ -158,8 +211,8 @@ module tb_clm_fifo_ram;
         @(posedge clk);
         drive();
       end
-      $display("tb: phase %0d, %0d deep and %0d six-entry pops, %0d errors", phase, deep_pops,
-               odd_pops, errors);
+      $display("tb: phase %0d, %0d deep, %0d six-entry and %0d power-up pops, %0d errors", phase,
+               deep_pops, odd_pops, power_pops, errors);
 
       // Reset in mid-traffic, then access in the first cycle after
       if (phase == 1) begin
@@ -167,6 +220,7 @@ module tb_clm_fifo_ram;
         rst_n = 1'b0;
         deep_model.delete();
         odd_model.delete();
+        power_model.delete();
         @(posedge clk);
         @(negedge clk);
         rst_n = 1'b1;
@@ -174,9 +228,10 @@ module tb_clm_fifo_ram;
       end
     end
 
-    if (errors != 0 || deep_pops < 5000 || odd_pops < 5000 || deep_full == 0) begin
-      $display("FAIL tb_clm_fifo_ram: %0d errors, deep queue full in %0d cycles", errors,
-               deep_full);
+    if (errors != 0 || deep_pops < 5000 || odd_pops < 5000 || power_pops < 5000 ||
+        deep_full == 0 || power_up_pops != 1) begin
+      $display("FAIL tb_clm_fifo_ram: %0d errors, deep queue full in %0d cycles, %0d power-up pops",
+               errors, deep_full, power_up_pops);
       $fatal(1);
     end
     $display("PASS tb_clm_fifo_ram: %0d deep and %0d six-entry pops, deep queue full in %0d cycles",
