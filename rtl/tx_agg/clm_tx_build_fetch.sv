@@ -78,7 +78,7 @@ module clm_tx_build_fetch
   logic                              job_room;
   logic                              job_joinable;
   logic                              job_in_ready;
-  logic     [$clog2(JOB_DEPTH)+1:0]  job_count;
+  logic     [  $clog2(JOB_DEPTH):0]  job_count;
   bld_job_t                          job_in;
 
   // Open descriptor read, grown while the next MPDU's descriptors follow on
@@ -100,9 +100,9 @@ module clm_tx_build_fetch
 
   // Landed descriptors
   logic                              desc_in_ready;
-  logic     [$clog2(DESC_DEPTH)+1:0] desc_count;
+  logic     [  $clog2(DESC_DEPTH):0] desc_count;
   logic                              buf_in_ready;
-  logic     [$clog2(DESC_DEPTH)+1:0] buf_count;
+  logic     [  $clog2(DESC_DEPTH):0] buf_count;
   logic                              land_valid;
   logic                              buf_valid;
 
@@ -224,7 +224,7 @@ module clm_tx_build_fetch
           skip: str_bld_job_skip
       };
 
-  clm_tx_build_queue #(
+  clm_fifo_ram #(
       .WIDTH($bits(bld_job_t)),
       .DEPTH(JOB_DEPTH)
   ) u_jobs (
@@ -295,7 +295,7 @@ module clm_tx_build_fetch
     end
   end
 
-  clm_tx_build_queue #(
+  clm_fifo_ram #(
       .WIDTH($bits(bld_desc_t)),
       .DEPTH(DESC_DEPTH)
   ) u_descs (
@@ -319,7 +319,7 @@ module clm_tx_build_fetch
           len: dma_bld_desc.desc.buf_len
       };
 
-  clm_tx_build_queue #(
+  clm_fifo_ram #(
       .WIDTH($bits(buf_t)),
       .DEPTH(DESC_DEPTH)
   ) u_bufs (

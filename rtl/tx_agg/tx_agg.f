@@ -19,7 +19,6 @@ clm_tx_build_pack.sv
 clm_tx_build_free.sv
 clm_tx_build_hdr.sv
 clm_tx_build_write.sv
-clm_tx_build_queue.sv
 clm_tx_build_fetch.sv
 clm_tx_build.sv
 clm_tx_agg_lookup.sv
