@@ -64,6 +64,13 @@ saw the medium idle) and no CTS while the NAV is busy, the rule that
 channel access starts nothing while the block transmits or owes a response,
 and the rule that RREADY is high whenever RVALID is.
 
+The checks start at the first reset. Before it the state is random, and the
+core reset, taken from a flop, can power up released, so the first clock edge
+can run the core on power-up state. The benches hold assertions off until the
+first reset, and every check in a checker is an assertion, so it is held off
+with them. The RAM FIFO bench has an instance in that state, whose first edge
+pops a word that was never pushed.
+
 The register bench drives the counter block's worst load: a receive
 completion of another station every cycle, a transmit completion every fourth
 cycle, session timeouts and host reads of station counters. It holds each

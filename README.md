@@ -341,10 +341,9 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A session MPDU sent once under a key whose slot is then written with `valid` clear may be retried in plaintext, and a never-sent MPDU whose slot became valid after its plan may be completed with `TXS_KEY_REPLACED` (design review RC-3) | found in the documents, whose three statements of the rule for protected retries disagree; not run against the RTL, and no test writes a slot invalid while a retry waits |
 | A rebuilt TXOP continuation may send the short MPDUs behind its first one as zero-length delimiters (design review RC-6) | the plan is offered once its first MPDU is staged, and the framer's early 32 words can reach MPDUs not yet staged; outside continuations AIFS hides the gap |
 | The register map names two stations for the drop counts of a session write that moves the entry to another station, and the transmit aggregator guide gives two orders for the discard of a stale plan (design review RC-7 and RC-8) | the documents were not brought to one statement in this change |
-| The builder's fetch stage keeps its own RAM queue (`clm_tx_build_queue`) beside the library's `clm_fifo_ram`, which does the same job at one word a cycle | a swap to `clm_fifo_ram` tripped that FIFO checker's order assertion (`RAM FIFO word out of order`) five cycles after reset in several small-build tests, the cause was not found, and the swap was taken back |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
 | 320 MHz is missed at synthesis by 62.9 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement), and the present tree was not synthesized | the builder's fetch stage with its passed-MPDU lookup (a path from the head of the buffer-request queue through a 4-by-64 select in the plan buffers to the DMA request valid), the framer's RAM queue, the session setup fence, the BlockAckReq SSN rule, the on-air marks, the split length RAM of the scoreboard and a new path from the AXI write response to the completion address offer came after that run and are untimed; in that run all 145 failing endpoints are inside the transmit scoreboard, on paths from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the category-ring window added to that path; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
 | CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
-| `clm_tx_ba.sv` has 992 lines of logic, `clm_tx_plan.sv` 707, `clm_chan_access.sv` 689, `clm_tx_plan_store.sv` 622 and `clm_tx_build.sv` 620 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session setup fence and the on-air marks added to them, and the builder's buffer-tail masks; the aggregator top and the DMA top are under 600; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
+| `clm_tx_ba.sv` has 1,027 lines of logic, `clm_tx_plan.sv` 707, `clm_tx_build.sv` 653 and `clm_tx_plan_store.sv` 625 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session setup fence and the on-air marks added to them, and the builder's buffer-tail masks; the aggregator top (602) is at the guide and the DMA top under it; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
