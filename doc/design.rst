@@ -98,9 +98,9 @@ signal                                     type                meaning
 ``rsp_agg_ctrl_valid/ready``               ``ctrl_frame_t``    response to send, before anything else
 ``agg_ca_txend_valid``                     ``tx_end_t``        a PPDU has left the air
 ``agg_tba_plan_req_valid/ready``           ``queue_t``         retries and window room of a queue
-``tba_agg_retry_valid/ready``              SN, ``mpdu_rec_t``  failed MPDUs in SN order, then a last beat
+``tba_agg_retry_valid/ready``              SN, ``mpdu_rec_t``  failed MPDUs in SN order, then a last beat, each with the setup count
 ``tba_agg_room``                           next SN, count      window room after the retries
-``agg_tba_new_valid``                      SN, ``mpdu_rec_t``  record of a newly planned MPDU, with the station of a ring frame
+``agg_tba_new_valid``                      SN, ``mpdu_rec_t``  record of a newly planned MPDU, with its plan's setup count and the station of a ring frame
 ``agg_tba_event_valid``                    ``tba_event_t``     MPDU sent, late, unsent or failed to fetch
 ``ca_tba_event_valid``                     ``tba_event_t``     ACK or block ack merged, response timeout or RTS failure
 ``ca_tba_event_stale``                     level               the event's exchange belongs to an earlier setup
@@ -258,10 +258,13 @@ A session entry write completes every MPDU the session holds as dropped with
 completes. The scoreboard keeps a setup count of four bits per session, which
 the write steps. Each event from channel access is tagged with the count when
 it is queued, a BlockAckReq with the count of the event that pushed it, and a
-lifetime drop of the sweep with the count when its record was read. A new
-record and a report of the planner or framer take the count of the session's
-latest plan grant, because a plan made before the write can still report after
-it. The retry stream carries the count of its plan. An event whose tag differs
+lifetime drop of the sweep with the count when its record was read. A plan
+takes the count when its retries are read, and the retry stream gives it with
+every beat (``tba_agg_retry.gen``). The aggregator keeps it with the plan, and
+every new record and every report of the planner, the discard and the framer
+carries the count of its own plan (``agg_tba_new.gen``, ``agg_tba_event.gen``),
+because a plan made before the write can report long after it, when a newer
+plan of the session may already have been granted. An event whose tag differs
 from the count at issue passes the pipeline without effect, and a stale
 BlockAckReq at the head of its queue is dropped. A stale new record is the
 exception. The write did not hold its MPDU, which is therefore completed at

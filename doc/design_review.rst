@@ -576,11 +576,12 @@ changes was reviewed in the same way from the documents alone, without the RTL.
      - serious
      - A new record of an earlier setup is completed at once with
        ``TXS_RETRY_LIMIT`` under its plan's station, in order with the events
-       behind it. The reports of an old plan are still tagged with the count
-       of the latest plan grant rather than of their own plan, which needs
-       the count carried through the planner, plan store and framer; not
-       built, and listed in the README's known issues.
-     - ``clm_tx_ba`` unit test, session reset record and session reset plan
+       behind it. The scoreboard gives the setup count with the plan's retry
+       stream, and the planner, plan buffer, discard and framer keep it with
+       the plan and return it with every record and report. An entry written
+       between the planner's table read and its retry read still does not
+       mark the plan, which is listed in the README's known issues.
+     - ``clm_tx_ba`` unit test, session reset record, plan and report
    * - RC-2
      - The framer holds a session's BlockAckReq when the session entry is
        written. CCA rises before the PHY takes it, so the request is given

@@ -194,6 +194,14 @@ while the limits allow. A returned MPDU that has never been on air has
 ``on_air`` clear in its retry beat and is sent without the Retry bit. A request
 from channel access for the same category waits until that plan has been sent.
 
+Every plan of a session carries the setup count that the scoreboard gives with
+its retry beats (``tba_agg_retry.gen``). The planner keeps it in the plan
+header (``setup_gen``) and tags its records and drop reports with it, the
+discard tags its ``TBA_EV_UNSENT`` reports with it, and the framer takes it
+with the PPDU start and tags every report of the PPDU. The scoreboard uses it
+to tell the reports of a plan made before a write of the session entry from
+those of the new setup, however late they arrive.
+
 Any merge, failed or not, that meets a plan being planned which then comes out
 empty (a full window, for example) keeps the plan from being reported empty.
 The aggregator plans the session again with the same request, so the room the
@@ -396,9 +404,9 @@ the design guide does not list are given here.
 ===============================  =====  =================  ===============================================
 port                             dir    type               meaning
 ===============================  =====  =================  ===============================================
-``tba_agg_retry``                in     ``tba_retry_t``    a failed MPDU, or the last beat
+``tba_agg_retry``                in     ``tba_retry_t``    a failed MPDU, or the last beat, with the setup count
 ``tba_agg_room``                 in     ``tba_room_t``     first new SN and room, valid with the last beat
-``agg_tba_new``                  out    ``tba_new_t``      queue, SN and record of a new MPDU
+``agg_tba_new``                  out    ``tba_new_t``      queue, SN, record and setup count of a new MPDU
 ``tba_agg_merge``                in     ``queue_t``        the queue of ``tba_agg_merge_valid``
 ``tba_agg_merge_failed``         in     1                  the merge failed or dropped an MPDU
 ``tba_agg_merge_answer``         in     1                  the merge is of a response or its timeout

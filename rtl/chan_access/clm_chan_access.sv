@@ -818,7 +818,7 @@ module clm_chan_access
 
   // Leave the fields used elsewhere, and the checker's taps
   assign unused_fields = ^{reg_all_cfg, dag_ca_ctrl.ta, agg_ca_txend.ac, agg_tba_event.bitmap,
-      agg_tba_event.status, agg_tba_event.size, append_overflow, xplan.ppdu_cycles, xbar};
+      agg_tba_event.status, agg_tba_event.size, agg_tba_event.gen, append_overflow, xplan.ppdu_cycles, xbar};
 
   assign ca_tba_event_valid = event_valid_q;
   assign ca_tba_event = event_q;

@@ -470,6 +470,10 @@ package clm_pkg;
   // Transmit path
   // ---------------------------------------------------------------------
 
+  // A session counts the writes of its entry, so that an event of an earlier setup is told
+  // apart. Category rings keep count 0.
+  localparam int unsigned SESS_GEN_W = 4;
+
   // Transmit queue: a category ring or a session
   typedef struct packed {
     logic              is_session;
@@ -551,12 +555,13 @@ package clm_pkg;
   } mpdu_size_t;
 
   typedef struct packed {
-    tba_event_e      kind;
-    queue_t          txq;
-    logic [SN_W-1:0] ssn;     // bitmap start, or the MPDU's SN
-    logic [63:0]     bitmap;
-    tx_status_e      status;
-    mpdu_size_t      size;    // as framed, with a sent report
+    tba_event_e            kind;
+    queue_t                txq;
+    logic [SN_W-1:0]       ssn;     // bitmap start, or the MPDU's SN
+    logic [63:0]           bitmap;
+    tx_status_e            status;
+    mpdu_size_t            size;    // as framed, with a sent report
+    logic [SESS_GEN_W-1:0] gen;     // setup count of the plan, with a planner or framer report
   } tba_event_t;
 
   // ---------------------------------------------------------------------
@@ -739,10 +744,6 @@ package clm_pkg;
     tx_cpl_t               cpl;
   } tx_cpl_req_t;
 
-  // A receive session counts its setups, so that a drain result of an
-  // earlier setup is told apart
-  localparam int unsigned SESS_GEN_W = 4;
-
   // Receive staging entry header, written last at the entry start
   typedef struct packed {
     logic [MPDU_LEN_W-1:0] length;
@@ -878,10 +879,11 @@ package clm_pkg;
 
   // Transmit aggregator and scoreboard exchange at planning
   typedef struct packed {
-    logic            last;  // end of the retries, no MPDU in this beat
-    logic [SN_W-1:0] sn;
-    logic [SN_W-1:0] air_sn;  // SN sent on air, a flow SN for a category ring frame
-    mpdu_rec_t       rec;
+    logic                  last;    // end of the retries, no MPDU in this beat
+    logic [SN_W-1:0]       sn;
+    logic [SN_W-1:0]       air_sn;  // SN sent on air, a flow SN for a category ring frame
+    mpdu_rec_t             rec;
+    logic [SESS_GEN_W-1:0] gen;     // setup count of the plan
   } tba_retry_t;
 
   typedef struct packed {
@@ -890,12 +892,13 @@ package clm_pkg;
   } tba_room_t;
 
   typedef struct packed {
-    queue_t           txq;
-    logic [SN_W-1:0]  sn;
-    logic [SN_W-1:0]  air_sn;
-    mpdu_rec_t        rec;
-    logic             station_known;  // category ring frame counted for station
-    logic [STA_W-1:0] station;
+    queue_t                txq;
+    logic [SN_W-1:0]       sn;
+    logic [SN_W-1:0]       air_sn;
+    mpdu_rec_t             rec;
+    logic                  station_known;  // category ring frame counted for station
+    logic [STA_W-1:0]      station;
+    logic [SESS_GEN_W-1:0] gen;            // setup count of the plan
   } tba_new_t;
 
   // PN taken by the builder, written into the MPDU's record

@@ -23,11 +23,12 @@ package clm_tx_agg_pkg;
 
   // PPDU start from the planner to the framer
   typedef struct packed {
-    txvector_t   txvector;
-    logic [15:0] duration_us;
-    ac_e         ac;
-    queue_t      txq;
-    logic [6:0]  mpdus;
+    txvector_t             txvector;
+    logic [15:0]           duration_us;
+    ac_e                   ac;
+    queue_t                txq;
+    logic [6:0]            mpdus;
+    logic [SESS_GEN_W-1:0] gen;          // setup count of the plan
   } frm_start_t;
 
   // One MPDU of the running plan, handed to the framer in plan order
@@ -103,6 +104,7 @@ package clm_tx_agg_pkg;
     logic [1:0]            key_id;
     logic                  expiry_valid;  // an MPDU of the plan has a lifetime
     logic [15:0]           expiry_us;     // TSF bits 15:0 at which the first of them expires
+    logic [SESS_GEN_W-1:0] setup_gen;     // setup count of the session when its retries were read
   } pln_hdr_t;
 
   // MPDU job fetched ahead of the builder

@@ -89,6 +89,7 @@ module clm_tx_framer_seq
   logic        [            15:0]       ppdu_duration_q;
   ac_e                                  ppdu_ac_q;
   queue_t                               ppdu_txq_q;
+  logic        [  SESS_GEN_W-1:0]       ppdu_gen_q;
   logic                                 ecc_pending_q;
   logic         [             SN_W-1:0] ring_sn_q;
   logic        [             6:0]       mpdus_left_q;
@@ -425,6 +426,7 @@ module clm_tx_framer_seq
       ppdu_duration_q <= '0;
       ppdu_ac_q <= AC_BK;
       ppdu_txq_q <= '0;
+      ppdu_gen_q <= '0;
       mpdus_left_q <= '0;
       dwords_left_q <= '0;
       psdu_partial_q <= 1'b0;
@@ -448,6 +450,7 @@ module clm_tx_framer_seq
         ppdu_duration_q <= pln_frm_start.duration_us;
         ppdu_ac_q <= pln_frm_start.ac;
         ppdu_txq_q <= pln_frm_start.txq;
+        ppdu_gen_q <= pln_frm_start.gen;
         mpdus_left_q <= pln_frm_start.mpdus;
         dwords_left_q <= PSDU_DWORD_W'((pln_frm_start.txvector.psdu_length +
                                         PSDU_LEN_W'(DWORD_BYTES - 1)) >> 2);
@@ -633,6 +636,7 @@ module clm_tx_framer_seq
       agg_tba_event_valid <= record_report || ecc_pending_q;
       if (ecc_pending_q && !record_report) begin
         agg_tba_event.txq <= ppdu_txq_q;
+        agg_tba_event.gen <= ppdu_gen_q;
         agg_tba_event.ssn <= ring_sn_q;
         agg_tba_event.bitmap <= '0;
         agg_tba_event.kind <= TBA_EV_SENT;
@@ -640,6 +644,7 @@ module clm_tx_framer_seq
       end
       if (record_report) begin
         agg_tba_event.txq <= ppdu_txq_q;
+        agg_tba_event.gen <= ppdu_gen_q;
         agg_tba_event.ssn <= pln_frm_mpdu.sn;
         agg_tba_event.bitmap <= '0;
         agg_tba_event.size.mpdu_len <= pln_frm_mpdu.mpdu_len;

@@ -208,6 +208,7 @@ module clm_tx_plan
   logic                                retry_beat_valid_q;
   tba_retry_t                          retry_beat_q;
   tba_room_t                           room_q;
+  logic           [    SESS_GEN_W-1:0] setup_gen_q;
 
   // Commit of one MPDU
   logic                                commit_valid;
@@ -445,6 +446,7 @@ module clm_tx_plan
       .pln_rec_station_wr_index (reg_agg_tbl_wr.index),
       .pln_rec_station_wr_enable(station_wr_entry.valid),
       .pln_rec_txq              (req_q.txq),
+      .pln_rec_gen              (setup_gen_q),
       .pln_rec_lookup_valid     (sn_lookup),
       .pln_rec_lookup_desc      (desc),
       .pln_rec_session_sn       (next_sn_q + SN_W'(new_count_q)),
@@ -542,6 +544,15 @@ module clm_tx_plan
       if ((too_long || fault_drop) && !req_q.txq.is_session) begin
         station_known_q <= 1'b0;
       end
+    end
+  end
+
+  // Keep the setup count the scoreboard gives with the retries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_gen_q <= '0;
+    end else if (retry_beat_valid_q) begin
+      setup_gen_q <= retry_beat_q.gen;
     end
   end
 
@@ -833,6 +844,7 @@ module clm_tx_plan
     pln_str_hdr.key_id = key_id_q;
     pln_str_hdr.expiry_valid = expiry_valid_q;
     pln_str_hdr.expiry_us = expiry_us_q;
+    pln_str_hdr.setup_gen = setup_gen_q;
   end
 
   // Report a plan in progress, and one whose retries are read and which is not yet written

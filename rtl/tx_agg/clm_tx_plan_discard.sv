@@ -11,6 +11,7 @@ module clm_tx_plan_discard
     input  logic         [      AC_NUM-1:0] str_dsc_stale,
     input  logic         [             6:0] str_dsc_mpdus,
     input  queue_t                          str_dsc_txq,
+    input  logic         [  SESS_GEN_W-1:0] str_dsc_gen,
     input  stage_state_e                    str_dsc_stage,
     input  logic         [ STG_BLOCK_W-1:0] str_dsc_block,
     input  logic                            str_dsc_feed_rd,
@@ -150,6 +151,7 @@ module clm_tx_plan_discard
     str_tba_event.txq = str_dsc_txq;
     str_tba_event.ssn = disc_rec_q.sn;
     str_tba_event.status = TXS_OK;
+    str_tba_event.gen = str_dsc_gen;
   end
 
   // Queue the chain of each staged MPDU. The walk goes on while the block returns run one

@@ -15,14 +15,15 @@ module clm_tx_plan_record
     input logic                   pln_rec_station_wr_enable,
 
     // Queue of the plan and the first descriptor of a ring MSDU
-    input  queue_t              pln_rec_txq,
-    input  logic                pln_rec_lookup_valid,
-    input  tx_desc_t            pln_rec_lookup_desc,
-    input  logic     [SN_W-1:0] pln_rec_session_sn,
-    input  logic     [    15:0] pln_rec_lifetime_us,
-    input  logic     [    15:0] pln_rec_expiry_us,
-    output logic     [SN_W-1:0] rec_pln_sn,
-    output logic     [SN_W-1:0] rec_pln_air_sn,
+    input  queue_t                    pln_rec_txq,
+    input  logic     [SESS_GEN_W-1:0] pln_rec_gen,
+    input  logic                      pln_rec_lookup_valid,
+    input  tx_desc_t                  pln_rec_lookup_desc,
+    input  logic     [      SN_W-1:0] pln_rec_session_sn,
+    input  logic     [          15:0] pln_rec_lifetime_us,
+    input  logic     [          15:0] pln_rec_expiry_us,
+    output logic     [      SN_W-1:0] rec_pln_sn,
+    output logic     [      SN_W-1:0] rec_pln_air_sn,
 
     // New MPDUs and MSDUs dropped as too long
     input  logic                      pln_rec_commit_valid,
@@ -51,28 +52,28 @@ module clm_tx_plan_record
     output tba_event_t pln_tba_event
 );
 
-  logic                  sn_spend;
-  logic       [SN_W-1:0] ring_sn;
-  logic       [SN_W-1:0] ring_sn_spent;
-  logic                  new_valid_q;
-  logic                  new_from_ring_q;
-  tba_new_t              new_q;
-  logic                  drop_pending_q;
-  logic                  drop_aged_q;
-  logic                  drop_ripe_q;
-  logic       [SN_W-1:0] drop_sn_q;
-  queue_t                drop_txq_q;
-  tx_status_e            drop_status_q;
-  tba_event_e            drop_kind_q;
-  logic                  ring_fault;
+  logic                        sn_spend;
+  logic       [      SN_W-1:0] ring_sn;
+  logic       [      SN_W-1:0] ring_sn_spent;
+  logic                        new_valid_q;
+  logic                        new_from_ring_q;
+  tba_new_t                    new_q;
+  logic                        drop_pending_q;
+  logic                        drop_aged_q;
+  logic                        drop_ripe_q;
+  logic       [      SN_W-1:0] drop_sn_q;
+  queue_t                      drop_txq_q;
+  logic       [SESS_GEN_W-1:0] drop_gen_q;
+  tx_status_e                  drop_status_q;
+  tba_event_e                  drop_kind_q;
+  logic                        ring_fault;
 
   // Number every MPDU in its queue's window. A category ring frame is sent with an SN of its
   // flow, per station and TID for QoS data, else from one shared counter. A failed ring
   // descriptor names no flow, so it spends no flow SN and is recorded with flow SN 0.
   assign ring_fault = !pln_rec_txq.is_session && pln_rec_drop_valid && pln_rec_drop_fault;
   assign rec_pln_sn = pln_rec_session_sn;
-  assign rec_pln_air_sn = pln_rec_txq.is_session ? pln_rec_session_sn :
-                          (ring_fault ? '0 : ring_sn);
+  assign rec_pln_air_sn = pln_rec_txq.is_session ? pln_rec_session_sn : (ring_fault ? '0 : ring_sn);
   assign sn_spend = !pln_rec_txq.is_session &&
                     ((pln_rec_commit_valid && !pln_rec_commit.retry) ||
                      (pln_rec_drop_valid && !pln_rec_drop_fault));
@@ -116,6 +117,7 @@ module clm_tx_plan_record
         new_q.rec.no_expiry <= (pln_rec_lifetime_us == '0);
         new_q.station_known <= pln_rec_station_known && pln_rec_drop_first_seen;
         new_q.station <= pln_rec_station;
+        new_q.gen <= pln_rec_gen;
       end else if (pln_rec_commit_valid && !pln_rec_commit.retry) begin
         new_q.txq <= pln_rec_txq;
         new_q.sn <= pln_rec_commit.sn;
@@ -130,6 +132,7 @@ module clm_tx_plan_record
         new_q.rec.no_expiry <= (pln_rec_lifetime_us == '0);
         new_q.station_known <= pln_rec_station_known;
         new_q.station <= pln_rec_station;
+        new_q.gen <= pln_rec_gen;
       end
     end
   end
@@ -160,10 +163,12 @@ module clm_tx_plan_record
       drop_ripe_q <= 1'b0;
       drop_sn_q <= '0;
       drop_txq_q <= '0;
+      drop_gen_q <= '0;
       drop_status_q <= TXS_TOO_LONG;
       drop_kind_q <= TBA_EV_ERROR;
     end else if (pln_rec_drop_valid) begin
       drop_txq_q <= pln_rec_txq;
+      drop_gen_q <= pln_rec_gen;
       drop_pending_q <= 1'b1;
       drop_aged_q <= 1'b0;
       drop_ripe_q <= 1'b0;
@@ -173,6 +178,7 @@ module clm_tx_plan_record
     end else if (pln_rec_lost_valid) begin
       // Charge a lost ring retry like a late MPDU, so it is dropped only at its retry limit
       drop_txq_q <= pln_rec_txq;
+      drop_gen_q <= pln_rec_gen;
       drop_pending_q <= 1'b1;
       drop_aged_q <= 1'b0;
       drop_ripe_q <= 1'b0;
@@ -196,6 +202,7 @@ module clm_tx_plan_record
     pln_tba_event.txq = drop_txq_q;
     pln_tba_event.ssn = drop_sn_q;
     pln_tba_event.status = drop_status_q;
+    pln_tba_event.gen = drop_gen_q;
   end
 
 endmodule

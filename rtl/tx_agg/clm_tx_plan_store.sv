@@ -279,6 +279,7 @@ module clm_tx_plan_store
     pln_frm_start.ac = start_ac;
     pln_frm_start.txq = hdr_q[start_ac].info.txq;
     pln_frm_start.mpdus = hdr_q[start_ac].info.mpdus;
+    pln_frm_start.gen = hdr_q[start_ac].setup_gen;
   end
 
   assign feed_stage = stage_q[feed_ac_q][feed_index_q];
@@ -715,6 +716,7 @@ module clm_tx_plan_store
       .str_dsc_stale      (stale_q),
       .str_dsc_mpdus      (hdr_q[disc_ac].info.mpdus),
       .str_dsc_txq        (hdr_q[disc_ac].info.txq),
+      .str_dsc_gen        (hdr_q[disc_ac].setup_gen),
       .str_dsc_stage      (stage_q[disc_ac][disc_index]),
       .str_dsc_block      (block_q[disc_ac][disc_index]),
       .str_dsc_feed_rd    (feed_rd),

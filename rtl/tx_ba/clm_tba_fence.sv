@@ -16,11 +16,11 @@ module clm_tba_fence
     // Tags of queued events
     input  queue_t             ca_push_txq,
     output logic   [GEN_W-1:0] ca_push_gen,
-    input  logic               plan_valid,
-    input  queue_t             plan_txq,
-    input  queue_t             agg_push_txq,
+    input  logic               agg_push_session,
+    input  logic   [GEN_W-1:0] agg_push_plan_gen,
     output logic   [GEN_W-1:0] agg_push_gen,
-    input  queue_t             new_push_txq,
+    input  logic               new_push_session,
+    input  logic   [GEN_W-1:0] new_push_plan_gen,
     output logic   [GEN_W-1:0] new_push_gen,
     input  queue_t             life_push_txq,
     output logic   [GEN_W-1:0] life_push_gen,
@@ -47,6 +47,7 @@ module clm_tba_fence
     // Drops of the plan the retry unit walks
     input  logic               retry_load,
     input  logic   [GEN_W-1:0] retry_load_gen,
+    output logic   [GEN_W-1:0] retry_gen,
     input  queue_t             drop_txq,
     output logic               drop_current
 );
@@ -54,15 +55,10 @@ module clm_tba_fence
   localparam int unsigned INDEX_W = (SESSIONS > 1) ? $clog2(SESSIONS) : 1;
 
   logic [SESSIONS-1:0][GEN_W-1:0] gen_q;
-  logic [SESSIONS-1:0][GEN_W-1:0] plan_gen_q;
   logic [   GEN_W-1:0]            retry_gen_q;
 
   function automatic logic [GEN_W-1:0] gen_of(input queue_t txq);
     return txq.is_session ? gen_q[INDEX_W'(txq.session)] : '0;
-  endfunction
-
-  function automatic logic [GEN_W-1:0] plan_gen_of(input queue_t txq);
-    return txq.is_session ? plan_gen_q[INDEX_W'(txq.session)] : '0;
   endfunction
 
   // Count the writes of each session entry
@@ -74,21 +70,12 @@ module clm_tba_fence
     end
   end
 
-  // Keep the count of each session's latest plan
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plan_gen_q <= '0;
-    end else if (plan_valid && plan_txq.is_session) begin
-      plan_gen_q[INDEX_W'(plan_txq.session)] <= gen_of(plan_txq);
-    end
-  end
-
   // Tag each event with the count when it is queued. A planner or framer report belongs to a
-  // plan, and can be queued after a write that came between the plan and the report, so it
-  // takes the count of the session's latest plan instead.
+  // plan and can be queued long after a later write, so it carries the count its plan was
+  // given with the retry stream instead.
   assign ca_push_gen       = gen_of(ca_push_txq);
-  assign agg_push_gen      = plan_gen_of(agg_push_txq);
-  assign new_push_gen      = plan_gen_of(new_push_txq);
+  assign agg_push_gen      = agg_push_session ? agg_push_plan_gen : '0;
+  assign new_push_gen      = new_push_session ? new_push_plan_gen : '0;
   assign life_push_gen     = gen_of(life_push_txq);
   assign issue_gen         = gen_of(issue_txq);
 
@@ -99,7 +86,7 @@ module clm_tba_fence
   assign new_head_current  = (new_head_gen == gen_of(new_head_txq));
   assign life_head_current = (life_head_gen == gen_of(life_head_txq));
 
-  // Keep the count of the plan the retry unit walks
+  // Keep the count of the plan the retry unit walks, and give it with the retry stream
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_gen_q <= '0;
@@ -108,6 +95,7 @@ module clm_tba_fence
     end
   end
 
+  assign retry_gen = retry_gen_q;
   assign drop_current = (retry_gen_q == gen_of(drop_txq));
 
 endmodule

@@ -30,6 +30,7 @@ module clm_tx_ba
     input  mpdu_rec_t             agg_tba_new_rec,
     input  logic                  agg_tba_new_station_known,
     input  logic      [STA_W-1:0] agg_tba_new_station,
+    input  logic [SESS_GEN_W-1:0] agg_tba_new_gen,
     input  logic                  agg_tba_key_valid,
     output logic                  tba_agg_key_ready,
     input  tba_key_t              agg_tba_key,
@@ -41,6 +42,7 @@ module clm_tx_ba
     output logic      [ SN_W-1:0] tba_agg_retry_air_sn,
     output mpdu_rec_t             tba_agg_retry_rec,
     output logic                  tba_agg_retry_last,
+    output logic [SESS_GEN_W-1:0] tba_agg_retry_gen,
     input  logic                  agg_tba_retry_ready,
     output logic      [ SN_W-1:0] tba_agg_room_sn,
     output logic      [  WIN_W:0] tba_agg_room_count,
@@ -99,7 +101,7 @@ module clm_tx_ba
   localparam int unsigned CPL_DEPTH = 4;
   localparam int unsigned BAR_DEPTH = 4;
   localparam logic [1:0] SWEEP_GAP = 2'd3;
-  localparam int unsigned GEN_W = 4;
+  localparam int unsigned GEN_W = SESS_GEN_W;
 
   typedef enum logic [3:0] {
     OP_SETUP,
@@ -414,11 +416,11 @@ module clm_tx_ba
       .setup_txq        (queue_of(issue.session)),
       .ca_push_txq      (ca_tba_event.txq),
       .ca_push_gen      (ca_in_entry.gen),
-      .plan_valid       (issue.valid && (issue.op == OP_PLAN)),
-      .plan_txq         (queue_of(issue.session)),
-      .agg_push_txq     (agg_tba_event.txq),
+      .agg_push_session (agg_tba_event.txq.is_session),
+      .agg_push_plan_gen(agg_tba_event.gen),
       .agg_push_gen     (agg_in_entry.gen),
-      .new_push_txq     (agg_tba_new_txq),
+      .new_push_session (agg_tba_new_txq.is_session),
+      .new_push_plan_gen(agg_tba_new_gen),
       .new_push_gen     (new_push_gen),
       .life_push_txq    (queue_of(life_rd_addr[REC_ADDR_W-1:WIN_W])),
       .life_push_gen    (life_rd_gen),
@@ -441,6 +443,7 @@ module clm_tx_ba
       .life_head_current(life_expire_current),
       .retry_load       (s3_q.valid && (s3_q.op == OP_PLAN)),
       .retry_load_gen   (s3_q.gen),
+      .retry_gen        (tba_agg_retry_gen),
       .drop_txq         (queue_of(drop_session)),
       .drop_current     (drop_current)
   );
@@ -1211,7 +1214,7 @@ module clm_tx_ba
 
   // Leave fields used elsewhere and the checker's taps
   assign unused_fields = ^{reg_all_cfg, reg_tba_tbl_wr, ca_in_ready, agg_in_ready, new_in_ready,
-      bar_in_ready, ca_count, agg_count, new_count, agg_out, ca_out.size, s3_q, ca_all_tsf[63:32],
+      bar_in_ready, ca_count, agg_count, new_count, agg_out, ca_out.size, ca_out.gen, s3_q, ca_all_tsf[63:32],
       count_full};
 
 endmodule

@@ -77,6 +77,7 @@ module tb_clm_tx_ba;
   tba_key_t                        key;
   logic                            new_station_known;
   logic            [    STA_W-1:0] new_station;
+  logic         [  SESS_GEN_W-1:0] new_gen;
   logic                            plan_valid;
   queue_t                          plan_txq;
   logic                            plan_ready;
@@ -85,6 +86,7 @@ module tb_clm_tx_ba;
   logic         [        SN_W-1:0] retry_air_sn;
   mpdu_rec_t                       retry_rec;
   logic                            retry_last;
+  logic         [  SESS_GEN_W-1:0] retry_gen;
   logic                            retry_ready;
   logic         [        SN_W-1:0] room_sn;
   logic         [         WIN_W:0] room_count;
@@ -147,6 +149,7 @@ module tb_clm_tx_ba;
       .agg_tba_key           (key),
       .agg_tba_new_station_known(new_station_known),
       .agg_tba_new_station   (new_station),
+      .agg_tba_new_gen       (new_gen),
       .agg_tba_plan_req_valid(plan_valid),
       .agg_tba_plan_req      (plan_txq),
       .tba_agg_plan_req_ready(plan_ready),
@@ -155,6 +158,7 @@ module tb_clm_tx_ba;
       .tba_agg_retry_air_sn  (retry_air_sn),
       .tba_agg_retry_rec     (retry_rec),
       .tba_agg_retry_last    (retry_last),
+      .tba_agg_retry_gen     (retry_gen),
       .agg_tba_retry_ready   (retry_ready),
       .tba_agg_room_sn       (room_sn),
       .tba_agg_room_count    (room_count),
@@ -229,6 +233,8 @@ module tb_clm_tx_ba;
   int unsigned  m_drop_events = 0;
   int unsigned  cpl_seen = 0;
   int unsigned  plan_retries       [     $];
+  // Setup count given with each queue's latest plan, which its reports carry
+  logic [SESS_GEN_W-1:0] m_plan_gen [QUEUES];
 
   function automatic int unsigned mod_sn(input int value);
     return unsigned'(value) % SN_MOD;
@@ -281,6 +287,7 @@ module tb_clm_tx_ba;
     foreach (m_ring_epoch[r]) m_ring_epoch[r] = 0;
     m_retry_events = 0;
     m_drop_events  = 0;
+    foreach (m_plan_gen[q]) m_plan_gen[q] = '0;
   endfunction
 
   // Count one failure, dropping at the limit
@@ -695,6 +702,7 @@ module tb_clm_tx_ba;
     new_rec = r;
     new_station_known = is_ring(q) && (sn % 5 != 0);
     new_station = STA_W'(q * 11 + sn);
+    new_gen = m_plan_gen[q];
     if (is_ring(q)) begin
       m_ring_known[q][sn] = new_station_known;
       m_ring_station[q][sn] = int'(new_station);
@@ -714,6 +722,7 @@ module tb_clm_tx_ba;
     agg_event.status = status;
     agg_event.size.mpdu_len = MPDU_LEN_W'((len < 0) ? m_len[q][sn] : len);
     agg_event.size.sec_words = 2'((sec < 0) ? m_sec[q][sn] : sec);
+    agg_event.gen = m_plan_gen[q];
     model_single(q, kind, sn, status, agg_event.size);
   endtask
 
@@ -1017,7 +1026,10 @@ module tb_clm_tx_ba;
     forever begin
       tick();
       if (retry_valid && retry_ready) begin
-        if (retry_last) break;
+        if (retry_last) begin
+          m_plan_gen[q] = retry_gen;
+          break;
+        end
         check(
             got < exp_sn.size() && int'(retry_sn) == exp_sn[got] && retry_rec.desc_index == desc_of(
             q, retry_sn), $sformatf("retry %0d of q %0d: sn %0d", got, q, retry_sn));
@@ -1066,6 +1078,7 @@ module tb_clm_tx_ba;
     new_rec = '0;
     new_station_known = 1'b0;
     new_station = '0;
+    new_gen = '0;
     plan_valid = 1'b0;
     plan_txq = '0;
     agg_valid = 1'b0;
@@ -1594,6 +1607,7 @@ module tb_clm_tx_ba;
     agg_event.ssn = SN_W'(sn);
     agg_event.status = TXS_OK;
     agg_event.size.mpdu_len = MPDU_LEN_W'(m_len[q][sn]);
+    agg_event.gen = m_plan_gen[q];
     model_single(q, kind, sn, TXS_OK, agg_event.size);
   endtask
 
@@ -2672,11 +2686,13 @@ module tb_clm_tx_ba;
     new_rec = r;
     new_station_known = 1'b0;
     new_station = '0;
+    new_gen = m_plan_gen[q];
   endtask
 
   // Drive a planner report of a plan made before a session write
   task automatic drive_stale_agg(input int unsigned q, input tba_event_e kind,
-                                 input int unsigned sn, input tx_status_e status);
+                                 input int unsigned sn, input tx_status_e status,
+                                 input logic [SESS_GEN_W-1:0] gen);
     drive_begin();
     agg_valid = 1'b1;
     agg_event = '0;
@@ -2684,6 +2700,7 @@ module tb_clm_tx_ba;
     agg_event.txq = qof(q);
     agg_event.ssn = SN_W'(sn);
     agg_event.status = status;
+    agg_event.gen = gen;
   endtask
 
   task automatic test_session_reset_plan();
@@ -2704,8 +2721,8 @@ module tb_clm_tx_ba;
     m_cpl[q].push_back(e);
     m_drop_events++;
     drive_stale_new(q, 100);
-    drive_stale_agg(q, TBA_EV_ERROR, 100, TXS_FETCH_ERROR);
-    drive_stale_agg(q, TBA_EV_UNSENT, 100, TXS_OK);
+    drive_stale_agg(q, TBA_EV_ERROR, 100, TXS_FETCH_ERROR, m_plan_gen[q]);
+    drive_stale_agg(q, TBA_EV_UNSENT, 100, TXS_OK, m_plan_gen[q]);
     release_inputs();
     settle();
     plan(q, room, next_sn);
@@ -2744,6 +2761,50 @@ module tb_clm_tx_ba;
     for (int k = 0; k < 2; k++) send_agg(q, TBA_EV_SENT, 900 + k, TXS_OK);
     send_block_ack(q, 900, 64'h3);
     settle();
+  endtask
+
+  // Report the MPDUs of a plan of the earlier setup only after a plan of the new setup was
+  // granted and recorded the same SNs. The reports carry the earlier plan's count, so neither
+  // the unsent SN 400 nor the late SN 401 of the new setup is returned or charged.
+  task automatic test_session_reset_report();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    logic [SESS_GEN_W-1:0] old_gen;
+    $display("test session reset report: reports of an earlier plan after a newer grant");
+    q = AC_NUM + 11;
+    setup(11, 400, 16);
+    plan(q, room, next_sn);
+    old_gen = m_plan_gen[q];
+    for (int k = 0; k < 4; k++) send_new(q, 400 + k, -1);
+    release_inputs();
+    settle();
+
+    // Write the entry again at the same SSN and plan the new setup
+    setup(11, 400, 16);
+    settle();
+    plan(q, room, next_sn);
+    check(room == 16 && next_sn == 400, "new setup planned from 400");
+    check(m_plan_gen[q] != old_gen, "new plan given a new setup count");
+    for (int k = 0; k < 4; k++) send_new(q, 400 + k, -1);
+    release_inputs();
+    settle();
+
+    // Report the earlier plan's MPDUs
+    drive_stale_agg(q, TBA_EV_UNSENT, 400, TXS_OK, old_gen);
+    drive_stale_agg(q, TBA_EV_LATE, 401, TXS_OK, old_gen);
+    release_inputs();
+    settle();
+    plan(q, room, next_sn);
+    check(room == 12 && plan_retries.size() == 0,
+          $sformatf("earlier plan's reports returned %0d MPDUs of the new setup, room %0d",
+                    plan_retries.size(), room));
+
+    // Run the new setup to its block ack, each MPDU sent once
+    for (int k = 0; k < 4; k++) send_agg(q, TBA_EV_SENT, 400 + k, TXS_OK);
+    send_block_ack(q, 400, 64'hF);
+    settle();
+    check(m_ssn[q] == 404, $sformatf("window at %0d after the block ack", m_ssn[q]));
   endtask
 
   task automatic test_session_reset_expire();
@@ -2836,6 +2897,7 @@ module tb_clm_tx_ba;
     test_session_reset_plan();
     test_session_reset_expire();
     test_session_reset_record();
+    test_session_reset_report();
     // Call the random test from one place, because each call site gets its own
     // inlined copy of the task, and three copies made a fifth of the C++
     for (int k = 0; k < RANDOM_RUNS; k++) test_random(k + 1, 1000, RANDOM_RESET_AT[k]);

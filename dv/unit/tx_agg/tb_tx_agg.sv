@@ -518,6 +518,7 @@ module tb_tx_agg;
   tba_retry_t ring_new   [int unsigned];
   tba_retry_t ring_offered[$];
   int unsigned counted_of [int unsigned];
+  logic [SESS_GEN_W-1:0] setup_gen_of[int unsigned];
 
   // Take plan requests only when idle, as the scoreboard does
   assign tba_agg_plan_req_ready = rst_n && tba_agg_event_idle && !plan_req_hold;
@@ -531,8 +532,14 @@ module tb_tx_agg;
       automatic tba_retry_t last_beat = '0;
       // Answer a category ring with the retries given as session 0, once
       if (agg_tba_plan_req.is_session) begin
+        // Give the session's setup count with every beat
+        if (setup_gen_of.exists(agg_tba_plan_req.session)) begin
+          last_beat.gen = setup_gen_of[agg_tba_plan_req.session];
+        end
         foreach (retries_of[agg_tba_plan_req.session][i]) begin
-          retry_beats.push_back(retries_of[agg_tba_plan_req.session][i]);
+          automatic tba_retry_t beat = retries_of[agg_tba_plan_req.session][i];
+          beat.gen = last_beat.gen;
+          retry_beats.push_back(beat);
         end
         room = room_of[agg_tba_plan_req.session];
 
