@@ -572,16 +572,20 @@ changes was reviewed in the same way from the documents alone, without the RTL.
        taken as stale and dropped, so their MPDUs were never completed and the
        session ring's consumer index stopped at their slot. Reports of the
        old plan (unsent, late, drop) that arrive after a newer plan of the
-       session was granted carry the newer setup count.
+       session was granted carry the newer setup count. An entry written
+       between the planner's table read and its retry read does not mark the
+       plan, which sends the new setup's SNs to the earlier entry's station.
      - serious
      - A new record of an earlier setup is completed at once with
        ``TXS_RETRY_LIMIT`` under its plan's station, in order with the events
        behind it. The scoreboard gives the setup count with the plan's retry
        stream, and the planner, plan buffer, discard and framer keep it with
-       the plan and return it with every record and report. An entry written
-       between the planner's table read and its retry read still does not
-       mark the plan, which is listed in the README's known issues.
-     - ``clm_tx_ba`` unit test, session reset record, plan and report
+       the plan and return it with every record and report. A plan whose
+       entry write still waits at the planner when its retries are granted is
+       marked, discarded and built again, and a waiting table write goes
+       ahead of the next plan.
+     - ``clm_tx_ba`` unit test, session reset record, plan and report. The
+       ``tx_agg`` unit test, hazard case of a session write under a plan
    * - RC-2
      - The framer holds a session's BlockAckReq when the session entry is
        written. CCA rises before the PHY takes it, so the request is given

@@ -202,6 +202,15 @@ with the PPDU start and tags every report of the PPDU. The scoreboard uses it
 to tell the reports of a plan made before a write of the session entry from
 those of the new setup, however late they arrive.
 
+The planner's own copy of a session entry is written only while the planner
+is idle, and a waiting table write goes ahead of the next plan. The scoreboard
+takes the same write before it grants any plan. A plan whose session entry
+write still waits at the planner when the scoreboard grants its retry read
+therefore mixes the earlier entry (station, TID and lifetime) with the new
+setup's window. The planner marks such a plan, which is then discarded and
+built again like a plan met by a failing merge, or planned again if it came
+out empty. The plan built again reads the new entry.
+
 Any merge, failed or not, that meets a plan being planned which then comes out
 empty (a full window, for example) keeps the plan from being reported empty.
 The aggregator plans the session again with the same request, so the room the

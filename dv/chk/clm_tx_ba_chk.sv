@@ -42,6 +42,8 @@ module clm_tx_ba_chk
     input logic                      reg_tba_tbl_rd_valid,
     input logic                      tba_reg_tbl_rd_ready,
     input logic                      tba_reg_tbl_rd_valid,
+    input logic                      reg_tba_tbl_wr_valid,
+    input logic                      plan_grant,
     input logic                      count_full
 );
 
@@ -152,6 +154,11 @@ module clm_tx_ba_chk
       write_word.bar_due && !write_word.bar_queued);
 
   // Wait only after a BlockAckReq has gone unanswered
+  // Grant a plan only once a waiting session write is taken. The planner checks its own copy
+  // of the entry at the grant and relies on this order.
+  p_plan_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_grant |-> !reg_tba_tbl_wr_valid);
+
   p_bar_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_valid && write_word.valid && write_word.bar_wait |-> write_word.bar_lost);
@@ -198,5 +205,7 @@ bind clm_tx_ba clm_tx_ba_chk #(
     .reg_tba_tbl_rd_valid(reg_tba_tbl_rd_valid),
     .tba_reg_tbl_rd_ready(tba_reg_tbl_rd_ready),
     .tba_reg_tbl_rd_valid(tba_reg_tbl_rd_valid),
+    .reg_tba_tbl_wr_valid(reg_tba_tbl_wr_valid),
+    .plan_grant          (agg_tba_plan_req_valid && tba_agg_plan_req_ready),
     .count_full          (count_full)
 );

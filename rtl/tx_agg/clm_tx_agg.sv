@@ -215,6 +215,7 @@ module clm_tx_agg
   logic                                pln_str_busy;
   ac_e                                 pln_str_busy_ac;
   queue_t                              pln_str_busy_txq;
+  logic                                pln_str_setup_stale;
   logic                                pln_str_empty_valid;
   ac_e                                 pln_str_empty_ac;
   logic        [           AC_NUM-1:0] str_pln_rebuild;
@@ -403,7 +404,8 @@ module clm_tx_agg
       .pln_str_active        (pln_str_active),
       .pln_str_busy          (pln_str_busy),
       .pln_str_busy_ac       (pln_str_busy_ac),
-      .pln_str_busy_txq      (pln_str_busy_txq)
+      .pln_str_busy_txq      (pln_str_busy_txq),
+      .pln_str_setup_stale   (pln_str_setup_stale)
   );
 
   clm_tx_plan_store u_store (
@@ -465,6 +467,7 @@ module clm_tx_agg
       .pln_str_busy           (pln_str_busy),
       .pln_str_busy_ac        (pln_str_busy_ac),
       .pln_str_busy_txq       (pln_str_busy_txq),
+      .pln_str_setup_stale    (pln_str_setup_stale),
       .pln_str_empty_valid    (pln_str_empty_valid),
       .pln_str_empty_ac       (pln_str_empty_ac),
       .agg_ca_plan_empty_valid(agg_ca_plan_empty_valid),

@@ -81,7 +81,8 @@ module clm_tx_plan
     output logic                        pln_str_active,
     output logic                        pln_str_busy,
     output ac_e                         pln_str_busy_ac,
-    output queue_t                      pln_str_busy_txq
+    output queue_t                      pln_str_busy_txq,
+    output logic                        pln_str_setup_stale
 );
 
   localparam int unsigned LEN_W = PSDU_LEN_W;
@@ -209,6 +210,8 @@ module clm_tx_plan
   tba_retry_t                          retry_beat_q;
   tba_room_t                           room_q;
   logic           [    SESS_GEN_W-1:0] setup_gen_q;
+  logic                                entry_write;
+  logic                                setup_stale_q;
 
   // Commit of one MPDU
   logic                                commit_valid;
@@ -230,8 +233,9 @@ module clm_tx_plan
   logic                                expiry_valid_q;
   logic           [              15:0] expiry_us_q;
 
-  // Keep the station, session and queue tables
-  assign agg_reg_tbl_wr_ready = (state_q == PL_IDLE) && !ca_agg_plan_req_valid;
+  // Keep the station, session and queue tables. A write goes ahead of the next plan, because a
+  // plan that reads an entry the scoreboard has already replaced is discarded and made again.
+  assign agg_reg_tbl_wr_ready = (state_q == PL_IDLE);
 
   // Answer register reads while idle, and control-frame lookups in any cycle the planner leaves
   // the station port free. Both are answered one cycle later on the register read answer.
@@ -274,9 +278,9 @@ module clm_tx_plan
   // was still waiting, are planned again with their own request. The queue would otherwise
   // leave channel access with descriptors carried and none left to fetch.
   assign plan_in = again_q ? req_q : ca_agg_plan_req;
-  assign agg_ca_plan_req_ready = (state_q == PL_IDLE) && !again_q &&
+  assign agg_ca_plan_req_ready = (state_q == PL_IDLE) && !again_q && !reg_agg_tbl_wr_valid &&
                                  str_pln_free[ca_agg_plan_req.ac] && !drop_pending;
-  assign sess_rd_en = (state_q == PL_IDLE) && !drop_pending &&
+  assign sess_rd_en = (state_q == PL_IDLE) && !drop_pending && !reg_agg_tbl_wr_valid &&
                       (again_q ? str_pln_free[req_q.ac] : ca_agg_plan_req_valid &&
                                                           str_pln_free[ca_agg_plan_req.ac]);
   assign sess_rd_addr = plan_in.txq.session;
@@ -547,14 +551,30 @@ module clm_tx_plan
     end
   end
 
-  // Keep the setup count the scoreboard gives with the retries
+  // Keep the setup count the scoreboard gives with the retries. A session entry whose write is
+  // still waiting here at the grant was taken by the scoreboard first, so the plan mixes the
+  // earlier setup's entry with the new setup's window and is marked stale.
+  assign entry_write = reg_agg_tbl_wr_valid && (reg_agg_tbl_wr.table_id == TBL_TX_SESS) &&
+                       (reg_agg_tbl_wr.index == TBL_INDEX_W'(req_q.txq.session));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      setup_gen_q <= '0;
-    end else if (retry_beat_valid_q) begin
-      setup_gen_q <= retry_beat_q.gen;
+      setup_gen_q   <= '0;
+      setup_stale_q <= 1'b0;
+    end else begin
+      if (retry_beat_valid_q) begin
+        setup_gen_q <= retry_beat_q.gen;
+      end
+      if (sess_rd_en) begin
+        setup_stale_q <= 1'b0;
+      end else if (agg_tba_plan_req_valid && tba_agg_plan_req_ready && req_q.txq.is_session &&
+                   entry_write) begin
+        setup_stale_q <= 1'b1;
+      end
     end
   end
+
+  assign pln_str_setup_stale = setup_stale_q;
 
   // Take the limits and key slot from the station entry
   clm_tx_plan_station #(

@@ -74,6 +74,7 @@ module clm_tx_plan_store
     input  logic                          pln_str_busy,
     input  ac_e                           pln_str_busy_ac,
     input  queue_t                        pln_str_busy_txq,
+    input  logic                          pln_str_setup_stale,
     input  logic                          pln_str_empty_valid,
     input  ac_e                           pln_str_empty_ac,
     output logic                          agg_ca_plan_empty_valid,
@@ -537,7 +538,8 @@ module clm_tx_plan_store
 
   // Mark a waiting plan of the merged queue stale, offered or not, when the merge failed an
   // MPDU. A failing merge that meets a plan still being planned after its retries were read marks
-  // that plan stale as soon as it is written. A plan started in the merge cycle goes on unchanged.
+  // that plan stale as soon as it is written, and so does a plan whose session entry was
+  // written between the planner's table read and its retry read. A plan started in the merge cycle goes on unchanged.
   // A waiting plan is also marked once the first of its MPDUs is past its lifetime, because the
   // lifetime sweep can take thousands of cycles to reach it.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -565,7 +567,7 @@ module clm_tx_plan_store
       skip_mark[a] = merge_hit[a] || key_hit[a] || expire_hit[a];
       stale_set[a] = merge_hit[a] || key_hit[a] || expire_hit[a] ||
                      (pln_str_hdr_valid && (pln_str_hdr_ac == ac_e'(a)) &&
-                      (pending_failed_q[a] || key_pending_q[a] ||
+                      (pending_failed_q[a] || key_pending_q[a] || pln_str_setup_stale ||
                        ((merge_busy_failed || cry_agg_key_write_valid) &&
                         (pln_str_busy_ac == ac_e'(a)))));
     end
@@ -596,7 +598,7 @@ module clm_tx_plan_store
   // Plan again, instead of reporting empty, a session whose window moved while it was planned.
   // Channel access would otherwise drop the session from its list for good, because the merge
   // event reached it while the session was still listed.
-  assign replan = pln_str_empty_valid && (pending_q[pln_str_empty_ac] ||
+  assign replan = pln_str_empty_valid && (pending_q[pln_str_empty_ac] || pln_str_setup_stale ||
                   (merge_busy_hit && (pln_str_busy_ac == pln_str_empty_ac)));
   assign agg_ca_plan_empty_valid = pln_str_empty_valid && !replan;
   assign agg_ca_plan_empty = pln_str_empty_ac;

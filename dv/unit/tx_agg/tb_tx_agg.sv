@@ -1120,6 +1120,26 @@ module tb_tx_agg;
     end
   end
 
+  // Watch the records and reports of the session under test for their setup count
+  int unsigned     setup_session;
+  int unsigned     setup_unsent;
+  int unsigned     setup_new;
+  int unsigned     setup_gen_errors;
+  logic [SESS_GEN_W-1:0] setup_gen_expect;
+
+  always @(posedge clk) begin
+    if (rst_n && agg_tba_new_valid && agg_tba_new.txq.is_session &&
+        (int'(agg_tba_new.txq.session) == setup_session)) begin
+      setup_new <= setup_new + 1;
+      if (agg_tba_new.gen != setup_gen_expect) setup_gen_errors <= setup_gen_errors + 1;
+    end
+    if (rst_n && agg_tba_event_valid && tba_agg_event_ready && agg_tba_event.txq.is_session &&
+        (int'(agg_tba_event.txq.session) == setup_session)) begin
+      if (agg_tba_event.kind == TBA_EV_UNSENT) setup_unsent <= setup_unsent + 1;
+      if (agg_tba_event.gen != setup_gen_expect) setup_gen_errors <= setup_gen_errors + 1;
+    end
+  end
+
   task automatic hazard_check(input bit ok, input string what);
     if (ok) begin
       $display("tb: hazard case passed: %s", what);
@@ -1248,6 +1268,10 @@ module tb_tx_agg;
     int unsigned pairwise_slot;
     int unsigned group_slot;
     tba_room_t saved_room;
+    sta_entry_t old_station;
+    sta_entry_t new_station;
+    tx_sess_entry_t sess;
+    queue_t txq;
     $fdisplay(fout, "DIRECTED");
     pairwise_slot = 2 * 5;
     group_slot = 2 * build_stations(1'b0) + 1;
@@ -1432,6 +1456,73 @@ module tb_tx_agg;
     hazard_check(ok, {"frame behind the drops planned once the window moved, ", seen});
     if (ready) hazard_send(2, 1'b1);
     room_of[0] = saved_room;
+
+    // Write a session entry between the planner's table read and its retry read. The scoreboard
+    // takes the write first and gives the new setup count with the retries, while the planner's
+    // copy still names the earlier station, so the plan must be discarded and made again.
+    setup_session = 9;
+    setup_new = 0;
+    setup_unsent = 0;
+    setup_gen_errors = 0;
+    setup_gen_expect = 4'd1;
+    setup_gen_of[setup_session] = '0;
+    old_station = hazard_station(8, 1'b1);
+    new_station = hazard_station(9, 1'b1);
+    table_write(TBL_STATION, 8, TBL_DATA_W'(old_station));
+    table_write(TBL_STATION, 9, TBL_DATA_W'(new_station));
+    sess = '0;
+    sess.valid = 1'b1;
+    sess.station = STA_W'(8);
+    sess.win_size = 7'd16;
+    table_write(TBL_TX_SESS, setup_session, TBL_DATA_W'(sess));
+    txq = '0;
+    txq.is_session = 1'b1;
+    txq.session = SESS_W'(setup_session);
+    room_of[setup_session] = '{next_sn: SN_W'(0), count: (WIN_W + 1)'(16)};
+    retries_of[setup_session] = {};
+    merged_of[setup_session] = 1'b1;
+    counted_of[setup_session] = 0;
+    ring[queue_number(txq)][0] = hazard_desc(8, KIND_QOS_DATA, 0, 600, 0);
+    ring[queue_number(txq)][1] = hazard_desc(8, KIND_QOS_DATA, 0, 700, 0);
+    ring_posted[queue_number(txq)] = 2;
+    ring_fetch[queue_number(txq)] = 0;
+    plan_req_hold = 1'b1;
+    @(negedge clk);
+    ca_agg_plan_req = '0;
+    ca_agg_plan_req.ac = AC_BE;
+    ca_agg_plan_req.txq = txq;
+    ca_agg_plan_req.budget_cycles = CYC_W'(5484 * CYC_PER_US);
+    ca_agg_plan_req_valid = 1'b1;
+    do @(posedge clk); while (!agg_ca_plan_req_ready);
+    @(negedge clk);
+    ca_agg_plan_req_valid = 1'b0;
+    while (u_dut.u_plan.state_q != PL_RETRY_REQ) @(posedge clk);
+
+    // Raise the write for the planner, which it can take only once idle
+    @(negedge clk);
+    sess.station = STA_W'(9);
+    setup_gen_of[setup_session] = 4'd1;
+    reg_agg_tbl_wr_valid = 1'b1;
+    reg_agg_tbl_wr.table_id = TBL_TX_SESS;
+    reg_agg_tbl_wr.index = TBL_INDEX_W'(setup_session);
+    reg_agg_tbl_wr.data = TBL_DATA_W'(sess);
+    repeat (4) @(negedge clk);
+    plan_req_hold = 1'b0;
+    fork
+      begin
+        do @(posedge clk); while (!agg_reg_tbl_wr_ready);
+        @(negedge clk);
+        reg_agg_tbl_wr_valid = 1'b0;
+      end
+      hazard_wait(AC_BE, ready);
+    join
+    ok = ready && (hazard_hdr.ra == new_station.addr) && (hazard_hdr.setup_gen == 4'd1);
+    seen = $sformatf("ready %0d RA %012x count %0d", ready, hazard_hdr.ra, hazard_hdr.setup_gen);
+    hazard_check(ok, {"plan under a session write made again for the new entry, ", seen});
+    ok   = (setup_unsent == 2) && (setup_new == 2) && (setup_gen_errors == 0);
+    seen = $sformatf("%0d records, %0d unsent, %0d with another count", setup_new, setup_unsent,
+                     setup_gen_errors);
+    hazard_check(ok, {"discarded plan's MPDUs returned under the new count, ", seen});
     $display("tb: planner hazard cases done at cycle %0d, %0d failed", cycle, hazard_errors);
   endtask
 

@@ -321,7 +321,6 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back, and the reorder pipeline model leaves out the register stage added for timing | with the stage the model did not finish in five minutes; the unit benches cover these |
 | The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it; the hole-timeout flush is proved on the reorder step only, and the proofs assume one setup per session | each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step |
 | Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof; in simulation the framer checker asserts that a plan's request without `sifs_start` rises only if CCA, the NAV and receptions stayed idle from its win to the edge before it (`clm_tx_framer_chk`), and `tx_cca_slot` (VHT, CCA from two cycles before a slot boundary to five after it) and `tx_cca_nonht` (non-HT, CCA in each cycle from 8 before the request to the request) check it at the PHY |
-| A session entry written between the planner's entry read and its retry read does not mark that plan, which can send the new setup's SNs to the earlier entry's station (design review RC-1) | the plan takes the new setup's count with its retries, and only a write that the scoreboard takes after the grant marks it |
 | A session setup is told from the next by a 4-bit count, so an event of an earlier setup that waits while 16 or more later writes of the same entry are taken can act on the newest setup | the count is carried with every queued event; a write waits for completion room and the events drain within microseconds, so 16 writes of one entry inside that time are not expected from a host |
 | Channel access takes an exchange that starts within 8 cycles after a session write for one of the earlier setup | the planner marks its waiting plan stale 5 cycles after the write, and the 8-cycle window covers that; it is not asserted |
 | A BlockAckReq that the PHY has already taken when its session entry is written is still sent, and its answer or timeout is ignored, and only the `clm_chan_access` unit test reaches one that the framer gives back after such a write (design review RC-2) | a start handed to the transmitter is not withdrawn, as for data PPDUs; `tx_session_reset_bar` keeps the medium busy, so its request never reaches the framer |
