@@ -861,6 +861,7 @@ endtask
 `include "tb_tests_tx_life.svh"
 `include "tb_tests_tx_silent.svh"
 `include "tb_tests_session_setup.svh"
+`include "tb_tests_session_rewrite.svh"
 `include "tb_tests_bar_wait.svh"
 `include "tb_tests_peak_host.svh"
 `include "tb_tests_ring_burst.svh"
@@ -978,6 +979,8 @@ task automatic run_test(input string name);
     "tx_session_end_held": fork test_tx_session_end_held(); join
     "tx_session_reset_bar": fork test_tx_session_reset_bar(); join
     "tx_session_reset_timeout": fork test_tx_session_reset_timeout(); join
+    "tx_session_rewrite_sweep": fork test_tx_session_rewrite_sweep(); join
+    "tx_session_rewrite_unsent": fork test_tx_session_rewrite_unsent(); join
     "tx_bar_after_drop": fork test_tx_bar_after_drop(); join
     "tx_peak_64": fork test_tx_peak_64(); join
     "tx_peak_1500": fork test_tx_peak_1500(); join

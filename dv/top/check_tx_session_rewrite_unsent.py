@@ -1,0 +1,12 @@
+#!/usr/bin/env python3
+"""Check a transmit session written again while a planned A-MPDU waits behind a busy medium"""
+
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import session_rewrite  # noqa: E402
+
+if __name__ == "__main__":
+    sys.exit(session_rewrite.check(sys.argv[1], "tx_session_rewrite_unsent", ("busy",)))
