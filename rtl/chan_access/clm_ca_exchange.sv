@@ -631,7 +631,7 @@ module clm_ca_exchange
 
   // Leave the fields used elsewhere
   assign unused_fields = ^{dag_ca_ctrl.ta, agg_ca_txend.ac, agg_tba_event.bitmap,
-      agg_tba_event.status, agg_tba_event.size, exchange_plan, exchange_bar};
+      agg_tba_event.status, agg_tba_event.size, agg_tba_event.gen, exchange_plan, exchange_bar};
 
   assign nonht_cancel = nonht_cancel_q;
 
