@@ -41,8 +41,8 @@ module clm_tx_plan_record
     output logic                      rec_pln_drop_pending,
 
     // Ring retries whose refetch failed, and session retries sent under a replaced key
-    input logic            pln_rec_lost_valid,
-    input logic [SN_W-1:0] pln_rec_lost_sn,
+    input logic                  pln_rec_lost_valid,
+    input logic [      SN_W-1:0] pln_rec_lost_sn,
     input logic                  pln_rec_key_drop_valid,
     input logic [      SN_W-1:0] pln_rec_key_drop_sn,
     input logic [SESS_GEN_W-1:0] pln_rec_key_drop_gen,
