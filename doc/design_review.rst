@@ -623,12 +623,22 @@ changes was reviewed in the same way from the documents alone, without the RTL.
    * - RC-5
      - A category ring frame with a 20 ms lifetime is carried for 70 ms while
        higher categories hold the medium. Its 16-bit read stamp makes it look
-       4.5 ms old, so it is sent about 50 ms after its lifetime ended.
+       4.5 ms old, so it is sent about 50 ms after its lifetime ended. A carry
+       older than its lifetime plus 32.8 ms reads as fresh in the same way. A
+       carried MSDU whose descriptors span three reads is timed from its
+       first read for all of them, and a burst read from a ring restarted
+       under a waiting request is carried with stamp 0.
      - serious
-     - None yet. A sweep of the carried stamps every 16 ms, or wider stamps,
-       would close it. The weakness was already listed for carries older than
-       their lifetime plus 32.8 ms.
-     - none yet (listed in the README's known issues)
+     - Fixed. A sweep of the queue table visits one entry per TSF microsecond
+       and writes a stamp found 32,768 to 49,151 us old back as exactly
+       32,768 us old, so no carried stamp wraps. An MPDU already past its
+       lifetime when it is opened takes the present TSF as its expiry. The
+       three-read case needs no change, because the later reads hold only
+       descriptors of the MSDU that the first read starts. The restarted
+       burst keeps the stamp of its own read.
+     - ``tx_agg`` unit test, the carried ring frame past its lifetime and the
+       ring restart under a waiting request, top-level test
+       ``tx_life_carry_long``
    * - RC-6
      - A rebuilt TXOP continuation starts as soon as its first MPDU is
        staged. The framer may reach the next short MPDUs inside the first 32

@@ -369,8 +369,9 @@ completion or retry is being read, so its completion can come that much after
 its lifetime ends. An MPDU of a PPDU that has started is sent, and is dropped
 after its response if that fails it. The later frames of a category ring go
 on in ring order behind a frame dropped at its lifetime. An expired MPDU that
-was read but not yet planned is completed when its queue is next planned. No
-bound is given for it.
+was read but not yet planned is completed when its queue is next planned,
+however long the queue has waited, also past the 65.5 ms wrap of TSF bits
+15:0. No bound is given for that completion.
 
 When the window of a session moves past a dropped MPDU, a BlockAckReq with the
 new SSN is due, so that the peer releases the MPDUs it holds behind the gap.

@@ -129,9 +129,31 @@ stamps every descriptor with TSF bits 15:0 as its data arrives, and a
 descriptor left for the next plan of its queue keeps its stamp in the queue
 table. A carry holds two stamps, one for its leading descriptors and one for
 those from the last burst read, so a carry that spans a new burst keeps both
-times. The expiry of a new MPDU is the stamp of its first MSDU plus the
-lifetime of its session, or of its category ring from the RING_LIFETIME
-register, as the planner commits it.
+times. The leading stamp belongs to the first descriptor left over. When the
+leading descriptors span more than one read, the later ones belong to the MSDU
+that this descriptor starts, because a plan reads a new burst only while it
+is still taking MSDUs and an MSDU holds at most eight descriptors. A burst
+read from a ring restarted under a waiting request is carried with the stamp
+of that read.
+
+A queue can wait longer than the 65.5 ms in which TSF bits 15:0 wrap, for
+example while higher categories hold the medium. A sweep of the queue table
+therefore visits one entry in every TSF microsecond, in cycles in which the
+planner does not use the table port it needs, so it passes all 512 entries
+in about 512 us. A stamp found
+between 32,768 and 49,151 us old is written back as exactly 32,768 us old,
+so a carried stamp never reads as fresh however long its queue waits. Ages
+from 49,152 us up are left alone, because only a TSF written backwards
+produces them. The sweep gives up its write when the planner writes the
+same entry after the sweep read it.
+
+The expiry of a new MPDU is the stamp of its first MSDU plus the lifetime of
+its session, or of its category ring from the RING_LIFETIME register, taken
+as the MPDU is opened. An MPDU that is already past its lifetime then, or
+whose stamp is 32,768 to 49,151 us old, gets the present TSF as its expiry
+instead. Its plan is withdrawn at once, and the expiry stays comparable with
+the TSF for the next 32 ms, long enough for the retry stream to drop the MPDU
+with ``TXS_LIFETIME``.
 
 Station table
 -------------

@@ -45,6 +45,12 @@ module clm_tx_agg_chk
     input logic                           sta_rd_register,
     input logic                           sn_clear,
     input logic                           sn_write_back,
+    input logic                           queue_pln_rd,
+    input logic         [$clog2(QUEUES)-1:0] queue_pln_rd_index,
+    input logic                           queue_pln_wr,
+    input logic                           queue_sweep_rd,
+    input logic                           queue_sweep_wr,
+    input logic         [$clog2(QUEUES)-1:0] queue_sweep_wr_index,
     input logic                           lookup_wait,
     input logic                           lookup_rsp_valid,
     input logic                           lookup_ctrl_valid,
@@ -212,6 +218,17 @@ module clm_tx_agg_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(sn_clear && sn_write_back))
   else $error("SN counter clear meets a write-back");
 
+  // The stamp sweep of the queue table yields both ports to the planner
+  assert property (@(posedge clk) disable iff (!rst_n) !(queue_sweep_rd && queue_pln_rd))
+  else $error("queue sweep read meets a planner read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(queue_sweep_wr && queue_pln_wr))
+  else $error("queue sweep write meets a planner write");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_sweep_wr && queue_pln_rd |-> (queue_sweep_wr_index != queue_pln_rd_index))
+  else $error("queue sweep write lands on the entry the planner reads");
+
 endmodule
 
 bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
@@ -256,6 +273,12 @@ bind clm_tx_agg clm_tx_agg_chk u_tx_agg_chk (
     .sta_rd_register       (u_plan.u_tables.pln_tbl_reg_rd_valid),
     .sn_clear              (u_plan.u_record.u_sn.station_new),
     .sn_write_back         (u_plan.u_record.u_sn.spend_q && u_plan.u_record.u_sn.qos_q),
+    .queue_pln_rd          (u_plan.u_tables.pln_tbl_queue_rd_valid),
+    .queue_pln_rd_index    (u_plan.u_tables.pln_tbl_queue_rd_index),
+    .queue_pln_wr          (u_plan.u_tables.pln_tbl_queue_wr_valid),
+    .queue_sweep_rd        (u_plan.u_tables.sweep_rd),
+    .queue_sweep_wr        (u_plan.u_tables.sweep_wr),
+    .queue_sweep_wr_index  (u_plan.u_tables.sweep_hold_index_q),
     .lookup_wait           (u_lookup.lookup_wait_q),
     .lookup_rsp_valid      (plan_tbl_rd_rsp_valid),
     .lookup_ctrl_valid     (ca_ctrl_valid),

@@ -194,6 +194,7 @@ module clm_tx_plan
   // Registered beat and its MSDU totals
   logic                                beat_valid_q;
   desc_rsp_t                           beat_q;
+  logic           [              15:0] beat_us_q;
   pln_msdu_t                           msdu_q;
   logic                                start_open;
   logic                                grow_open;
@@ -223,7 +224,9 @@ module clm_tx_plan
   logic           [              15:0] lifetime_us;
   logic           [              15:0] new_expiry_us;
   logic           [              15:0] drop_expiry_us;
-  logic           [              15:0] open_read_us_q;
+  logic           [              15:0] open_age_us;
+  logic                                open_expired;
+  logic           [              15:0] open_expiry_us_q;
   logic           [              15:0] expiry_in_us;
   logic                                expiry_take;
   logic                                expiry_valid_q;
@@ -244,6 +247,7 @@ module clm_tx_plan
   ) u_tables (
       .clk(clk),
       .rst_n(rst_n),
+      .pln_tbl_tsf_us(tsf_us_q),
       .pln_tbl_wr_valid(reg_agg_tbl_wr_valid && agg_reg_tbl_wr_ready),
       .reg_agg_tbl_wr(reg_agg_tbl_wr),
       .pln_tbl_sess_rd_valid(sess_rd_en),
@@ -351,6 +355,7 @@ module clm_tx_plan
       .dma_pln_desc          (dma_pln_desc),
       .desc_pln_beat_valid   (beat_valid_q),
       .desc_pln_beat         (beat_q),
+      .desc_pln_beat_us      (beat_us_q),
       .desc_pln_take         (desc_take),
       .desc_pln_fault        (desc_fault),
       .desc_pln_msdu         (msdu_q),
@@ -687,16 +692,22 @@ module clm_tx_plan
   end
 
   // Time a new MPDU from the first read of its first descriptor, which may have been made by an
-  // earlier plan of the queue
+  // earlier plan of the queue. An MPDU already past its lifetime expires now, also when its stamp
+  // has been aged by the table sweep, so that its expiry lies in the half of the 16-bit range
+  // behind the TSF for the next 32 ms. A stamp ahead of the TSF by up to 16 ms is not expired.
+  assign open_age_us = tsf_us_q - msdu_q.read_us;
+  assign open_expired = (open_age_us[15:14] == 2'b10) ||
+                        (!open_age_us[15] && (open_age_us >= lifetime_us));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_read_us_q <= '0;
+      open_expiry_us_q <= '0;
     end else if (start_open) begin
-      open_read_us_q <= msdu_q.read_us;
+      open_expiry_us_q <= open_expired ? tsf_us_q : msdu_q.read_us + lifetime_us;
     end
   end
 
-  assign new_expiry_us  = open_read_us_q + lifetime_us;
+  assign new_expiry_us = open_expiry_us_q;
   assign drop_expiry_us = msdu_q.read_us + lifetime_us;
 
   // Keep the earliest expiry of the plan's MPDUs, so the plan buffer can withdraw a plan that
@@ -785,10 +796,12 @@ module clm_tx_plan
         fresh_burst_q <= 1'b1;
       end
 
-      // Count the slots the burst read
+      // Count the slots the burst read, timed by the burst's own read
       if (fresh_burst_q && beat_valid_q && !beat_q.empty) begin
         if (fresh_carry_q.count == '0) begin
           fresh_carry_q.index <= beat_q.index;
+          fresh_carry_q.front_us <= beat_us_q;
+          fresh_carry_q.back_us <= beat_us_q;
         end
         fresh_carry_q.count <= fresh_carry_q.count + 5'd1;
       end

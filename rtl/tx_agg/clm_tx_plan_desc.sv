@@ -31,15 +31,16 @@ module clm_tx_plan_desc
     input  desc_rsp_t dma_pln_desc,
 
     // Registered beat and its MSDU
-    output logic       desc_pln_beat_valid,
-    output desc_rsp_t  desc_pln_beat,
-    output logic       desc_pln_take,
-    output logic       desc_pln_fault,
-    output pln_msdu_t  desc_pln_msdu,
-    output logic       desc_pln_unanswered,
-    output logic       desc_pln_burst_short,
-    output logic       desc_pln_burst_more,
-    output pln_carry_t desc_pln_queue_wr
+    output logic              desc_pln_beat_valid,
+    output desc_rsp_t         desc_pln_beat,
+    output logic       [15:0] desc_pln_beat_us,
+    output logic              desc_pln_take,
+    output logic              desc_pln_fault,
+    output pln_msdu_t         desc_pln_msdu,
+    output logic              desc_pln_unanswered,
+    output logic              desc_pln_burst_short,
+    output logic              desc_pln_burst_more,
+    output pln_carry_t        desc_pln_queue_wr
 );
 
   // Carried descriptors
@@ -362,6 +363,7 @@ module clm_tx_plan_desc
   // Hand the beat and the burst state to the planner
   assign desc_pln_beat_valid = beat_valid_q;
   assign desc_pln_beat = beat_q;
+  assign desc_pln_beat_us = beat_us_q;
   assign desc_pln_take = desc_take;
   assign desc_pln_fault = fault;
   assign desc_pln_msdu = msdu_q;

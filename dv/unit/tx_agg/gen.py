@@ -325,8 +325,9 @@ def main():
 
     # Planner hazards on category rings, run and checked in the testbench: a control-frame
     # lookup inside a ring plan, the key of the frame behind a ring drop, ring restarts while a
-    # plan waits for the scoreboard or for its descriptors or has taken carried descriptors, and
-    # a ring window filled by drops
+    # plan waits for the scoreboard or for its descriptors or has taken carried descriptors, a
+    # ring window filled by drops, and the lifetime of carried frames across the 65.5 ms wrap of
+    # their read stamp and across a ring restart
     host.lines.append("HAZARDS")
 
     # Read back at the end: the mid-PPDU reset forgot every write made before it

@@ -12,8 +12,8 @@ module tb_tx_agg;
   localparam int unsigned DATA_LATENCY = 24;
   localparam int unsigned SLOW_DATA_LATENCY = 8000;
   // Stop a hung run at about one and a half times the length of a passing one, which ends near
-  // cycle 1,037,000, because a mutant that hangs in a wait without a case limit runs to this limit
-  localparam int unsigned WATCHDOG_CYCLES = 1_500_000;
+  // cycle 1,143,000, because a mutant that hangs in a wait without a case limit runs to this limit
+  localparam int unsigned WATCHDOG_CYCLES = 1_700_000;
   localparam int unsigned CASE_CYCLES = 1_000_000;
   localparam int unsigned AWAIT_CYCLES = 300;
   localparam int unsigned STATION = 3;
@@ -1078,6 +1078,10 @@ module tb_tx_agg;
   int unsigned     hazard_records  [$];
   int unsigned     hazard_sns      [$];
   int unsigned     hazard_lens     [$];
+  logic [15:0]     hazard_ages     [$];
+  bit              hazard_timed    [$];
+  int unsigned     hazard_unsent;
+  int unsigned     hazard_expiries [$];
   bit              hazard_drop_room;
   int unsigned     hazard_errors;
   longint unsigned ring_read_cycle;
@@ -1093,6 +1097,14 @@ module tb_tx_agg;
       hazard_records.push_back(int'(agg_tba_new.rec.desc_index));
       hazard_sns.push_back(int'(agg_tba_new.sn));
       hazard_lens.push_back(int'(agg_tba_new.rec.mpdu_len));
+      hazard_ages.push_back(ca_agg_tsf_us - agg_tba_new.rec.expiry_us);
+      hazard_timed.push_back(!agg_tba_new.rec.no_expiry);
+      hazard_expiries.push_back(int'(agg_tba_new.rec.expiry_us));
+    end
+    if (rst_n && agg_tba_event_valid && tba_agg_event_ready && !agg_tba_event.txq.is_session &&
+        (agg_tba_event.kind == TBA_EV_UNSENT) &&
+        (int'(agg_tba_event.txq.session[1:0]) == hazard_ring)) begin
+      hazard_unsent = hazard_unsent + 1;
     end
 
     // Spend a window place on each drop of the ring under test, as the scoreboard does
@@ -1181,6 +1193,10 @@ module tb_tx_agg;
     hazard_records.delete();
     hazard_sns.delete();
     hazard_lens.delete();
+    hazard_ages.delete();
+    hazard_timed.delete();
+    hazard_expiries.delete();
+    hazard_unsent = 0;
     ca_agg_plan_req = '0;
     ca_agg_plan_req.ac = ac_e'(q);
     ca_agg_plan_req.txq.session = SESS_W'(q);
@@ -1227,6 +1243,41 @@ module tb_tx_agg;
     end
     if (answer) begin
       answer_ring(txq);
+    end
+  endtask
+
+  // Step the TSF by one microsecond a cycle
+  task automatic tsf_advance(input int unsigned us);
+    repeat (us) begin
+      @(negedge clk);
+      ca_agg_tsf_us = ca_agg_tsf_us + 16'd1;
+    end
+  endtask
+
+  // Ask for a ring plan whose frame is past its lifetime, and wait until the plan is offered, or
+  // withdrawn and discarded
+  task automatic hazard_expire(input int unsigned q, output bit offered);
+    longint unsigned start;
+    hazard_request(q);
+    start = cycle;
+    offered = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (agg_ca_plan_valid[q]) begin
+        offered = 1'b1;
+        break;
+      end
+      if (agg_ca_plan_empty_valid && (agg_ca_plan_empty == ac_e'(q))) begin
+        break;
+      end
+      if ((hazard_unsent != 0) && !u_dut.u_store.built_q[q] && (blocks_used == 0) &&
+          !u_dut.bld_str_busy && (u_dut.u_plan.state_q == PL_IDLE)) begin
+        break;
+      end
+      if (cycle - start > CASE_CYCLES) begin
+        $display("FAIL tb_tx_agg: expired plan of ring %0d neither offered nor discarded", q);
+        $fatal(1);
+      end
     end
   endtask
 
@@ -1425,6 +1476,61 @@ module tb_tx_agg;
     hazard_check(ok, {"frame behind the drops planned once the window moved, ", seen});
     if (ready) hazard_send(2, 1'b1);
     room_of[0] = saved_room;
+
+    // Carry a ring frame with a 20 ms lifetime for 70 ms, past the wrap of its 16-bit read stamp
+    reg_all_cfg.ring_lifetime_us[0] = 16'd20000;
+    ca_agg_tsf_us = 16'd1000;
+    descs = {
+      hazard_desc(5, KIND_QOS_DATA, 0, 300, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 200, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 100, 0)
+    };
+    ring_restart(0, descs);
+    hazard_request(0);
+    hazard_wait(0, ready);
+    ok = ready && (hazard_records.size() == 1) && (hazard_records[0] == 0) && hazard_timed[0] &&
+         hazard_ages[0][15];
+    seen = $sformatf("ready %0d slots %p expiry ages %p", ready, hazard_records, hazard_ages);
+    hazard_check(ok, {"ring frame in its lifetime planned with the rest carried, ", seen});
+    if (ready) hazard_send(0, 1'b1);
+    tsf_advance(70000);
+    hazard_expire(0, ready);
+    ok = !ready && (hazard_records.size() != 0) && (hazard_records[0] == 1) &&
+         (hazard_unsent != 0);
+    foreach (hazard_ages[i]) ok = ok && hazard_timed[i] && !hazard_ages[i][15];
+    seen = $sformatf("offered %0d slots %p expiry ages %p unsent %0d", ready, hazard_records,
+                     hazard_ages, hazard_unsent);
+    hazard_check(ok, {"ring frame carried 70 ms past a 20 ms lifetime expires unsent, ", seen});
+    if (ready) hazard_send(0, 1'b1);
+    retries_of.delete(0);
+    reg_all_cfg.ring_lifetime_us[0] = '0;
+
+    // Restart a ring while its plan's descriptor request waits, and check that the frames of the
+    // burst then read from the new ring keep the time of that read
+    reg_all_cfg.ring_lifetime_us[1] = 16'd20000;
+    ca_agg_tsf_us = 16'd40000;
+    descs.delete();
+    ring_restart(1, descs);
+    desc_req_hold = 1'b1;
+    repeat (2) @(posedge clk);
+    hazard_request(1);
+    while (u_dut.u_plan.state_q != PL_NEW_REQ) @(posedge clk);
+    repeat (10) @(posedge clk);
+    descs = {
+      hazard_desc(5, KIND_QOS_DATA, 0, 400, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 500, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 600, 0)
+    };
+    ring_restart(1, descs);
+    @(negedge clk);
+    desc_req_hold = 1'b0;
+    hazard_wait(1, ready);
+    ok = ready && (hazard_records.size() == 1) && (hazard_records[0] == 0) && hazard_timed[0] &&
+         (hazard_expiries[0] == 40000 + 20000);
+    seen = $sformatf("ready %0d slots %p expiries %p", ready, hazard_records, hazard_expiries);
+    hazard_check(ok, {"frame read across a ring restart timed from its read, expiry 60000, ", seen});
+    if (ready) hazard_send(1, 1'b1);
+    reg_all_cfg.ring_lifetime_us[1] = '0;
     $display("tb: planner hazard cases done at cycle %0d, %0d failed", cycle, hazard_errors);
   endtask
 
@@ -1519,6 +1625,7 @@ module tb_tx_agg;
     hazard_ring = AC_NUM;
     hazard_drop_room = 1'b0;
     hazard_errors = 0;
+    hazard_unsent = 0;
     cry_reg_tbl_wr_valid = 1'b0;
     cry_reg_tbl_wr = '0;
     rst_n = 1'b0;
