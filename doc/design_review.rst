@@ -653,13 +653,16 @@ changes was reviewed in the same way from the documents alone, without the RTL.
        plan, one of which would wait for fetched MPDUs that wait for blocks
        only the discard frees.
      - minor
-     - None yet in the guide. The eviction case of the ``tx_agg`` unit test
-       passes, so the RTL does not follow the order that hangs.
+     - Fixed in the guide. The discard reports and returns the plan's MPDUs
+       at once and frees the plan buffer only once the builder has left the
+       category, as ``clm_tx_plan_discard`` does.
      - ``tx_agg`` unit test, eviction case
    * - RC-8
      - The register map names two stations for the drop counts of a session
        write that moves the entry to another station.
      - minor
-     - None yet. The statement to keep is the station of the entry before
-       the write, once the RTL has been read for it.
-     - none yet (listed in the README's known issues)
+     - Fixed in the register map. The drops of the write count for the
+       station of the entry before the write, which the scoreboard takes from
+       the session word it reads ahead of the write.
+     - none yet (no test writes a session entry with a new station while it
+       holds MPDUs, listed in the README's known issues)

@@ -452,9 +452,10 @@ offset      counter             counts
 
 The transmit counters count the completions of transmit sessions and of the
 category rings. A session completion counts for the station that its session
-entry named when the MPDU was acknowledged or dropped. Completions of an
-earlier use of an entry that are still on their way when you write the entry
-again therefore count for the station they were sent to. BA_MISSED counts for
+entry named before the event that completed it. The MPDUs that a write of the
+entry drops, and completions of an earlier use of the entry that are still on
+their way when you write it again, therefore count for the station the entry
+named before the write, which is the station they were sent to. BA_MISSED counts for
 the station last written to the transmit session entry. A category ring completion counts for the station
 named in the first descriptor of its MPDU, for data and management frames
 alike, and TX_OCTETS takes the MPDU as sent, MAC header to FCS. A frame that

@@ -322,8 +322,11 @@ the return walk.
 
 The plan buffers see the category busy while the builder holds any MPDU of
 it, fetched or being packed. A plan of another category therefore waits until
-those MPDUs are packed, and a stale plan is discarded only after its fetched
-MPDUs are built and, because they are marked passed, handed back.
+those MPDUs are packed. The discard of a stale plan does not wait for them. It
+reports and returns its MPDUs at once, and only the freeing of the plan buffer
+waits until the builder has handed back its fetched MPDUs, which are marked
+passed. A discard that waited for them could hang, because they may wait for
+blocks that only the discard returns.
 
 Before a buffer request goes to the DMA, the fetch stage looks up whether its
 MPDU is marked passed. The request of a passed MPDU is dropped instead of
