@@ -19,9 +19,11 @@ build, and in the large build the large-only tests and those named in
 streams, 160 MHz, 11,454-octet MPDUs, its table and staging sizes).
 ``make test-full`` runs every top-level test in each build that
 ``dv/top/tests.list`` names, and the jobs that ``dv/full_only.list`` keeps out
-of CI: worked example 1 in the large build (about 500 CPU seconds) and the
-plain-traffic two-block run ``loop_smoke`` (about 250), while ``loop_soak``
-keeps the two-block path in CI with protection and the error mix. The large
+of CI: worked example 1 in the large build (about 500 CPU seconds), the
+plain-traffic two-block run ``loop_smoke`` (about 250) and
+``tx_life_carry_long`` in the small build (about 250), which holds the medium
+busy for 36 ms. ``loop_soak`` keeps the two-block path in CI with protection
+and the error mix. The large
 build simulates at about half the speed of the small one, and CI must finish on
 two cores, so the large runs of the other tests are left to ``make test-full``
 too. Tests named in
@@ -459,6 +461,14 @@ test                       case
                            requested after its lifetime, a later frame goes only once the
                            one ahead of it is acknowledged or past its lifetime, and the
                            completion ring holds the model's completions in ring order
+``tx_life_carry_long``     small build, outside CI. Three QoS data frames on the AC_BE ring
+                           behind a busy medium, read in one burst with no ring lifetime,
+                           then RING_LIFETIME_BE set to 1,000 µs once the first is planned.
+                           The medium stays busy for 36 ms, longer than the lifetime plus
+                           half the range of a 16-bit microsecond stamp. The first frame
+                           goes out and is acknowledged, the two read behind it complete
+                           with ``TXS_LIFETIME`` and never go on air, and a fourth frame read
+                           after the wait goes out as usual
 ``tx_silent_peers``        two sessions to a station that goes silent mid-traffic and one
                            to a station that keeps answering, all on AC_BE. Every MSDU of
                            the silent sessions completes once, within a bound computed from

@@ -1028,6 +1028,7 @@ task automatic run_test(input string name);
     "ring_group_refetch": fork test_ring_group_refetch(); join
     "tx_key_invalid_retry": fork test_tx_key_invalid_retry(); join
     "tx_key_valid_late": fork test_tx_key_valid_late(); join
+    "tx_life_carry_long": fork test_tx_life_carry_long(); join
     "cpl_halt_twice": fork test_cpl_halt_twice(); join
     default: fail($sformatf("unknown test %s", name));
   endcase

@@ -239,3 +239,67 @@ task automatic test_tx_ring_lifetime();
   dump_region("tx_cpl.txt", TX_CPL_BASE, THIRD * 16);
   progress($sformatf("%0d PSDUs sent, %0d responses", u_phy.psdus_sent, u_phy.responses_sent));
 endtask
+
+// Category ring frames read behind a frame that waits on a busy medium for longer than their
+// lifetime plus half the range of a 16-bit microsecond stamp
+task automatic test_tx_life_carry_long();
+  localparam int unsigned RING_EXP = 4;
+  localparam int unsigned HELD = 3;
+  localparam logic [15:0] LIFETIME_US = 16'd1000;
+  localparam int unsigned PLAN_US = 300;
+  phy_rate_t rate;
+  longint start;
+  int unsigned busy_us;
+  int fd;
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  watchdog_cycles = 14000000;
+
+  // A shorter wait, given as a plusarg, tells a stamp that wrapped from a lifetime never taken
+  busy_us = 36000;
+  void'($value$plusargs("busy_us=%d", busy_us));
+  apply_reset($urandom_range(40, 8));
+  basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
+  station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
+  ring_setup(AC_BE, TX_RING_BASE, RING_EXP);
+  ring_lifetime_setup(AC_BE, 16'd0);
+  ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 8);
+  fd = $fopen({out_dir, "/tx_msdus.txt"}, "w");
+  $fwrite(fd, "INFO mac %h peer %h tid 0 rate %h\n", u_phy.mac_addr, u_phy.peer_addr, rate);
+  $fclose(fd);
+  queue_logged(AC_BE, TX_RING_BASE, RING_EXP, 1, 4'd0, KIND_QOS_DATA, 0, HELD + 1, 600,
+               32'hE900_0000);
+  read_watch_base = TX_RING_BASE;
+  read_watch_slots = 1 << RING_EXP;
+  read_first_cycle.delete();
+  read_watch_on = 1'b1;
+
+  // Ring three frames with no lifetime set and the medium busy
+  u_phy.cca_external = 1;
+  progress("medium busy, three frames on AC_BE with no lifetime");
+  reg_write(ring_host_reg(AC_BE), 32'(HELD));
+  start = cycle;
+  while (!read_first_cycle.exists(HELD - 1) && cycle - start < 100 * CYC_PER_US) @(posedge clk);
+  if (!read_first_cycle.exists(HELD - 1)) fail("the descriptors of the three frames were not read");
+
+  // Give the later frames a lifetime once the first one is planned without one
+  repeat (PLAN_US * CYC_PER_US) @(posedge clk);
+  ring_lifetime_setup(AC_BE, LIFETIME_US);
+  write_info($sformatf("tx_life_carry_long ring %0d lifetime_us %0d lifetime_cycle %0d", AC_BE,
+                       LIFETIME_US, cycle));
+  progress($sformatf("lifetime %0d us set, medium busy for %0d us more", LIFETIME_US, busy_us));
+  repeat (busy_us * CYC_PER_US) @(posedge clk);
+  if (u_phy.psdus_sent != 0) fail("PSDU sent while the medium was busy");
+  u_phy.cca_external = 0;
+  write_info($sformatf("release_cycle %0d", cycle));
+  progress("medium idle");
+  wait_completions(TX_CPL_BASE, HELD, 1000000, "frames held behind the busy medium", 600000);
+
+  // One more frame, read after the release
+  reg_write(ring_host_reg(AC_BE), 32'(HELD + 1));
+  wait_completions(TX_CPL_BASE, HELD + 1, 600000, "all completions", 300000);
+  repeat (300 * CYC_PER_US) @(posedge clk);
+  read_watch_on = 1'b0;
+  dump_first_reads("desc_reads.txt");
+  dump_region("tx_cpl.txt", TX_CPL_BASE, (HELD + 1) * 16);
+  progress($sformatf("%0d PSDUs sent, %0d responses", u_phy.psdus_sent, u_phy.responses_sent));
+endtask

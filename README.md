@@ -72,9 +72,11 @@ large-only tests and the tests named in `dv/top/ci_large.list`, which exercise
 what only the large build has (four streams, 160 MHz, 11,454-octet MPDUs, its
 table and staging sizes). `make test-full` runs every top-level test in each
 build that `dv/top/tests.list` names (115 large-build runs more than CI) and
-the jobs that `dv/full_only.list` keeps out of CI, worked example 1 and
-`loop_smoke`. They are kept out of CI because the large build simulates at
-about half the speed of the small one, and CI must finish on two cores.
+the jobs that `dv/full_only.list` keeps out of CI, worked example 1,
+`loop_smoke` and `tx_life_carry_long`, whose medium is held busy for 36 ms.
+They are kept out of CI because the large build simulates at about half the
+speed of the small one, each of the three takes 250 CPU seconds or more, and CI
+must finish on two cores.
 
 Outside CI, `make test COVERAGE=1` instruments the unit benches and the small
 top build, and `make coverage` then merges that run's data and checks lines,
@@ -292,7 +294,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 |---|---|
 | A key generation comes back after 256 writes of its slot spread over more than 104.9 ms | an MPDU held that long across exactly 256 writes passes the old-key check; the write wait is asserted (`a_lap_held`), but no test writes a slot 255 times within one period, so it is not exercised |
 | The lifetime sweep takes the expired record of an MPDU that has already completed on every pass, and the merge then ignores it (found by reading) | a record keeps its expiry until the MPDU 64 SNs later overwrites it, and each such record costs the sweep at least three cycles, so once queues with lifetimes have completed a window of MPDUs a pass can exceed 2,000 cycles (small) or 17,000 (large) and a lifetime drop of an MPDU with no plan completes later; nothing is lost or duplicated; a live bit per record cleared when its MPDU resolves would skip them, not built |
-| The first descriptor read of a carried MSDU that spans three descriptor reads times the middle read's descriptors too, and a carry older than its lifetime plus 32.8 ms reads as fresh, so a frame can be sent long after its lifetime ended (design review RC-5) | a carry keeps two 16-bit TSF stamps, one for its leading descriptors and one for the last burst read; the first makes such an MPDU expire early, the second sends it late instead of dropping it; no test reaches either |
+| The first descriptor read of a carried MSDU that spans three descriptor reads times the middle read's descriptors too, and a carry older than its lifetime plus 32.8 ms reads as fresh, so a frame can be sent long after its lifetime ended (design review RC-5) | a carry keeps two 16-bit TSF stamps, one for its leading descriptors and one for the last burst read; the first makes such an MPDU expire early, the second sends it late instead of dropping it; `tx_life_carry_long` (small build, outside CI) fails on the second, where two frames read 36.3 ms before the medium goes idle are sent 35.6 ms after their 1,000 µs lifetime ended (with a 10 ms wait they are dropped), and no test reaches the first |
 | A TXOP continuation carries a rebuilt plan only if its first MPDU is staged within 616 cycles of the block ack's `phy_mac_rxend` | the rebuild took 399 cycles in `top_large_tx_retry_cont` (merge 16, discard 25 with the planner working beside it, planning to header 120, refetch of the retried MPDU 262, read with a probe bound into the testbench that is not committed); a discard that meets the builder mid-MPDU on the category waits for that MPDU (about 250 cycles), and with a slower host the TXOP ends and the retry leads the next one |
 | A data PPDU's start is not withdrawn once handed to the transmitter | control frames are withdrawn when their moment passes; a data request rises in the cycle after channel access found the medium idle, so the window is the time the PHY takes to accept it |
 | A failing merge or a key write aimed at a non-HT plan in the about 5 cycles between its win and a give-back of its start is not seen by the plan buffers | the plan store ignores those events for a started plan; a stale key is still caught by the MPDU check at the next start, so the frame goes out under no wrong key but is charged one attempt, and a failed MPDU waits for the next plan |
@@ -346,5 +348,5 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | 320 MHz is missed at synthesis by 62.9 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement), and the present tree was not synthesized | the builder's fetch stage with its passed-MPDU lookup (a path from the head of the buffer-request queue through a 4-by-64 select in the plan buffers to the DMA request valid), the framer's RAM queue, the session setup fence, the BlockAckReq SSN rule, the on-air marks, the split length RAM of the scoreboard and a new path from the AXI write response to the completion address offer came after that run and are untimed; in that run all 145 failing endpoints are inside the transmit scoreboard, on paths from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the category-ring window added to that path; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
-| CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
+| CI runs worked example 1, `loop_smoke` and `tx_life_carry_long` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
 | `clm_tx_ba.sv` has 992 lines of logic, `clm_tx_plan.sv` 707, `clm_chan_access.sv` 689, `clm_tx_plan_store.sv` 622 and `clm_tx_build.sv` 620 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session setup fence and the on-air marks added to them, and the builder's buffer-tail masks; the aggregator top and the DMA top are under 600; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
