@@ -630,8 +630,8 @@ changes was reviewed in the same way from the documents alone, without the RTL.
        under a waiting request is carried with stamp 0.
      - serious
      - Fixed. A sweep of the queue table visits one entry per TSF microsecond
-       and writes a stamp found 32,768 to 49,151 us old back as exactly
-       32,768 us old, so no carried stamp wraps. An MPDU already past its
+       and writes a stamp found 32,768 to 49,151 µs old back as exactly
+       32,768 µs old, so no carried stamp wraps. An MPDU already past its
        lifetime when it is opened takes the present TSF as its expiry. The
        three-read case needs no change, because the later reads hold only
        descriptors of the MSDU that the first read starts. The restarted

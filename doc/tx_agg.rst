@@ -140,17 +140,17 @@ A queue can wait longer than the 65.5 ms in which TSF bits 15:0 wrap, for
 example while higher categories hold the medium. A sweep of the queue table
 therefore visits one entry in every TSF microsecond, in cycles in which the
 planner does not use the table port it needs, so it passes all 512 entries
-in about 512 us. A stamp found
-between 32,768 and 49,151 us old is written back as exactly 32,768 us old,
+in about 512 µs. A stamp found
+between 32,768 and 49,151 µs old is written back as exactly 32,768 µs old,
 so a carried stamp never reads as fresh however long its queue waits. Ages
-from 49,152 us up are left alone, because only a TSF written backwards
+from 49,152 µs up are left alone, because only a TSF written backwards
 produces them. The sweep gives up its write when the planner writes the
 same entry after the sweep read it.
 
 The expiry of a new MPDU is the stamp of its first MSDU plus the lifetime of
 its session, or of its category ring from the RING_LIFETIME register, taken
 as the MPDU is opened. An MPDU that is already past its lifetime then, or
-whose stamp is 32,768 to 49,151 us old, gets the present TSF as its expiry
+whose stamp is 32,768 to 49,151 µs old, gets the present TSF as its expiry
 instead. Its plan is withdrawn at once, and the expiry stays comparable with
 the TSF for the next 32 ms, long enough for the retry stream to drop the MPDU
 with ``TXS_LIFETIME``.
