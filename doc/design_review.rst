@@ -645,9 +645,11 @@ changes was reviewed in the same way from the documents alone, without the RTL.
        words before the builder has staged them, so they go out as
        zero-length delimiters and are charged an attempt.
      - minor
-     - None yet. Holding the early queue at the end of the first MPDU would
-       close it. Outside continuations AIFS hides the gap.
-     - none yet (listed in the README's known issues)
+     - Fixed. During the framer's 30 µs fill hold the plan buffers hold back
+       an MPDU of a continuation that the builder has not staged, so the
+       framer waits for it. After the hold it goes out as zero-length
+       delimiters as before. Outside continuations AIFS hides the gap.
+     - ``tx_agg`` unit test, case ``continuation_short``
    * - RC-7
      - The transmit aggregator guide gives two orders for discarding a stale
        plan, one of which would wait for fetched MPDUs that wait for blocks

@@ -365,7 +365,13 @@ rate (195 and 49 words). Data reach the PHY only when the queue is full or holds
 the whole PSDU. For a VHT plan the framer queues only the first 32 words until
 30 µs after the PHY takes TXSTART, which leaves the builder that time to stage
 the MPDUs that the rest of the queue reaches, and fills the queue before the
-PHY can ask for the first symbol (at least 36 µs after the take). It refills
+PHY can ask for the first symbol (at least 36 µs after the take). A TXOP
+continuation (``sifs_start``) is offered once its first MPDU is staged and
+starts a SIFS after the block ack, so the first 32 words can reach MPDUs the
+builder has not staged yet. During those 30 µs the plan buffers therefore hold
+back such an MPDU of a continuation until it is staged, and the framer waits
+for it. An MPDU still not staged when the 30 µs end goes out as zero-length
+delimiters, as in any other plan. It refills
 the queue at about 0.6 words a cycle with 40-octet MPDUs and close to one with
 1,500 octets, while the peak rate takes at most 195 words in a 1,152-cycle
 symbol. A PHY that pulls each symbol in one burst, one symbol before it goes on

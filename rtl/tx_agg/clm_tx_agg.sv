@@ -186,6 +186,7 @@ module clm_tx_agg
   frm_mpdu_t                           pln_frm_mpdu;
   logic                                frm_pln_done_valid;
   logic                                frm_pln_requeue_valid;
+  logic                                frm_pln_fill_hold;
 
   // Builder
   logic                                str_bld_job_valid;
@@ -432,6 +433,7 @@ module clm_tx_agg
       .frm_pln_done_valid     (frm_pln_done_valid),
       .frm_pln_done_withdrawn (agg_ca_txend.withdrawn),
       .frm_pln_requeue_valid  (frm_pln_requeue_valid),
+      .frm_pln_fill_hold      (frm_pln_fill_hold),
       .str_bld_job_valid      (str_bld_job_valid),
       .bld_str_job_ready      (bld_str_job_ready),
       .str_bld_job_ac         (str_bld_job_ac),
@@ -574,6 +576,7 @@ module clm_tx_agg
       .pln_frm_mpdu         (pln_frm_mpdu),
       .frm_pln_done_valid   (frm_pln_done_valid),
       .frm_pln_requeue_valid(frm_pln_requeue_valid),
+      .frm_pln_fill_hold    (frm_pln_fill_hold),
       .rsp_agg_ctrl_valid   (rsp_ctrl_valid),
       .agg_rsp_ctrl_ready   (rsp_ctrl_ready),
       .rsp_agg_ctrl         (rsp_agg_ctrl),

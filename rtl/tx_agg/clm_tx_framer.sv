@@ -20,6 +20,7 @@ module clm_tx_framer
     input  frm_mpdu_t  pln_frm_mpdu,
     output logic       frm_pln_done_valid,
     output logic       frm_pln_requeue_valid,
+    output logic       frm_pln_fill_hold,
 
     // Control frames
     input  logic        rsp_agg_ctrl_valid,
@@ -180,5 +181,7 @@ module clm_tx_framer
       .mac_phy_tx_last      (mac_phy_tx_last),
       .phy_mac_tx_ready     (phy_mac_tx_ready)
   );
+
+  assign frm_pln_fill_hold = seq_asm_fill_hold;
 
 endmodule

@@ -35,6 +35,7 @@ module clm_tx_plan_store
     input  logic       frm_pln_done_valid,
     input  logic       frm_pln_done_withdrawn,
     input  logic       frm_pln_requeue_valid,
+    input  logic       frm_pln_fill_hold,
 
     // Builder jobs and results
     output logic                        str_bld_job_valid,
@@ -163,6 +164,7 @@ module clm_tx_plan_store
   logic                                                             job_pick_valid;
   ac_e                                                              job_pick_ac;
   stage_state_e                                                     feed_stage;
+  logic                                                             feed_build_wait;
   logic                                                             feed_take;
   logic                                                             done_skipped;
   logic                                                             start_take;
@@ -293,7 +295,13 @@ module clm_tx_plan_store
       key_late_q[bld_str_done_ac][bld_str_done_index] <= bld_str_done_key_late;
     end
   end
-  assign pln_frm_mpdu_valid = feed_rec_valid_q && (!feed_key_stale || return_in_ready);
+  // Hold back an MPDU of a continuation that the builder has not staged while the framer fills
+  // its first words. A continuation starts a SIFS after its block ack, often before the short
+  // MPDUs behind its first one are staged, and they would go out as zero-length delimiters and
+  // be charged an attempt. Once the fill hold ends such an MPDU is sent as it is.
+  assign feed_build_wait = start_sifs_q && frm_pln_fill_hold && (feed_stage == STAGE_WAIT);
+  assign pln_frm_mpdu_valid = feed_rec_valid_q && (!feed_key_stale || return_in_ready) &&
+                              !feed_build_wait;
   assign feed_take = pln_frm_mpdu_valid && frm_pln_mpdu_ready;
 
   // Send a staged MPDU built under an older generation of its slot as zero-length delimiters.

@@ -688,6 +688,9 @@ def main():
             if bad and set(bad) != failed:
                 errors.append(f"{name}: fetch error reported for {failed}, want {bad}")
         sent = [sn for kind, sn, _ in r["events"] if kind == EV_SENT]
+        if c.get("sifs") and late:
+            errors.append(f"{name}: continuation sent SNs {sorted(late)} as zero-length "
+                          f"delimiters")
         if len(mpdus) != len(plan):
             errors.append(f"{name}: {len(mpdus)} subframes, want {len(plan)}")
             continue

@@ -121,6 +121,8 @@ def case(host, cases, name, **kw):
         host.lines.append(f"READS {c['reads_max']}")
     if c.get("hold_answer"):
         host.lines.append("AWAIT")
+    if c.get("sifs"):
+        host.lines.append("SIFS")
     host.lines.append("RUN2" if c.get("pair") else ("" if c["hold"] else "RUN"))
     cases.append(c)
     print(f"gen: case {name}, {len(c['msdus'])} MSDUs")
@@ -322,6 +324,12 @@ def main():
     # station keeps the last key written, so its MPDUs are sealed.
     case(host, cases, "late_passed_unread", msdus=[[1500]] * 32, max_mpdus=32, amsdu_ok=0,
          key_kept=key5, slow_after=4, reads_max=24)
+
+    # A TXOP continuation of short MPDUs starts as soon as its first MPDU is staged, and the
+    # framer must wait for the builder rather than send the next ones as zero-length
+    # delimiters. The station still keeps the last key written.
+    case(host, cases, "continuation_short", msdus=[[40]] * 12, amsdu_ok=0, key_kept=key5,
+         sifs=True)
 
     # Planner hazards on category rings, run and checked in the testbench: a control-frame
     # lookup inside a ring plan, the key of the frame behind a ring drop, ring restarts while a

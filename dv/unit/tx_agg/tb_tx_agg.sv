@@ -1560,6 +1560,7 @@ module tb_tx_agg;
     int unsigned rebuild_mode;
     int unsigned wake_count;
     bit await_check;
+    bit sifs_start;
     bit rekey_due;
     int unsigned rekey_mode;
     int unsigned rekey_slot;
@@ -1617,6 +1618,7 @@ module tb_tx_agg;
     ca_agg_tsf_us = '0;
     rebuild_mode = 0;
     await_check = 1'b0;
+    sifs_start = 1'b0;
     rekey_due = 1'b0;
     desc_error_on = 1'b0;
     desc_error_index = 0;
@@ -1812,6 +1814,8 @@ module tb_tx_agg;
         retry.rec.on_air = 1'b1;
         retry.rec.no_expiry = 1'b1;
         rebuild_retries = {retry};
+      end else if (cmd == "SIFS") begin
+        sifs_start = 1'b1;
       end else if (cmd == "READS") begin
         n = $sscanf(line, "READS %d", a[0]);
         reads_max = 32'(a[0]);
@@ -1974,8 +1978,11 @@ module tb_tx_agg;
           @(negedge clk);
           ca_agg_start_valid = 1'b1;
           ca_agg_start.ac = plan_ac;
+          ca_agg_start.sifs_start = sifs_start;
           @(negedge clk);
           ca_agg_start_valid = 1'b0;
+          ca_agg_start.sifs_start = 1'b0;
+          sifs_start = 1'b0;
           did_reset = (reset_after != 0);
           if (did_reset) begin
             pulse_reset(reset_after);

@@ -23,6 +23,7 @@ module tb_tx_framer;
   frm_mpdu_t                      pln_frm_mpdu;
   logic                           frm_pln_done_valid;
   logic                           frm_pln_requeue_valid;
+  logic                           frm_pln_fill_hold;
   logic                           rsp_agg_ctrl_valid;
   logic                           agg_rsp_ctrl_ready;
   ctrl_frame_t                    rsp_agg_ctrl;
@@ -65,6 +66,7 @@ module tb_tx_framer;
       .pln_frm_mpdu         (pln_frm_mpdu),
       .frm_pln_done_valid   (frm_pln_done_valid),
       .frm_pln_requeue_valid(frm_pln_requeue_valid),
+      .frm_pln_fill_hold    (frm_pln_fill_hold),
       .rsp_agg_ctrl_valid   (rsp_agg_ctrl_valid),
       .agg_rsp_ctrl_ready   (agg_rsp_ctrl_ready),
       .rsp_agg_ctrl         (rsp_agg_ctrl),
