@@ -634,33 +634,48 @@ changes was reviewed in the same way from the documents alone, without the RTL.
    * - RC-5
      - A category ring frame with a 20 ms lifetime is carried for 70 ms while
        higher categories hold the medium. Its 16-bit read stamp makes it look
-       4.5 ms old, so it is sent about 50 ms after its lifetime ended.
+       4.5 ms old, so it is sent about 50 ms after its lifetime ended. A carry
+       older than its lifetime plus 32.8 ms reads as fresh in the same way. A
+       carried MSDU whose descriptors span three reads is timed from its
+       first read for all of them, and a burst read from a ring restarted
+       under a waiting request is carried with stamp 0.
      - serious
-     - None yet. A sweep of the carried stamps every 16 ms, or wider stamps,
-       would close it. The weakness was already listed for carries older than
-       their lifetime plus 32.8 ms.
-     - none yet (listed in the README's known issues)
+     - Fixed. A sweep of the queue table visits one entry per TSF microsecond
+       and writes a stamp found 32,768 to 49,151 µs old back as exactly
+       32,768 µs old, so no carried stamp wraps. An MPDU already past its
+       lifetime when it is opened takes the present TSF as its expiry. The
+       three-read case needs no change, because the later reads hold only
+       descriptors of the MSDU that the first read starts. The restarted
+       burst keeps the stamp of its own read.
+     - ``tx_agg`` unit test, the carried ring frame past its lifetime and the
+       ring restart under a waiting request, top-level test
+       ``tx_life_carry_long``
    * - RC-6
      - A rebuilt TXOP continuation starts as soon as its first MPDU is
        staged. The framer may reach the next short MPDUs inside the first 32
        words before the builder has staged them, so they go out as
        zero-length delimiters and are charged an attempt.
      - minor
-     - None yet. Holding the early queue at the end of the first MPDU would
-       close it. Outside continuations AIFS hides the gap.
-     - none yet (listed in the README's known issues)
+     - Fixed. During the framer's 30 µs fill hold the plan buffers hold back
+       an MPDU of a continuation that the builder has not staged, so the
+       framer waits for it. After the hold it goes out as zero-length
+       delimiters as before. Outside continuations AIFS hides the gap.
+     - ``tx_agg`` unit test, case ``continuation_short``
    * - RC-7
      - The transmit aggregator guide gives two orders for discarding a stale
        plan, one of which would wait for fetched MPDUs that wait for blocks
        only the discard frees.
      - minor
-     - None yet in the guide. The eviction case of the ``tx_agg`` unit test
-       passes, so the RTL does not follow the order that hangs.
+     - Fixed in the guide. The discard reports and returns the plan's MPDUs
+       at once and frees the plan buffer only once the builder has left the
+       category, as ``clm_tx_plan_discard`` does.
      - ``tx_agg`` unit test, eviction case
    * - RC-8
      - The register map names two stations for the drop counts of a session
        write that moves the entry to another station.
      - minor
-     - None yet. The statement to keep is the station of the entry before
-       the write, once the RTL has been read for it.
-     - none yet (listed in the README's known issues)
+     - Fixed in the register map. The drops of the write count for the
+       station of the entry before the write, which the scoreboard takes from
+       the session word it reads ahead of the write.
+     - none yet (no test writes a session entry with a new station while it
+       holds MPDUs, listed in the README's known issues)

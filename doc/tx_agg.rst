@@ -141,9 +141,31 @@ stamps every descriptor with TSF bits 15:0 as its data arrives, and a
 descriptor left for the next plan of its queue keeps its stamp in the queue
 table. A carry holds two stamps, one for its leading descriptors and one for
 those from the last burst read, so a carry that spans a new burst keeps both
-times. The expiry of a new MPDU is the stamp of its first MSDU plus the
-lifetime of its session, or of its category ring from the RING_LIFETIME
-register, as the planner commits it.
+times. The leading stamp belongs to the first descriptor left over. When the
+leading descriptors span more than one read, the later ones belong to the MSDU
+that this descriptor starts, because a plan reads a new burst only while it
+is still taking MSDUs and an MSDU holds at most eight descriptors. A burst
+read from a ring restarted under a waiting request is carried with the stamp
+of that read.
+
+A queue can wait longer than the 65.5 ms in which TSF bits 15:0 wrap, for
+example while higher categories hold the medium. A sweep of the queue table
+therefore visits one entry in every TSF microsecond, in cycles in which the
+planner does not use the table port it needs, so it passes all 512 entries
+in about 512 µs. A stamp found
+between 32,768 and 49,151 µs old is written back as exactly 32,768 µs old,
+so a carried stamp never reads as fresh however long its queue waits. Ages
+from 49,152 µs up are left alone, because only a TSF written backwards
+produces them. The sweep gives up its write when the planner writes the
+same entry after the sweep read it.
+
+The expiry of a new MPDU is the stamp of its first MSDU plus the lifetime of
+its session, or of its category ring from the RING_LIFETIME register, taken
+as the MPDU is opened. An MPDU that is already past its lifetime then, or
+whose stamp is 32,768 to 49,151 µs old, gets the present TSF as its expiry
+instead. Its plan is withdrawn at once, and the expiry stays comparable with
+the TSF for the next 32 ms, long enough for the retry stream to drop the MPDU
+with ``TXS_LIFETIME``.
 
 Station table
 -------------
@@ -337,8 +359,11 @@ the return walk.
 
 The plan buffers see the category busy while the builder holds any MPDU of
 it, fetched or being packed. A plan of another category therefore waits until
-those MPDUs are packed, and a stale plan is discarded only after its fetched
-MPDUs are built and, because they are marked passed, handed back.
+those MPDUs are packed. The discard of a stale plan does not wait for them. It
+reports and returns its MPDUs at once, and only the freeing of the plan buffer
+waits until the builder has handed back its fetched MPDUs, which are marked
+passed. A discard that waited for them could hang, because they may wait for
+blocks that only the discard returns.
 
 Before a buffer request goes to the DMA, the fetch stage looks up whether its
 MPDU is marked passed. The request of a passed MPDU is dropped instead of
@@ -377,7 +402,13 @@ rate (195 and 49 words). Data reach the PHY only when the queue is full or holds
 the whole PSDU. For a VHT plan the framer queues only the first 32 words until
 30 µs after the PHY takes TXSTART, which leaves the builder that time to stage
 the MPDUs that the rest of the queue reaches, and fills the queue before the
-PHY can ask for the first symbol (at least 36 µs after the take). It refills
+PHY can ask for the first symbol (at least 36 µs after the take). A TXOP
+continuation (``sifs_start``) is offered once its first MPDU is staged and
+starts a SIFS after the block ack, so the first 32 words can reach MPDUs the
+builder has not staged yet. During those 30 µs the plan buffers therefore hold
+back such an MPDU of a continuation until it is staged, and the framer waits
+for it. An MPDU still not staged when the 30 µs end goes out as zero-length
+delimiters, as in any other plan. It refills
 the queue at about 0.6 words a cycle with 40-octet MPDUs and close to one with
 1,500 octets, while the peak rate takes at most 195 words in a 1,152-cycle
 symbol. A PHY that pulls each symbol in one burst, one symbol before it goes on

@@ -123,6 +123,8 @@ def case(host, cases, name, **kw):
         host.lines.append(f"READS {c['reads_max']}")
     if c.get("hold_answer"):
         host.lines.append("AWAIT")
+    if c.get("sifs"):
+        host.lines.append("SIFS")
     host.lines.append("RUN2" if c.get("pair") else ("" if c["hold"] else "RUN"))
     cases.append(c)
     print(f"gen: case {name}, {len(c['msdus'])} MSDUs")
@@ -363,10 +365,17 @@ def main():
                   for i, (on_air, pn) in enumerate(((1, {"pn": 0x43}), (1, {"pn": 0x44}),
                                                     (0, {})))])
 
+    # A TXOP continuation of short MPDUs starts as soon as its first MPDU is staged, and the
+    # framer must wait for the builder rather than send the next ones as zero-length
+    # delimiters. The station still keeps the last key written.
+    case(host, cases, "continuation_short", msdus=[[40]] * 12, amsdu_ok=0, key_kept=key5,
+         sifs=True)
+
     # Planner hazards on category rings, run and checked in the testbench: a control-frame
     # lookup inside a ring plan, the key of the frame behind a ring drop, ring restarts while a
-    # plan waits for the scoreboard or for its descriptors or has taken carried descriptors, and
-    # a ring window filled by drops
+    # plan waits for the scoreboard or for its descriptors or has taken carried descriptors, a
+    # ring window filled by drops, and the lifetime of carried frames across the 65.5 ms wrap of
+    # their read stamp and across a ring restart
     host.lines.append("HAZARDS")
 
     # Read back at the end: the mid-PPDU reset forgot every write made before it

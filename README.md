@@ -72,9 +72,11 @@ large-only tests and the tests named in `dv/top/ci_large.list`, which exercise
 what only the large build has (four streams, 160 MHz, 11,454-octet MPDUs, its
 table and staging sizes). `make test-full` runs every top-level test in each
 build that `dv/top/tests.list` names (115 large-build runs more than CI) and
-the jobs that `dv/full_only.list` keeps out of CI, worked example 1 and
-`loop_smoke`. They are kept out of CI because the large build simulates at
-about half the speed of the small one, and CI must finish on two cores.
+the jobs that `dv/full_only.list` keeps out of CI, worked example 1,
+`loop_smoke` and `tx_life_carry_long`, whose medium is held busy for 36 ms.
+They are kept out of CI because the large build simulates at about half the
+speed of the small one, each of the three takes 250 CPU seconds or more, and CI
+must finish on two cores.
 
 Outside CI, `make test COVERAGE=1` instruments the unit benches and the small
 top build, and `make coverage` then merges that run's data and checks lines,
@@ -165,7 +167,8 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   retries, retry limit and a lifetime sweep (records cleared after reset), RTS failures charged to the plan,
   BlockAckReq, hole timeout held during a reception, setup count on drain
   results, in-order release. A transmit MPDU's lifetime runs from its first
-  descriptor read (session entry `lifetime_us`, 0 for none), and an expired
+  descriptor read (session entry `lifetime_us`, 0 for none), also for
+  descriptors carried to a later plan however long their queue waits, and an expired
   MPDU is dropped whether it waits for retry, is staged or sits in a plan not
   yet started, and a waiting plan is withdrawn in the microsecond its first
   MPDU expires. An unanswered A-MPDU or BlockAckReq charges one attempt to every
@@ -293,7 +296,8 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 |---|---|
 | A key generation comes back after 256 writes of its slot spread over more than 104.9 ms | an MPDU held that long across exactly 256 writes passes the old-key check; the write wait is asserted (`a_lap_held`), but no test writes a slot 255 times within one period, so it is not exercised |
 | The lifetime sweep takes the expired record of an MPDU that has already completed on every pass, and the merge then ignores it (found by reading) | a record keeps its expiry until the MPDU 64 SNs later overwrites it, and each such record costs the sweep at least three cycles, so once queues with lifetimes have completed a window of MPDUs a pass can exceed 2,000 cycles (small) or 17,000 (large) and a lifetime drop of an MPDU with no plan completes later; nothing is lost or duplicated; a live bit per record cleared when its MPDU resolves would skip them, not built |
-| The first descriptor read of a carried MSDU that spans three descriptor reads times the middle read's descriptors too, and a carry older than its lifetime plus 32.8 ms reads as fresh, so a frame can be sent long after its lifetime ended (design review RC-5) | a carry keeps two 16-bit TSF stamps, one for its leading descriptors and one for the last burst read; the first makes such an MPDU expire early, the second sends it late instead of dropping it; no test reaches either |
+| A TSF write that moves the TSF forward far enough that a descriptor read but not yet planned becomes 49,152 to 65,535 µs old makes it look read in the future, so its lifetime is extended (found by reading) | carried read stamps are TSF bits 15:0; the queue-table sweep holds a stamp found 32,768 to 49,151 µs old at 32,768 µs and leaves older ones alone, because those ages also come from a TSF written backwards, which the specification lets move every running lifetime |
+| An MSDU of more than eight descriptors is neither planned nor dropped, so its queue stops there | the planner's too-long drop takes only MSDUs of at most eight descriptors, the MPDU limit of the builder's refetch, and a longer one at the head of a plan trims it to an empty plan (seen in a tx_agg bench run with a ten-descriptor MSDU, not kept as a test); the interface specification gives no descriptor limit per MSDU |
 | A TXOP continuation carries a rebuilt plan only if its first MPDU is staged within 616 cycles of the block ack's `phy_mac_rxend` | the rebuild took 399 cycles in `top_large_tx_retry_cont` (merge 16, discard 25 with the planner working beside it, planning to header 120, refetch of the retried MPDU 262, read with a probe bound into the testbench that is not committed); a discard that meets the builder mid-MPDU on the category waits for that MPDU (about 250 cycles), and with a slower host the TXOP ends and the retry leads the next one |
 | A data PPDU's start is not withdrawn once handed to the transmitter | control frames are withdrawn when their moment passes; a data request rises in the cycle after channel access found the medium idle, so the window is the time the PHY takes to accept it |
 | A failing merge or a key write aimed at a non-HT plan in the about 5 cycles between its win and a give-back of its start is not seen by the plan buffers | the plan store ignores those events for a started plan; a stale key is still caught by the MPDU check at the next start, so the frame goes out under no wrong key but is charged one attempt, and a failed MPDU waits for the next plan |
@@ -342,11 +346,10 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A category ring retry that was on air with its PN before its slot was written is planned, sized and sent as zero-length delimiters (a non-HT PPDU is not started) before it completes with `TXS_KEY_REPLACED` | a ring retry learns its slot only from its refetched first descriptor, after the planner has taken it; session retries are dropped before they are sized |
 | A key-replaced session retry that reaches the planner while its report of the one before still waits ends the plan, and the MPDUs behind it wait for the next plan (an empty plan is planned again at once) | the planner's drop report has one place, shared with too-long MSDUs and descriptor faults; the scoreboard offers a retry every five cycles, so this happens only while its event queue is short of room |
 | An MPDU first sent in plaintext whose PN is then taken in a PPDU that passes it, and whose slot is written again before it is sent protected, is completed with `TXS_KEY_REPLACED` | the scoreboard keeps whether an MPDU was on air and whether it holds a PN, not whether it was on air with that PN; found by reading the builder, no test reaches it |
-| A rebuilt TXOP continuation may send the short MPDUs behind its first one as zero-length delimiters (design review RC-6) | the plan is offered once its first MPDU is staged, and the framer's early 32 words can reach MPDUs not yet staged; outside continuations AIFS hides the gap |
-| The register map names two stations for the drop counts of a session write that moves the entry to another station, and the transmit aggregator guide gives two orders for the discard of a stale plan (design review RC-7 and RC-8) | the documents were not brought to one statement in this change |
+| No test writes a session entry with a new station while the session holds MPDUs (design review RC-8) | the register map counts the drops of such a write for the station before the write, as read from the scoreboard RTL, and no test checks the per-station counts of that case |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
 | The full design is timed at 320 MHz only after a coarse placement and buffering (`make synth`), with 89.7 ps of margin on the scoreboard's merge path | the placed flow is run on units only (`make pnr`), so wire delays after detailed placement and clock-tree skew of the full design are not in the figure; the merge path missed by 62.9 ps on an earlier tree, and splitting the merge over two stages is not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
-| CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
+| CI runs worked example 1, `loop_smoke` and `tx_life_carry_long` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
 | `clm_tx_ba.sv` has 1,027 lines of logic, `clm_tx_plan.sv` 707, `clm_tx_build.sv` 653 and `clm_tx_plan_store.sv` 625 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session setup fence and the on-air marks added to them, and the builder's buffer-tail masks; the aggregator top (602) is at the guide and the DMA top under it; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
