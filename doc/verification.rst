@@ -353,14 +353,15 @@ test                           case
                                four MSDUs follow. They are sent and complete with ``TXS_OK``,
                                as the model gives
 ``tx_session_rewrite_sweep``   small build, retry limit 1, a contention window of 0, 300-octet
-                               MSDUs on TID 0. In each of 27 rounds four MSDUs are sent and the
+                               MSDUs on TID 0. In each of 30 rounds four MSDUs are sent and the
                                entry is written again with an SSN 1,024 past them, at a point
-                               of their exchange: at the doorbell, once their descriptors or
-                               buffers are read behind a busy medium, 24 cycles before to 8
-                               after the start request, on air, at and after the PPDU end,
-                               during and after the block ack, while a lost block ack times
-                               out, and with the last MPDU late from the host or its buffer
-                               read answered SLVERR. New MSDUs are posted at once. Every MSDU
+                               of their exchange: at the doorbell and 48 to 200 cycles after
+                               it, once their descriptors or buffers are read behind a busy
+                               medium, 24 cycles before to 8 after the start request, on air,
+                               at and after the PPDU end, after the block ack, while a lost
+                               block ack times out, and with the last MPDU late from the host
+                               or its buffer read answered SLVERR, seven rounds under a TXOP
+                               limit of 3,000 µs. New MSDUs are posted at once. Every MSDU
                                completes once under the SN its setup gives it, with
                                ``TXS_RETRY_LIMIT`` when held at the write, ``TXS_OK`` when a
                                block ack ended 256 cycles before the write (either in

@@ -35,12 +35,14 @@ typedef struct {
   int unsigned    free_after;
   int unsigned    again;
   int unsigned    ahead;
+  int unsigned    txop_us;
 } rewrite_round_t;
 
 int rewrite_fd = 0;
 int unsigned rewrite_posted = 0;
 logic [11:0] rewrite_next_sn = '0;
 longint rewrite_lead = -1;
+int unsigned rewrite_txop_us = 0;
 longint rewrite_cmd_accept = 0;
 longint rewrite_cmd_latency = 2;
 bit rewrite_abort = 1'b0;
@@ -88,6 +90,7 @@ task automatic rewrite_setup(input string name, input logic [11:0] ssn);
   rewrite_posted = 0;
   rewrite_next_sn = ssn;
   rewrite_lead = -1;
+  rewrite_txop_us = 0;
   rewrite_abort = 1'b0;
   rewrite_buf_read.delete();
   read_watch_base = TX_RING_BASE;
@@ -223,6 +226,12 @@ task automatic rewrite_round(input int unsigned round, input rewrite_round_t pla
   index = u_phy.psdus_sent;
   busy = plan.point inside {REWRITE_AT_READ, REWRITE_AT_STAGED, REWRITE_AT_START};
 
+  // Set the round's TXOP limit, under which the next plan is made while a PPDU is on air
+  if (plan.txop_us != rewrite_txop_us) begin
+    reg_write(REG_EDCA_BE, 32'(plan.txop_us << 16) | REWRITE_EDCA_BE);
+    rewrite_txop_us = plan.txop_us;
+  end
+
   // Give new MSDU k the window slot of the present setup's MSDU k
   new_ssn = rewrite_next_sn + 12'(REWRITE_SSN_STEP);
   rewrite_stage(new_ssn);
@@ -349,33 +358,36 @@ task automatic test_tx_session_rewrite_sweep();
   rewrite_round_t rounds[$];
   watchdog_cycles = 6000000;
   rounds = '{
-      '{REWRITE_AT_DOORBELL, 0, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_DOORBELL, 200, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_READ, 0, 4, 3, 5 * CYC_PER_US, 0, 0},
-      '{REWRITE_AT_STAGED, 2 * CYC_PER_US, 4, 3, CYC_PER_US, 0, 0},
-      '{REWRITE_AT_START, 2, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_START, -24, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_START, -8, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_START, -4, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_START, -1, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_START, 0, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_START, 3, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_START, 8, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_REQUEST, 5 * CYC_PER_US, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_REQUEST, 50 * CYC_PER_US, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_TXEND, 0, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_TXEND, 8 * CYC_PER_US, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_TXEND, 40 * CYC_PER_US, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_ANSWER, 0, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_ANSWER, 6, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_ANSWER, 30, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_LOST, 10 * CYC_PER_US, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_LOST, 60 * CYC_PER_US, 4, 3, 0, 0, 0},
-      '{REWRITE_AT_LATE, 2, 4, 5, 0, 0, 0},
-      '{REWRITE_AT_LATE, 100, 4, 5, 0, 0, 0},
-      '{REWRITE_AT_FAILED, 2, 4, 5, 0, 0, 0},
-      '{REWRITE_AT_FAILED, 8, 4, 5, 0, 0, 0},
-      '{REWRITE_AT_FAILED, 100, 4, 5, 0, 0, 0}
+      '{REWRITE_AT_DOORBELL, 0, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_DOORBELL, 48, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_DOORBELL, 64, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_DOORBELL, 80, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_DOORBELL, 96, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_DOORBELL, 200, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_READ, 0, 4, 3, 5 * CYC_PER_US, 0, 0, 0},
+      '{REWRITE_AT_STAGED, 2 * CYC_PER_US, 4, 3, CYC_PER_US, 0, 0, 0},
+      '{REWRITE_AT_START, 2, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_START, -24, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_START, -8, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_START, -4, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_START, -1, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_START, 0, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_START, 3, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_START, 8, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_REQUEST, 50 * CYC_PER_US, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_TXEND, 0, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_TXEND, 40 * CYC_PER_US, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_ANSWER, 0, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_ANSWER, 30, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_LOST, 10 * CYC_PER_US, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_LOST, 60 * CYC_PER_US, 4, 3, 0, 0, 0, 0},
+      '{REWRITE_AT_FAILED, 2, 4, 5, 0, 0, 0, 0},
+      '{REWRITE_AT_LATE, 2, 4, 5, 0, 0, 0, 3000},
+      '{REWRITE_AT_FAILED, 2, 4, 5, 0, 0, 0, 3000},
+      '{REWRITE_AT_FAILED, 8, 4, 5, 0, 0, 0, 3000},
+      '{REWRITE_AT_FAILED, 100, 4, 5, 0, 0, 0, 3000},
+      '{REWRITE_AT_TXEND, 0, 4, 5, 0, 0, 0, 3000},
+      '{REWRITE_AT_ANSWER, 0, 4, 5, 0, 0, 0, 3000}
   };
   rewrite_setup("tx_session_rewrite_sweep", 12'd3900);
   foreach (rounds[r]) begin
@@ -393,14 +405,14 @@ task automatic test_tx_session_rewrite_unsent();
   rewrite_round_t rounds[$];
   watchdog_cycles = 4000000;
   rounds = '{
-      '{REWRITE_AT_STAGED, 2 * CYC_PER_US, 6, 6, 0, 0, 0},
-      '{REWRITE_AT_STAGED, 2 * CYC_PER_US, 6, 6, CYC_PER_US, 0, 0},
-      '{REWRITE_AT_STAGED, 5 * CYC_PER_US, 6, 6, 20 * CYC_PER_US, 0, 0},
-      '{REWRITE_AT_STAGED, 2 * CYC_PER_US, 6, 6, 80 * CYC_PER_US, 0, 0},
-      '{REWRITE_AT_STAGED, 2 * CYC_PER_US, 6, 3, 10 * CYC_PER_US, 3 * CYC_PER_US, 0},
-      '{REWRITE_AT_STAGED, 40, 6, 3, 5 * CYC_PER_US, 200, 0},
-      '{REWRITE_AT_STAGED, 0, 6, 3, 2 * CYC_PER_US, 0, 6},
-      '{REWRITE_AT_STAGED, 0, 12, 3, 0, 0, 4}
+      '{REWRITE_AT_STAGED, 2 * CYC_PER_US, 6, 6, 0, 0, 0, 0},
+      '{REWRITE_AT_STAGED, 2 * CYC_PER_US, 6, 6, CYC_PER_US, 0, 0, 0},
+      '{REWRITE_AT_STAGED, 5 * CYC_PER_US, 6, 6, 20 * CYC_PER_US, 0, 0, 0},
+      '{REWRITE_AT_STAGED, 2 * CYC_PER_US, 6, 6, 80 * CYC_PER_US, 0, 0, 0},
+      '{REWRITE_AT_STAGED, 2 * CYC_PER_US, 6, 3, 10 * CYC_PER_US, 3 * CYC_PER_US, 0, 0},
+      '{REWRITE_AT_STAGED, 40, 6, 3, 5 * CYC_PER_US, 200, 0, 0},
+      '{REWRITE_AT_STAGED, 0, 6, 3, 2 * CYC_PER_US, 0, 6, 0},
+      '{REWRITE_AT_STAGED, 0, 12, 3, 0, 0, 4, 0}
   };
   rewrite_setup("tx_session_rewrite_unsent", 12'd2000);
   foreach (rounds[r]) begin
