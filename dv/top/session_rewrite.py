@@ -14,7 +14,6 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import tx_air as ta  # noqa: E402
-from model import airtime as at  # noqa: E402
 from model import baseq  # noqa: E402
 from model import frames as fr  # noqa: E402
 

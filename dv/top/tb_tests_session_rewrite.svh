@@ -83,8 +83,14 @@ task automatic rewrite_setup(input string name, input logic [11:0] ssn);
   $fwrite(fd, "INFO mac %h peer %h tid %0d ssn %0d rate %h\n", u_phy.mac_addr, u_phy.peer_addr,
           REWRITE_TID, ssn, rate);
   $fclose(fd);
-  write_info($sformatf("%s tid %0d ssn %0d win %0d retry_limit %0d", name, REWRITE_TID, ssn,
-                       REWRITE_WIN, REWRITE_RETRY[15:8]));
+  write_info($sformatf(
+             "%s tid %0d ssn %0d win %0d retry_limit %0d",
+             name,
+             REWRITE_TID,
+             ssn,
+             REWRITE_WIN,
+             REWRITE_RETRY[15:8]
+             ));
   rewrite_fd = $fopen({out_dir, "/rewrites.txt"}, "w");
   $fwrite(rewrite_fd, "SETUP %0d %0d\n", ssn, cycle);
   rewrite_posted = 0;
@@ -93,7 +99,7 @@ task automatic rewrite_setup(input string name, input logic [11:0] ssn);
   rewrite_txop_us = 0;
   rewrite_abort = 1'b0;
   rewrite_buf_read.delete();
-  read_watch_base = TX_RING_BASE;
+  read_watch_base  = TX_RING_BASE;
   read_watch_slots = 1 << REWRITE_RING_EXP;
   read_first_cycle.delete();
   read_watch_on = 1'b1;
@@ -137,8 +143,8 @@ task automatic rewrite_fire(input int unsigned round, input string label, input 
   do begin
     reg_read(REG_TBL_STATUS, status);
     if (cycle - posted > REWRITE_WAIT_CYC) begin
-      fail($sformatf("round %0d: session write not done within %0d cycles", round,
-                     REWRITE_WAIT_CYC));
+      fail($sformatf("round %0d: session write not done within %0d cycles", round, REWRITE_WAIT_CYC
+           ));
       rewrite_abort = 1'b1;
       break;
     end
@@ -146,8 +152,15 @@ task automatic rewrite_fire(input int unsigned round, input string label, input 
   if (status[2]) fail($sformatf("round %0d: session write refused", round));
   $fwrite(rewrite_fd, "WRITE %0d %s %0d %0d %0d %0d %0d\n", round, label, offset, posted,
           rewrite_cmd_accept, cycle, ssn);
-  progress($sformatf("round %0d: %s %0d, SSN %0d taken at cycle %0d, done at %0d", round, label,
-                     offset, ssn, rewrite_cmd_accept, cycle));
+  progress($sformatf(
+           "round %0d: %s %0d, SSN %0d taken at cycle %0d, done at %0d",
+           round,
+           label,
+           offset,
+           ssn,
+           rewrite_cmd_accept,
+           cycle
+           ));
 endtask
 
 // Wait until the descriptors, or the buffers, of MSDUs first to first + count - 1 are read
@@ -224,7 +237,7 @@ task automatic rewrite_round(input int unsigned round, input rewrite_round_t pla
   bit busy;
   first = rewrite_posted;
   index = u_phy.psdus_sent;
-  busy = plan.point inside {REWRITE_AT_READ, REWRITE_AT_STAGED, REWRITE_AT_START};
+  busy  = plan.point inside {REWRITE_AT_READ, REWRITE_AT_STAGED, REWRITE_AT_START};
 
   // Set the round's TXOP limit, under which the next plan is made while a PPDU is on air
   if (plan.txop_us != rewrite_txop_us) begin
@@ -251,8 +264,14 @@ task automatic rewrite_round(input int unsigned round, input rewrite_round_t pla
                          AXI_RESP_SLVERR);
   end
   if (plan.point == REWRITE_AT_LOST) u_phy.lost_response_psdus.push_back(index);
-  progress($sformatf("round %0d: %0d MSDUs of %0d octets from SN %0d%s", round, plan.victims,
-                     REWRITE_LENGTH, rewrite_next_sn, busy ? ", medium busy" : ""));
+  progress($sformatf(
+           "round %0d: %0d MSDUs of %0d octets from SN %0d%s",
+           round,
+           plan.victims,
+           REWRITE_LENGTH,
+           rewrite_next_sn,
+           busy ? ", medium busy" : ""
+           ));
   rewrite_post(round, plan.victims, cookie_base);
   mark = cycle;
 
@@ -340,10 +359,15 @@ task automatic rewrite_finish(input int unsigned rounds);
   repeat (100 * CYC_PER_US) @(posedge clk);
   read_watch_on = 1'b0;
   reg_read(ring_host_reg(4) + 16'd4, hw_index);
-  progress($sformatf("%0d MSDUs posted in %0d rounds, consumer index %0d, %0d PSDUs sent",
-                     rewrite_posted, rounds, hw_index[15:0], u_phy.psdus_sent));
-  write_info($sformatf("msdus %0d rounds %0d hw_index %0d", rewrite_posted, rounds,
-                       hw_index[15:0]));
+  progress($sformatf(
+           "%0d MSDUs posted in %0d rounds, consumer index %0d, %0d PSDUs sent",
+           rewrite_posted,
+           rounds,
+           hw_index[15:0],
+           u_phy.psdus_sent
+           ));
+  write_info($sformatf("msdus %0d rounds %0d hw_index %0d", rewrite_posted, rounds, hw_index[15:0]
+             ));
   $fclose(rewrite_fd);
   rewrite_fd = 0;
   dump_first_reads("desc_reads.txt");
