@@ -323,6 +323,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof; in simulation the framer checker asserts that a plan's request without `sifs_start` rises only if CCA, the NAV and receptions stayed idle from its win to the edge before it (`clm_tx_framer_chk`), and `tx_cca_slot` (VHT, CCA from two cycles before a slot boundary to five after it) and `tx_cca_nonht` (non-HT, CCA in each cycle from 8 before the request to the request) check it at the PHY |
 | A report of a session's plan made before a write of its entry (unsent, late, drop) that arrives after a newer plan of the session was granted can return an MPDU of the new setup for retry or charge it, and an entry written between the planner's entry read and its retry read does not mark that plan (design review RC-1) | reports are tagged with the setup count of the session's latest plan grant, not of their own plan; carrying the count through the planner, plan store and framer is not built; a new record of an earlier setup is completed at once, so no MPDU is left without a completion |
 | The consumer index of a session ring stays short by every MPDU of the earlier setup whose completion is written after a write of its session entry with `valid` set (`tx_session_rewrite_sweep` and `tx_session_rewrite_unsent` fail on it) | each completion is still written once, but the hardware index skips those slots, so a host that frees ring slots by the consumer index sees the ring fill; the cause was not traced |
+| An A-MPDU of the earlier setup whose start request rises 0 to 4 cycles after the register port takes a write of its session entry goes on air with the MPDUs that the write completes with `TXS_RETRY_LIMIT` | the window reports DONE 4 cycles after the command and the waiting plan is marked stale 5 cycles after the write; `tx_session_rewrite_sweep` allows such a start up to 16 cycles after DONE, and its peer ignores the SNs because its new window lies 1,024 past them |
 | A session setup is told from the next by a 4-bit count, so an event of an earlier setup that waits while 16 or more later writes of the same entry are taken can act on the newest setup | the count is carried with every queued event; a write waits for completion room and the events drain within microseconds, so 16 writes of one entry inside that time are not expected from a host |
 | Channel access takes an exchange that starts within 8 cycles after a session write for one of the earlier setup | the planner marks its waiting plan stale 5 cycles after the write, and the 8-cycle window covers that; it is not asserted |
 | A BlockAckReq that the PHY has already taken when its session entry is written is still sent, and its answer or timeout is ignored, and only the `clm_chan_access` unit test reaches one that the framer gives back after such a write (design review RC-2) | a start handed to the transmitter is not withdrawn, as for data PPDUs; `tx_session_reset_bar` keeps the medium busy, so its request never reaches the framer |
