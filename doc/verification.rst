@@ -306,16 +306,24 @@ test                          case
 ``tx_key_invalid_retry``      small build. SNs 0 to 3 of a session go out under CCMP-128, the
                               block ack is lost and the peer loses SNs 1 and 2. With the retry
                               held by a busy medium, SNs 4 to 7 are queued and the slot is
-                              written with ``valid`` clear. No SN that was on air with its PN
-                              goes out again, in plaintext or under any key, and each completes
-                              with ``TXS_KEY_REPLACED`` unless a block ack reported it. SNs 4
-                              to 7 go out plain and are acknowledged
+                              written with ``valid`` clear. Then SNs 8 to 11 go out under a new
+                              key, their block ack and SNs 9 and 10 are lost, the slot is
+                              cleared again inside the response timeout and SNs 12 and 13 are
+                              queued. No SN that was on air with its PN goes out again under
+                              another slot state, in plaintext or under another key, and each
+                              completes with ``TXS_KEY_REPLACED`` unless a block ack reported
+                              it. The SNs queued behind each write go out plain and are
+                              acknowledged
 ``tx_key_valid_late``         small build. Four session MSDUs with the pairwise slot empty, the
                               buffers of SNs 1 and 2 late, so the first A-MPDU carries them as
                               zero-length delimiters. A key is written while a busy medium
-                              holds their retry. They go out under the new key with its first
-                              PNs in SN order, Retry clear, and complete with ``TXS_OK`` and
-                              ``retries`` 0, never ``TXS_KEY_REPLACED``
+                              holds their retry. Then the slot is cleared, eight MSDUs of 1,500
+                              octets are queued with the buffers from SN 6 on late, and a key
+                              is written while their A-MPDU is on air, before those buffers
+                              arrive. Every MPDU that was not on air before a write goes out
+                              under the new key with its first PNs in SN order, Retry clear,
+                              and completes with ``TXS_OK`` and ``retries`` 0, never
+                              ``TXS_KEY_REPLACED``
 ============================  ==================================================================
 
 Transmit under host latency

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""A CCMP-128 A-MPDU loses its block ack and two of its MPDUs, and its slot is
-then written with valid clear: an MPDU on air with its PN never goes out again,
-in plaintext or otherwise, and completes with TXS_KEY_REPLACED unless a block
-ack reported it, and the MPDUs that never went on air are sent plain and
-acknowledged"""
+"""Session A-MPDUs under CCMP-128 lose their block ack and two MPDUs each, and the
+slot is then written with valid clear, once while the retry waits behind a busy
+medium and once inside the response timeout: an MPDU on air with its PN never
+goes out again under another slot state, in plaintext or under another key, and
+completes with TXS_KEY_REPLACED unless a block ack reported it, and an MPDU
+never on air takes the slot state of the plan that sends it"""
 
 import os
 import sys
@@ -18,38 +19,53 @@ from model import tbfiles as tf  # noqa: E402
 NAME = "tx_key_invalid_retry"
 
 
+def phases(out_dir):
+    """(first PSDU, write cycle) of each phase, from the info file."""
+    words = cc.info_words(out_dir)
+    out = []
+    for k, word in enumerate(words):
+        if word == "phase":
+            out.append((int(cc.info_value(words[k:], "first_psdu")),
+                        int(cc.info_value(words[k:], "rekey"))))
+    return out
+
+
 def main(out_dir):
     report = cc.Report(NAME)
     words = cc.info_words(out_dir)
     station = int(cc.info_value(words, "station"))
-    rekey = int(cc.info_value(words, "rekey"))
-    first_psdu = int(cc.info_value(words, "first_psdu"))
     info, msdus = tf.tx_msdus(out_dir)
     ssn = int(info["ssn"])
     peer = tf.addr_hex(info["peer"])
     writes = cc.key_writes(out_dir)
     slot = crypto.pairwise_slot(station, cc.TX_KEY_ID)
-    old = [w for w in writes if w.slot == slot][0]
+    slot_writes = [w for w in writes if w.slot == slot]
     bodies = {(ssn + i) % 4096: body for i, (_, _, _, body) in enumerate(msdus)}
+    psdus = tf.tx_psdus(out_dir)
 
-    # Sort every data MPDU to the peer by the slot state of its request
+    def state_at(cycle):
+        held = [w for w in slot_writes if w.cycle <= cycle]
+        return held[-1] if held else None
+
+    # Every data MPDU to the peer against the slot state of its request
     protected = []
-    on_air = {}
+    first_pn = {}
     plain = {}
-    for psdu in tf.tx_psdus(out_dir):
+    for psdu in psdus:
+        state = state_at(psdu.request_cycle)
         for offset, mpdu in cc.psdu_mpdus(psdu):
             hdr = fr.parse_header(mpdu)
             if hdr.ftype != 2 or hdr.ra != peer:
                 continue
             where = f"PSDU {psdu.index} octet {offset} (SN {hdr.sn})"
-            after = psdu.request_cycle >= rekey
-            if hdr.sn in on_air and after:
-                report.error(f"{where}: on air with PN {on_air[hdr.sn]} before the slot was "
-                             f"written invalid, sent again "
-                             f"{'protected' if hdr.flags & fr.FLAG_PROTECTED else 'in plaintext'}")
+            if hdr.sn in first_pn and first_pn[hdr.sn][0] is not state:
+                report.error(f"{where}: on air with PN {first_pn[hdr.sn][1]} under the write at "
+                             f"cycle {first_pn[hdr.sn][0].cycle}, sent again "
+                             f"{'protected' if hdr.flags & fr.FLAG_PROTECTED else 'in plaintext'} "
+                             f"under the write at cycle {state.cycle}")
                 continue
             if not hdr.flags & fr.FLAG_PROTECTED:
-                if not after:
+                if state is not None and state.valid:
                     report.error(f"{where}: sent plain while the slot was valid")
                 if bytes(mpdu[hdr.header_len:-fr.FCS_LEN]) != bodies.get(hdr.sn):
                     report.error(f"{where}: plain body differs from MSDU {hdr.sn}")
@@ -57,61 +73,67 @@ def main(out_dir):
                     report.error(f"{where}: first transmission with Retry set")
                 plain.setdefault(hdr.sn, []).append(psdu.index)
                 continue
-            if after:
-                report.error(f"{where}: protected after the slot was written invalid")
-                continue
+            if hdr.sn in plain:
+                report.error(f"{where}: sent plain before and protected now")
             opened = crypto.open_mpdu(writes, slot, mpdu, hdr.header_len, psdu.request_cycle)
-            if opened is None or opened.write is not old:
-                report.error(f"{where}: the slot's first key does not open it")
+            if opened is None or opened.write is not state:
+                report.error(f"{where}: the key the slot held at the request does not open it")
                 continue
             if opened.body != bodies.get(hdr.sn):
                 report.error(f"{where}: body differs from MSDU {hdr.sn}")
             protected.append(cc.Sent(psdu, offset, hdr, mpdu, opened))
-            on_air.setdefault(hdr.sn, opened.pn)
+            first_pn.setdefault(hdr.sn, (state, opened.pn))
     if protected:
         cc.dissect(out_dir, report, protected)
-    for sn, sends in cc.by_sn(protected).items():
-        cc.check_same_pn(report, sends)
-    order = sorted(on_air, key=cc.sn_order(ssn))
-    cc.check_pn_run(report, "first key", [cc.by_sn(protected)[sn][0] for sn in order], old.tx_pn)
-
-    # The case needs the first A-MPDU unanswered and no retry before the write
-    lost = [int(f[1]) for kind, f in tf.phy_events(out_dir) if kind == "LOST" and len(f) > 1]
-    if first_psdu not in lost:
-        report.error(f"the block ack of PSDU {first_psdu} was not lost")
-    between = [p.index for p in tf.tx_psdus(out_dir) if p.index > first_psdu
-               and p.request_cycle < rekey]
-    if between:
-        report.error(f"PSDUs {between} were requested before the slot write, the case needs none")
-    if not on_air:
-        report.error("no protected MPDU went on air before the slot write")
-    zeros = [(p.index, cc.zero_delimiters(p)) for p in tf.tx_psdus(out_dir)
-             if p.request_cycle >= rekey and cc.zero_delimiters(p)]
-    report.note(f"SNs {order} on air with PNs {[on_air[sn] for sn in order]} before the write at "
-                f"cycle {rekey}, SNs {sorted(plain, key=cc.sn_order(ssn))} sent plain after it, "
-                f"zero-length delimiters after it (PSDU, count) {zeros}")
+    sends = cc.by_sn(protected)
+    for sn, runs in sends.items():
+        cc.check_same_pn(report, runs)
+    for write in slot_writes:
+        if write.valid:
+            firsts = sorted((sn for sn in first_pn if first_pn[sn][0] is write), key=cc.sn_order(ssn))
+            cc.check_pn_run(report, f"key written at cycle {write.cycle}",
+                            [sends[sn][0] for sn in firsts], write.tx_pn)
 
     # SNs that a block ack reaching the block reported
+    events = tf.phy_events(out_dir)
+    lost = {int(f[1]) for kind, f in events if kind == "LOST" and len(f) > 1}
+    lost |= {int(f[0]) for kind, f in events if kind == "RESP_LOST"}
     answered = set()
-    lost_resp = set(lost) | {int(f[0]) for kind, f in tf.phy_events(out_dir) if kind == "RESP_LOST"}
-    for kind, f in tf.phy_events(out_dir):
-        if kind != "PEER_BA" or int(f[0]) in lost_resp:
+    for kind, f in events:
+        if kind != "PEER_BA" or int(f[0]) in lost:
             continue
         start, bitmap = int(f[2]), int(f[3], 16)
         answered |= {(start + k) % 4096 for k in range(64) if bitmap >> k & 1}
-    retried = [sn for sn in on_air if sn not in answered]
-    if not retried:
-        report.error("the peer acknowledged every SN that was on air, the case needs a retry")
+    replaced = sorted((sn for sn in first_pn if sn not in answered), key=cc.sn_order(ssn))
+
+    # Each phase needs its block ack lost, no retry before the write and an SN to retry
+    for first, rekey in phases(out_dir):
+        if first not in lost:
+            report.error(f"the block ack of PSDU {first} was not lost")
+        between = [p.index for p in psdus if first < p.index and p.request_cycle < rekey]
+        if between:
+            report.error(f"PSDUs {between} were requested before the write at cycle {rekey}, "
+                         f"the case needs none")
+        held = [p for p in psdus if p.index == first]
+        in_phase = [sn for sn in replaced if held and first_pn[sn][0] is state_at(held[0].request_cycle)]
+        if not in_phase:
+            report.error(f"no SN of PSDU {first} was left to retry at the write at cycle {rekey}")
+        zeros = [(p.index, cc.zero_delimiters(p)) for p in psdus
+                 if p.request_cycle >= rekey and cc.zero_delimiters(p)]
+        report.note(f"PSDU {first}: SNs {in_phase} left to retry at the write at cycle {rekey}, "
+                    f"zero-length delimiters after it (PSDU, count) {zeros}")
+    report.note(f"SNs {sorted(first_pn, key=cc.sn_order(ssn))} on air with a PN, SNs "
+                f"{sorted(plain, key=cc.sn_order(ssn))} sent plain")
 
     # Completions: each SN once, replaced if it was on air with its PN and never acknowledged
     seen = {}
     for c in cc.tx_completions(out_dir):
         seen.setdefault(c["sn"], []).append(c["status"])
     for sn in sorted(bodies, key=cc.sn_order(ssn)):
-        want = [cc.TXS_KEY_REPLACED] if sn in retried else [cc.TXS_OK]
+        want = [cc.TXS_KEY_REPLACED] if sn in replaced else [cc.TXS_OK]
         if seen.get(sn) != want:
             report.error(f"SN {sn}: completions {seen.get(sn)}, model {want}")
-        if sn not in on_air and sn not in plain:
+        if sn not in first_pn and sn not in plain:
             report.error(f"SN {sn} never went on air")
     for sn in set(seen) - set(bodies):
         report.error(f"completion for SN {sn}, which was never queued")

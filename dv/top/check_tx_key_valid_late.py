@@ -1,66 +1,130 @@
 #!/usr/bin/env python3
-"""MPDUs planned plain that went out only as zero-length delimiters before their
-slot became valid: they are sent protected under the new key with fresh PNs in
-SN order, without Retry, and are never completed with TXS_KEY_REPLACED"""
+"""Session MPDUs planned plain that never went on air before their slot became
+valid, once after their PPDU and once while it was on air with their buffers
+still being read: each is sent protected under the new key with a fresh PN in
+SN order and Retry clear, and none is completed with TXS_KEY_REPLACED"""
 
 import os
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
+from model import crypto  # noqa: E402
 from model import cryptocheck as cc  # noqa: E402
 from model import frames as fr  # noqa: E402
 from model import tbfiles as tf  # noqa: E402
 
 NAME = "tx_key_valid_late"
-LATE_SNS = [1, 2]
 
 
-def late_case(out_dir):
-    """The late SNs were not on air before the write, their PPDU carried zero-length
-    delimiters, and each went out once after it with Retry clear and retries 0."""
-    report = cc.Report(NAME + "_late")
+def phases(out_dir):
+    """(first PSDU, write cycle) of each phase, from the info file."""
     words = cc.info_words(out_dir)
-    rekey = int(cc.info_value(words, "rekey"))
-    first_psdu = int(cc.info_value(words, "first_psdu"))
-    info, _ = tf.tx_msdus(out_dir)
+    out = []
+    for k, word in enumerate(words):
+        if word == "phase":
+            out.append((int(cc.info_value(words[k:], "first_psdu")),
+                        int(cc.info_value(words[k:], "rekey"))))
+    return out
+
+
+def main(out_dir):
+    report = cc.Report(NAME)
+    words = cc.info_words(out_dir)
+    station = int(cc.info_value(words, "station"))
+    info, msdus = tf.tx_msdus(out_dir)
+    ssn = int(info["ssn"])
     peer = tf.addr_hex(info["peer"])
+    writes = cc.key_writes(out_dir)
+    slot = crypto.pairwise_slot(station, cc.TX_KEY_ID)
+    slot_writes = [w for w in writes if w.slot == slot]
+    bodies = {(ssn + i) % 4096: body for i, (_, _, _, body) in enumerate(msdus)}
     psdus = tf.tx_psdus(out_dir)
+
+    def state_at(cycle):
+        held = [w for w in slot_writes if w.cycle <= cycle]
+        return held[-1] if held else None
+
+    # Every data MPDU to the peer against the slot state of its request
+    protected = []
+    plain = {}
     sends = {}
     for psdu in psdus:
+        state = state_at(psdu.request_cycle)
         for offset, mpdu in cc.psdu_mpdus(psdu):
             hdr = fr.parse_header(mpdu)
-            if hdr.ftype == 2 and hdr.ra == peer:
-                sends.setdefault(hdr.sn, []).append((psdu, hdr))
-    first = [p for p in psdus if p.index == first_psdu]
-    if not first or cc.zero_delimiters(first[0]) == 0:
-        report.error(f"PSDU {first_psdu} carries no zero-length delimiters, the case needs them")
-    between = [p.index for p in psdus if first_psdu < p.index and p.request_cycle < rekey]
-    if between:
-        report.error(f"PSDUs {between} were requested before the key write, the case needs none")
-    for sn in LATE_SNS:
-        early = [p.index for p, _ in sends.get(sn, []) if p.request_cycle < rekey]
-        if early:
-            report.error(f"SN {sn} went on air in PSDUs {early} before the key write, the case "
-                         f"needs it late")
-        if sn in sends and sends[sn][0][1].retry:
-            report.error(f"SN {sn}: first transmission, PSDU {sends[sn][0][0].index}, with Retry set")
+            if hdr.ftype != 2 or hdr.ra != peer:
+                continue
+            where = f"PSDU {psdu.index} octet {offset} (SN {hdr.sn})"
+            if hdr.sn not in sends and hdr.retry:
+                report.error(f"{where}: first transmission with Retry set")
+            sends.setdefault(hdr.sn, []).append(psdu.index)
+            if not hdr.flags & fr.FLAG_PROTECTED:
+                if state is not None and state.valid:
+                    report.error(f"{where}: sent plain while the slot was valid")
+                if bytes(mpdu[hdr.header_len:-fr.FCS_LEN]) != bodies.get(hdr.sn):
+                    report.error(f"{where}: plain body differs from MSDU {hdr.sn}")
+                plain.setdefault(hdr.sn, []).append(psdu.index)
+                continue
+            if hdr.sn in plain:
+                report.error(f"{where}: sent plain in PSDU {plain[hdr.sn][0]} and protected now")
+            opened = crypto.open_mpdu(writes, slot, mpdu, hdr.header_len, psdu.request_cycle)
+            if opened is None or opened.write is not state:
+                report.error(f"{where}: the key the slot held at the request does not open it")
+                continue
+            if opened.body != bodies.get(hdr.sn):
+                report.error(f"{where}: body differs from MSDU {hdr.sn}")
+            protected.append(cc.Sent(psdu, offset, hdr, mpdu, opened))
+    if protected:
+        cc.dissect(out_dir, report, protected)
+    for sn, runs in cc.by_sn(protected).items():
+        cc.check_same_pn(report, runs)
+
+    # Each phase: SNs of its first PSDU never on air before the write, then fresh PNs
+    for first, rekey in phases(out_dir):
+        held = [p for p in psdus if p.index == first]
+        if not held or cc.zero_delimiters(held[0]) == 0:
+            report.error(f"PSDU {first} carries no zero-length delimiters, the case needs them")
+        write = state_at(rekey)
+        if write is None or not write.valid:
+            report.error(f"no valid key written at cycle {rekey}")
+            continue
+        under = [s for s in protected if s.opened.write is write]
+        want = cc.check_fresh_order(report, ssn, under, rekey, write.tx_pn)
+        between = [p.index for p in psdus if first < p.index and p.request_cycle < rekey]
+        if between:
+            report.error(f"PSDUs {between} were requested before the write at cycle {rekey}, "
+                         f"the case needs none")
+        if not want:
+            report.error(f"no SN went out under the key written at cycle {rekey}")
+        report.note(f"write at cycle {rekey}: SNs {sorted(want, key=cc.sn_order(ssn))} took PNs "
+                    f"{[want[sn] for sn in sorted(want, key=cc.sn_order(ssn))]}")
+    missing = sorted(set(bodies) - set(sends), key=cc.sn_order(ssn))
+    if missing:
+        report.error(f"SNs {missing} never went on air")
+    report.note(f"SNs {sorted(plain, key=cc.sn_order(ssn))} sent plain, "
+                f"{sorted(cc.by_sn(protected), key=cc.sn_order(ssn))} protected")
+
+    # Completions: every SN once, acknowledged, retries counting its transmissions
+    seen = {}
     for c in cc.tx_completions(out_dir):
-        count = len(sends.get(c["sn"], []))
-        if c["status"] == cc.TXS_KEY_REPLACED:
-            report.error(f"SN {c['sn']}: completed with TXS_KEY_REPLACED")
-        if count and c["retries"] != min(count - 1, 15):
-            report.error(f"SN {c['sn']}: retries {c['retries']}, model {count - 1} "
+        seen.setdefault(c["sn"], []).append(c)
+    for sn in sorted(bodies, key=cc.sn_order(ssn)):
+        statuses = [c["status"] for c in seen.get(sn, [])]
+        if statuses != [cc.TXS_OK]:
+            report.error(f"SN {sn}: completions {statuses}, model {[cc.TXS_OK]}"
+                         f"{' (never on air before the key write)' if cc.TXS_KEY_REPLACED in statuses else ''}")
+            continue
+        count = len(sends.get(sn, []))
+        if count and seen[sn][0]["retries"] != min(count - 1, 15):
+            report.error(f"SN {sn}: retries {seen[sn][0]['retries']}, model {count - 1} "
                          f"({count} transmissions)")
-    report.note(f"late SNs {LATE_SNS} sent after the key write at cycle {rekey} in PSDUs "
-                f"{[[p.index for p, _ in sends.get(sn, [])] for sn in LATE_SNS]}")
     return report.finish()
 
 
 if __name__ == "__main__":
     try:
-        rc = cc.check_key_plain(sys.argv[1], NAME)
-        rc |= late_case(sys.argv[1])
+        rc = main(sys.argv[1])
     except (OSError, ValueError, KeyError, IndexError) as exc:
         print(f"{NAME}: ERROR {exc}")
         print(f"FAIL check_{NAME}")

@@ -5,6 +5,10 @@ localparam int unsigned KEY_RETRY_SECOND = 4;
 localparam int unsigned KEY_LATE_MSDUS = 4;
 localparam int unsigned KEY_LATE_LEN = 300;
 localparam int unsigned KEY_LATE_CYC = 150 * CYC_PER_US;
+localparam int unsigned KEY_AIR_MSDUS = 8;
+localparam int unsigned KEY_AIR_LEN = 1500;
+localparam int unsigned KEY_AIR_LATE_CYC = 800 * CYC_PER_US;
+localparam int unsigned KEY_AIR_REKEY_OCTET = 1600;
 
 function automatic logic [AXI_ADDR_W-1:0] key_retry_buffer(input int unsigned index);
   return TX_BUF_BASE + AXI_ADDR_W'(4 * 1024 + index) * 'h1000;
@@ -17,7 +21,7 @@ task automatic test_tx_key_invalid_retry();
   int unsigned slot;
   int unsigned sent_before;
   rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
-  watchdog_cycles = 6000000;
+  watchdog_cycles = 8000000;
 
   // AC_BE has no TXOP limit, so the retries cannot follow at SIFS
   crypto_tx_setup(rate, MAX_MPDU_3895, 1'b0, KEY_RETRY_FIRST, 12'd0, 4'd0);
@@ -34,7 +38,6 @@ task automatic test_tx_key_invalid_retry();
   wait_psdus(1, 600000, "first A-MPDU");
   u_phy.cca_external = 1;
   sent_before = u_phy.psdus_sent;
-  write_info($sformatf("first_psdu %0d", sent_before - 1));
 
   // Queue SNs 4 to 7 while the retry waits behind a busy medium
   progress("medium busy, queue SNs 4 to 7 while SNs 0 to 3 wait for retry");
@@ -44,24 +47,44 @@ task automatic test_tx_key_invalid_retry();
 
   // Clear valid in the slot under the waiting retries
   crypto_key_write(slot, CRYPTO_CCMP, 48'd5000, 1'b0, entry);
-  write_info($sformatf("rekey %0d", cycle));
+  write_info($sformatf("phase 1 first_psdu %0d rekey %0d", sent_before - 1, cycle));
   repeat (20 * CYC_PER_US) @(posedge clk);
   u_phy.cca_external = 0;
   progress("medium idle after the slot was written invalid");
   crypto_wait_tx_msdus(KEY_RETRY_FIRST + KEY_RETRY_SECOND, 4000000, 2000000);
+
+  // Make the slot valid again for SNs 8 to 11, and lose their block ack and SNs 9 and 10
+  crypto_key_write(slot, CRYPTO_CCMP, 48'd9000, 1'b1, entry);
+  crypto_queue_msdus(4, 8, KEY_RETRY_FIRST + 2, 200, 1200, 1'b0, 4'd0);
+  u_phy.lost_response_psdus = '{u_phy.psdus_sent};
+  u_phy.peer_drop_sns = '{9, 10};
+  sent_before = u_phy.psdus_sent;
+  progress("SNs 8 to 11 under a new key, their block ack and SNs 9 and 10 lost");
+  reg_write(ring_host_reg(4), 32'(2 * KEY_RETRY_FIRST + KEY_RETRY_SECOND));
+  wait_psdus(sent_before + 1, 600000, "A-MPDU of SNs 8 to 11");
+
+  // Clear valid inside the response timeout, before any retry is planned
+  crypto_key_write(slot, CRYPTO_CCMP, 48'd13000, 1'b0, entry);
+  write_info($sformatf("phase 2 first_psdu %0d rekey %0d", sent_before, cycle));
+  progress("slot written invalid in the response timeout, queue SNs 12 and 13");
+  reg_write(ring_host_reg(4), 32'(2 * KEY_RETRY_FIRST + KEY_RETRY_SECOND + 2));
+  crypto_wait_tx_msdus(2 * KEY_RETRY_FIRST + KEY_RETRY_SECOND + 2, 4000000, 2000000);
   progress($sformatf("%0d PSDUs sent, %0d MPDUs good at the peer", u_phy.psdus_sent,
                      u_phy.peer_mpdus_good));
 endtask
 
-// MPDUs planned plain and sent as zero-length delimiters, then their slot made valid
+// MPDUs planned plain and sent as zero-length delimiters, then their slot made valid, once
+// after their PPDU and once while it is on air
 task automatic test_tx_key_valid_late();
   phy_rate_t rate;
   keys_slot_t entry;
   int unsigned slot;
   int unsigned sent_before;
+  int unsigned first_psdu;
+  int unsigned octet_before;
   longint start;
   rate = vht_rate(7, 1, BW_80, 1'b0, 1'b0);
-  watchdog_cycles = 4000000;
+  watchdog_cycles = 5000000;
   crypto_tx_setup(rate, MAX_MPDU_3895, 1'b0, 8, 12'd0, 4'd0);
   slot = crypto_pairwise_slot(CRYPTO_STATION, 2'd0);
   crypto_queue_msdus(4, 0, KEY_LATE_MSDUS, KEY_LATE_LEN, KEY_LATE_LEN, 1'b0, 4'd0);
@@ -75,7 +98,7 @@ task automatic test_tx_key_valid_late();
   wait_psdus(1, 600000, "first A-MPDU");
   u_mem.slow_lo = '1;
   u_mem.slow_hi = '0;
-  write_info($sformatf("first_psdu %0d", u_phy.psdus_sent - 1));
+  first_psdu = u_phy.psdus_sent - 1;
 
   // Keep the retries off the air once the block ack has started, until the key is in
   start = cycle;
@@ -87,11 +110,41 @@ task automatic test_tx_key_valid_late();
   repeat (400 * CYC_PER_US) @(posedge clk);
   if (u_phy.psdus_sent != sent_before) fail("PSDU sent while the medium was busy");
   crypto_key_write(slot, CRYPTO_CCMP, 48'd700, 1'b1, entry);
-  write_info($sformatf("rekey %0d", cycle));
+  write_info($sformatf("phase 1 first_psdu %0d rekey %0d", first_psdu, cycle));
   repeat (20 * CYC_PER_US) @(posedge clk);
   u_phy.cca_external = 0;
   progress("medium idle after the key write");
   crypto_wait_tx_msdus(KEY_LATE_MSDUS, 3000000, 1500000);
+
+  // Clear the slot and queue eight long MSDUs, the buffers from SN 6 on late
+  crypto_key_write(slot, CRYPTO_CCMP, 48'd0, 1'b0, entry);
+  crypto_queue_msdus(4, KEY_LATE_MSDUS, KEY_AIR_MSDUS, KEY_AIR_LEN, KEY_AIR_LEN, 1'b0, 4'd0);
+  u_mem.slow_lo = key_retry_buffer(KEY_LATE_MSDUS + 2);
+  u_mem.slow_hi = key_retry_buffer(KEY_LATE_MSDUS + 4) - 1;
+  u_mem.slow_latency = KEY_AIR_LATE_CYC;
+  first_psdu = u_phy.psdus_sent;
+  progress("slot cleared, SNs 4 to 11 of 1,500 octets, the buffers from SN 6 on late");
+  reg_write(ring_host_reg(4), 32'(KEY_LATE_MSDUS + KEY_AIR_MSDUS));
+
+  // Make the slot valid while the A-MPDU planned plain is on air and its late buffers are
+  // still being read, so the builder meets them only after the write
+  start = cycle;
+  while (!(u_phy.psdus_sent == first_psdu && u_phy.tx_active &&
+           u_phy.tx_beats_taken * 8 >= KEY_AIR_REKEY_OCTET)) begin
+    @(posedge clk);
+    if (cycle - start > 1000000) begin
+      fail("the A-MPDU of SNs 4 to 11 never reached its second MPDU");
+      finish_test();
+    end
+  end
+  octet_before = u_phy.tx_beats_taken * 8;
+  crypto_key_write(slot, CRYPTO_CCMP, 48'd2000, 1'b1, entry);
+  write_info($sformatf("phase 2 first_psdu %0d rekey %0d octet_before %0d octet_after %0d",
+                       first_psdu, cycle, octet_before, u_phy.tx_beats_taken * 8));
+  if (u_phy.psdus_sent != first_psdu) fail("the A-MPDU left the air during the key write");
+  u_mem.slow_lo = '1;
+  u_mem.slow_hi = '0;
+  crypto_wait_tx_msdus(KEY_LATE_MSDUS + KEY_AIR_MSDUS, 3000000, 1500000);
   progress($sformatf("%0d PSDUs sent, %0d MPDUs good at the peer", u_phy.psdus_sent,
                      u_phy.peer_mpdus_good));
 endtask
