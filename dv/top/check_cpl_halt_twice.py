@@ -70,10 +70,8 @@ def main(out_dir):
     elif retried[0] != failed[-1]:
         report.error(f"slot 0 after the first restart carried cookie {retried[0]:08x}, the failed "
                      f"write {failed[-1]:08x}")
-    later = [(cycle - second_fail, slot) for cycle, slot, _ in log
-             if second_fail < cycle < second_restart]
-    report.note(f"writes after the second failure and before the restart (cycles after it, "
-                f"slot): {later}")
+    behind = [slot for cycle, slot, _ in log if first_restart <= cycle < second_restart and slot]
+    report.note(f"slots written behind slot 0 before the second restart: {behind}")
 
     # What the host takes in its three passes
     first = taken(out_dir, "tx_cpl_first.txt")
