@@ -83,8 +83,8 @@ def main(out_dir):
         report.error(f"{len(second)} entries before the second halt, model 0 (slot 0 failed)")
     got = [tf.field(e, 31, 0) for e in first + second + last]
     if failed and last and tf.field(last[0], 31, 0) != failed[-1]:
-        report.error(f"slot 0 after the second restart holds cookie {tf.field(last[0], 31, 0):08x}, "
-                     f"not the twice-failed {failed[-1]:08x}")
+        report.error(f"slot 0 after the second restart holds cookie "
+                     f"{tf.field(last[0], 31, 0):08x}, not the twice-failed {failed[-1]:08x}")
     for e in first + second + last:
         if tf.field(e, 47, 44) != TXS_OK:
             report.error(f"completion of cookie {tf.field(e, 31, 0):08x}: status "

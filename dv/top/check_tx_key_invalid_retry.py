@@ -90,7 +90,8 @@ def main(out_dir):
         cc.check_same_pn(report, runs)
     for write in slot_writes:
         if write.valid:
-            firsts = sorted((sn for sn in first_pn if first_pn[sn][0] is write), key=cc.sn_order(ssn))
+            firsts = sorted((sn for sn in first_pn if first_pn[sn][0] is write),
+                            key=cc.sn_order(ssn))
             cc.check_pn_run(report, f"key written at cycle {write.cycle}",
                             [sends[sn][0] for sn in firsts], write.tx_pn)
 
@@ -115,7 +116,8 @@ def main(out_dir):
             report.error(f"PSDUs {between} were requested before the write at cycle {rekey}, "
                          f"the case needs none")
         held = [p for p in psdus if p.index == first]
-        in_phase = [sn for sn in replaced if held and first_pn[sn][0] is state_at(held[0].request_cycle)]
+        phase_state = state_at(held[0].request_cycle) if held else None
+        in_phase = [sn for sn in replaced if first_pn[sn][0] is phase_state]
         if not in_phase:
             report.error(f"no SN of PSDU {first} was left to retry at the write at cycle {rekey}")
         zeros = [(p.index, cc.zero_delimiters(p)) for p in psdus

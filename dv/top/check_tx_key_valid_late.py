@@ -112,8 +112,7 @@ def main(out_dir):
     for sn in sorted(bodies, key=cc.sn_order(ssn)):
         statuses = [c["status"] for c in seen.get(sn, [])]
         if statuses != [cc.TXS_OK]:
-            report.error(f"SN {sn}: completions {statuses}, model {[cc.TXS_OK]}"
-                         f"{' (never on air before the key write)' if cc.TXS_KEY_REPLACED in statuses else ''}")
+            report.error(f"SN {sn}: completions {statuses}, model {[cc.TXS_OK]}")
             continue
         count = len(sends.get(sn, []))
         if count and seen[sn][0]["retries"] != min(count - 1, 15):

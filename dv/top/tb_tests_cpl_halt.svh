@@ -122,7 +122,8 @@ task automatic halt_wait(input string what, input string dump, input int unsigne
     repeat (20 * CYC_PER_US) @(posedge clk);
     table_read(TBL_RING, TABLE_RING_TX_CPL, entry);
     state = dma_ring_rd_t'(entry);
-  end while (!state.halted && ++polls < 50);
+    polls++;
+  end while (!state.halted && polls < 50);
   expect_equal({"transmit completion ring halted ", what}, state.halted, 1'b1);
   reg_read(HALT_REG_IRQ_RAW, value);
   expect_equal({"CPL_WR_ERR in IRQ_RAW ", what}, value[HALT_IRQ_CPL_WR_ERR], 1'b1);
@@ -143,7 +144,7 @@ endtask
 // Completion slot 9 answered SLVERR, and after the restart the same completion at slot 0 again
 task automatic test_cpl_halt_twice();
   phy_rate_t rate;
-  tx_cpl_t cpls[$];
+  tx_cpl_t   cpls [$];
   rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
   watchdog_cycles = 3000000;
   tx_setup(HALT_MSDUS, 40, 120, 12'd200, rate);
@@ -163,8 +164,12 @@ task automatic test_cpl_halt_twice();
   halt_wait("after the first failure", "tx_cpl_first.txt", 1);
   halt_take(cpls);
   expect_equal("completions taken before the first halt", cpls.size(), HALT_FAIL_SLOT);
-  write_info($sformatf("halt fail_slot %0d first_fail_cycle %0d first_restart_cycle %0d",
-                       HALT_FAIL_SLOT, halt_fail_cycle, cycle));
+  write_info($sformatf(
+             "halt fail_slot %0d first_fail_cycle %0d first_restart_cycle %0d",
+             HALT_FAIL_SLOT,
+             halt_fail_cycle,
+             cycle
+             ));
 
   // Fail the write at slot 0 of the restarted ring once more
   u_mem.write_error_lo = TX_CPL_BASE;
@@ -178,8 +183,10 @@ task automatic test_cpl_halt_twice();
   halt_wait("after the second failure", "tx_cpl_second.txt", 2);
   halt_take(cpls);
   expect_equal("completions taken before the second halt", cpls.size(), 0);
-  write_info($sformatf("second_fail_cycle %0d second_restart_cycle %0d msdus %0d", halt_fail_cycle,
-                       cycle, HALT_MSDUS));
+  write_info(
+      $sformatf(
+      "second_fail_cycle %0d second_restart_cycle %0d msdus %0d", halt_fail_cycle, cycle, HALT_MSDUS
+      ));
 
   // Restart again with no error left
   halt_watching = 1'b0;

@@ -16,8 +16,8 @@ endfunction
 
 // A CCMP-128 A-MPDU whose block ack is lost, then its slot written with valid clear
 task automatic test_tx_key_invalid_retry();
-  phy_rate_t rate;
-  keys_slot_t entry;
+  phy_rate_t   rate;
+  keys_slot_t  entry;
   int unsigned slot;
   int unsigned sent_before;
   rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
@@ -69,8 +69,8 @@ task automatic test_tx_key_invalid_retry();
   progress("slot written invalid in the response timeout, queue SNs 12 and 13");
   reg_write(ring_host_reg(4), 32'(2 * KEY_RETRY_FIRST + KEY_RETRY_SECOND + 2));
   crypto_wait_tx_msdus(2 * KEY_RETRY_FIRST + KEY_RETRY_SECOND + 2, 4000000, 2000000);
-  progress($sformatf("%0d PSDUs sent, %0d MPDUs good at the peer", u_phy.psdus_sent,
-                     u_phy.peer_mpdus_good));
+  progress($sformatf(
+           "%0d PSDUs sent, %0d MPDUs good at the peer", u_phy.psdus_sent, u_phy.peer_mpdus_good));
 endtask
 
 // MPDUs planned plain and sent as zero-length delimiters, then their slot made valid, once
@@ -139,12 +139,17 @@ task automatic test_tx_key_valid_late();
   end
   octet_before = u_phy.tx_beats_taken * 8;
   crypto_key_write(slot, CRYPTO_CCMP, 48'd2000, 1'b1, entry);
-  write_info($sformatf("phase 2 first_psdu %0d rekey %0d octet_before %0d octet_after %0d",
-                       first_psdu, cycle, octet_before, u_phy.tx_beats_taken * 8));
+  write_info($sformatf(
+             "phase 2 first_psdu %0d rekey %0d octet_before %0d octet_after %0d",
+             first_psdu,
+             cycle,
+             octet_before,
+             u_phy.tx_beats_taken * 8
+             ));
   if (u_phy.psdus_sent != first_psdu) fail("the A-MPDU left the air during the key write");
   u_mem.slow_lo = '1;
   u_mem.slow_hi = '0;
   crypto_wait_tx_msdus(KEY_LATE_MSDUS + KEY_AIR_MSDUS, 3000000, 1500000);
-  progress($sformatf("%0d PSDUs sent, %0d MPDUs good at the peer", u_phy.psdus_sent,
-                     u_phy.peer_mpdus_good));
+  progress($sformatf(
+           "%0d PSDUs sent, %0d MPDUs good at the peer", u_phy.psdus_sent, u_phy.peer_mpdus_good));
 endtask

@@ -268,7 +268,7 @@ task automatic test_tx_life_carry_long();
   $fclose(fd);
   queue_logged(AC_BE, TX_RING_BASE, RING_EXP, 1, 4'd0, KIND_QOS_DATA, 0, HELD + 1, 600,
                32'hE900_0000);
-  read_watch_base = TX_RING_BASE;
+  read_watch_base  = TX_RING_BASE;
   read_watch_slots = 1 << RING_EXP;
   read_first_cycle.delete();
   read_watch_on = 1'b1;
@@ -284,8 +284,9 @@ task automatic test_tx_life_carry_long();
   // Give the later frames a lifetime once the first one is planned without one
   repeat (PLAN_US * CYC_PER_US) @(posedge clk);
   ring_lifetime_setup(AC_BE, LIFETIME_US);
-  write_info($sformatf("tx_life_carry_long ring %0d lifetime_us %0d lifetime_cycle %0d", AC_BE,
-                       LIFETIME_US, cycle));
+  write_info(
+      $sformatf(
+      "tx_life_carry_long ring %0d lifetime_us %0d lifetime_cycle %0d", AC_BE, LIFETIME_US, cycle));
   progress($sformatf("lifetime %0d us set, medium busy for %0d us more", LIFETIME_US, busy_us));
   repeat (busy_us * CYC_PER_US) @(posedge clk);
   if (u_phy.psdus_sent != 0) fail("PSDU sent while the medium was busy");
