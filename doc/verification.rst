@@ -312,8 +312,9 @@ test                          case
                               queued. No SN that was on air with its PN goes out again under
                               another slot state, in plaintext or under another key, and each
                               completes with ``TXS_KEY_REPLACED`` unless a block ack reported
-                              it. The SNs queued behind each write go out plain and are
-                              acknowledged
+                              it. No zero-length run after a write has the size of those SNs,
+                              so none takes a place in a PPDU. The SNs queued behind each write
+                              go out plain and are acknowledged
 ``tx_key_valid_late``         small build. Four session MSDUs with the pairwise slot empty, the
                               buffers of SNs 1 and 2 late, so the first A-MPDU carries them as
                               zero-length delimiters. A key is written while a busy medium

@@ -3,9 +3,11 @@
 slot is then written with valid clear, once while the retry waits behind a busy
 medium and once inside the response timeout: an MPDU on air with its PN never
 goes out again under another slot state, in plaintext or under another key, and
-completes with TXS_KEY_REPLACED unless a block ack reported it, and an MPDU
-never on air takes the slot state of the plan that sends it"""
+completes with TXS_KEY_REPLACED unless a block ack reported it, without a place
+in any PPDU after the write, and an MPDU never on air takes the slot state of the
+plan that sends it"""
 
+import itertools
 import os
 import sys
 
@@ -15,8 +17,11 @@ from model import crypto  # noqa: E402
 from model import cryptocheck as cc  # noqa: E402
 from model import frames as fr  # noqa: E402
 from model import tbfiles as tf  # noqa: E402
+from model import trafficcheck as tc  # noqa: E402
 
 NAME = "tx_key_invalid_retry"
+QOS_HEADER = 26
+CCMP_OCTETS = 16
 
 
 def phases(out_dir):
@@ -28,6 +33,35 @@ def phases(out_dir):
             out.append((int(cc.info_value(words[k:], "first_psdu")),
                         int(cc.info_value(words[k:], "rekey"))))
     return out
+
+
+def subframe_octets(body_len, protected):
+    """Delimiter, QoS data MPDU and padding of one MSDU, with the CCMP-128 octets or not."""
+    mpdu = QOS_HEADER + body_len + fr.FCS_LEN + (CCMP_OCTETS if protected else 0)
+    return fr.DELIM_LEN + mpdu + (-mpdu % 4)
+
+
+def check_no_place(report, psdus, rekey, replaced, bodies):
+    """A session retry on air with a PN that its slot no longer holds is completed
+    without being planned, so no zero-length run after the write has the size of
+    such retries, sized plain or protected."""
+    sizes = {}
+    for protected in (False, True):
+        for k in range(1, len(replaced) + 1):
+            for sns in itertools.combinations(replaced, k):
+                total = sum(subframe_octets(len(bodies[sn]), protected) for sn in sns)
+                sizes.setdefault(total, (sns, protected))
+    for psdu in psdus:
+        if psdu.request_cycle < rekey or psdu.rate.fmt == 0:
+            continue
+        items, _ = tc.walk_vht(psdu, report)
+        for item in items:
+            if item[0] == "late" and 4 * item[2] in sizes:
+                sns, protected = sizes[4 * item[2]]
+                report.error(f"PSDU {psdu.index}: {item[2]} zero-length delimiters at octet "
+                             f"{item[1]}, the subframes of SNs {list(sns)} sized "
+                             f"{'protected' if protected else 'plain'}, so a retry whose PN its "
+                             f"slot no longer holds took a place in a PPDU after the write")
 
 
 def main(out_dir):
@@ -124,6 +158,7 @@ def main(out_dir):
                  if p.request_cycle >= rekey and cc.zero_delimiters(p)]
         report.note(f"PSDU {first}: SNs {in_phase} left to retry at the write at cycle {rekey}, "
                     f"zero-length delimiters after it (PSDU, count) {zeros}")
+        check_no_place(report, psdus, rekey, in_phase, bodies)
     report.note(f"SNs {sorted(first_pn, key=cc.sn_order(ssn))} on air with a PN, SNs "
                 f"{sorted(plain, key=cc.sn_order(ssn))} sent plain")
 

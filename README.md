@@ -337,10 +337,10 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The framer's 30 µs fill hold relies on the PHY asking for the first symbol at least 36 µs after it takes TXSTART | the shortest VHT preamble less one symbol, stated in the interface specification |
 | A TXOP-continuation plan started after a new contention keeps only the MPDUs the time left allowed when it was made, one when none was left | the plan is not rebuilt for the new TXOP; it never exceeds the TXOP limit |
 | A refetch answered by an empty beat (the ring no longer valid), which fails every MPDU of that read, is reached by no test, and a descriptor whose refetch fails with SLVERR still asks for a buffer at its address and length | found by reading the fetch stage; the buffer read of such a descriptor is answered and its MPDU fails at the descriptor error |
-| A completion write that fails again after its ring's restart halts the ring again with the same entry at its head, and no test covers a second failure of that write | the rule is the same for every failed write; the tests fail one write once |
 | With `RX_ENABLE` clear the block takes no ACK or block ack either, so its own data exchanges fail and are retried | the enable gates every PPDU at its start, as the register map states |
 | RB-10, RB-11 and RB-14 are reached only in the `clm_dma` and `tx_agg` unit benches | the benches drive the completion ring and the scoreboard's room directly; no top-level test fills a ring window with drops, restarts a ring after a carry read or restarts it twice under a waiting completion |
-| A session MPDU sent once under a key whose slot is then written with `valid` clear may be retried in plaintext, and a never-sent MPDU whose slot became valid after its plan may be completed with `TXS_KEY_REPLACED` (design review RC-3) | found in the documents, whose three statements of the rule for protected retries disagree; `tx_key_invalid_retry` and `tx_key_valid_late` pass in the small build, so neither case occurs on the paths they reach (a retry held by a busy medium or planned inside the response timeout, and late MPDUs of a plain A-MPDU before and during a key write), but a retry of an MPDU on air with its PN is still sized without protection after such a write and sent as zero-length delimiters before it completes |
+| A session MPDU sent once under a key whose slot is then written with `valid` clear may be retried in plaintext, and a never-sent MPDU whose slot became valid after its plan may be completed with `TXS_KEY_REPLACED` (design review RC-3) | found in the documents, whose three statements of the rule for protected retries disagree; not run against the RTL, and no test writes a slot invalid while a retry waits |
+| `tx_key_invalid_retry` fails: a session retry that was on air with its PN before its slot was written with `valid` clear is planned after the write, sized plain and sent as zero-length delimiters (423 and 290 in the two phases of the test) before it completes with `TXS_KEY_REPLACED`, where it should be completed before it is sized (design review RC-3) | the planner sizes a retry under the slot state of its plan, and only the builder finds that its PN belongs to an earlier generation (the builder table of the transmit aggregator guide); no MPDU goes out in plaintext or under another key |
 | A rebuilt TXOP continuation may send the short MPDUs behind its first one as zero-length delimiters (design review RC-6) | the plan is offered once its first MPDU is staged, and the framer's early 32 words can reach MPDUs not yet staged; outside continuations AIFS hides the gap |
 | The register map names two stations for the drop counts of a session write that moves the entry to another station, and the transmit aggregator guide gives two orders for the discard of a stale plan (design review RC-7 and RC-8) | the documents were not brought to one statement in this change |
 | The builder's fetch stage keeps its own RAM queue (`clm_tx_build_queue`) beside the library's `clm_fifo_ram`, which does the same job at one word a cycle | a swap to `clm_fifo_ram` tripped that FIFO checker's order assertion (`RAM FIFO word out of order`) five cycles after reset in several small-build tests, the cause was not found, and the swap was taken back |
