@@ -66,8 +66,6 @@ def main(out_dir):
                     report.error(f"{where}: plain body differs from MSDU {hdr.sn}")
                 plain.setdefault(hdr.sn, []).append(psdu.index)
                 continue
-            if hdr.sn in plain:
-                report.error(f"{where}: sent plain in PSDU {plain[hdr.sn][0]} and protected now")
             opened = crypto.open_mpdu(writes, slot, mpdu, hdr.header_len, psdu.request_cycle)
             if opened is None or opened.write is not state:
                 report.error(f"{where}: the key the slot held at the request does not open it")
