@@ -14,7 +14,8 @@ function automatic logic [AXI_ADDR_W-1:0] key_retry_buffer(input int unsigned in
   return TX_BUF_BASE + AXI_ADDR_W'(4 * 1024 + index) * 'h1000;
 endfunction
 
-// A CCMP-128 A-MPDU whose block ack is lost, then its slot written with valid clear
+// CCMP-128 A-MPDUs whose block ack is lost, then their slot written with valid clear, once
+// while the retry waits on a busy medium and once inside the response timeout
 task automatic test_tx_key_invalid_retry();
   phy_rate_t   rate;
   keys_slot_t  entry;
