@@ -54,6 +54,12 @@ task automatic test_tx_key_invalid_retry();
   progress("medium idle after the slot was written invalid");
   crypto_wait_tx_msdus(KEY_RETRY_FIRST + KEY_RETRY_SECOND, 4000000, 2000000);
 
+  // Let a BlockAckReq that the drops made due go out, so the next PSDU is the A-MPDU
+  do begin
+    sent_before = u_phy.psdus_sent;
+    repeat (500 * CYC_PER_US) @(posedge clk);
+  end while (u_phy.psdus_sent != sent_before);
+
   // Make the slot valid again for SNs 8 to 11, and lose their block ack and SNs 9 and 10
   crypto_key_write(slot, CRYPTO_CCMP, 48'd9000, 1'b1, entry);
   crypto_queue_msdus(4, 8, KEY_RETRY_FIRST + 2, 200, 1200, 1'b0, 4'd0);
@@ -63,6 +69,7 @@ task automatic test_tx_key_invalid_retry();
   progress("SNs 8 to 11 under a new key, their block ack and SNs 9 and 10 lost");
   reg_write(ring_host_reg(4), 32'(2 * KEY_RETRY_FIRST + KEY_RETRY_SECOND));
   wait_psdus(sent_before + 1, 600000, "A-MPDU of SNs 8 to 11");
+  if (u_phy.tx_vector.rate.format != FMT_VHT) fail("the PSDU after the doorbell is not an A-MPDU");
 
   // Clear valid inside the response timeout, before any retry is planned
   crypto_key_write(slot, CRYPTO_CCMP, 48'd13000, 1'b0, entry);
