@@ -70,10 +70,8 @@ def main(out_dir):
     elif retried[0] != failed[-1]:
         report.error(f"slot 0 after the first restart carried cookie {retried[0]:08x}, the failed "
                      f"write {failed[-1]:08x}")
-    later = [(cycle - second_fail, slot) for cycle, slot, _ in log
-             if second_fail < cycle < second_restart]
-    report.note(f"writes after the second failure and before the restart (cycles after it, "
-                f"slot): {later}")
+    behind = [slot for cycle, slot, _ in log if first_restart <= cycle < second_restart and slot]
+    report.note(f"slots written behind slot 0 before the second restart: {behind}")
 
     # What the host takes in its three passes
     first = taken(out_dir, "tx_cpl_first.txt")
@@ -85,8 +83,8 @@ def main(out_dir):
         report.error(f"{len(second)} entries before the second halt, model 0 (slot 0 failed)")
     got = [tf.field(e, 31, 0) for e in first + second + last]
     if failed and last and tf.field(last[0], 31, 0) != failed[-1]:
-        report.error(f"slot 0 after the second restart holds cookie {tf.field(last[0], 31, 0):08x}, "
-                     f"not the twice-failed {failed[-1]:08x}")
+        report.error(f"slot 0 after the second restart holds cookie "
+                     f"{tf.field(last[0], 31, 0):08x}, not the twice-failed {failed[-1]:08x}")
     for e in first + second + last:
         if tf.field(e, 47, 44) != TXS_OK:
             report.error(f"completion of cookie {tf.field(e, 31, 0):08x}: status "

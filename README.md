@@ -341,7 +341,6 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The framer's 30 µs fill hold relies on the PHY asking for the first symbol at least 36 µs after it takes TXSTART | the shortest VHT preamble less one symbol, stated in the interface specification |
 | A TXOP-continuation plan started after a new contention keeps only the MPDUs the time left allowed when it was made, one when none was left | the plan is not rebuilt for the new TXOP; it never exceeds the TXOP limit |
 | A refetch answered by an empty beat (the ring no longer valid), which fails every MPDU of that read, is reached by no test, and a descriptor whose refetch fails with SLVERR still asks for a buffer at its address and length | found by reading the fetch stage; the buffer read of such a descriptor is answered and its MPDU fails at the descriptor error |
-| A completion write that fails again after its ring's restart halts the ring again with the same entry at its head, and no test covers a second failure of that write | the rule is the same for every failed write; the tests fail one write once |
 | With `RX_ENABLE` clear the block takes no ACK or block ack either, so its own data exchanges fail and are retried | the enable gates every PPDU at its start, as the register map states |
 | RB-10, RB-11 and RB-14 are reached only in the `clm_dma` and `tx_agg` unit benches | the benches drive the completion ring and the scoreboard's room directly; no top-level test fills a ring window with drops, restarts a ring after a carry read or restarts it twice under a waiting completion |
 | A category ring retry that was on air with its PN before its slot was written is planned, sized and sent as zero-length delimiters (a non-HT PPDU is not started) before it completes with `TXS_KEY_REPLACED` | a ring retry learns its slot only from its refetched first descriptor, after the planner has taken it; session retries are dropped before they are sized |
