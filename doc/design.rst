@@ -226,8 +226,14 @@ SSN that event started from and the BlockAckReq flags after the move. This SSN
 can trail the true one, but only over acked and dropped MPDUs, which no event
 changes. The write stage moves the window from the SSN that the event before
 wrote one cycle earlier, when that event was of the same session, so the move
-stays out of the loop from one merge to the next, which is the longest path of
-the unit.
+stays out of the loop from one merge to the next.
+
+Inside the merge, the window and the covered and flushed parts of a bitmap are
+ranges of window indices. They are decoded from the low bits of the SSN, the
+next SN and the event SN, and only the full-window and direction tests use the
+12-bit differences. Each entry takes the result of the one operation that the
+event carries, computed from the entry as read, so the loop from one merge to
+the next is one range decode and one entry update deep.
 
 The MPDU records and their PNs are kept in RAM without reset. After reset the
 scoreboard writes every record once, one address per cycle, with

@@ -42,7 +42,8 @@ module clm_tx_ba_chk
     input logic                      reg_tba_tbl_rd_valid,
     input logic                      tba_reg_tbl_rd_ready,
     input logic                      tba_reg_tbl_rd_valid,
-    input logic                      count_full
+    input logic                      count_full,
+    input logic           [    12:0] merge_ops
 );
 
   logic [SN_W-1:0] used;
@@ -115,6 +116,10 @@ module clm_tx_ba_chk
     tba_ca_bar_valid && !ca_tba_bar_ready && !tba_ca_fence_valid |=> tba_ca_bar_valid && $stable(
       tba_ca_bar
   ));
+
+  // Give the merge one operation at a time, which its result select relies on
+  p_merge_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(merge_ops));
 
   // Track the SN of the last PN written to each record, cleared by a new MPDU
   always_ff @(posedge clk) begin
@@ -198,5 +203,9 @@ bind clm_tx_ba clm_tx_ba_chk #(
     .reg_tba_tbl_rd_valid(reg_tba_tbl_rd_valid),
     .tba_reg_tbl_rd_ready(tba_reg_tbl_rd_ready),
     .tba_reg_tbl_rd_valid(tba_reg_tbl_rd_valid),
-    .count_full          (count_full)
+    .count_full          (count_full),
+    .merge_ops           ({u_merge.op_setup, u_merge.op_new, u_merge.op_sent, u_merge.op_late,
+        u_merge.op_unsent, u_merge.op_error, u_merge.op_bitmap, u_merge.op_timeout,
+        u_merge.op_rts_fail, u_merge.op_drop, u_merge.op_expire, u_merge.op_sweep,
+        u_merge.op_flush})
 );

@@ -49,31 +49,43 @@ module clm_tba_merge
   logic       [    SN_W-1:0] delta;
   logic       [    SN_W-1:0] behind;
   logic                      ahead;
+  window_t                   event_onehot;
   window_t                   in_window;
   window_t                   covered;
   window_t                   flushed;
-  window_t                   covered_offset;
-  window_t                   flushed_offset;
+  window_t                   event_to_start;
+  window_t                   start_to_event;
   window_t                   inflight_before;
   window_t                   late_before;
   logic                      bar_unanswered;
   logic       [         3:0] retry_limit;
   logic       [         3:0] short_limit;
+  logic       [         3:0] retry_floor;
+  logic       [         3:0] short_floor;
   logic                      bar_released;
   tba_entry_t [WIN_SIZE-1:0] entries;
   tba_entry_t [WIN_SIZE-1:0] entries_before;
   logic                      unused_lifetime;
 
-  function automatic window_t rotate_left(input window_t value, input logic [WIN_W-1:0] amount);
-    return (value << amount) | (value >> (WIN_W'(WIN_SIZE) - amount));
+  // Mark the indices from start up to but not including stop, around the window
+  function automatic window_t index_range(input logic [WIN_W-1:0] start,
+                                          input logic [WIN_W-1:0] stop);
+    window_t from_start;
+    window_t from_stop;
+    for (int i = 0; i < WIN_SIZE; i++) begin
+      from_start[i] = (WIN_W'(i) >= start);
+      from_stop[i]  = (WIN_W'(i) >= stop);
+    end
+    return (start <= stop) ? (from_start & ~from_stop) : (from_start | ~from_stop);
   endfunction
 
-  // Count one failure against the retry limit
-  function automatic tba_entry_t fail_entry(input tba_entry_t entry, input logic [3:0] limit);
+  // Count one failure against the retry limit. The entry drops once its count before the
+  // failure reaches the limit less one, which keeps the increment off the state select.
+  function automatic tba_entry_t fail_entry(input tba_entry_t entry, input logic [3:0] floor);
     tba_entry_t result;
     result = entry;
     result.retries = (entry.retries == 4'hF) ? entry.retries : entry.retries + 4'd1;
-    result.state = (result.retries >= limit) ? ENTRY_DROPPED : ENTRY_FAILED;
+    result.state = (entry.retries >= floor) ? ENTRY_DROPPED : ENTRY_FAILED;
     return result;
   endfunction
 
@@ -93,14 +105,21 @@ module clm_tba_merge
   assign event_offset = event_sn - word_in.ssn;
   assign event_in_window = (event_offset < used);
   assign event_index = event_sn[WIN_W-1:0];
+  assign event_onehot = WIN_SIZE'(1) << event_index;
+
+  // Decode the window from the index ends, and the whole window when it is full
+  assign in_window = (used >= SN_W'(WIN_SIZE)) ? ALL_ENTRIES : index_range(
+      word_in.ssn[WIN_W-1:0], word_in.next_sn[WIN_W-1:0]
+  );
 
   always_comb begin
     for (int i = 0; i < WIN_SIZE; i++) begin
-      logic [WIN_W-1:0] offset;
-      offset = WIN_W'(i) - word_in.ssn[WIN_W-1:0];
-      in_window[i] = (SN_W'(offset) < used);
-      inflight_before[i] = in_window[i] && (word_in.entries[i].state == ENTRY_INFLIGHT);
-      late_before[i] = in_window[i] && (word_in.entries[i].state == ENTRY_LATE);
+      entries_before[i] = word_in.entries[i];
+      if (!in_window[i]) begin
+        entries_before[i].state = ENTRY_IDLE;
+      end
+      inflight_before[i] = (entries_before[i].state == ENTRY_INFLIGHT);
+      late_before[i] = (entries_before[i].state == ENTRY_LATE);
     end
   end
 
@@ -116,26 +135,33 @@ module clm_tba_merge
 
   assign retry_limit = clip_limit(is_ring ? short_retry_limit : long_retry_limit);
   assign short_limit = clip_limit(short_retry_limit);
+  assign retry_floor = retry_limit - 4'd1;
+  assign short_floor = short_limit - 4'd1;
 
   // Align the bitmap to the session's SSN modulo 4,096. Only an SSN up to the next SN flushes,
   // which makes the result the same from an SSN that still trails acked and dropped MPDUs.
+  // The covered and flushed parts are index ranges between the SSN and the event SN, so they
+  // are decoded from the two indices and not shifted.
   assign delta = event_sn - word_in.ssn;
   assign ahead = (delta != '0) && (delta <= used);
   assign behind = word_in.ssn - event_sn;
+  assign event_to_start = index_range(event_index, word_in.ssn[WIN_W-1:0]);
+  assign start_to_event = index_range(word_in.ssn[WIN_W-1:0], event_index);
 
   always_comb begin
     if (delta == '0) begin
-      covered_offset = '1;
-      flushed_offset = '0;
+      covered = ALL_ENTRIES;
+      flushed = '0;
     end else if (ahead) begin
-      covered_offset = (delta < SN_W'(WIN_SIZE)) ? (ALL_ENTRIES << delta[WIN_W-1:0]) : '0;
-      flushed_offset = ~covered_offset;
+      covered = (delta < SN_W'(WIN_SIZE)) ? event_to_start : '0;
+      flushed = (delta < SN_W'(WIN_SIZE)) ? start_to_event : ALL_ENTRIES;
     end else begin
-      covered_offset = (behind < SN_W'(WIN_SIZE)) ? (ALL_ENTRIES >> behind[WIN_W-1:0]) : '0;
-      flushed_offset = '0;
+      covered = (behind < SN_W'(WIN_SIZE)) ? start_to_event : '0;
+      flushed = '0;
     end
-    covered = rotate_left(covered_offset, word_in.ssn[WIN_W-1:0]);
-    flushed = event_ack_only ? '0 : rotate_left(flushed_offset, word_in.ssn[WIN_W-1:0]);
+    if (event_ack_only) begin
+      flushed = '0;
+    end
   end
 
   // Release a held BlockAckReq after BAR_TIMEOUT
@@ -146,122 +172,125 @@ module clm_tba_merge
   // delimiters alone, which can go while the BlockAckReq is queued, leaves its MPDUs late.
   assign bar_unanswered = op_timeout && (inflight_before == '0) && (late_before == '0);
 
-  // Apply the event to the entries
+  // Apply the event to the entries. Only one operation is set at a time, so each entry takes
+  // its result from the entry as read under every operation at once, and the one that applies
+  // is picked by an AND-OR rather than a chain of selects.
   always_comb begin
-    entries_before = word_in.entries;
-    entries = word_in.entries;
-    retry_mask = '0;
-    charge_mask = '0;
     for (int i = 0; i < WIN_SIZE; i++) begin
-      if (!in_window[i]) begin
-        entries_before[i].state = ENTRY_IDLE;
-        entries[i].state = ENTRY_IDLE;
+      tba_entry_t       original;
+      tba_entry_t       settled;
+      tba_entry_state_e state;
+      logic             at_event;
+      logic             waiting;
+      tba_entry_t       sent_entry;
+      tba_entry_t       late_entry;
+      tba_entry_t       bitmap_entry;
+      tba_entry_t       timeout_entry;
+      tba_entry_t       rts_entry;
+      tba_entry_t       unsent_entry;
+      tba_entry_t       dropped_entry;
+      logic             sent_hit;
+      logic             late_hit;
+      logic             unsent_hit;
+      logic             drop_hit;
+      logic             bitmap_retry;
+      logic             timeout_retry;
+      logic             timeout_charge;
+      logic             timeout_late;
+      logic             rts_hit;
+      logic             timeout_hit;
+      logic             kept;
+      tba_entry_t       picked;
+
+      original = entries_before[i];
+      state = original.state;
+      at_event = event_in_window && event_onehot[i];
+      waiting = state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT, ENTRY_UNSENT, ENTRY_LATE};
+
+      // Count each transmission, but not the second report of a ring frame with a bad word
+      sent_entry = original;
+      sent_entry.state = ENTRY_INFLIGHT;
+      if ((event_status != TXS_ECC) && (original.sent != 4'hF)) begin
+        sent_entry.sent = original.sent + 4'd1;
       end
-    end
+      sent_hit   = op_sent && at_event && waiting;
 
-    // Count each transmission, but not the second report of a ring frame with a bad word
-    if (op_sent && event_in_window) begin
-      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT,
-          ENTRY_UNSENT, ENTRY_LATE}) begin
-        entries[event_index].state = ENTRY_INFLIGHT;
-        if ((event_status != TXS_ECC) && (entries[event_index].sent != 4'hF)) begin
-          entries[event_index].sent = entries[event_index].sent + 4'd1;
-        end
+      // Charge a zero-length MPDU here, and mark it so that the answer to its PPDU does not
+      // charge it a second time for the same exchange
+      late_entry = fail_entry(original, retry_floor);
+      if (late_entry.state == ENTRY_FAILED) begin
+        late_entry.state = ENTRY_LATE;
       end
-    end
+      late_hit = op_late && at_event && waiting;
 
-    // Charge a zero-length MPDU here, and mark it so that the answer to its PPDU does not
-    // charge it a second time for the same exchange
-    if (op_late && event_in_window) begin
-      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT,
-          ENTRY_UNSENT, ENTRY_LATE}) begin
-        entries[event_index] = fail_entry(entries[event_index], retry_limit);
-        retry_mask[event_index] = 1'b1;
-        if (entries[event_index].state == ENTRY_FAILED) begin
-          entries[event_index].state = ENTRY_LATE;
-        end
+      // Return a new MPDU of a discarded plan for retry, uncharged
+      unsent_entry = original;
+      unsent_entry.state = ENTRY_UNSENT;
+      unsent_hit = op_unsent && at_event && (state == ENTRY_QUEUED);
+
+      // The lifetime sweep names a window index, not an SN. It also takes MPDUs of a plan that
+      // has not started, which the planner then plans again without them. A zero-length MPDU
+      // waits for the answer to its PPDU, which can still acknowledge an earlier transmission.
+      dropped_entry = original;
+      dropped_entry.state = ENTRY_DROPPED;
+      drop_hit = (op_error && at_event && waiting) ||
+          (op_drop && at_event && (state inside {ENTRY_FAILED, ENTRY_UNSENT, ENTRY_LATE})) ||
+          (op_expire && event_onehot[i] &&
+          (state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT}));
+
+      // Settle zero-length MPDUs first, then ack, flush or charge
+      settled = (state == ENTRY_LATE) ? settle_late(original) : original;
+      bitmap_entry = settled;
+      bitmap_retry = 1'b0;
+      if (covered[i] && event_bits[i] && (settled.state inside {ENTRY_INFLIGHT, ENTRY_FAILED}))
+      begin
+        bitmap_entry.state = ENTRY_ACKED;
+      end else if (flushed[i] && (settled.state inside {ENTRY_QUEUED, ENTRY_INFLIGHT,
+          ENTRY_FAILED, ENTRY_UNSENT})) begin
+        bitmap_entry.state = ENTRY_DROPPED;
+      end else if (state == ENTRY_INFLIGHT) begin
+        bitmap_entry = fail_entry(original, retry_floor);
+        bitmap_retry = 1'b1;
       end
-    end
 
-    // Return a new MPDU of a discarded plan for retry, uncharged
-    if (op_unsent && event_in_window && (entries[event_index].state == ENTRY_QUEUED)) begin
-      entries[event_index].state = ENTRY_UNSENT;
-    end
+      // Charge an unanswered A-MPDU or BlockAckReq to every MPDU of the session not yet acked.
+      // Only those on air count as retries, so a silent peer still reaches the retry limit
+      // while BlockAckReqs hold back the data. The charge waits for the exchange's own timeout,
+      // because the framer reports an MPDU sent well before its PPDU ends and the block ack
+      // can still be on its way long after that report.
+      timeout_retry = (state == ENTRY_INFLIGHT);
+      timeout_late = (state == ENTRY_LATE);
+      timeout_charge = !is_ring && (state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT});
+      timeout_entry = timeout_late ? settled : fail_entry(original, retry_floor);
 
-    if (op_error && event_in_window) begin
-      if (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_INFLIGHT,
-          ENTRY_UNSENT, ENTRY_LATE}) begin
-        entries[event_index].state = ENTRY_DROPPED;
+      // Charge a missing CTS to every MPDU waiting to go, against the short limit. A category
+      // ring charges only the frame of the RTS, because the later frames of its window can be
+      // to other stations.
+      rts_entry = fail_entry(original, short_floor);
+      if (((state inside {ENTRY_QUEUED, ENTRY_UNSENT}) ||
+          ((state == ENTRY_LATE) && (original.sent == '0))) &&
+          (rts_entry.state == ENTRY_FAILED)) begin
+        rts_entry.state = ENTRY_UNSENT;
       end
-    end
+      rts_hit = op_rts_fail && (state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT,
+          ENTRY_LATE}) && (!is_ring || at_event);
 
-    if (op_drop && event_in_window &&
-        (entries[event_index].state inside {ENTRY_FAILED, ENTRY_UNSENT, ENTRY_LATE})) begin
-      entries[event_index].state = ENTRY_DROPPED;
-    end
-
-    // The lifetime sweep names a window index, not an SN. It also takes MPDUs of a plan that
-    // has not started, which the planner then plans again without them. A zero-length MPDU
-    // waits for the answer to its PPDU, which can still acknowledge an earlier transmission.
-    if (op_expire && in_window[event_index] &&
-        (entries[event_index].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT})) begin
-      entries[event_index].state = ENTRY_DROPPED;
-    end
-
-    if (op_bitmap) begin
-      for (int i = 0; i < WIN_SIZE; i++) begin
-        if (entries[i].state == ENTRY_LATE) begin
-          entries[i] = settle_late(entries[i]);
-        end
-        if (covered[i] && event_bits[i] &&
-            (entries[i].state inside {ENTRY_INFLIGHT, ENTRY_FAILED})) begin
-          entries[i].state = ENTRY_ACKED;
-        end else if (flushed[i] && (entries[i].state inside {ENTRY_QUEUED, ENTRY_INFLIGHT,
-            ENTRY_FAILED, ENTRY_UNSENT})) begin
-          entries[i].state = ENTRY_DROPPED;
-        end else if (entries[i].state == ENTRY_INFLIGHT) begin
-          entries[i] = fail_entry(entries[i], retry_limit);
-          retry_mask[i] = 1'b1;
-        end
-      end
-    end
-
-    // Charge an unanswered A-MPDU or BlockAckReq to every MPDU of the session not yet acked.
-    // Only those on air count as retries, so a silent peer still reaches the retry limit
-    // while BlockAckReqs hold back the data. The charge waits for the exchange's own timeout,
-    // because the framer reports an MPDU sent well before its PPDU ends and the block ack can
-    // still be on its way long after that report.
-    if (op_timeout) begin
-      for (int i = 0; i < WIN_SIZE; i++) begin
-        if (entries[i].state == ENTRY_INFLIGHT) begin
-          entries[i] = fail_entry(entries[i], retry_limit);
-          retry_mask[i] = 1'b1;
-        end else if (entries[i].state == ENTRY_LATE) begin
-          entries[i] = settle_late(entries[i]);
-        end else if (!is_ring &&
-            (entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT})) begin
-          entries[i] = fail_entry(entries[i], retry_limit);
-          charge_mask[i] = 1'b1;
-        end
-      end
-    end
-
-    // Charge a missing CTS to every MPDU waiting to go, against the short limit. A category
-    // ring charges only the frame of the RTS, because the later frames of its window can be
-    // to other stations.
-    if (op_rts_fail) begin
-      for (int i = 0; i < WIN_SIZE; i++) begin
-        if ((entries[i].state inside {ENTRY_QUEUED, ENTRY_FAILED, ENTRY_UNSENT, ENTRY_LATE}) &&
-            (!is_ring || (event_in_window && (WIN_W'(i) == event_index)))) begin
-          entries[i] = fail_entry(entries[i], short_limit);
-          retry_mask[i] = 1'b1;
-          if (((entries_before[i].state inside {ENTRY_QUEUED, ENTRY_UNSENT}) ||
-              (entries_before[i].state == ENTRY_LATE && entries_before[i].sent == '0)) &&
-              (entries[i].state == ENTRY_FAILED)) begin
-            entries[i].state = ENTRY_UNSENT;
-          end
-        end
-      end
+      // Pick the result of the operation that applies
+      timeout_hit = op_timeout && (timeout_retry || timeout_late || timeout_charge);
+      kept = !(sent_hit || late_hit || unsent_hit || drop_hit || op_bitmap || timeout_hit ||
+          rts_hit);
+      picked = kept ? original : '0;
+      picked = picked | (sent_hit ? sent_entry : '0);
+      picked = picked | (late_hit ? late_entry : '0);
+      picked = picked | (unsent_hit ? unsent_entry : '0);
+      picked = picked | (drop_hit ? dropped_entry : '0);
+      picked = picked | (op_bitmap ? bitmap_entry : '0);
+      picked = picked | (timeout_hit ? timeout_entry : '0);
+      picked = picked | (rts_hit ? rts_entry : '0);
+      entries[i] = picked;
+      retry_mask[i] = late_hit || (op_bitmap && bitmap_retry) ||
+          (op_timeout && timeout_retry) || rts_hit;
+      charge_mask[i] = op_timeout && !timeout_retry && !timeout_late && timeout_charge;
     end
   end
 
