@@ -1522,6 +1522,61 @@ module tb_tx_agg;
     if (ready) hazard_send(2, 1'b1);
     room_of[0] = saved_room;
 
+    // Carry a ring frame with a 20 ms lifetime for 70 ms, past the wrap of its 16-bit read stamp
+    reg_all_cfg.ring_lifetime_us[0] = 16'd20000;
+    ca_agg_tsf_us = 16'd1000;
+    descs = {
+      hazard_desc(5, KIND_QOS_DATA, 0, 300, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 200, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 100, 0)
+    };
+    ring_restart(0, descs);
+    hazard_request(0);
+    hazard_wait(0, ready);
+    ok = ready && (hazard_records.size() == 1) && (hazard_records[0] == 0) && hazard_timed[0] &&
+         hazard_ages[0][15];
+    seen = $sformatf("ready %0d slots %p expiry ages %p", ready, hazard_records, hazard_ages);
+    hazard_check(ok, {"ring frame in its lifetime planned with the rest carried, ", seen});
+    if (ready) hazard_send(0, 1'b1);
+    tsf_advance(70000);
+    hazard_expire(0, ready);
+    ok = !ready && (hazard_records.size() != 0) && (hazard_records[0] == 1) &&
+         (hazard_unsent != 0);
+    foreach (hazard_ages[i]) ok = ok && hazard_timed[i] && !hazard_ages[i][15];
+    seen = $sformatf("offered %0d slots %p expiry ages %p unsent %0d", ready, hazard_records,
+                     hazard_ages, hazard_unsent);
+    hazard_check(ok, {"ring frame carried 70 ms past a 20 ms lifetime expires unsent, ", seen});
+    if (ready) hazard_send(0, 1'b1);
+    retries_of.delete(0);
+    reg_all_cfg.ring_lifetime_us[0] = '0;
+
+    // Restart a ring while its plan's descriptor request waits, and check that the frames of the
+    // burst then read from the new ring keep the time of that read
+    reg_all_cfg.ring_lifetime_us[1] = 16'd20000;
+    ca_agg_tsf_us = 16'd40000;
+    descs.delete();
+    ring_restart(1, descs);
+    desc_req_hold = 1'b1;
+    repeat (2) @(posedge clk);
+    hazard_request(1);
+    while (u_dut.u_plan.state_q != PL_NEW_REQ) @(posedge clk);
+    repeat (10) @(posedge clk);
+    descs = {
+      hazard_desc(5, KIND_QOS_DATA, 0, 400, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 500, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 600, 0)
+    };
+    ring_restart(1, descs);
+    @(negedge clk);
+    desc_req_hold = 1'b0;
+    hazard_wait(1, ready);
+    ok = ready && (hazard_records.size() == 1) && (hazard_records[0] == 0) && hazard_timed[0] &&
+         (hazard_expiries[0] == 40000 + 20000);
+    seen = $sformatf("ready %0d slots %p expiries %p", ready, hazard_records, hazard_expiries);
+    hazard_check(ok, {"frame read across a ring restart timed from its read, expiry 60000, ", seen});
+    if (ready) hazard_send(1, 1'b1);
+    reg_all_cfg.ring_lifetime_us[1] = '0;
+
     // Write a session entry between the planner's table read and its retry read. The scoreboard
     // takes the write first and gives the new setup count with the retries, while the planner's
     // copy still names the earlier station, so the plan must be discarded and made again.
@@ -1589,60 +1644,6 @@ module tb_tx_agg;
                      setup_gen_errors);
     hazard_check(ok, {"discarded plan's MPDUs returned under the new count, ", seen});
 
-    // Carry a ring frame with a 20 ms lifetime for 70 ms, past the wrap of its 16-bit read stamp
-    reg_all_cfg.ring_lifetime_us[0] = 16'd20000;
-    ca_agg_tsf_us = 16'd1000;
-    descs = {
-      hazard_desc(5, KIND_QOS_DATA, 0, 300, 0),
-      hazard_desc(5, KIND_QOS_DATA, 0, 200, 0),
-      hazard_desc(5, KIND_QOS_DATA, 0, 100, 0)
-    };
-    ring_restart(0, descs);
-    hazard_request(0);
-    hazard_wait(0, ready);
-    ok = ready && (hazard_records.size() == 1) && (hazard_records[0] == 0) && hazard_timed[0] &&
-         hazard_ages[0][15];
-    seen = $sformatf("ready %0d slots %p expiry ages %p", ready, hazard_records, hazard_ages);
-    hazard_check(ok, {"ring frame in its lifetime planned with the rest carried, ", seen});
-    if (ready) hazard_send(0, 1'b1);
-    tsf_advance(70000);
-    hazard_expire(0, ready);
-    ok = !ready && (hazard_records.size() != 0) && (hazard_records[0] == 1) &&
-         (hazard_unsent != 0);
-    foreach (hazard_ages[i]) ok = ok && hazard_timed[i] && !hazard_ages[i][15];
-    seen = $sformatf("offered %0d slots %p expiry ages %p unsent %0d", ready, hazard_records,
-                     hazard_ages, hazard_unsent);
-    hazard_check(ok, {"ring frame carried 70 ms past a 20 ms lifetime expires unsent, ", seen});
-    if (ready) hazard_send(0, 1'b1);
-    retries_of.delete(0);
-    reg_all_cfg.ring_lifetime_us[0] = '0;
-
-    // Restart a ring while its plan's descriptor request waits, and check that the frames of the
-    // burst then read from the new ring keep the time of that read
-    reg_all_cfg.ring_lifetime_us[1] = 16'd20000;
-    ca_agg_tsf_us = 16'd40000;
-    descs.delete();
-    ring_restart(1, descs);
-    desc_req_hold = 1'b1;
-    repeat (2) @(posedge clk);
-    hazard_request(1);
-    while (u_dut.u_plan.state_q != PL_NEW_REQ) @(posedge clk);
-    repeat (10) @(posedge clk);
-    descs = {
-      hazard_desc(5, KIND_QOS_DATA, 0, 400, 0),
-      hazard_desc(5, KIND_QOS_DATA, 0, 500, 0),
-      hazard_desc(5, KIND_QOS_DATA, 0, 600, 0)
-    };
-    ring_restart(1, descs);
-    @(negedge clk);
-    desc_req_hold = 1'b0;
-    hazard_wait(1, ready);
-    ok = ready && (hazard_records.size() == 1) && (hazard_records[0] == 0) && hazard_timed[0] &&
-         (hazard_expiries[0] == 40000 + 20000);
-    seen = $sformatf("ready %0d slots %p expiries %p", ready, hazard_records, hazard_expiries);
-    hazard_check(ok, {"frame read across a ring restart timed from its read, expiry 60000, ", seen});
-    if (ready) hazard_send(1, 1'b1);
-    reg_all_cfg.ring_lifetime_us[1] = '0;
     $display("tb: planner hazard cases done at cycle %0d, %0d failed", cycle, hazard_errors);
   endtask
 
