@@ -31,7 +31,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: $* clean"
 
 # Unit, model and top-level tests; COVERAGE=1 instruments the unit benches
-# and the small top build
+# and both top builds
 COVERAGE ?= 0
 test:
 	@mkdir -p $(BUILD_DIR)

@@ -28,8 +28,8 @@ def read_known():
 
 
 def measured(name):
-    """Unit benches and small top-level tests run instrumented builds."""
-    if name.startswith("top_small_"):
+    """Unit benches and the top-level tests of both builds run instrumented."""
+    if name.startswith(("top_small_", "top_large_")):
         return True
     return not name.startswith(("py_", "top_", "loop_"))
 

@@ -75,11 +75,7 @@ if [[ $name == top_build_* ]]; then
   cfg=${name#top_build_}
   small=0
   [ "$cfg" = small ] && small=1
-  # Instrument the small build only. The large build costs twice the CPU, and
-  # its large-only parameters are measured by the unit benches.
-  top_coverage=()
-  [ "$cfg" = small ] && top_coverage=("${coverage[@]}")
-  if verilator "${vflags[@]}" "${top_coverage[@]}" \
+  if verilator "${vflags[@]}" "${coverage[@]}" \
       -f dv/top/tb.f --top-module tb_top -GSMALL_BUILD=$small -Mdir "$out/obj" -o sim \
       -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
       >"$out/build.log" 2>&1; then

@@ -76,8 +76,8 @@ the jobs that `dv/full_only.list` keeps out of CI, worked example 1 and
 `loop_smoke`. They are kept out of CI because the large build simulates at
 about half the speed of the small one, and CI must finish on two cores.
 
-Outside CI, `make test COVERAGE=1` instruments the unit benches and the small
-top build, and `make coverage` then merges that run's data and checks lines,
+Outside CI, `make test COVERAGE=1` instruments the unit benches and both top
+builds, and `make coverage` then merges that run's data and checks lines,
 branches and the test plan's cover points against 90%. `make model` runs the
 Murphi models (needs `rumur`), `make synth` synthesizes the large build with
 the OpenROAD flow on ASAP7, times the netlist after a coarse placement and
