@@ -1035,30 +1035,39 @@ build               instrumented  measured tests
 ==================  ============  ============================================
 unit benches        yes           every bench in ``dv/unit``
 small top level     yes           every ``top_small_*`` test
-large top level     no            none
+large top level     yes           every ``top_large_*`` test
 two-block loopback  no            none
 Python models       no            none
 ==================  ============  ============================================
 
-The large top level and the loopback bench stay plain because an instrumented
-large build is the slowest step of the suite. Parameters that only the large
-build uses are measured by the unit benches that set them, such as
-``clm_rx_reorder_large``.
+The loopback bench stays plain. Its two blocks are the two builds, whose
+code the top-level tests of each build already measure.
 
-The instrumentation costs CPU time in the build far more than in the run.
-These figures were taken on the shared machine with the compiler cache off:
+The instrumentation roughly doubles the CPU time of ``make test``, and most
+of that is in the top-level runs, which slow down by almost three times. The
+figures below compare a ``make test COVERAGE=1`` on two jobs with the plain
+CI run of the same test lists on eight jobs. Both used a compiler cache, the
+plain run an empty one and the instrumented run the machine's shared one, so
+the instrumented build figures can be low.
 
-===============================  ============  ============
-step                             plain         instrumented
-===============================  ============  ============
-``clm_rx_reorder`` bench build   84 CPU-s      102 CPU-s
-``clm_rx_reorder`` bench run     0.74 CPU-s    0.78 CPU-s
-small top build                  not measured  1,483 CPU-s
-===============================  ============  ============
+================================  ==========  ==============  ============
+jobs                              count       plain (CPU-s)   instrumented
+================================  ==========  ==============  ============
+unit benches, build and run       30          1,376           1,651
+small top build                   1           542             831
+large top build                   1           585             1,394
+small top-level tests             123         1,792           4,715
+large top-level tests             14          157             264
+================================  ==========  ==============  ============
 
-The instrumented small top build took 35 minutes of wall time on two compile
-jobs, most of it in one 2.5 MB file of slow-path code. A plain small build
-started next to it was stopped to leave its core to the tests.
+The 26 jobs that the instrumented run left out are estimated from these
+ratios, 2.63 for the small top-level tests and 1.68 for the large ones, and the
+loopback jobs are plain in both runs. The plain run's 6,452 CPU-s of
+``make test`` then come to about 12,500 CPU-s instrumented, about 100 CPU
+minutes more, which would take the CI run from 137 to about 240 CPU minutes
+and past 120 minutes on two cores. The instrumented large top build alone
+takes 23 minutes of one core before its first test can start. Coverage
+therefore stays outside CI.
 
 ``make coverage`` runs nothing. It reads ``results.txt`` of the last
 ``make test`` in the same build folder, merges the data file of every
@@ -1142,6 +1151,92 @@ cover point                                  case                               
 ``c_rx_ring_read_error``                     receive buffer ring read error                                             ``host_ring_err``
 ``c_rx_write_error``, ``c_cpl_write_error``  receive data and completion write errors                                   ``host_write_err``
 ===========================================  =========================================================================  ==================================
+
+Measured coverage
+^^^^^^^^^^^^^^^^^
+
+The last instrumented run of this tree ran 178 of the 204 CI jobs with
+``COVERAGE=1``, each started through ``run_one.sh`` as ``make test`` starts
+it: all 30 unit benches, 123 of the 144 small top-level tests, 14 of the 19
+large ones, both loopback jobs, the model self-tests and both top builds, and
+every one passed. It ran on two jobs, the unit benches first and then the
+shortest tests, and was stopped for time. The 26 jobs left out are 21 small and
+5 large top-level tests of 27 to 84 CPU-s each in the plain run, and the
+figures moved by 0.2% or less over the last 60 jobs that ran. The figures below come from ``make
+coverage`` over those tests, with the exclusions of
+``dv/coverage/exclusions.tsv`` applied.
+
+==============  ==============  =======  ==============  ========
+unit            lines           line %   branches        branch %
+==============  ==============  =======  ==============  ========
+airtime         237/237         100.0    110/110         100.0
+chan_access     703/720         97.6     334/345         96.8
+crypto          758/760         99.7     575/577         99.7
+dma             839/843         99.5     409/415         98.6
+lib             127/127         100.0    83/83           100.0
+regs            602/612         98.4     321/330         97.3
+resp            130/130         100.0    63/64           98.4
+rx_deagg        677/678         99.9     275/277         99.3
+rx_reorder      343/346         99.1     147/151         97.4
+stage           248/248         100.0    133/137         97.1
+top             5/5             100.0    3/3             100.0
+tx_agg          2,058/2,068     99.5     1,117/1,126     99.2
+tx_ba           740/755         98.0     349/365         95.6
+total           7,467/7,529     99.2     3,919/3,983     98.4
+==============  ==============  =======  ==============  ========
+
+Verilator 5.052 never counts a ``case`` or ``if`` arm whose statement is a
+``return`` in a function, although the arm runs, so those arms show as missed
+whatever the tests do. This holds for ``tid_to_ac`` in ``clm_dma_ring`` and
+``clm_tx_ba``, ``entry_exists`` in ``clm_regs_window``, ``dup_slot`` in
+``clm_rx_deagg_commit``, ``shift_out`` and ``clamp_window`` in
+``clm_rx_reorder_step`` and ``clip_limit`` in ``clm_tba_merge``, 19 lines
+and 19 branches in all. They are reachable and are left in the figures
+rather than excluded.
+
+The other misses are reachable code that no CI test reaches:
+
+=============  ==========================================================================
+unit           missed conditions (file and line)
+=============  ==========================================================================
+chan_access    the RTS paths of ``clm_chan_access`` (369 to 383, a Duration answer with
+               the medium busy, and a match already there), a TXOP continuation that
+               finds no plan (413), a transmit end with ``aborted`` set (438), a zero
+               quantum in ``clm_ca_drr`` (156), a TXOP left above the need by more than
+               ``CYC_MAX`` in ``clm_ca_txop`` (101), a match during the RTS wait in
+               ``clm_ca_ctrl`` (184), the idle count at its ceiling and an LFSR fold of
+               zero in ``clm_ca_backoff`` (76, 188)
+crypto         ``clm_crypto_front`` header count short of ``HDR_BEATS`` (134), the
+               generation lap turn of ``clm_crypto_keys`` (308), which needs 255 writes
+               of one slot in a period
+dma            a drained MPDU no longer than its FCS and a data read that ends short of
+               the entry's last word in ``clm_dma_rx_drain`` (201, 261)
+regs           the pending count saturating in ``clm_regs_coalesce`` (50), the transmit
+               hold merge in ``clm_regs_count`` (257), and a counter read index past the
+               flat counters (647)
+resp           an air-time error answer, which sends Duration 0 (``clm_resp`` 225)
+rx_deagg       a non-HT receive start that is not taken as one MPDU and leaves the scan
+               idle in ``clm_rx_deagg_scan`` (391)
+rx_reorder     a store refused on an orphan slot (152, review case DR-2) and a hole flush
+               whose new head is at the window start or past the window in
+               ``clm_rx_reorder_step`` (244)
+stage          the saturating error-log counts of ``clm_stage_log`` (97, 102, 105), and a
+               receive entry of zero words in ``clm_stage_rx`` (409)
+tx_agg         in ``clm_tx_build`` an MPDU whose descriptors are empty or failed (499,
+               633, 636) and a crypto status error at the end of an MPDU (687, 690), a
+               fetch pad start (``clm_tx_build_fetch`` 282), a free-list stall
+               (``clm_tx_build_free`` 94) and a planner that gives up
+               (``clm_tx_plan_seq`` 110)
+tx_ba          the pending count saturating (``clm_tba_count`` 43), a drop of a failed,
+               unsent or late entry, and a late or error event on an entry in none of the
+               listed states in ``clm_tba_merge`` (176, 192, 198), retry-read and drop
+               stalls and an expired retry in ``clm_tba_retry`` (122, 138, 146), and a
+               drop issued from the drop queue of ``clm_tx_ba`` (576, 578)
+=============  ==========================================================================
+
+Of the 50 cover points, 49 are hit. ``c_rx_refused`` (a store refused
+because its slot is still held by an older SN) is planned for review case
+DR-2 and is reached by no test, so ``make coverage`` fails on it.
 
 Mutants
 -------

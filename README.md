@@ -258,6 +258,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 255 s on a loaded machine (70 s unloaded before), no error | `make model` |
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 29 killed, M27 and M32 proved equivalent, M20 waived, the three settled without simulation | `make mutants` |
+| line and branch coverage of the CI suite, both builds | 90% of lines and branches, every cover point hit | 99.2% of lines and 98.4% of branches, 49 of 50 cover points (`c_rx_refused` not hit), over 178 of the 204 CI jobs, 26 top-level tests of 27 to 84 plain CPU-s each not run; those 178 jobs took 9,611 CPU-s instrumented against 5,341 plain | `make test COVERAGE=1`, `make coverage` |
 | synthesis, large build | 320 MHz on ASAP7 | 951,704 cells, 118,782 flops, 1,061 macros, 515,456 µm²; at the slow corner after a coarse placement and buffering, worst slack -62.9 ps (TNS -2,748.2 ps, 145 failing endpoints), every failing path inside the transmit scoreboard, from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the best figure, -25.7 ps, came from an earlier tree before the read-stage forwarding select and the key and lifetime changes; this run's tree has the category-ring bursts and is the one before the fixes of RB-12 to RB-21, the lifetime start at the first descriptor read and the record clear | `make synth` |
 | synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on the tree before the changes listed under the synthesis row's known issue (35 minutes) | `make gates` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
@@ -345,6 +346,6 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
 | 320 MHz is missed at synthesis by 62.9 ps, best figure 25.7 ps on an earlier tree (`make synth`, large build, coarse placement), and the present tree was not synthesized | the builder's fetch stage with its passed-MPDU lookup (a path from the head of the buffer-request queue through a 4-by-64 select in the plan buffers to the DMA request valid), the framer's RAM queue, the session setup fence, the BlockAckReq SSN rule, the on-air marks, the split length RAM of the scoreboard and a new path from the AXI write response to the completion address offer came after that run and are untimed; in that run all 145 failing endpoints are inside the transmit scoreboard, on paths from its stage-2 session word through the bitmap merge (`u_merge`) to the stage-2 and stage-3 words and masks; the category-ring window added to that path; taking the forwarding select into the read stage moved the worst path but did not close it, and a further fix needs the merge split over two stages or the word narrowed on that path, not built |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
-| Coverage is below 90% and not in CI | the first figure (`make test COVERAGE=1` then `make coverage`) covers only the unit benches `bench_models`, `clm_airtime`, `clm_arb_rr`, `clm_chan_access`, `clm_rx_reorder`, `tx_agg` and `tx_framer` and the small top test `ba_latency`: 88.3% of lines and 83.9% of branches, with `dma`, `regs`, `resp` and `tx_ba` under 80% and 43 of the 49 cover points not hit; the rest of the suite did not run instrumented |
+| Coverage is not in CI, and the cover point `c_rx_refused` (review case DR-2) is hit by no test | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
 | CI runs worked example 1 and `loop_smoke` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
 | `clm_tx_ba.sv` has 992 lines of logic, `clm_tx_plan.sv` 707, `clm_chan_access.sv` 689, `clm_tx_plan_store.sv` 622 and `clm_tx_build.sv` 620 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session setup fence and the on-air marks added to them, and the builder's buffer-tail masks; the aggregator top and the DMA top are under 600; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
