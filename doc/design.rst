@@ -382,6 +382,25 @@ carries the ring's restart count as the scoreboard knew it when the frame was
 completed (``ring_epoch``), and the DMA moves a category ring's consumer index
 only for a completion of the current count.
 
+A session ring keeps a window of 64 SNs from the SN at its consumer index. A
+completion marks its SN there, and the consumer index moves past an MPDU once
+it and every MPDU before it are done. A write of the session entry leaves the
+window alone, because completions of the earlier setup are still written after
+it. Every completion request of a session MPDU carries the setup count of its
+MPDU (``session_gen``) and the session's window SN before the event that
+resolved it (``window_sn``, the record's own SN for a stale new record). The
+scoreboard queues every completion of a setup before the first one of a later
+setup, because a plan of the new setup is granted only when its pipeline and
+completion queue are empty, and the framer's and channel access events of the
+earlier setup complete nothing. The first completion with another count
+therefore finds the earlier MPDUs passed. The ring restarts its window at that
+completion's ``window_sn``, which is the first SN of the new setup since none
+of its MPDUs has resolved before. A ring whose table entry is written, or whose
+every fetched descriptor is completed when the session entry is written, takes
+its window from its next completion in the same way. The ring takes a
+completion only when the steps of the one before it have ended, so a new window
+never starts while MPDUs of the earlier one wait to be passed.
+
 When the framer reads an uncorrectable staging word in a category-ring frame,
 it reports the frame as sent a second time, with status ``TXS_ECC``, at the end
 of the MPDU. A frame that solicits no response then completes with

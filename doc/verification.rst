@@ -83,7 +83,11 @@ up a session entry for another station and TID while MPDUs of the first setup
 wait behind a hole. The DMA bench also fails a transmit completion write while
 the writes behind it are on the bus, and checks that no completion address
 follows the failing response and that the failed completion is written at
-slot 0 after the restart, followed by every later one. The deaggregator bench sends PPDUs with RX_ENABLE
+slot 0 after the restart, followed by every later one. It writes a transmit
+session entry again while completions of the earlier setup are still to come,
+with the new SSN far from the earlier SNs, inside their window and equal to
+the earlier SSN (that one written three times), and checks the consumer index
+after every completion. The deaggregator bench sends PPDUs with RX_ENABLE
 clear, set during a PPDU and cleared during one, and retries of MPDUs that
 were dropped for want of a host buffer or staging space.
 

@@ -47,6 +47,10 @@ module clm_dma_chk
     input logic      [1:0] cpl_queue_ok,
     input logic            step_push,
     input logic            step_in_ready,
+    input logic            ring_session_done,
+    input logic            ring_done_in_window,
+    input logic            ring_rebase,
+    input logic            ring_window_empty,
     input logic            rxbuf_discard_held
 );
 
@@ -69,6 +73,14 @@ module clm_dma_chk
   // Consumer steps always find room
   a_step_room :
   assert property (@(posedge clk) disable iff (!rst_n) step_push |-> step_in_ready);
+
+  // A session completion lands in its ring's window, and a later setup's first completion finds
+  // every MPDU of the earlier setup passed
+  a_session_done_window :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_session_done |-> ring_done_in_window);
+
+  a_session_rebase :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_rebase |-> ring_window_empty);
 
   // Read data is never held
   a_r_ready :
@@ -244,6 +256,10 @@ bind clm_dma clm_dma_chk u_dma_chk (
     }),
     .step_push(u_ring.step_push),
     .step_in_ready(u_ring.step_in_ready),
+    .ring_session_done(u_ring.op_valid_s1 && u_ring.valid_s1 && u_ring.session_done_s1),
+    .ring_done_in_window(u_ring.done_in_window_s1),
+    .ring_rebase(u_ring.op_valid_s1 && u_ring.valid_s1 && u_ring.rebase_s1),
+    .ring_window_empty(u_ring.word_s1.done == '0),
     .rxbuf_discard_held(u_rxbuf.discard_q <= u_rxbuf.fifo_count),
     .port_ready({
       dma_reg_tbl_wr_ready,

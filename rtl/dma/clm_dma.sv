@@ -120,7 +120,6 @@ module clm_dma
 );
 
   localparam int unsigned TX_RINGS = AC_NUM + (SMALL_BUILD ? 16 : 256);
-  localparam int unsigned TX_SIDE_W = RING_EPOCH_W + RING_W + RING_INDEX_W + SN_W + 6;
   localparam int unsigned CLIENT_DESC = 0;
   localparam int unsigned CLIENT_TX_DATA = 1;
   localparam int unsigned CLIENT_RX_RING = 2;
@@ -128,6 +127,19 @@ module clm_dma
   localparam int unsigned CLIENT_TX_CPL = 1;
   localparam int unsigned CLIENT_RX_CPL = 2;
   localparam int unsigned TX_CPL_PHASE_BIT = 63;
+
+  // Ring fields that travel with a transmit completion write
+  typedef struct packed {
+    logic [RING_EPOCH_W-1:0] epoch;
+    logic [SESS_GEN_W-1:0]   gen;
+    logic [SN_W-1:0]         window_sn;
+    logic [RING_W-1:0]       ring;
+    logic [RING_INDEX_W-1:0] index;
+    logic [SN_W-1:0]         sn;
+    logic [5:0]              msdus;
+  } tx_side_t;
+
+  localparam int unsigned TX_SIDE_W = $bits(tx_side_t);
   localparam int unsigned RX_CPL_PHASE_BIT = 39;
 
   // Routing of table writes and doorbells
@@ -160,10 +172,10 @@ module clm_dma
   dma_ring_rd_t                                    rxbuf_state;
   tx_cpl_t                                         tx_cpl_data;
   logic         [      RING_W-1:0]                 tx_cpl_ring;
-  logic         [   TX_SIDE_W-1:0]                 tx_cpl_side;
+  tx_side_t                                        tx_cpl_side;
   logic                                            tx_done_valid;
   logic                                            tx_done_ready;
-  logic         [   TX_SIDE_W-1:0]                 tx_done_side;
+  tx_side_t                                        tx_done_side;
   logic                                            tx_cpl_written;
   logic                                            tx_cpl_error;
   logic                                            rx_cpl_valid;
@@ -313,11 +325,13 @@ module clm_dma
       .ring_desc_job_size_exp(job_size_exp),
       .cpl_ring_done_valid(tx_done_valid),
       .ring_cpl_done_ready(tx_done_ready),
-      .cpl_ring_done_ring(tx_done_side[TX_SIDE_W-RING_EPOCH_W-1-:RING_W]),
-      .cpl_ring_done_index(tx_done_side[SN_W+6+:RING_INDEX_W]),
-      .cpl_ring_done_sn(tx_done_side[6+:SN_W]),
-      .cpl_ring_done_msdus(tx_done_side[5:0]),
-      .cpl_ring_done_epoch(tx_done_side[TX_SIDE_W-1-:RING_EPOCH_W]),
+      .cpl_ring_done_ring(tx_done_side.ring),
+      .cpl_ring_done_index(tx_done_side.index),
+      .cpl_ring_done_sn(tx_done_side.sn),
+      .cpl_ring_done_msdus(tx_done_side.msdus),
+      .cpl_ring_done_epoch(tx_done_side.epoch),
+      .cpl_ring_done_gen(tx_done_side.gen),
+      .cpl_ring_done_window_sn(tx_done_side.window_sn),
       .dma_ring_restart_valid(dma_ring_restart_valid),
       .dma_ring_restart_ring(dma_ring_restart_ring),
       .dma_ring_restart_epoch(dma_ring_restart_epoch),
@@ -459,13 +473,15 @@ module clm_dma
     tx_cpl_data.msdus = 16'(tba_dma_cpl.msdus);
   end
 
-  assign tx_cpl_side = {
-    tba_dma_cpl.ring_epoch,
-    tx_cpl_ring,
-    tba_dma_cpl.desc_index + RING_INDEX_W'(tba_dma_cpl.msdus),
-    tba_dma_cpl.cpl.sn,
-    tba_dma_cpl.msdus
-  };
+  assign tx_cpl_side = '{
+          epoch: tba_dma_cpl.ring_epoch,
+          gen: tba_dma_cpl.session_gen,
+          window_sn: tba_dma_cpl.window_sn,
+          ring: tx_cpl_ring,
+          index: tba_dma_cpl.desc_index + RING_INDEX_W'(tba_dma_cpl.msdus),
+          sn: tba_dma_cpl.cpl.sn,
+          msdus: tba_dma_cpl.msdus
+      };
 
   clm_dma_cpl_wr #(
       .PHASE_BIT(TX_CPL_PHASE_BIT),

@@ -50,6 +50,8 @@ module clm_dma_ring
     input  logic [        SN_W-1:0] cpl_ring_done_sn,
     input  logic [             5:0] cpl_ring_done_msdus,
     input  logic [RING_EPOCH_W-1:0] cpl_ring_done_epoch,
+    input  logic [  SESS_GEN_W-1:0] cpl_ring_done_gen,
+    input  logic [        SN_W-1:0] cpl_ring_done_window_sn,
 
     // Category ring restarts by a table write
     output logic                    dma_ring_restart_valid,
@@ -89,6 +91,8 @@ module clm_dma_ring
     logic [RING_INDEX_W-1:0] fetch;
     logic [RING_INDEX_W-1:0] consumer;
     // Session rings: SN at the consumer, and completions written ahead of it
+    logic                            window_unset;
+    logic [SESS_GEN_W-1:0]           window_gen;
     logic [SN_W-1:0]                 consumer_sn;
     logic [DONE_WIN-1:0]             done;
     logic [DONE_WIN-1:0][5:0]        done_msdus;
@@ -108,8 +112,10 @@ module clm_dma_ring
   logic           [RING_INDEX_W-1:0] index_s0;
   logic           [        SN_W-1:0] sn_s0;
   logic           [             5:0] msdus_s0;
+  logic           [  SESS_GEN_W-1:0] gen_s0;
+  logic           [        SN_W-1:0] window_sn_s0;
   logic                              fetch_room;
-  logic                              step_room;
+  logic                              done_room;
 
   ring_op_e                          op_s1;
   logic                              op_valid_s1;
@@ -117,6 +123,8 @@ module clm_dma_ring
   logic           [RING_INDEX_W-1:0] index_s1;
   logic           [        SN_W-1:0] sn_s1;
   logic           [             5:0] msdus_s1;
+  logic           [  SESS_GEN_W-1:0] gen_s1;
+  logic           [        SN_W-1:0] window_sn_s1;
   logic           [  TBL_DATA_W-1:0] data_s1;
   desc_req_t                         fetch_s1;
   dma_ring_rd_t                      other_s1;
@@ -142,6 +150,10 @@ module clm_dma_ring
   ring_entry_t                       setup_entry_s1;
   tx_sess_entry_t                    session_entry_s1;
   logic                              session_ring_s1;
+  logic                              session_done_s1;
+  logic                              rebase_s1;
+  logic           [        SN_W-1:0] head_sn_s1;
+  logic           [    DONE_WIN-1:0] done_kept_s1;
   logic           [        SN_W-1:0] done_offset_s1;
   logic                              done_in_window_s1;
   logic           [    DONE_WIN-1:0] done_merged_s1;
@@ -162,8 +174,10 @@ module clm_dma_ring
   assign fetch_room = (32'(desc_ring_job_count) + 32'(op_valid_s1 && (op_s1 == OP_FETCH))
                        + 32'(ring_desc_job_valid)) < JOB_FIFO_DEPTH;
 
-  // A completion may leave a step behind it, so keep room for the one in flight
-  assign step_room = (32'(step_count) + 2) <= STEP_FIFO_DEPTH;
+  // Take a completion only once the steps of the one before are done. A completion of a later
+  // setup empties the window, so it must not overtake the last MPDUs of the earlier setup.
+  assign done_room = (step_count == '0) &&
+                     !(op_valid_s1 && ((op_s1 == OP_DONE) || (op_s1 == OP_STEP)));
 
   always_comb begin
     op_valid_s0 = 1'b1;
@@ -173,6 +187,8 @@ module clm_dma_ring
     sn_s0 = cpl_ring_done_sn;
     msdus_s0 = cpl_ring_done_msdus;
     epoch_s0 = cpl_ring_done_epoch;
+    gen_s0 = cpl_ring_done_gen;
+    window_sn_s0 = cpl_ring_done_window_sn;
     ring_top_setup_ready = 1'b0;
     ring_top_read_ready = 1'b0;
     ring_cpl_done_ready = 1'b0;
@@ -190,7 +206,7 @@ module clm_dma_ring
     end else if (step_valid) begin
       op_s0 = OP_STEP;
       ring_s0 = step_ring;
-    end else if (cpl_ring_done_valid && step_room) begin
+    end else if (cpl_ring_done_valid && done_room) begin
       op_s0 = OP_DONE;
       ring_s0 = cpl_ring_done_ring;
       index_s0 = cpl_ring_done_index;
@@ -222,6 +238,8 @@ module clm_dma_ring
       sn_s1 <= sn_s0;
       msdus_s1 <= msdus_s0;
       epoch_s1 <= epoch_s0;
+      gen_s1 <= gen_s0;
+      window_sn_s1 <= window_sn_s0;
       data_s1 <= top_ring_setup_data;
       fetch_s1 <= agg_ring_fetch;
       other_s1 <= top_ring_read_other;
@@ -258,12 +276,21 @@ module clm_dma_ring
   // its SN, and move the consumer past the MPDU at its SN only when that
   // MPDU is done, one MPDU per operation. MPDUs take SNs in ring order.
   assign session_ring_s1 = (32'(ring_s1) >= AC_NUM);
-  assign done_offset_s1 = sn_s1 - word_s1.consumer_sn;
+
+  // Restart the window at the first completion of a later setup. Every completion of the
+  // earlier setup is written before it, so the earlier MPDUs have all been passed by then, and
+  // the window start that came with it is the first SN of its setup.
+  assign session_done_s1 = (op_s1 == OP_DONE) && session_ring_s1;
+  assign rebase_s1 = session_done_s1 && (word_s1.window_unset || (gen_s1 != word_s1.window_gen));
+  assign head_sn_s1 = rebase_s1 ? window_sn_s1 : word_s1.consumer_sn;
+  assign done_kept_s1 = rebase_s1 ? '0 : word_s1.done;
+
+  assign done_offset_s1 = sn_s1 - head_sn_s1;
   assign done_in_window_s1 = (32'(done_offset_s1) < DONE_WIN);
-  assign head_slot_s1 = word_s1.consumer_sn[DONE_WIN_W-1:0];
+  assign head_slot_s1 = head_sn_s1[DONE_WIN_W-1:0];
 
   always_comb begin
-    done_merged_s1  = word_s1.done;
+    done_merged_s1  = done_kept_s1;
     msdus_merged_s1 = word_s1.done_msdus;
     if ((op_s1 == OP_DONE) && done_in_window_s1) begin
       done_merged_s1[sn_s1[DONE_WIN_W-1:0]]  = 1'b1;
@@ -309,14 +336,18 @@ module clm_dma_ring
         next_word_s1.fetch = '0;
         next_word_s1.consumer = '0;
         next_word_s1.done = '0;
+        next_word_s1.window_unset = 1'b1;
         next_valid_s1 = setup_entry_s1.valid && is_tx_s1;
         ram_wr_en = is_tx_s1;
       end
+      // Keep the window of the earlier setup, whose completions can still follow. A ring with
+      // every fetched descriptor completed has none left, so its next completion sets the window.
       OP_SESSION: begin
         next_word_s1.station = session_entry_s1.station;
         next_word_s1.ac = tid_to_ac(session_entry_s1.tid);
-        next_word_s1.consumer_sn = session_entry_s1.ssn;
-        next_word_s1.done = '0;
+        if (word_s1.consumer == word_s1.fetch) begin
+          next_word_s1.window_unset = 1'b1;
+        end
         ram_wr_en = is_tx_s1;
       end
       OP_DONE, OP_STEP: begin
@@ -328,10 +359,15 @@ module clm_dma_ring
         end else begin
           next_word_s1.done = done_merged_s1;
           next_word_s1.done_msdus = msdus_merged_s1;
+          next_word_s1.consumer_sn = head_sn_s1;
+          if (op_s1 == OP_DONE) begin
+            next_word_s1.window_unset = 1'b0;
+            next_word_s1.window_gen = gen_s1;
+          end
           if (head_done_s1) begin
             next_word_s1.done[head_slot_s1] = 1'b0;
             next_word_s1.consumer = word_s1.consumer + RING_INDEX_W'(msdus_merged_s1[head_slot_s1]);
-            next_word_s1.consumer_sn = word_s1.consumer_sn + 1'b1;
+            next_word_s1.consumer_sn = head_sn_s1 + 1'b1;
           end
         end
         ram_wr_en = valid_s1;

@@ -741,6 +741,8 @@ package clm_pkg;
     logic                  station_known;  // category ring frame counted for station
     logic [STA_W-1:0]      station;
     logic [RING_EPOCH_W-1:0] ring_epoch;   // category ring restarts seen when it resolved
+    logic [SESS_GEN_W-1:0] session_gen;  // setup count of a session MPDU
+    logic [SN_W-1:0]       window_sn;    // session window start before the event that resolved it
     tx_cpl_t               cpl;
   } tx_cpl_req_t;
 

@@ -14,6 +14,7 @@ module clm_tba_cpl
     input  logic                              push_valid,
     input  logic       [ QUEUE_ID_W-1:0]      push_session,
     input  logic       [RING_EPOCH_W-1:0]     push_epoch,
+    input  logic       [  SESS_GEN_W-1:0]     push_gen,
     input  logic       [      STA_W-1:0]      push_station,
     input  logic       [       SN_W-1:0]      push_base,
     input  logic       [   WIN_SIZE-1:0]      push_ok_mask,
@@ -45,6 +46,7 @@ module clm_tba_cpl
   typedef struct packed {
     logic [QUEUE_ID_W-1:0]    session;
     logic [RING_EPOCH_W-1:0]  epoch;
+    logic [SESS_GEN_W-1:0]    gen;
     logic [STA_W-1:0]         station;
     logic [SN_W-1:0]          base;
     logic [WIN_SIZE-1:0]      ok_mask;
@@ -79,6 +81,7 @@ module clm_tba_cpl
   assign push_job = '{
           session: push_session,
           epoch: push_epoch,
+          gen: push_gen,
           station: push_station,
           base: push_base,
           ok_mask: push_ok_mask,
@@ -186,6 +189,8 @@ module clm_tba_cpl
       tba_dma_cpl.cpl.status <= job.ok_mask[index_q] ? job.ok_status : job.drop_status;
       tba_dma_cpl.cpl.sn <= sn_q;
       tba_dma_cpl.ring_epoch <= job.epoch;
+      tba_dma_cpl.session_gen <= job.gen;
+      tba_dma_cpl.window_sn <= job.base;
       // Name the session's station as the MPDUs resolved, ahead of any rewrite of the entry
       if (job.session >= QUEUE_ID_W'(AC_NUM)) begin
         tba_dma_cpl.station <= job.station;

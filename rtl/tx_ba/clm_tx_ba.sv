@@ -135,6 +135,7 @@ module clm_tx_ba
     logic [GEN_W-1:0]      gen;
     logic                  bar_clear;
     logic                  retire;
+    logic [GEN_W-1:0]      retire_gen;
     logic [STA_W-1:0]      station;
     mpdu_size_t            size;
     tx_sess_entry_t        setup;
@@ -535,6 +536,7 @@ module clm_tx_ba
         new_pop = 1'b1;
         issue.op = new_out_current ? OP_NEW : OP_STALE;
         issue.retire = !new_out_current;
+        issue.retire_gen = new_out.gen;
         issue.station = new_out.station;
         issue.session = new_out.session;
         issue.sn = new_out.sn;
@@ -1041,6 +1043,7 @@ module clm_tx_ba
       .push_valid        ((cpl_ok_mask_s3 | cpl_drop_mask_s3) != '0),
       .push_session      (s3_q.session),
       .push_epoch        (ring_epoch_q[s3_q.session[1:0]]),
+      .push_gen          (s3_q.retire ? s3_q.retire_gen : s3_q.gen),
       .push_station      (s3_q.retire ? s3_q.station : station_s3_q),
       .push_base         (is_ring_s3 ? move_base_s3_q : (s3_q.retire ? s3_q.sn : base_s3_q)),
       .push_ok_mask      (cpl_ok_mask_s3),

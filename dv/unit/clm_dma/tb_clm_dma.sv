@@ -1308,6 +1308,10 @@ module tb_clm_dma
       c.msdus = 6'(msdus[i]);
       c.cpl.sn = SN_W'(4092 + i);
       c.cpl.cookie = 32'(i);
+      // The scoreboard window starts at the first SN not yet resolved
+      expected = 0;
+      while (expected < 10 && done[expected]) expected++;
+      c.window_sn = SN_W'(4092 + expected);
       @(negedge clk);
       tba_dma_cpl_valid = 1'b1;
       tba_dma_cpl = with_epoch(c);
@@ -1330,6 +1334,148 @@ module tb_clm_dma
             "after SN %0d the consumer is %0d, expected %0d", 4092 + i, state.hw_index, expected));
     end
     ring_setup(RING_TX_CPL, TX_CPL_BASE, 4);
+  endtask
+
+  // One session MPDU of a setup, completed through the side channel
+  typedef struct {
+    int unsigned sn;
+    int unsigned first;
+    int unsigned msdus;
+    int unsigned gen;
+    int unsigned window_sn;
+  } rewrite_cpl_t;
+
+  task automatic session_cpl(input int unsigned session, input rewrite_cpl_t m);
+    tx_cpl_req_t c;
+    c = '0;
+    c.txq.is_session = 1'b1;
+    c.txq.session = SESS_W'(session);
+    c.desc_index = 16'(m.first);
+    c.msdus = 6'(m.msdus);
+    c.session_gen = SESS_GEN_W'(m.gen);
+    c.window_sn = SN_W'(m.window_sn);
+    c.cpl.sn = SN_W'(m.sn);
+    c.cpl.cookie = 32'(m.sn);
+    @(negedge clk);
+    tba_dma_cpl_valid = 1'b1;
+    tba_dma_cpl = c;
+    do @(posedge clk); while (!dma_tba_cpl_ready);
+    tba_dma_cpl_valid <= 1'b0;
+  endtask
+
+  // Wait for the consumer index to settle, then compare it
+  task automatic expect_consumer(input int unsigned ring, input int unsigned expected,
+                                 input string what);
+    dma_ring_rd_t state;
+    for (int w = 0; w < 40; w++) begin
+      tick(50);
+      table_read(ring, state);
+      if (state.hw_index == 16'(expected)) break;
+    end
+    tick(100);
+    table_read(ring, state);
+    check(state.hw_index == 16'(expected), $sformatf(
+          "%s: consumer %0d, expected %0d", what, state.hw_index, expected));
+  endtask
+
+  // Session 4 on ring 8 written again while completions of the earlier setup are still to come.
+  // Six MPDUs of the earlier setup hold slots 0 to 7, and the descriptors behind them go to the
+  // new setup. Each completion is checked for the consumer index it must leave.
+  task automatic test_session_rewrite(input string label, input int unsigned old_ssn,
+                                      input int unsigned new_ssn, input bit twice);
+    localparam logic [39:0] REWRITE_BASE = 40'h00_1003_0000;
+    localparam int unsigned REWRITE_SIZE_EXP = 5;
+    localparam int unsigned OLD_MPDUS = 6;
+    localparam int unsigned NEW_MPDUS = 3;
+    tx_sess_entry_t s;
+    int unsigned msdus[OLD_MPDUS + NEW_MPDUS];
+    int unsigned first[OLD_MPDUS + NEW_MPDUS];
+    bit done[OLD_MPDUS + NEW_MPDUS];
+    int unsigned late_order[5];
+    int unsigned new_order[NEW_MPDUS];
+    int unsigned slot;
+    int unsigned expected;
+    int unsigned gen;
+    int unsigned start_sn;
+    rewrite_cpl_t m;
+    $display("phase: session entry written again, %s", label);
+    msdus = '{1, 2, 1, 1, 2, 1, 1, 2, 1};
+    slot = 0;
+    foreach (msdus[i]) begin
+      first[i] = slot;
+      slot += msdus[i];
+      done[i] = 1'b0;
+    end
+    ring_setup(RING_TX_CPL, TX_CPL_BASE, 4);
+    gen = 0;
+    s = '0;
+    s.valid = 1'b1;
+    s.station = STA_W'(2);
+    s.tid = 4'd1;
+    s.win_size = 7'd16;
+    s.ssn = SN_W'(old_ssn);
+    table_write(TBL_TX_SESS, 4, 128'(s));
+    ring_setup(8, REWRITE_BASE, REWRITE_SIZE_EXP);
+    fill_descs(REWRITE_BASE, 0, slot, REWRITE_SIZE_EXP);
+    doorbell(8, slot);
+    desc_request(8, 0, 8, 1'b0);
+    desc_request(8, 0, 8, 1'b0);
+    expect_descs(8, REWRITE_BASE, REWRITE_SIZE_EXP, 0, 8, {label, ": first burst"});
+    expect_descs(8, REWRITE_BASE, REWRITE_SIZE_EXP, 8, slot - 8, {label, ": second burst"});
+
+    // Complete the first MPDU before the write
+    m = '{sn: old_ssn, first: first[0], msdus: msdus[0], gen: gen, window_sn: old_ssn};
+    session_cpl(4, m);
+    done[0] = 1'b1;
+    expect_consumer(8, first[1], {label, ": before the write"});
+
+    // Write the entry, and with twice set write it once more with an empty setup between
+    s.ssn = SN_W'(new_ssn);
+    table_write(TBL_TX_SESS, 4, 128'(s));
+    if (twice) begin
+      s.ssn = SN_W'(new_ssn + 7);
+      table_write(TBL_TX_SESS, 4, 128'(s));
+      s.ssn = SN_W'(new_ssn);
+      table_write(TBL_TX_SESS, 4, 128'(s));
+    end
+
+    // The earlier setup's MPDUs complete after the write, one acknowledged out of order
+    late_order = '{2, 1, 3, 5, 4};
+    foreach (late_order[k]) begin
+      int unsigned i;
+      i = late_order[k];
+      start_sn = old_ssn + 1;
+      m = '{sn: old_ssn + i, first: first[i], msdus: msdus[i], gen: gen, window_sn: start_sn};
+      session_cpl(4, m);
+      done[i] = 1'b1;
+      expected = 0;
+      for (int j = 0; j < OLD_MPDUS && done[j]; j++) expected += msdus[j];
+      expect_consumer(8, expected, $sformatf("%s: earlier SN %0d after the write", label,
+                                             old_ssn + i));
+    end
+
+    // The new setup's MPDUs complete out of order
+    gen += twice ? 3 : 1;
+    new_order = '{1, 0, 2};
+    foreach (new_order[k]) begin
+      int unsigned i;
+      i = OLD_MPDUS + new_order[k];
+      start_sn = new_ssn;
+      while (start_sn < new_ssn + NEW_MPDUS && done[OLD_MPDUS + start_sn - new_ssn]) start_sn++;
+      m = '{sn: new_ssn + new_order[k], first: first[i], msdus: msdus[i], gen: gen,
+            window_sn: start_sn % 4096};
+      m.sn = m.sn % 4096;
+      session_cpl(4, m);
+      done[i] = 1'b1;
+      expected = 0;
+      for (int j = 0; j < OLD_MPDUS + NEW_MPDUS && done[j]; j++) expected += msdus[j];
+      expect_consumer(8, expected, $sformatf("%s: new SN %0d", label, m.sn));
+    end
+    check(expected == slot, $sformatf("%s: %0d of %0d slots returned", label, expected, slot));
+
+    // Leave the ring and the queues as they were
+    ring_setup(RING_TX_CPL, TX_CPL_BASE, 4);
+    qevent_seen.delete();
   endtask
 
   task automatic test_receive();
@@ -1984,6 +2130,10 @@ module tb_clm_dma
     test_tx_completions();
     test_cpl_halt_inflight();
     test_out_of_order();
+    test_session_rewrite("new SSN far from the earlier SNs", 100, 2000, 1'b0);
+    test_session_rewrite("new SSN inside the earlier window", 300, 302, 1'b0);
+    test_session_rewrite("new SSN equal to the earlier one, written three times", 4094, 4094,
+                         1'b1);
     test_receive();
     test_reset();
     test_mixed();
