@@ -731,12 +731,12 @@ earlier slot of that ring are written.
 
 This holds on a session ring across writes of its session entry. The MPDUs of
 the earlier setup keep the slots from the consumer index up to the first
-descriptor that the new setup takes, and their completions, written after the
-write, pass those slots as usual. The slots of the new setup are passed only
-after them. The block tells the setups of a ring apart by the count of writes
-of the session entry, kept modulo 16. Make fewer than 16 writes of one session
-entry while the block holds descriptors of its ring whose completions are not
-yet written.
+descriptor that the new setup takes. Their completions, which can be written
+well after the write, pass those slots as usual, and the slots of the new
+setup are passed only after them. The block tells the setups of a ring apart
+by the count of writes of the session entry, kept modulo 16, so make fewer
+than 16 writes of one session entry while the block holds descriptors of its
+ring that are not yet completed.
 
 A category ring sends its frames in ring order, one at a time on air, and
 stages the next while the one before waits for its ACK. The block reads a

@@ -86,8 +86,9 @@ follows the failing response and that the failed completion is written at
 slot 0 after the restart, followed by every later one. It writes a transmit
 session entry again while completions of the earlier setup are still to come,
 with the new SSN far from the earlier SNs, inside their window and equal to
-the earlier SSN (that one written three times), and checks the consumer index
-after every completion. The deaggregator bench sends PPDUs with RX_ENABLE
+the earlier SSN (that one written three times), and writes it twice before
+any completion of three setups arrives. It checks the consumer index after
+every completion. The deaggregator bench sends PPDUs with RX_ENABLE
 clear, set during a PPDU and cleared during one, and retries of MPDUs that
 were dropped for want of a host buffer or staging space.
 

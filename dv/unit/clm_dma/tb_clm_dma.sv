@@ -1478,6 +1478,66 @@ module tb_clm_dma
     qevent_seen.delete();
   endtask
 
+  // Three setups of session 4 back to back, the last two written before any completion. The
+  // middle setup's two MPDUs complete as the third write drops them, in SN order.
+  task automatic test_session_chain();
+    localparam logic [39:0] CHAIN_BASE = 40'h00_1003_0000;
+    localparam int unsigned CHAIN_SIZE_EXP = 5;
+    localparam int unsigned CHAIN_MPDUS = 6;
+    tx_sess_entry_t s;
+    rewrite_cpl_t mpdu[CHAIN_MPDUS];
+    int unsigned order[CHAIN_MPDUS];
+    int unsigned ssn[3];
+    bit done[CHAIN_MPDUS];
+    int unsigned slot;
+    int unsigned expected;
+    $display("phase: session entry written twice before any completion");
+    ssn = '{4090, 10, 40};
+    slot = 0;
+    for (int i = 0; i < CHAIN_MPDUS; i++) begin
+      mpdu[i].sn = (ssn[i / 2] + i % 2) % 4096;
+      mpdu[i].first = slot;
+      mpdu[i].msdus = 1 + i % 2;
+      mpdu[i].gen = 5 + i / 2;
+      mpdu[i].window_sn = ssn[i / 2];
+      slot += mpdu[i].msdus;
+      done[i] = 1'b0;
+    end
+    ring_setup(RING_TX_CPL, TX_CPL_BASE, 4);
+    s = '0;
+    s.valid = 1'b1;
+    s.station = STA_W'(2);
+    s.tid = 4'd1;
+    s.win_size = 7'd16;
+    s.ssn = SN_W'(ssn[0]);
+    table_write(TBL_TX_SESS, 4, 128'(s));
+    ring_setup(8, CHAIN_BASE, CHAIN_SIZE_EXP);
+    fill_descs(CHAIN_BASE, 0, slot, CHAIN_SIZE_EXP);
+    doorbell(8, slot);
+    desc_request(8, 0, 8, 1'b0);
+    desc_request(8, 0, 8, 1'b0);
+    expect_descs(8, CHAIN_BASE, CHAIN_SIZE_EXP, 0, 8, "chain: first burst");
+    expect_descs(8, CHAIN_BASE, CHAIN_SIZE_EXP, 8, slot - 8, "chain: second burst");
+
+    // Write the second and third setups, then complete in the order the scoreboard would
+    s.ssn = SN_W'(ssn[1]);
+    table_write(TBL_TX_SESS, 4, 128'(s));
+    s.ssn = SN_W'(ssn[2]);
+    table_write(TBL_TX_SESS, 4, 128'(s));
+    order = '{1, 0, 2, 3, 5, 4};
+    foreach (order[k]) begin
+      session_cpl(4, mpdu[order[k]]);
+      done[order[k]] = 1'b1;
+      expected = 0;
+      for (int j = 0; j < CHAIN_MPDUS && done[j]; j++) expected += mpdu[j].msdus;
+      expect_consumer(8, expected, $sformatf("chain: SN %0d of setup %0d", mpdu[order[k]].sn,
+                                             order[k] / 2));
+    end
+    check(expected == slot, $sformatf("chain: %0d of %0d slots returned", expected, slot));
+    ring_setup(RING_TX_CPL, TX_CPL_BASE, 4);
+    qevent_seen.delete();
+  endtask
+
   task automatic test_receive();
     int unsigned taken;
     $display("phase: receive buffer ring counting");
@@ -2134,6 +2194,7 @@ module tb_clm_dma
     test_session_rewrite("new SSN inside the earlier window", 300, 302, 1'b0);
     test_session_rewrite("new SSN equal to the earlier one, written three times", 4094, 4094,
                          1'b1);
+    test_session_chain();
     test_receive();
     test_reset();
     test_mixed();
