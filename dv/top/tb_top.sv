@@ -205,8 +205,10 @@ module tb_top
   );
 
   // Clock, one cycle per 320 MHz period
-  // Hold the clock low until reset has fallen, so no edge samples the
-  // random power-up state
+  // Hold the clock low until reset has fallen. The first edge can still run
+  // the core on its power-up state when the reset synchronizer powers up low,
+  // because an asynchronous reset that starts low sees no edge here, so the
+  // checkers start at the first reset.
   initial begin
     clk = 1'b0;
     #4;

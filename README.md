@@ -325,6 +325,14 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The four-address data rule and the TID of a non-QoS receive completion are not stated in the specification | `rx_four_addr` tests delivery with the TID from the QoS Control field at octet 30 |
 | A planted fault that drops `!hold_replaced` from `life_expire_valid` (`clm_tba_life`) passes the scoreboard bench | the term looks redundant because a new record always issues after an expire offered in its own cycle (found by reasoning, not proved) |
 | That the framer's events never overflow the two places kept free in the scoreboard's event queue is asserted (`p_agg_room`), not proved | the bound relies on the framer sending at most one event per subframe |
+| The session ring restarts its window on the rule that the scoreboard queues every completion of a setup before any completion of a later setup, which is argued from the plan grants and not asserted directly | `a_session_rebase` catches a break of the rule only when the earlier window still holds a completed MPDU at the restart |
+| The ring takes at most one transmit completion every two cycles, and none while a session ring steps its consumer index past MPDUs completed ahead of it | it keeps a restarted window from overtaking the last MPDUs of the earlier setup; the completion writer waits meanwhile, and `tx_peak_64` passes |
+| The scoreboard merge's result select relies on one operation per event | it is asserted (`p_merge_one_op`) and not proved, and the equivalence proof of the merge against its earlier text assumes it |
+| A plan made again after a session write that changes the TID uses the earlier TID's category (found by reading) | the rebuild reuses the request kept per category; no test writes a new TID into a session that holds a plan |
+| A plan that takes longer than about 16 ms between reading its queue entry and writing it back could write back a read stamp that the carried-stamp sweep can no longer correct | the sweep corrects only stamps found 32,768 to 49,151 µs old, and the planner's own write wins; plans take microseconds, so this is argued and not asserted |
+| In simulation the first clock edge can run the core on its random power-up state, when the reset synchronizer powers up low and the flop that releases the core powers up high | an asynchronous reset whose input starts low sees no edge in Verilator; silicon holds the flop in reset by level; every checker starts at the first reset |
+| The head of the builder's buffer-request queue comes through the output select of `clm_fifo_ram`, on the passed-MPDU lookup path to the DMA request valid | the swap to `clm_fifo_ram` came after the last synthesis, so the path is untimed |
+| The test plan maps the cover points `c_stale_result` and `c_rx_flushed` to `rx_session_churn`, which hits neither | other tests hit both, so both count as hit |
 | The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back, and the reorder pipeline model leaves out the register stage added for timing | with the stage the model did not finish in five minutes; the unit benches cover these |
 | The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it; the hole-timeout flush is proved on the reorder step only, and the proofs assume one setup per session | each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step |
 | Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof; in simulation the framer checker asserts that a plan's request without `sifs_start` rises only if CCA, the NAV and receptions stayed idle from its win to the edge before it (`clm_tx_framer_chk`), and `tx_cca_slot` (VHT, CCA from two cycles before a slot boundary to five after it) and `tx_cca_nonht` (non-HT, CCA in each cycle from 8 before the request to the request) check it at the PHY |
