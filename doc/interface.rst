@@ -816,7 +816,8 @@ split an MSDU chain, and with it an A-MSDU:
 * The descriptors without ``first`` that follow a failed descriptor, up to
   and including the next one with ``last``, have lost their first descriptor.
   They are completed together in one completion with ``TXS_FETCH_ERROR``,
-  their count in ``msdus`` and ``cookie`` 0.
+  their count in ``msdus`` and ``cookie`` 0. A run of more than eight takes a
+  completion for every eight, and one for the rest.
 * The A-MSDU being formed ends with the MSDU before the failed one and is sent
   with the MSDUs it already holds. No part of the failed MSDU is sent.
 
@@ -872,6 +873,22 @@ with ``last`` set. The first descriptor carries the addressing and flags for
 the whole MSDU. The MSDU body starts at its LLC header, and the block builds the
 802.11 header. For a management frame the buffer holds the frame body.
 
+An MSDU has at most eight descriptors. A longer chain is never sent, and its
+descriptors are completed in ring order:
+
+* The first eight are completed together in one completion with
+  ``TXS_TOO_LONG``, the ``cookie`` of the first descriptor and ``msdus`` 8.
+* The descriptors after the eighth have no ``first`` of their own. They are
+  completed as descriptors that have lost their first descriptor (see
+  `Rings`_), with ``TXS_FETCH_ERROR``, ``cookie`` 0 and their count in
+  ``msdus``, and one completion covers at most eight of them.
+
+A chain of 17 descriptors therefore takes three completions, of 8, 8 and 1
+descriptors, and the MSDU after it is planned as usual. On a session ring each
+completion takes the next SN of the session. On a category ring the
+``TXS_TOO_LONG`` completion takes an SN of the frame's flow as a sent frame
+does, and the others take none.
+
 =================  ========  =====================================================================
 field              bits      meaning
 =================  ========  =====================================================================
@@ -914,18 +931,18 @@ field          bits      meaning
 ``tsf_low``    127:96    TSF bits 31:0 at completion
 =============  ========  ===============================================
 
-=====================  =====  ===================================================
+=====================  =====  =======================================================================================
 status                 code   meaning
-=====================  =====  ===================================================
+=====================  =====  =======================================================================================
 ``TXS_OK``             0      acknowledged
 ``TXS_RETRY_LIMIT``    1      dropped at the retry limit
 ``TXS_LIFETIME``       2      dropped past its lifetime
-``TXS_FETCH_ERROR``    3      descriptor or buffer read answered SLVERR or DECERR
+``TXS_FETCH_ERROR``    3      descriptor or buffer read answered SLVERR or DECERR, or descriptors without their first
 ``TXS_KEY_REPLACED``   4      key replaced after the MPDU was on air
 ``TXS_ECC``            5      group frame sent with an uncorrectable word
-``TXS_TOO_LONG``       6      exceeds the PPDU limit alone
+``TXS_TOO_LONG``       6      exceeds the PPDU limit alone, or the first eight descriptors of a longer chain
 ``TXS_GROUP_SENT``     7      frame sent whole, no acknowledgement expected
-=====================  =====  ===================================================
+=====================  =====  =======================================================================================
 
 Receive buffer entry
 ^^^^^^^^^^^^^^^^^^^^
