@@ -56,7 +56,9 @@ which follow a failed descriptor). The planner drops a fault when no new MPDU of
 the plan is open, the window has room and no earlier drop waits to be reported.
 It records the fault with the scoreboard like a too-long MSDU and reports it as
 ``TBA_EV_ERROR`` with status ``TXS_FETCH_ERROR``, and planning goes on with the
-rest of the burst. A ring frame planned after a drop of the same plan is
+rest of the burst. A ring plan makes at most one drop, and a second MSDU to be
+dropped ends it, because the scoreboard ignores a ring record that comes before
+the ring's last drop has merged. A ring frame planned after a drop of the same plan is
 committed only once the drop's report has been taken and the scoreboard shows
 ``tba_agg_event_idle``. Until then the planner waits at the close of the plan,
 for as long as the drop's completion waits for room in the completion ring. The record of a failed descriptor that continues an MSDU
@@ -66,6 +68,14 @@ fault takes the next window SN of its queue. A ring fault names no flow, so it
 spends no flow counter and is recorded with flow SN 0. Any other fault ends the plan before the MSDU that holds it, the rest
 of the burst is kept for the next plan of the queue, and the descriptor is read
 again then. The plan keeps the MPDUs completed before the fault.
+
+The planner closes a chain at its eighth descriptor when that descriptor is
+not its last. The eight are handled as one MSDU that fits no MPDU, so as the
+first MSDU of a plan they are dropped with ``TXS_TOO_LONG``, and anywhere else
+they end the plan. The descriptors after them have no ``first``, so they form
+an orphan MSDU, which is again closed at eight descriptors and dropped as a
+fault. A chain of any length is therefore completed in pieces of at most eight
+descriptors, and the descriptor count of an MSDU never passes eight.
 
 Descriptors read past the trim point are not lost. The planner keeps, per
 queue, the index of the first unplanned descriptor and the number already

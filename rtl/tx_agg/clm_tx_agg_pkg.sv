@@ -142,6 +142,7 @@ package clm_tx_agg_pkg;
     logic [PSDU_LEN_W-1:0] single_sub;  // its subframe
     logic [MPDU_LEN_W-1:0] grow_add;    // added to an open A-MSDU
     logic                  oversize;    // past any MPDU length
+    logic                  cut;         // closed at MPDU_DESC_MAX descriptors before its last
     logic                  first_seen;  // its first descriptor was read
     logic [15:0]           read_us;     // TSF microsecond of its first descriptor's first read
   } pln_msdu_t;

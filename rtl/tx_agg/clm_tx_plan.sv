@@ -374,7 +374,7 @@ module clm_tx_plan
 
   // Decide on the registered beat
   assign desc = beat_q.desc;
-  assign desc_done_msdu = desc_take && desc.last && !stop_q;
+  assign desc_done_msdu = desc_take && (desc.last || msdu_q.cut) && !stop_q;
 
   // Form MPDUs from the retries and MSDUs
   clm_tx_plan_mpdu u_mpdu (
@@ -395,6 +395,7 @@ module clm_tx_plan
       .pln_mpd_new_sn          (new_sn),
       .pln_mpd_new_air_sn      (new_air_sn),
       .pln_mpd_drop_pending    (drop_pending),
+      .pln_mpd_ring_dropped    (ring_dropped_q),
       .pln_mpd_fit_plain       (fit_plain),
       .pln_mpd_fit_rts         (fit_rts),
       .pln_mpd_fit_max         (fit_max),

@@ -81,6 +81,7 @@ module clm_tx_plan_desc
   logic       [           5:0] msdu_hdr_now;
   logic       [          15:0] msdu_us_now;
   logic                        msdu_orphan_now;
+  logic                        msdu_cut_now;
   logic                        beat_in_error;
   logic       [MPDU_LEN_W-1:0] single_len_in;
 
@@ -201,6 +202,12 @@ module clm_tx_plan_desc
     end
   end
 
+  // Close a chain at its eighth descriptor when that is not its last. The eight are dropped as
+  // too long, and the descriptors after them have no first, so they are dropped as orphans in
+  // pieces of at most eight. The 4-bit count therefore never wraps.
+  assign msdu_cut_now = !dma_pln_desc.error && !desc_in.last &&
+                        (msdu_descs_now == 4'(MPDU_DESC_MAX));
+
   assign single_len_in = MPDU_LEN_W'(msdu_hdr_now) + MPDU_LEN_W'(pln_desc_sec_len) +
                          (pln_desc_amsdu ? MPDU_LEN_W'(14) : '0) + MPDU_LEN_W'(msdu_len_now) +
                          MPDU_LEN_W'(4);
@@ -218,7 +225,7 @@ module clm_tx_plan_desc
     end else if (pln_desc_start || beat_in_error) begin
       msdu_open_q <= 1'b0;
     end else if (beat_in_take) begin
-      msdu_open_q <= !desc_in.last;
+      msdu_open_q <= !desc_in.last && !msdu_cut_now;
       msdu_orphan_q <= msdu_orphan_now;
       msdu_index_q <= msdu_index_now;
       msdu_cookie_q <= msdu_cookie_now;
@@ -254,17 +261,18 @@ module clm_tx_plan_desc
         msdu_q.single_sub <= subframe_len(single_len_in);
         msdu_q.grow_add <= MPDU_LEN_W'(14) + MPDU_LEN_W'(msdu_len_now);
         msdu_q.oversize <= (msdu_len_now[15:MPDU_LEN_W] != '0);
+        msdu_q.cut <= msdu_cut_now;
       end
     end
   end
 
-  // Decide on the registered beat. A read error, or the last descriptor of an orphan MSDU, is a
-  // fault. The planner either drops it with its slots or stops the plan before it, and then
+  // Decide on the registered beat. A read error, or the last descriptor of an orphan MSDU or of
+  // its piece, is a fault. The planner either drops it with its slots or stops the plan before it, and then
   // the rest of the burst is left for the next plan.
   assign desc = beat_q.desc;
   assign desc_take = beat_valid_q && !beat_q.error && !burst_short_q && !orphan_q;
   assign fault = beat_valid_q && !burst_short_q &&
-                 (beat_q.error ? !beat_q.empty : (orphan_q && desc.last));
+                 (beat_q.error ? !beat_q.empty : (orphan_q && (desc.last || msdu_q.cut)));
 
   // Track the burst and the first descriptor not yet planned
   always_ff @(posedge clk or negedge rst_n) begin

@@ -23,6 +23,7 @@ module clm_tx_plan_mpdu
     input logic [      SN_W-1:0] pln_mpd_new_sn,
     input logic [      SN_W-1:0] pln_mpd_new_air_sn,
     input logic                  pln_mpd_drop_pending,
+    input logic                  pln_mpd_ring_dropped,
 
     // Limits and time fits
     input logic [PSDU_LEN_W-1:0] pln_mpd_fit_plain,
@@ -188,7 +189,7 @@ module clm_tx_plan_mpdu
       .pln_fit_single_len   (pln_mpd_msdu.single_len),
       .pln_fit_single_sub   (pln_mpd_msdu.single_sub),
       .pln_fit_grow_add     (pln_mpd_msdu.grow_add),
-      .pln_fit_msdu_huge    (pln_mpd_msdu.oversize),
+      .pln_fit_msdu_huge    (pln_mpd_msdu.oversize || pln_mpd_msdu.cut),
       .pln_fit_msdu_descs   (pln_mpd_msdu.descs),
       .pln_fit_open_sub     (open_sub_q),
       .pln_fit_retry_sub    (retry_sub_q),
@@ -204,14 +205,17 @@ module clm_tx_plan_mpdu
   assign start_open = pln_mpd_msdu_done && !grow_ok && single_ok;
   assign trim_now = pln_mpd_msdu_done && !grow_ok && !single_ok && !too_long;
 
-  // Drop a first MSDU that no PPDU can carry, so its queue moves on
+  // Drop a first MSDU that no PPDU can carry, or the first eight descriptors of a longer chain,
+  // so its queue moves on. A ring plan drops at most one MSDU, because the scoreboard ignores a
+  // ring record that comes before the ring's last drop has merged.
   assign too_long = pln_mpd_msdu_done && (pln_mpd_count == '0) && !open_valid_q && room_ok &&
-                    (pln_mpd_msdu.descs <= 4'(MPDU_DESC_MAX)) && !single_ok &&
-                    !pln_mpd_drop_pending;
+                    !single_ok && !pln_mpd_drop_pending &&
+                    (pln_mpd_session || !pln_mpd_ring_dropped);
   // Drop a failed descriptor or orphan MSDU once every MPDU before it has its SN, so that SNs
   // stay in ring order. A ring plan drops it only as its first frame.
   assign fault_drop = pln_mpd_fault && !open_valid_q && room_ok && !pln_mpd_drop_pending &&
-                      !pln_mpd_stop && (pln_mpd_session || (pln_mpd_count == '0));
+                      !pln_mpd_stop &&
+                      (pln_mpd_session || ((pln_mpd_count == '0) && !pln_mpd_ring_dropped));
 
   // A ring frame is committed only at the close, once its key and length are known
   assign commit_open = open_valid_q &&
