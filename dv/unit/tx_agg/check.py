@@ -369,7 +369,8 @@ def parse_capture(path):
         # The testbench checks its directed hazard cases itself, so their lines are set aside
         if p[0] == "DIRECTED":
             directed = True
-            cases.append({"ppdus": [], "new": [], "events": [], "info": None, "reset": False})
+            cases.append({"ppdus": [], "new": [], "events": [], "info": None, "reset": False,
+                          "directed": True})
         elif p[0] == "CASE":
             directed = False
             cases.append({"ppdus": [], "new": [], "events": [], "info": None, "reset": False})
@@ -403,8 +404,7 @@ def parse_capture(path):
             cases[-1].setdefault("newsta", []).append((int(p[2]), int(p[3])))
         elif p[0] == "KEYREC":
             cases[-1].setdefault("keyrec", []).append(tuple(int(x) for x in p[1:]))
-    if directed:
-        cases.pop()
+    cases = [c for c in cases if not c.get("directed")]
     return cases, new_by_queue, reads, hazards
 
 

@@ -371,6 +371,10 @@ def main():
     case(host, cases, "continuation_short", msdus=[[40]] * 12, amsdu_ok=0, key_kept=key5,
          sifs=True)
 
+    # Chains of 9 and 17 descriptors among single MSDUs on a session ring and on a category
+    # ring, run and checked in the testbench
+    host.lines.append("LONGCHAINS")
+
     # Planner hazards on category rings, run and checked in the testbench: a control-frame
     # lookup inside a ring plan, the key of the frame behind a ring drop, ring restarts while a
     # plan waits for the scoreboard or for its descriptors or has taken carried descriptors, a

@@ -1646,6 +1646,143 @@ module tb_tx_agg;
     $display("tb: planner hazard cases done at cycle %0d, %0d failed", cycle, hazard_errors);
   endtask
 
+  // Watch the records and drop reports of the queue under the long-chain cases
+  int unsigned chain_queue = '1;
+  int unsigned chain_indices[$];
+  int unsigned chain_counts [$];
+  logic [31:0] chain_cookies[$];
+  int unsigned chain_status [$];
+
+  always @(posedge clk) begin
+    if (rst_n && agg_tba_new_valid && (queue_number(agg_tba_new.txq) == chain_queue)) begin
+      chain_indices.push_back(int'(agg_tba_new.rec.desc_index));
+      chain_counts.push_back(int'(agg_tba_new.rec.msdus));
+      chain_cookies.push_back(agg_tba_new.rec.cookie);
+    end
+    if (rst_n && agg_tba_event_valid && tba_agg_event_ready &&
+        (agg_tba_event.kind == TBA_EV_ERROR) &&
+        (queue_number(agg_tba_event.txq) == chain_queue)) begin
+      chain_status.push_back(int'(agg_tba_event.status));
+    end
+  end
+
+  // One descriptor of a chain, cookie taken from its index
+  function automatic tx_desc_t chain_desc(input int unsigned index, input bit first,
+                                          input bit last);
+    tx_desc_t d;
+    d = hazard_desc(5, KIND_QOS_DATA, 0, 100 + index, 0);
+    d.first = first;
+    d.last = last;
+    d.cookie = 32'hC4A1_0000 | 32'(index);
+    return d;
+  endfunction
+
+  // Post normal MSDUs around chains of 9 and 17 descriptors on one queue, plan it until every
+  // slot has a record, and compare the records and drops with the MSDU descriptor limit. The
+  // first eight descriptors of a chain are dropped as too long, and the rest are dropped as
+  // orphans in pieces of at most eight with a fetch error.
+  task automatic chain_run(input queue_t txq, input ac_e ac, input string label);
+    int unsigned lengths[$];
+    int unsigned want_indices[$];
+    int unsigned want_counts[$];
+    logic [31:0] want_cookies[$];
+    int unsigned want_status[$];
+    int unsigned index;
+    int unsigned plans;
+    bit ready;
+    bit ok;
+    string seen;
+    lengths = {1, 1, 9, 1, 1, 17, 1, 1};
+    index = 0;
+    foreach (lengths[m]) begin
+      for (int unsigned k = 0; k < lengths[m]; k++) begin
+        ring[queue_number(txq)][index+k] =
+            chain_desc(index + k, k == 0, k == lengths[m] - 1);
+        if (k % MPDU_DESC_MAX == 0) begin
+          want_indices.push_back(index + k);
+          want_counts.push_back(((lengths[m] - k) > MPDU_DESC_MAX) ? MPDU_DESC_MAX :
+                                lengths[m] - k);
+          want_cookies.push_back((k == 0) ? (32'hC4A1_0000 | 32'(index)) : '0);
+          if (lengths[m] > MPDU_DESC_MAX) begin
+            want_status.push_back(int'((k == 0) ? TXS_TOO_LONG : TXS_FETCH_ERROR));
+          end
+        end
+      end
+      index += lengths[m];
+    end
+
+    // Plan the queue until the last slot has its record
+    @(negedge clk);
+    chain_queue = queue_number(txq);
+    chain_indices.delete();
+    chain_counts.delete();
+    chain_cookies.delete();
+    chain_status.delete();
+    ring_fetch[queue_number(txq)] = 0;
+    ring_posted[queue_number(txq)] = index;
+    if (!txq.is_session) begin
+      tx_desc_t none[$];
+      ring_restart(int'(txq.session[1:0]), none);
+      ring_posted[queue_number(txq)] = index;
+    end
+    plans = 0;
+    while (plans < 24 && !(chain_indices.size() != 0 && chain_indices[$] == index - 1)) begin
+      @(negedge clk);
+      ca_agg_plan_req = '0;
+      ca_agg_plan_req.ac = ac;
+      ca_agg_plan_req.txq = txq;
+      ca_agg_plan_req.budget_cycles = CYC_W'(5484 * CYC_PER_US);
+      ca_agg_plan_req_valid = 1'b1;
+      do @(posedge clk); while (!agg_ca_plan_req_ready);
+      @(negedge clk);
+      ca_agg_plan_req_valid = 1'b0;
+      hazard_wait(int'(ac), ready);
+      if (ready) hazard_send(int'(ac), !txq.is_session);
+      while (u_dut.u_plan.state_q != PL_IDLE || !tba_agg_event_idle) @(posedge clk);
+      repeat (20) @(posedge clk);
+      plans++;
+      $display("tb: %s plan %0d, %0d records", label, plans, chain_indices.size());
+    end
+
+    ok = (chain_indices == want_indices) && (chain_counts == want_counts) &&
+         (chain_cookies == want_cookies) && (chain_status == want_status);
+    seen = $sformatf("%0d plans, slots %p counts %p drops %p", plans, chain_indices,
+                     chain_counts, chain_status);
+    hazard_check(ok, {label, " chains of 9 and 17 dropped in pieces of eight, ", seen});
+    chain_queue = '1;
+  endtask
+
+  // Long chains on a session ring and on a category ring
+  task automatic long_chains();
+    tx_sess_entry_t sess;
+    queue_t txq;
+    tba_room_t saved_room;
+    $fdisplay(fout, "DIRECTED");
+    sess = '0;
+    sess.valid = 1'b1;
+    sess.station = STA_W'(5);
+    sess.tid = 4'd5;
+    sess.win_size = 7'd64;
+    table_write(TBL_STATION, 5, TBL_DATA_W'(hazard_station(5, 1'b1)));
+    table_write(TBL_TX_SESS, 240, TBL_DATA_W'(sess));
+    txq = '0;
+    txq.is_session = 1'b1;
+    txq.session = SESS_W'(240);
+    room_of[240] = '{next_sn: SN_W'(4090), count: (WIN_W + 1)'(64)};
+    retries_of[240] = {};
+    counted_of[240] = 0;
+    chain_run(txq, AC_VI, "session");
+
+    // Give the ring a window of four places
+    txq = '0;
+    txq.session = SESS_W'(1);
+    saved_room = room_of[0];
+    room_of[0] = '{next_sn: SN_W'(300), count: (WIN_W + 1)'(RING_WIN)};
+    chain_run(txq, AC_BE, "ring");
+    room_of[0] = saved_room;
+    $display("tb: long-chain cases done at cycle %0d, %0d failed", cycle, hazard_errors);
+  endtask
+
   // Read the command file and run each case
   initial begin
     string outdir;
@@ -2146,6 +2283,8 @@ module tb_tx_agg;
                  cases_done, cycle, build_words * 8, build_busy_cycles);
       end else if (cmd == "HAZARDS") begin
         planner_hazards();
+      end else if (cmd == "LONGCHAINS") begin
+        long_chains();
       end else if (cmd == "END") begin
         break;
       end
