@@ -548,6 +548,14 @@ test                       case
 ``tx_retries_field``       six MSDUs lost 0, 1, 2 or every time at a retry limit of 3. Each
                            completion's ``retries`` is its transmissions on air less one, and
                            the transmissions and statuses match the originator model
+``tx_chain_long``          a session ring and the AC_BE ring, each with chains of 9 and 17
+                           descriptors among single MSDUs, without A-MSDU. Every chain
+                           completes in ring order in pieces of at most eight descriptors,
+                           the first with ``TXS_TOO_LONG`` and its cookie, the rest with
+                           ``TXS_FETCH_ERROR`` and cookie 0, and none of it goes on air.
+                           The single MSDUs go on air with the SN of their ``TXS_OK``
+                           completion, session SNs follow ring order, and both consumer
+                           indices end at their producer index
 =========================  ==================================================================
 
 The category ring burst tests below log every frame they queue, every

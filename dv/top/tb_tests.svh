@@ -887,6 +887,7 @@ task automatic run_test(input string name);
     "host_ring_err": fork test_host_ring_err(); join
     "host_read_err": fork test_host_read_err(); join
     "tx_read_err_chain": fork test_tx_read_err_chain(); join
+    "tx_chain_long": fork test_tx_chain_long(); join
     "tx_buf_tail_ring": fork test_tx_buf_tail_ring(); join
     "tx_buf_tail_session": fork test_tx_buf_tail_session(); join
     "tx_buf_tail_amsdu": fork test_tx_buf_tail_amsdu(); join

@@ -183,3 +183,85 @@ task automatic test_tx_read_err_chain();
   expect_equal("AC_BE consumer index", hw_index[15:0], 16'(ring_slots.size()));
   u_mem.clear_read_errors();
 endtask
+
+// Fill each buffer with a stride of its own, so no buffer's octets appear inside another's
+function automatic logic [7:0] chain_long_octet(input int unsigned ring, input int unsigned slot,
+                                                input int unsigned i);
+  return 8'(ring * 53 + slot * 11 + i * (2 * slot + 1));
+endfunction
+
+// Write one ring of MSDUs of the given descriptor counts with known buffer octets, and log each
+// descriptor for the checker
+task automatic chain_long_fill(input int unsigned ring, input logic [AXI_ADDR_W-1:0] base,
+                               input int unsigned counts[], input int unsigned lengths[]);
+  int fd;
+  int unsigned slot;
+  fd = $fopen({out_dir, "/chain_descs.txt"}, "a");
+  slot = 0;
+  foreach (counts[m]) begin
+    for (int unsigned k = 0; k < counts[m]; k++) begin
+      tx_desc_t desc;
+      logic [AXI_ADDR_W-1:0] buffer;
+      buffer = read_err_buffer(ring, slot);
+      desc = make_desc(1, 4'd0, buffer, lengths[m], read_err_cookie(ring, slot), 1'b0);
+      desc.first = (k == 0);
+      desc.last = (k == counts[m] - 1);
+      write_desc(base, READ_ERR_RING_EXP, slot, desc);
+      $fwrite(fd, "DESC %0d %0d %0d %0d %0d %h ", ring, slot, desc.first, desc.last, lengths[m],
+              read_err_cookie(ring, slot));
+      for (int unsigned i = 0; i < lengths[m]; i++) begin
+        u_mem.poke_byte(buffer + AXI_ADDR_W'(i), chain_long_octet(ring, slot, i));
+        $fwrite(fd, "%02h", chain_long_octet(ring, slot, i));
+      end
+      $fwrite(fd, "\n");
+      slot++;
+    end
+  end
+  $fclose(fd);
+endtask
+
+// Chains of 9 and 17 descriptors between single MSDUs on a session ring and on a category ring
+task automatic test_tx_chain_long();
+  phy_rate_t rate;
+  int unsigned counts[];
+  int unsigned session_lengths[];
+  int unsigned ring_lengths[];
+  int unsigned slots;
+  logic [31:0] hw_index;
+  rate = vht_rate(7, 2, BW_40, 1'b1, 1'b1);
+  watchdog_cycles = 4000000;
+  apply_reset($urandom_range(40, 8));
+  basic_setup(CTRL_RX_ENABLE | CTRL_TX_ENABLE);
+  station_setup(1, u_phy.peer_addr, rate, MAX_MPDU_11454, 1'b0);
+  tx_session_setup(0, 1, 4'd0, 12'd0);
+  ring_setup(4, READ_ERR_SESSION_BASE, READ_ERR_RING_EXP);
+  ring_setup(AC_BE, READ_ERR_BE_BASE, READ_ERR_RING_EXP);
+  ring_setup(TABLE_RING_TX_CPL, TX_CPL_BASE, 6);
+  u_phy.peer_answers = 1'b1;
+  u_phy.peer_open_session(4'd0, 12'd0);
+
+  // Lay both rings out alike, with shorter buffers in the longer chains
+  counts = '{1, 1, 9, 1, 17, 1, 1};
+  session_lengths = '{300, 200, 100, 400, 60, 500, 250};
+  ring_lengths = '{320, 220, 90, 420, 50, 520, 270};
+  slots = 0;
+  foreach (counts[m]) slots += counts[m];
+  chain_long_fill(4, READ_ERR_SESSION_BASE, counts, session_lengths);
+  chain_long_fill(AC_BE, READ_ERR_BE_BASE, counts, ring_lengths);
+  write_info($sformatf("slots %0d", slots));
+
+  progress("session ring 4 and AC_BE ring, each with chains of 9 and 17 descriptors");
+  reg_write(ring_host_reg(4), 32'(slots));
+  reg_write(ring_host_reg(AC_BE), 32'(slots));
+  wait_completions(TX_CPL_BASE, 20, 3000000, "completions of both rings");
+  repeat (4000) @(posedge clk);
+  dump_region("tx_cpl.txt", TX_CPL_BASE, 16 * 64);
+
+  // Read the consumer indices for the checker
+  reg_read(ring_host_reg(4) + 16'd4, hw_index);
+  write_info($sformatf("consumer 4 %0d", hw_index[15:0]));
+  expect_equal("ring 4 consumer index", hw_index[15:0], 16'(slots));
+  reg_read(ring_host_reg(AC_BE) + 16'd4, hw_index);
+  write_info($sformatf("consumer %0d %0d", AC_BE, hw_index[15:0]));
+  expect_equal("AC_BE consumer index", hw_index[15:0], 16'(slots));
+endtask
