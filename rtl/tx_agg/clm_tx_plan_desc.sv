@@ -267,8 +267,8 @@ module clm_tx_plan_desc
   end
 
   // Decide on the registered beat. A read error, or the last descriptor of an orphan MSDU or of
-  // its piece, is a fault. The planner either drops it with its slots or stops the plan before it, and then
-  // the rest of the burst is left for the next plan.
+  // its piece, is a fault. The planner either drops it with its slots or stops the plan before
+  // it, and then the rest of the burst is left for the next plan.
   assign desc = beat_q.desc;
   assign desc_take = beat_valid_q && !beat_q.error && !burst_short_q && !orphan_q;
   assign fault = beat_valid_q && !burst_short_q &&
