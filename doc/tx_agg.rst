@@ -546,7 +546,11 @@ a full case, two categories planned together, and category ring frames in VHT an
 non-HT. Further ring frames check the SN counters of two stations, two TIDs
 and the shared counter, a ring retry whose descriptor refetch fails, an SN spent by a ring frame dropped as too long (alone, and followed in
 the same plan by a frame of the same flow), and
-a station whose counters restart when its entry turns valid again. The
+a station whose counters restart when its entry turns valid again. Directed
+cases checked in the bench post chains of 9 and 17 descriptors among single
+MSDUs on a session ring and on a category ring, plan each queue until its last
+slot has a record, and compare the records and drop reports with the
+descriptor limit. The
 bench holds the scoreboard busy for 3,000 cycles after every ring drop, as a
 full completion ring does, and fails a ring record that arrives in that time.
 The checker compares the station of every ring record with the case's
