@@ -12,7 +12,7 @@ module tb_tx_agg;
   localparam int unsigned DATA_LATENCY = 24;
   localparam int unsigned SLOW_DATA_LATENCY = 8000;
   // Stop a hung run at about one and a half times the length of a passing one, which ends near
-  // cycle 1,143,000, because a mutant that hangs in a wait without a case limit runs to this limit
+  // cycle 1,157,000, because a mutant that hangs in a wait without a case limit runs to this limit
   localparam int unsigned WATCHDOG_CYCLES = 1_700_000;
   localparam int unsigned CASE_CYCLES = 1_000_000;
   localparam int unsigned AWAIT_CYCLES = 300;
@@ -1588,6 +1588,9 @@ module tb_tx_agg;
     seen = $sformatf("%0d records, %0d unsent, %0d with another count", setup_new, setup_unsent,
                      setup_gen_errors);
     hazard_check(ok, {"discarded plan's MPDUs returned under the new count, ", seen});
+
+    // Send the session's plan, so its staged MPDUs do not hold blocks in the cases after it
+    if (ready) hazard_send(AC_BE, 1'b0);
 
     // Carry a ring frame with a 20 ms lifetime for 70 ms, past the wrap of its 16-bit read stamp
     reg_all_cfg.ring_lifetime_us[0] = 16'd20000;
