@@ -368,7 +368,7 @@ def main():
     # A TXOP continuation of short MPDUs starts as soon as its first MPDU is staged, and the
     # framer must wait for the builder rather than send the next ones as zero-length
     # delimiters. The station still keeps the last key written.
-    case(host, cases, "continuation_short", msdus=[[40]] * 12, amsdu_ok=0, key_kept=key5,
+    case(host, cases, "continuation_short", msdus=[[40]] * 12, amsdu_ok=0, key_kept=key6,
          sifs=True)
 
     # Chains of 9 and 17 descriptors among single MSDUs on a session ring and on a category
