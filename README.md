@@ -301,6 +301,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The lifetime sweep takes the expired record of an MPDU that has already completed on every pass, and the merge then ignores it (found by reading) | a record keeps its expiry until the MPDU 64 SNs later overwrites it, and each such record costs the sweep at least three cycles, so once queues with lifetimes have completed a window of MPDUs a pass can exceed 2,000 cycles (small) or 17,000 (large) and a lifetime drop of an MPDU with no plan completes later; nothing is lost or duplicated; a live bit per record cleared when its MPDU resolves would skip them, not built |
 | A TSF write that moves the TSF forward far enough that a descriptor read but not yet planned becomes 49,152 to 65,535 µs old makes it look read in the future, so its lifetime is extended (found by reading) | carried read stamps are TSF bits 15:0; the queue-table sweep holds a stamp found 32,768 to 49,151 µs old at 32,768 µs and leaves older ones alone, because those ages also come from a TSF written backwards, which the specification lets move every running lifetime |
 | The descriptors after the eighth of an MSDU chain complete with `TXS_FETCH_ERROR` and cookie 0 although no read failed, and a category ring spends one plan on each piece of eight | they are dropped as descriptors without `first`, and a later plan that reads them again keeps no note of the chain they came from; a ring plan makes at most one drop, because the scoreboard ignores a ring record that comes before the ring's last drop has merged |
+| A category-ring plan makes at most one drop, and only the long-chain cases of the `tx_agg` bench reach a second drop candidate in one ring plan (a failed descriptor followed by more than eight descriptors without `first`) | the scoreboard ignores a ring record that arrives before the ring's last drop has merged, so a second drop waits for the next plan; no test of its own covers it |
 | A TXOP continuation carries a rebuilt plan only if its first MPDU is staged within 616 cycles of the block ack's `phy_mac_rxend` | the rebuild took 399 cycles in `top_large_tx_retry_cont` (merge 16, discard 25 with the planner working beside it, planning to header 120, refetch of the retried MPDU 262, read with a probe bound into the testbench that is not committed); a discard that meets the builder mid-MPDU on the category waits for that MPDU (about 250 cycles), and with a slower host the TXOP ends and the retry leads the next one |
 | A data PPDU's start is not withdrawn once handed to the transmitter | control frames are withdrawn when their moment passes; a data request rises in the cycle after channel access found the medium idle, so the window is the time the PHY takes to accept it |
 | A failing merge or a key write aimed at a non-HT plan in the about 5 cycles between its win and a give-back of its start is not seen by the plan buffers | the plan store ignores those events for a started plan; a stale key is still caught by the MPDU check at the next start, so the frame goes out under no wrong key but is charged one attempt, and a failed MPDU waits for the next plan |
