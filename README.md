@@ -264,9 +264,9 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 29 killed, M27 and M32 proved equivalent, M20 waived, the three settled without simulation | `make mutants` |
 | line and branch coverage of the CI suite, both builds | 90% of lines and branches, every cover point hit | 99.2% of lines and 98.4% of branches, 49 of 50 cover points (`c_rx_refused` not hit), over 178 of the 204 CI jobs, 26 top-level tests of 27 to 84 plain CPU-s each not run; those 178 jobs took 9,611 CPU-s instrumented against 5,341 plain | `make test COVERAGE=1`, `make coverage` |
-| synthesis, large build | 320 MHz on ASAP7 | 1,009,591 cells, 125,014 flops, 1,202 macros, 559,690 µm²; at the slow corner after a coarse placement and buffering, worst setup slack +89.7 ps with no failing endpoint; the worst paths are still inside the transmit scoreboard, from its stage-2 session word through the bitmap merge (`u_merge`) back to the stage-2 word and the stage-3 drop mask; an earlier tree missed by 62.9 ps on the same paths; run on the tree with the fetch stage, the framer's RAM queue and the session setup fence, before the changes listed under the synthesis row's known issue | `make synth` |
+| synthesis, large build | 320 MHz on ASAP7 | 1,005,797 cells, 125,843 flops, 1,202 macros, 559,454 µm²; at the slow corner after a coarse placement and buffering, worst setup slack +593.7 ps with no failing endpoint, on a path from the `mem_mac_b_valid` input to the DMA's receive-buffer state, and +597.2 ps inside the reorder engine; the scoreboard's merge paths, which missed by 62.9 ps on an earlier tree, have +806 ps after the decoded merge masks; run on this tree before the planner's change for MSDU chains of more than eight descriptors | `make synth` |
 | synthesis of the transmit scoreboard alone (`clm_tx_ba`), large build | 320 MHz on ASAP7 | 164,219 cells, 207,545 µm²; at the slow corner after a coarse placement and buffering, worst slack -3.0 ps at one endpoint, the `tba_ca_fence` output, on a path from the `agg_tba_new_sn` input through the issue stage, against the port budgets; +576.7 ps inside the unit (the setup fence's counts) and +1,026.4 ps on the paths through the bitmap merge (`u_merge`) | the stock flow's `synth` target with `UNIT=clm_tx_ba` and `BUILD=large` on `syn/config.mk`, then `syn/timing.tcl` on its netlist with `DESIGN_NAME=clm_tx_ba` |
-| synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on the tree before the changes listed under the synthesis row's known issue (35 minutes) | `make gates` |
+| synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on an earlier tree, before the builder's fetch stage, the framer's RAM queue and the session setup fence (35 minutes) | `make gates` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 | layout of `clm_airtime`, small build | the same | 13,787 instances, 12,885 nets routed, 0 DRC violations, worst setup slack +970.6 ps and hold slack +36.6 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_airtime` |
 
@@ -276,19 +276,19 @@ the synthesis row above:
 
 | unit | cells | flops | macros | area (um2) | worst slack (ps) |
 |---|---|---|---|---|---|
-| u_tx_ba | 181,752 | 15,493 | 686 | 209,746 | 90 |
-| u_rx_reorder | 70,175 | 6,850 | 332 | 128,523 | 599 |
-| u_stage | 104,638 | 16,708 | 24 | 94,279 | above 799 |
-| u_crypto | 260,115 | 20,337 | 51 | 45,254 | 747 |
-| u_tx_agg | 126,444 | 18,759 | 34 | 24,415 | 664 |
-| u_rx_deagg | 93,438 | 19,916 | 32 | 23,408 | above 799 |
-| u_dma | 81,148 | 12,859 | 36 | 19,661 | 594 |
-| u_chan_access | 39,535 | 5,719 | 3 | 6,090 | 697 |
-| u_regs | 33,656 | 5,355 | 4 | 5,652 | above 799 |
-| u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 799 |
-| top | 2,813 | 604 | 0 | 423 | above 799 |
-| u_resp | 1,569 | 277 | 0 | 221 | above 799 |
-| total | 1,009,591 | 125,014 | 1202 | 559,690 | 90 |
+| u_tx_ba | 162,896 | 14,577 | 686 | 207,650 | 806 |
+| u_rx_reorder | 70,515 | 6,850 | 332 | 128,470 | 597 |
+| u_stage | 104,118 | 16,708 | 24 | 94,271 | above 948 |
+| u_crypto | 259,810 | 20,337 | 51 | 45,261 | 841 |
+| u_tx_agg | 136,752 | 20,355 | 34 | 25,761 | 713 |
+| u_rx_deagg | 98,064 | 19,916 | 32 | 23,817 | above 948 |
+| u_dma | 81,829 | 13,008 | 36 | 19,793 | 594 |
+| u_chan_access | 39,397 | 5,719 | 3 | 6,110 | 844 |
+| u_regs | 33,760 | 5,355 | 4 | 5,662 | above 948 |
+| u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 948 |
+| top | 2,813 | 604 | 0 | 423 | above 948 |
+| u_resp | 1,535 | 277 | 0 | 219 | above 948 |
+| total | 1,005,797 | 125,843 | 1202 | 559,454 | 594 |
 
 ## Known issues
 
@@ -360,7 +360,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | An MPDU first sent in plaintext whose PN is then taken in a PPDU that passes it, and whose slot is written again before it is sent protected, is completed with `TXS_KEY_REPLACED` | the scoreboard keeps whether an MPDU was on air and whether it holds a PN, not whether it was on air with that PN; found by reading the builder, no test reaches it |
 | No test writes a session entry with a new station while the session holds MPDUs (design review RC-8) | the register map counts the drops of such a write for the station before the write, as read from the scoreboard RTL, and no test checks the per-station counts of that case |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
-| The full design is timed at 320 MHz only after a coarse placement and buffering (`make synth`), with 89.7 ps of margin on the scoreboard's merge path | the placed flow is run on units only (`make pnr`), so wire delays after detailed placement and clock-tree skew of the full design are not in the figure; the merge path missed by 62.9 ps on an earlier tree, and splitting the merge over two stages is not built |
+| The full design is timed at 320 MHz only after a coarse placement and buffering (`make synth`) | the placed flow is run on units only (`make pnr`), so wire delays after detailed placement and the clock-tree skew of the full design are not in the figure |
 | The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps, and the whole block was not synthesized on this tree |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is not in CI, and the cover point `c_rx_refused` (review case DR-2) is hit by no test | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
