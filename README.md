@@ -361,6 +361,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | No test writes a session entry with a new station while the session holds MPDUs (design review RC-8) | the register map counts the drops of such a write for the station before the write, as read from the scoreboard RTL, and no test checks the per-station counts of that case |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
 | The full design is timed at 320 MHz only after a coarse placement and buffering (`make synth`) | the placed flow is run on units only (`make pnr`), so wire delays after detailed placement and the clock-tree skew of the full design are not in the figure |
+| The gate-level run (`make gates`) was not repeated on this tree | it passed on an earlier tree, before the builder's fetch stage, the framer's RAM queue and the session setup fence; it takes about 35 minutes and the machine ran a synthesis and a layout meanwhile |
 | The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps, and the whole block was not synthesized on this tree |
 | Layout exists only for `clm_resp` and `clm_airtime` (`make pnr`) | a `clm_regs` layout (small build, 30,871 cells after synthesis, 36,526 instances after clock-tree synthesis at 33.0% utilization) passed global route with +942.3 ps setup and +40.4 ps hold slack in the flow's own stage report and was stopped in detailed routing on a loaded machine; the other units were not laid out, and the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is not in CI, and the cover point `c_rx_refused` (review case DR-2) is hit by no test | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
