@@ -113,6 +113,18 @@ def field(value, hi, lo):
     return (value >> lo) & ((1 << (hi - lo + 1)) - 1)
 
 
+def phase_entries(out_dir, name):
+    """Transmit completion entries of a ring dump from slot 0 up to the first
+    one without phase 1 (bit 63)."""
+    _, ring = region(out_dir, name)
+    out = []
+    for e in entries(ring):
+        if not field(e, 63, 63):
+            break
+        out.append(e)
+    return out
+
+
 def addr_hex(value):
     """A 48-bit address field (octet 0 in bits 7:0) as bytes."""
     return int(value, 16).to_bytes(6, "little")

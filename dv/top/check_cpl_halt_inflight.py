@@ -17,17 +17,6 @@ CPL_WRITE_ID = 1
 TXS_OK = 0
 
 
-def taken(out_dir, name):
-    """Entries from slot 0 up to the first one without phase 1."""
-    _, ring = tf.region(out_dir, name)
-    out = []
-    for e in tf.entries(ring):
-        if not tf.field(e, 63, 63):
-            break
-        out.append(e)
-    return out
-
-
 def main(out_dir):
     report = Report("cpl_halt_inflight")
     words = info_words(out_dir)
@@ -59,8 +48,8 @@ def main(out_dir):
         report.note(f"slot {slot} written at cycle {cycle} ({cycle - fail_cycle} after the failing "
                     f"response), cookie {cookie:08x}, in the ring the host clears")
 
-    before = taken(out_dir, "tx_cpl_before.txt")
-    after = taken(out_dir, "tx_cpl.txt")
+    before = tf.phase_entries(out_dir, "tx_cpl_before.txt")
+    after = tf.phase_entries(out_dir, "tx_cpl.txt")
     if len(before) != fail_slot:
         report.error(f"{len(before)} entries before the halt, model {fail_slot}")
     if failed is not None and after and tf.field(after[0], 31, 0) != failed & 0xFFFFFFFF:

@@ -17,17 +17,6 @@ CPL_WRITE_ID = 1
 TXS_OK = 0
 
 
-def taken(out_dir, name):
-    """Entries from slot 0 up to the first one without phase 1."""
-    _, ring = tf.region(out_dir, name)
-    out = []
-    for e in tf.entries(ring):
-        if not tf.field(e, 63, 63):
-            break
-        out.append(e)
-    return out
-
-
 def writes(out_dir):
     """(cycle, slot, cookie) of every completion write beat in log order."""
     out = []
@@ -74,9 +63,9 @@ def main(out_dir):
     report.note(f"slots written behind slot 0 before the second restart: {behind}")
 
     # What the host takes in its three passes
-    first = taken(out_dir, "tx_cpl_first.txt")
-    second = taken(out_dir, "tx_cpl_second.txt")
-    last = taken(out_dir, "tx_cpl.txt")
+    first = tf.phase_entries(out_dir, "tx_cpl_first.txt")
+    second = tf.phase_entries(out_dir, "tx_cpl_second.txt")
+    last = tf.phase_entries(out_dir, "tx_cpl.txt")
     if len(first) != fail_slot:
         report.error(f"{len(first)} entries before the first halt, model {fail_slot}")
     if second:
