@@ -628,6 +628,43 @@ def check_fresh_order(report, ssn, sent, rekey, first_pn):
     return want
 
 
+def rekey_phases(out_dir):
+    """(first PSDU, write cycle) of each phase, from the info file."""
+    words = info_words(out_dir)
+    out = []
+    for k, word in enumerate(words):
+        if word == "phase":
+            out.append((int(info_value(words[k:], "first_psdu")),
+                        int(info_value(words[k:], "rekey"))))
+    return out
+
+
+def slot_state(slot_writes):
+    """A function giving the latest write of the slot at or before a cycle, or None."""
+    def state_at(cycle):
+        held = [w for w in slot_writes if w.cycle <= cycle]
+        return held[-1] if held else None
+    return state_at
+
+
+def check_slot_mpdu(report, where, psdu, mpdu, hdr, state, writes, slot, bodies):
+    """One data MPDU against the slot state at its request. Returns (True, None) for a plain
+    MPDU, else (False, the opened MPDU), or (False, None) when that state does not open it."""
+    if not hdr.flags & fr.FLAG_PROTECTED:
+        if state is not None and state.valid:
+            report.error(f"{where}: sent plain while the slot was valid")
+        if bytes(mpdu[hdr.header_len:-fr.FCS_LEN]) != bodies.get(hdr.sn):
+            report.error(f"{where}: plain body differs from MSDU {hdr.sn}")
+        return True, None
+    opened = crypto.open_mpdu(writes, slot, mpdu, hdr.header_len, psdu.request_cycle)
+    if opened is None or opened.write is not state:
+        report.error(f"{where}: the key the slot held at the request does not open it")
+        return False, None
+    if opened.body != bodies.get(hdr.sn):
+        report.error(f"{where}: body differs from MSDU {hdr.sn}")
+    return False, opened
+
+
 def check_key_plain(out_dir, name):
     """A key written to an empty slot while a plain A-MPDU is on air: MPDUs sent
     before the write are plain, every later one is protected under the new key

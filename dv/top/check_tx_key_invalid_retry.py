@@ -24,17 +24,6 @@ QOS_HEADER = 26
 CCMP_OCTETS = 16
 
 
-def phases(out_dir):
-    """(first PSDU, write cycle) of each phase, from the info file."""
-    words = cc.info_words(out_dir)
-    out = []
-    for k, word in enumerate(words):
-        if word == "phase":
-            out.append((int(cc.info_value(words[k:], "first_psdu")),
-                        int(cc.info_value(words[k:], "rekey"))))
-    return out
-
-
 def subframe_octets(body_len, protected):
     """Delimiter, QoS data MPDU and padding of one MSDU, with the CCMP-128 octets or not."""
     mpdu = QOS_HEADER + body_len + fr.FCS_LEN + (CCMP_OCTETS if protected else 0)
@@ -76,10 +65,7 @@ def main(out_dir):
     slot_writes = [w for w in writes if w.slot == slot]
     bodies = {(ssn + i) % 4096: body for i, (_, _, _, body) in enumerate(msdus)}
     psdus = tf.tx_psdus(out_dir)
-
-    def state_at(cycle):
-        held = [w for w in slot_writes if w.cycle <= cycle]
-        return held[-1] if held else None
+    state_at = cc.slot_state(slot_writes)
 
     # Every data MPDU to the peer against the slot state of its request
     protected = []
@@ -98,21 +84,15 @@ def main(out_dir):
                              f"{'protected' if hdr.flags & fr.FLAG_PROTECTED else 'in plaintext'} "
                              f"under the write at cycle {state.cycle}")
                 continue
-            if not hdr.flags & fr.FLAG_PROTECTED:
-                if state is not None and state.valid:
-                    report.error(f"{where}: sent plain while the slot was valid")
-                if bytes(mpdu[hdr.header_len:-fr.FCS_LEN]) != bodies.get(hdr.sn):
-                    report.error(f"{where}: plain body differs from MSDU {hdr.sn}")
+            is_plain, opened = cc.check_slot_mpdu(report, where, psdu, mpdu, hdr, state, writes,
+                                                  slot, bodies)
+            if is_plain:
                 if hdr.sn not in plain and hdr.retry:
                     report.error(f"{where}: first transmission with Retry set")
                 plain.setdefault(hdr.sn, []).append(psdu.index)
                 continue
-            opened = crypto.open_mpdu(writes, slot, mpdu, hdr.header_len, psdu.request_cycle)
-            if opened is None or opened.write is not state:
-                report.error(f"{where}: the key the slot held at the request does not open it")
+            if opened is None:
                 continue
-            if opened.body != bodies.get(hdr.sn):
-                report.error(f"{where}: body differs from MSDU {hdr.sn}")
             protected.append(cc.Sent(psdu, offset, hdr, mpdu, opened))
             first_pn.setdefault(hdr.sn, (state, opened.pn))
     if protected:
@@ -140,7 +120,7 @@ def main(out_dir):
     replaced = sorted((sn for sn in first_pn if sn not in answered), key=cc.sn_order(ssn))
 
     # Each phase needs its block ack lost, no retry before the write and an SN to retry
-    for first, rekey in phases(out_dir):
+    for first, rekey in cc.rekey_phases(out_dir):
         if first not in lost:
             report.error(f"the block ack of PSDU {first} was not lost")
         between = [p.index for p in psdus if first < p.index and p.request_cycle < rekey]

@@ -17,17 +17,6 @@ from model import tbfiles as tf  # noqa: E402
 NAME = "tx_key_valid_late"
 
 
-def phases(out_dir):
-    """(first PSDU, write cycle) of each phase, from the info file."""
-    words = cc.info_words(out_dir)
-    out = []
-    for k, word in enumerate(words):
-        if word == "phase":
-            out.append((int(cc.info_value(words[k:], "first_psdu")),
-                        int(cc.info_value(words[k:], "rekey"))))
-    return out
-
-
 def main(out_dir):
     report = cc.Report(NAME)
     words = cc.info_words(out_dir)
@@ -40,10 +29,7 @@ def main(out_dir):
     slot_writes = [w for w in writes if w.slot == slot]
     bodies = {(ssn + i) % 4096: body for i, (_, _, _, body) in enumerate(msdus)}
     psdus = tf.tx_psdus(out_dir)
-
-    def state_at(cycle):
-        held = [w for w in slot_writes if w.cycle <= cycle]
-        return held[-1] if held else None
+    state_at = cc.slot_state(slot_writes)
 
     # Every data MPDU to the peer against the slot state of its request
     protected = []
@@ -59,19 +45,13 @@ def main(out_dir):
             if hdr.sn not in sends and hdr.retry:
                 report.error(f"{where}: first transmission with Retry set")
             sends.setdefault(hdr.sn, []).append(psdu.index)
-            if not hdr.flags & fr.FLAG_PROTECTED:
-                if state is not None and state.valid:
-                    report.error(f"{where}: sent plain while the slot was valid")
-                if bytes(mpdu[hdr.header_len:-fr.FCS_LEN]) != bodies.get(hdr.sn):
-                    report.error(f"{where}: plain body differs from MSDU {hdr.sn}")
+            is_plain, opened = cc.check_slot_mpdu(report, where, psdu, mpdu, hdr, state, writes,
+                                                  slot, bodies)
+            if is_plain:
                 plain.setdefault(hdr.sn, []).append(psdu.index)
                 continue
-            opened = crypto.open_mpdu(writes, slot, mpdu, hdr.header_len, psdu.request_cycle)
-            if opened is None or opened.write is not state:
-                report.error(f"{where}: the key the slot held at the request does not open it")
+            if opened is None:
                 continue
-            if opened.body != bodies.get(hdr.sn):
-                report.error(f"{where}: body differs from MSDU {hdr.sn}")
             protected.append(cc.Sent(psdu, offset, hdr, mpdu, opened))
     if protected:
         cc.dissect(out_dir, report, protected)
@@ -79,7 +59,7 @@ def main(out_dir):
         cc.check_same_pn(report, runs)
 
     # Each phase: SNs of its first PSDU never on air before the write, then fresh PNs
-    for first, rekey in phases(out_dir):
+    for first, rekey in cc.rekey_phases(out_dir):
         held = [p for p in psdus if p.index == first]
         if not held or cc.zero_delimiters(held[0]) == 0:
             report.error(f"PSDU {first} carries no zero-length delimiters, the case needs them")
