@@ -1228,6 +1228,24 @@ module tb_tx_agg;
   endtask
 
   // Ask for a plan of a category ring and wait until it is ready or reported empty
+  // Empty a ring, hold the descriptor request of its next plan, and restart the ring with three
+  // frames while that request waits
+  task automatic restart_under_request(input int unsigned q);
+    tx_desc_t descs[$];
+    ring_restart(q, descs);
+    desc_req_hold = 1'b1;
+    repeat (2) @(posedge clk);
+    hazard_request(q);
+    while (u_dut.u_plan.state_q != PL_NEW_REQ) @(posedge clk);
+    repeat (10) @(posedge clk);
+    descs = {
+      hazard_desc(5, KIND_QOS_DATA, 0, 400, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 500, 0),
+      hazard_desc(5, KIND_QOS_DATA, 0, 600, 0)
+    };
+    ring_restart(q, descs);
+  endtask
+
   task automatic hazard_request(input int unsigned q);
     @(negedge clk);
     hazard_ring = q;
@@ -1437,19 +1455,7 @@ module tb_tx_agg;
     if (ready) hazard_send(0, 1'b1);
 
     // Restart a ring while its plan's descriptor request waits for the DMA
-    descs.delete();
-    ring_restart(1, descs);
-    desc_req_hold = 1'b1;
-    repeat (2) @(posedge clk);
-    hazard_request(1);
-    while (u_dut.u_plan.state_q != PL_NEW_REQ) @(posedge clk);
-    repeat (10) @(posedge clk);
-    descs = {
-      hazard_desc(5, KIND_QOS_DATA, 0, 400, 0),
-      hazard_desc(5, KIND_QOS_DATA, 0, 500, 0),
-      hazard_desc(5, KIND_QOS_DATA, 0, 600, 0)
-    };
-    ring_restart(1, descs);
+    restart_under_request(1);
     repeat (2) @(posedge clk);
     hazard_check(u_dut.u_plan.restart_hit_q && (u_dut.u_plan.state_q == PL_NEW_REQ),
                  "plan with a waiting descriptor request marked at restart");
@@ -1554,19 +1560,7 @@ module tb_tx_agg;
     // burst then read from the new ring keep the time of that read
     reg_all_cfg.ring_lifetime_us[1] = 16'd20000;
     ca_agg_tsf_us = 16'd40000;
-    descs.delete();
-    ring_restart(1, descs);
-    desc_req_hold = 1'b1;
-    repeat (2) @(posedge clk);
-    hazard_request(1);
-    while (u_dut.u_plan.state_q != PL_NEW_REQ) @(posedge clk);
-    repeat (10) @(posedge clk);
-    descs = {
-      hazard_desc(5, KIND_QOS_DATA, 0, 400, 0),
-      hazard_desc(5, KIND_QOS_DATA, 0, 500, 0),
-      hazard_desc(5, KIND_QOS_DATA, 0, 600, 0)
-    };
-    ring_restart(1, descs);
+    restart_under_request(1);
     @(negedge clk);
     desc_req_hold = 1'b0;
     hazard_wait(1, ready);
