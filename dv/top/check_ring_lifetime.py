@@ -12,10 +12,6 @@ import ring_model as rm  # noqa: E402
 import tx_air as ta  # noqa: E402
 from model import airtime as at  # noqa: E402
 
-# A lifetime starts at the first read of the frame's descriptor, whose data
-# comes back at most 64 cycles after its address, and is timed in whole
-# microseconds of the TSF
-READ_SLACK_CYC = 64 + 2 * at.CYC_PER_US
 
 # A frame on air when its lifetime ends is dropped once its response fails
 EXCHANGE_SLACK_CYC = 250 * at.CYC_PER_US
@@ -31,16 +27,6 @@ def phases(words):
     return out
 
 
-def first_reads(out_dir):
-    reads = {}
-    with open(os.path.join(out_dir, "desc_reads.txt")) as f:
-        for line in f:
-            p = line.split()
-            if p and p[0] == "READ":
-                reads[int(p[1])] = int(p[2])
-    return reads
-
-
 def main(out_dir, name="ring_lifetime"):
     report = ta.Report(name)
     try:
@@ -48,7 +34,7 @@ def main(out_dir, name="ring_lifetime"):
         lifetime_cyc = int(ta.info_value(run.words, "lifetime_us")) * at.CYC_PER_US
         sweep_cyc = int(ta.info_value(run.words, "sweep_cyc"))
         steps = phases(run.words)
-        reads = first_reads(out_dir)
+        reads = ta.first_reads(out_dir)
         writes = rm.completion_writes(out_dir)
     except (OSError, ValueError, KeyError) as exc:
         report.error(f"cannot read the run: {exc}")
@@ -87,10 +73,10 @@ def main(out_dir, name="ring_lifetime"):
             continue
         expiry = reads[f.slot] + lifetime_cyc
         for m in sends.get(f.index, []):
-            if m.request > expiry + READ_SLACK_CYC:
+            if m.request > expiry + ta.READ_SLACK_CYC:
                 report.error(f"frame {f.index} requested in PSDU {m.psdu} "
                              f"{m.request - expiry} cycles after its lifetime ended, bound "
-                             f"{READ_SLACK_CYC}")
+                             f"{ta.READ_SLACK_CYC}")
         report.note(f"frame {f.index} (phase {phase_of(f)}): descriptor read at {reads[f.slot]}, "
                     f"lifetime ends at {expiry}, {len(sends.get(f.index, []))} transmissions")
 
@@ -107,7 +93,7 @@ def main(out_dir, name="ring_lifetime"):
         written = writes[k][0]
         report.note(f"frame {f.index} completed TXS_LIFETIME {written - expiry} cycles after its "
                     f"lifetime ended")
-        if written < expiry - READ_SLACK_CYC:
+        if written < expiry - ta.READ_SLACK_CYC:
             report.error(f"frame {f.index} completed at {written}, before its lifetime ended at "
                          f"{expiry}")
         if written > expiry + sweep_cyc + EXCHANGE_SLACK_CYC:

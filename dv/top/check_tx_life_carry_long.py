@@ -16,22 +16,9 @@ from model import frames as fr  # noqa: E402
 NAME = "tx_life_carry_long"
 HELD = 3
 
-# A lifetime starts at the first descriptor read, seen here as its address, and is timed in
-# whole microseconds of the TSF
-READ_SLACK_CYC = 64 + 2 * at.CYC_PER_US
 
 # The wait past a lifetime at which a 16-bit microsecond stamp reads as fresh again
 STAMP_HALF_US = 32768
-
-
-def first_reads(out_dir):
-    reads = {}
-    with open(os.path.join(out_dir, "desc_reads.txt")) as f:
-        for line in f:
-            parts = line.split()
-            if parts and parts[0] == "READ":
-                reads[int(parts[1])] = int(parts[2])
-    return reads
 
 
 def main(out_dir):
@@ -43,7 +30,7 @@ def main(out_dir):
     ring_number = int(ta.info_value(words, "ring"))
     msdus = ta.queued(out_dir)
     frames, _ = ta.frames_on_air(out_dir, report)
-    reads = first_reads(out_dir)
+    reads = ta.first_reads(out_dir)
     cpls = ta.completions(out_dir)
     writes = ta.completion_writes(out_dir)
     lifetime_cyc = lifetime * at.CYC_PER_US
@@ -80,7 +67,7 @@ def main(out_dir):
         if f.hdr.sn != index:
             report.error(f"PSDU {f.psdu}: frame {index} sent with SN {f.hdr.sn}")
         ends = reads[index] + lifetime_cyc
-        if index > 0 and f.request > ends + READ_SLACK_CYC:
+        if index > 0 and f.request > ends + ta.READ_SLACK_CYC:
             report.error(f"PSDU {f.psdu}: frame {index} requested "
                          f"{(f.request - ends) // at.CYC_PER_US} us after its lifetime ended")
 
@@ -107,7 +94,7 @@ def main(out_dir):
             report.error(f"frame {index}: completion ring {c['ring']}")
         if c["status"] == ta.TXS_LIFETIME and c["slot"] in writes:
             ends = reads[index] + lifetime_cyc
-            if writes[c["slot"]][0] < ends - READ_SLACK_CYC:
+            if writes[c["slot"]][0] < ends - ta.READ_SLACK_CYC:
                 report.error(f"frame {index} completed at cycle {writes[c['slot']][0]}, before "
                              f"its lifetime ended at {ends}")
         if c["status"] == ta.TXS_OK and c["retries"] != len(sent.get(index, [])) - 1:

@@ -12,20 +12,6 @@ from model import baseq  # noqa: E402
 from model import frames as fr  # noqa: E402
 from model import tbfiles as tf  # noqa: E402
 
-# A lifetime starts at the first descriptor read, whose data comes back at most
-# 64 cycles after the address, and is timed in whole microseconds of the TSF
-READ_SLACK_CYC = 64 + 2 * at.CYC_PER_US
-
-
-def first_reads(out_dir):
-    reads = {}
-    with open(os.path.join(out_dir, "desc_reads.txt")) as f:
-        for line in f:
-            parts = line.split()
-            if parts and parts[0] == "READ":
-                reads[int(parts[1])] = int(parts[2])
-    return reads
-
 
 def main(out_dir):
     report = ta.Report("tx_life_on_air")
@@ -38,7 +24,7 @@ def main(out_dir):
         frames, _ = ta.frames_on_air(out_dir, report)
         cpls = ta.completions(out_dir)
         writes = ta.completion_writes(out_dir)
-        reads = first_reads(out_dir)
+        reads = ta.first_reads(out_dir)
         answers, acks = ta.peer_answers(out_dir)
         lost = {int(f[-1]) for kind, f in tf.phy_events(out_dir) if kind == "LOST" and len(f) > 1}
     except (OSError, ValueError, KeyError) as exc:
@@ -71,7 +57,7 @@ def main(out_dir):
 
         # No PPDU starts after the lifetime of one of its MPDUs has ended
         for f in sends:
-            if lifetime_cyc and m["index"] in reads and f.request > expiry + READ_SLACK_CYC:
+            if lifetime_cyc and m["index"] in reads and f.request > expiry + ta.READ_SLACK_CYC:
                 report.error(f"SN {sn} sent in PSDU {f.psdu}, requested {f.request - expiry} "
                              f"cycles after its lifetime ended")
 

@@ -11,21 +11,6 @@ from model import airtime as at  # noqa: E402
 from model import baseq  # noqa: E402
 from model import frames as fr  # noqa: E402
 
-# A lifetime starts at the first read of the descriptor, which the testbench
-# sees as the read address. The data comes back at most 64 cycles later, and
-# lifetimes are timed in whole microseconds of the TSF.
-READ_SLACK_CYC = 64 + 2 * at.CYC_PER_US
-
-
-def first_reads(out_dir):
-    reads = {}
-    with open(os.path.join(out_dir, "desc_reads.txt")) as f:
-        for line in f:
-            parts = line.split()
-            if parts and parts[0] == "READ":
-                reads[int(parts[1])] = int(parts[2])
-    return reads
-
 
 def main(out_dir):
     report = ta.Report("tx_lifetime_loss")
@@ -36,7 +21,7 @@ def main(out_dir):
         lost = [int(w) for w in words[lost_at + 1:lost_at + 3]]
         msdus = ta.queued(out_dir)
         frames, _ = ta.frames_on_air(out_dir, report)
-        reads = first_reads(out_dir)
+        reads = ta.first_reads(out_dir)
         cpls = ta.completions(out_dir)
         writes = ta.completion_writes(out_dir)
     except (OSError, ValueError, KeyError) as exc:
@@ -73,7 +58,7 @@ def main(out_dir):
         tries = sends.get(sn, [])
         if not tries:
             report.error(f"SN {sn} never went on air")
-        late = [f for f in tries if f.request > expiry + READ_SLACK_CYC]
+        late = [f for f in tries if f.request > expiry + ta.READ_SLACK_CYC]
         for f in late:
             report.error(f"SN {sn} sent in PSDU {f.psdu}, requested {f.request - expiry} cycles "
                          f"after its lifetime ended")
@@ -96,7 +81,7 @@ def main(out_dir):
                          f"{want}")
         if sn in lost and sn in reads and c["slot"] in writes:
             written = writes[c["slot"]][0]
-            if written < reads[sn] + lifetime_cyc - READ_SLACK_CYC:
+            if written < reads[sn] + lifetime_cyc - ta.READ_SLACK_CYC:
                 report.error(f"SN {sn} completed at cycle {written}, before its lifetime ended at "
                              f"{reads[sn] + lifetime_cyc}")
 

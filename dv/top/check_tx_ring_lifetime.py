@@ -11,21 +11,6 @@ from model import airtime as at  # noqa: E402
 from model import baseq  # noqa: E402
 from model import frames as fr  # noqa: E402
 
-# A lifetime starts at the first read of the descriptor, which the testbench sees as the read
-# address. The data comes back at most 64 cycles later, and lifetimes are timed in whole
-# microseconds of the TSF.
-READ_SLACK_CYC = 64 + 2 * at.CYC_PER_US
-
-
-def first_reads(out_dir):
-    reads = {}
-    with open(os.path.join(out_dir, "desc_reads.txt")) as f:
-        for line in f:
-            parts = line.split()
-            if parts and parts[0] == "READ":
-                reads[int(parts[1])] = int(parts[2])
-    return reads
-
 
 def main(out_dir):
     report = ta.Report("tx_ring_lifetime")
@@ -38,7 +23,7 @@ def main(out_dir):
         lost = [int(w) for w in words[lost_at + 1:lost_at + 3]]
         msdus = ta.queued(out_dir)
         frames, _ = ta.frames_on_air(out_dir, report)
-        reads = first_reads(out_dir)
+        reads = ta.first_reads(out_dir)
         cpls = ta.completions(out_dir)
         writes = ta.completion_writes(out_dir)
     except (OSError, ValueError, KeyError) as exc:
@@ -83,7 +68,7 @@ def main(out_dir):
         if head is None or head.cookie != cookie:
             report.error(f"PSDU {f.psdu}: frame {index} sent again after it was done")
             continue
-        if f.request > head.expiry + READ_SLACK_CYC:
+        if f.request > head.expiry + ta.READ_SLACK_CYC:
             report.error(f"PSDU {f.psdu}: frame {index} requested {f.request - head.expiry} "
                          f"cycles after its lifetime ended")
         ring.sent(acked=f.hdr.sn not in lost)
@@ -105,7 +90,7 @@ def main(out_dir):
             report.error(f"frame {index}: completion SN {c['sn']} ring {c['ring']}")
         if c["status"] == ta.TXS_LIFETIME and c["slot"] in writes:
             ends = reads[index] + lifetime_cyc
-            if writes[c["slot"]][0] < ends - READ_SLACK_CYC:
+            if writes[c["slot"]][0] < ends - ta.READ_SLACK_CYC:
                 report.error(f"frame {index} completed at cycle {writes[c['slot']][0]}, before "
                              f"its lifetime ended at {ends}")
     for sn in lost:

@@ -6,6 +6,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
+from model import airtime as at  # noqa: E402
 from model import frames as fr  # noqa: E402
 from model import tbfiles as tf  # noqa: E402
 from model import trafficcheck as tc  # noqa: E402
@@ -16,6 +17,11 @@ TXS_RETRY_LIMIT = 1
 TXS_LIFETIME = 2
 TXS_FETCH_ERROR = 3
 CPL_BASE = 0x40_0000
+
+# A lifetime starts at the first read of the descriptor, which the testbench sees as the read
+# address. The data comes back at most 64 cycles later, and lifetimes are timed in whole
+# microseconds of the TSF.
+READ_SLACK_CYC = 64 + 2 * at.CYC_PER_US
 
 
 @dataclass
@@ -35,6 +41,17 @@ class Frame:
     @property
     def body(self):
         return self.data[self.hdr.header_len:-fr.FCS_LEN]
+
+
+def first_reads(out_dir):
+    """Cycle of the first read of each descriptor slot, from desc_reads.txt."""
+    reads = {}
+    with open(os.path.join(out_dir, "desc_reads.txt")) as f:
+        for line in f:
+            parts = line.split()
+            if parts and parts[0] == "READ":
+                reads[int(parts[1])] = int(parts[2])
+    return reads
 
 
 def frames_on_air(out_dir, report):
