@@ -101,14 +101,14 @@ build at `-O0`, except `clm_chan_access`, which names `-O2` in
 used where it is installed.
 
 A `.ci/run` of this tree on a clean clone with an empty HOME and an empty
-ccache passed on 8 cores of this machine in 23.7 minutes (`make test` 16.9
-minutes with 5,831 CPU seconds in its jobs and 210 passed, 0 failed and 0 known
+ccache passed on 8 cores of this machine in 16.0 minutes (`make test` 10.5
+minutes with 4,841 CPU seconds in its jobs and 210 passed, 0 failed and 0 known
 failures, formal with 8 proofs passed, mutants 29 killed, 2 proved equivalent,
-1 waived), using 126 CPU minutes in all, while a synthesis and a layout ran on
-the same machine. A run with `JOBS=2` of an earlier tree, before the
-category-ring bursts, held to two cores with `taskset`, passed in 82.3 minutes
-with 7,793 CPU seconds in `make test`. This tree's run was not repeated on two
-cores. From its CPU minutes a two-core run is expected near 70 minutes.
+1 waived), using 104 CPU minutes in all. A run with `JOBS=2` of an earlier
+tree, before the category-ring bursts, held to two cores with `taskset`, passed
+in 82.3 minutes with 7,793 CPU seconds in `make test`. This tree's run was not
+repeated on two cores. From its CPU minutes a two-core run is expected near 60
+minutes.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
