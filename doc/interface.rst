@@ -1062,8 +1062,10 @@ apart by a count of the writes of each entry, kept modulo 16, so this holds for 
 that waits while at most 15 later writes of the same entry are taken. Receive MPDUs held for reordering are
 completed as described under Receive reordering: in SN order when their drain
 result has come, and as ``RXS_FLUSHED`` when it comes later. Holes get no
-completion. A session or ring entry written with ``valid`` clear reads back as
-zero, apart from the read-only ring fields.
+completion. A session entry, or the entry of a category or session ring,
+written with ``valid`` clear reads back as zero, apart from the read-only ring
+fields. An entry of rings 260 to 262 written with ``valid`` clear reads back
+its ``size_exp`` and ``base``.
 
 Ring table (``TBL_RING``): the index is the ring number, 0 to 3 for category
 rings, 4 to 4 + sessions less one for session rings, 260 for the transmit

@@ -503,8 +503,9 @@ before the event, and a clear in the cycle of an event leaves the counter at
 one. A per-station counter counts an event within 20 cycles of its arrival at
 the counters. A read returns every event counted before the pipeline serves
 it, and an event still queued at that time is counted after the read, or
-after the clear. A read of a counter in flops answers one cycle after its address is
-taken, and a read of a station counter five or six cycles after. A write to a
+after the clear. A read of a counter at 0x0500 to 0x052C answers one cycle
+after its address is taken, a read of an error or per-category counter two
+cycles after, and a read of a station counter five or six cycles after. A write to a
 station counter waits, without taking the next write, while an earlier
 station clear has not been served.
 
