@@ -12,8 +12,9 @@ counters in ``clm_tx_plan_record`` and ``clm_tx_plan_sn``, and its air-time
 sequencer ``clm_tx_plan_time``), the plan buffers (``clm_tx_plan_store``, with
 the discard of stale plans in ``clm_tx_plan_discard`` and the marks of the
 MPDUs on air for the scoreboard in ``clm_tx_plan_air``), the
-MPDU builder (``clm_tx_build``, which writes staging through
-``clm_tx_build_write``) and the framer (``clm_tx_framer``, made of a
+MPDU builder (``clm_tx_build``, which checks the key slot and takes the PN in
+``clm_tx_build_key`` and writes staging through ``clm_tx_build_write``) and
+the framer (``clm_tx_framer``, made of a
 sequencer, ``clm_tx_framer_seq``, and an assembler, ``clm_tx_framer_asm``).
 The RA lookup of control frames sits in ``clm_tx_agg_lookup``.
 Every port opens one cycle after ``rst_n`` rises and accepts nothing while it

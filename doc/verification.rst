@@ -1308,11 +1308,11 @@ rx_reorder     a store refused on an orphan slot (152, review case DR-2) and a h
                ``clm_rx_reorder_step`` (244)
 stage          the saturating error-log counts of ``clm_stage_log`` (97, 102, 105), and a
                receive entry of zero words in ``clm_stage_rx`` (409)
-tx_agg         in ``clm_tx_build`` an MPDU whose descriptors are empty or failed (499,
-               633, 636) and a crypto status error at the end of an MPDU (687, 690), a
-               fetch pad start (``clm_tx_build_fetch`` 282), a free-list stall
-               (``clm_tx_build_free`` 94) and a planner that gives up
-               (``clm_tx_plan_seq`` 110)
+tx_agg         in ``clm_tx_build`` an MPDU whose descriptors are empty or failed (477,
+               598, 601), a crypto status error at the end of an MPDU
+               (``clm_tx_build_key`` 171, 172), a fetch pad start (``clm_tx_build_fetch``
+               282), a free-list stall (``clm_tx_build_free`` 94) and a planner that
+               gives up (``clm_tx_plan_seq`` 110)
 tx_ba          the pending count saturating (``clm_tba_count`` 43), a drop of a failed,
                unsent or late entry, and a late or error event on an entry in none of the
                listed states in ``clm_tba_merge`` (176, 192, 198), retry-read and drop

@@ -67,6 +67,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_tables.sv" -match "Bi
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_store.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_plan_discard.sv" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_build.sv" -match "Bits of signal are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_build_key.sv" -match "Bits of signal are not used*"
 // The descriptor owner FIFO is paced by its ready flag, so its level is not
 // used.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx_agg/clm_tx_agg.sv" -match "*owner_fifo_count*"

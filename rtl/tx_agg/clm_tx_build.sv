@@ -113,112 +113,101 @@ module clm_tx_build
     BD_KEY_PICK = 5'd17
   } bd_state_e;
 
-  bd_state_e                            state_q;
-  bd_state_e                            state_next;
+  bd_state_e                           state_q;
+  bd_state_e                           state_next;
 
   // Fetch ahead
-  logic                                 fetch_busy;
-  ac_e                                  fetch_ac;
-  pln_hdr_t                             fetch_hdr;
-  logic                                 job_valid;
-  logic                                 job_take;
-  bld_job_t                             job;
-  logic                                 desc_valid;
-  logic                                 desc_take;
-  bld_desc_t                            desc;
-  logic                                 empty_q;
-  logic                                 fate_valid;
-  logic                                 fate_take;
-  logic                                 fate_dropped;
+  logic                                fetch_busy;
+  ac_e                                 fetch_ac;
+  pln_hdr_t                            fetch_hdr;
+  logic                                job_valid;
+  logic                                job_take;
+  bld_job_t                            job;
+  logic                                desc_valid;
+  logic                                desc_take;
+  bld_desc_t                           desc;
+  logic                                empty_q;
+  logic                                fate_valid;
+  logic                                fate_take;
+  logic                                fate_dropped;
 
   // Buffer data, or zeros in place of a dropped buffer
-  logic                                 data_valid;
-  logic                                 data_last;
-  logic                                 data_error;
-  logic       [             15:0]       drop_left;
-  logic       [             15:0]       drop_done_q;
+  logic                                data_valid;
+  logic                                data_last;
+  logic                                data_error;
+  logic      [             15:0]       drop_left;
+  logic      [             15:0]       drop_done_q;
 
   // Job
-  ac_e                                  ac_q;
-  logic       [ PLAN_INDEX_W-1:0]       index_q;
-  pln_rec_t                             rec_q;
-  pln_hdr_t                             hdr_q;
-  logic                                 failed_q;
+  ac_e                                 ac_q;
+  logic      [ PLAN_INDEX_W-1:0]       index_q;
+  pln_rec_t                            rec_q;
+  pln_hdr_t                            hdr_q;
+  logic                                failed_q;
 
   // Descriptors of the MPDU
-  tx_desc_t   [MPDU_DESC_MAX-1:0]       desc_q;
-  logic       [MPDU_DESC_MAX-1:0][15:0] msdu_len_q;
-  logic       [         DESC_W:0]       desc_got_q;
-  logic       [         DESC_W:0]       desc_cur_q;
-  logic       [       DESC_W-1:0]       chain_first_q;
-  logic       [             15:0]       chain_len_q;
-  logic       [       DESC_W-1:0]       msdu_first_q;
-  logic       [              1:0]       pad_q;
-  logic       [              1:0]       subframe_pad;
+  tx_desc_t  [MPDU_DESC_MAX-1:0]       desc_q;
+  logic      [MPDU_DESC_MAX-1:0][15:0] msdu_len_q;
+  logic      [         DESC_W:0]       desc_got_q;
+  logic      [         DESC_W:0]       desc_cur_q;
+  logic      [       DESC_W-1:0]       chain_first_q;
+  logic      [             15:0]       chain_len_q;
+  logic      [       DESC_W-1:0]       msdu_first_q;
+  logic      [              1:0]       pad_q;
+  logic      [              1:0]       subframe_pad;
 
   // Byte packer
-  logic       [  ACC_BYTES*8-1:0]       acc_q;
-  logic       [              4:0]       acc_len_q;
-  logic                                 chunk_valid;
-  logic       [CHUNK_BYTES*8-1:0]       chunk_data;
-  logic       [              4:0]       chunk_bytes;
-  logic                                 chunk_take;
-  logic                                 word_ready;
-  logic                                 word_valid;
-  logic                                 word_emit;
-  logic       [              4:0]       acc_len_left;
-  logic                                 flushing;
-  logic                                 word_last;
-  logic                                 word_header;
+  logic      [  ACC_BYTES*8-1:0]       acc_q;
+  logic      [              4:0]       acc_len_q;
+  logic                                chunk_valid;
+  logic      [CHUNK_BYTES*8-1:0]       chunk_data;
+  logic      [              4:0]       chunk_bytes;
+  logic                                chunk_take;
+  logic                                word_ready;
+  logic                                word_valid;
+  logic                                word_emit;
+  logic      [              4:0]       acc_len_left;
+  logic                                flushing;
+  logic                                word_last;
+  logic                                word_header;
 
   // Protection
-  logic                                 protect_q;
-  logic                                 pn_ok_q;
-  logic                                 protect_on;
-  logic       [         PN_W-1:0]       pn_q;
-  logic       [    KEY_GEN_W-1:0]       pn_gen_q;
-  logic       [   MPDU_LEN_W-1:0]       frame_len_q;
-  logic       [   MPDU_LEN_W-1:0]       body_q;
-  logic       [              1:0]       last_pad_q;
-  logic       [   MPDU_LEN_W-1:0]       msdu_total;
-  logic       [              1:0]       msdu_pad;
-  logic       [   MPDU_LEN_W-1:0]       chain_part;
-  logic       [   MPDU_LEN_W-1:0]       msdu_head;
-  logic       [   MPDU_LEN_W-1:0]       planned_sec_q;
-  key_state_t                           key_state_q;
-  logic       [   MPDU_LEN_W-1:0]       current_sec;
-  logic                                 current_protect;
-  logic                                 key_reuse;
-  logic                                 key_moved;
-  logic                                 key_lost;
-  logic                                 key_late;
-  logic                                 key_lost_q;
-  logic                                 key_late_q;
-  logic                                 pn_current;
-  logic                                 skip_q;
-  logic                                 key_fresh;
-  logic                                 key_wr_pending_q;
-  tba_key_t                             key_wr_q;
+  logic                                protect_on;
+  logic      [         PN_W-1:0]       pn;
+  logic      [    KEY_GEN_W-1:0]       pn_gen;
+  logic      [   MPDU_LEN_W-1:0]       frame_len;
+  logic      [   MPDU_LEN_W-1:0]       body_q;
+  logic      [              1:0]       last_pad_q;
+  logic      [   MPDU_LEN_W-1:0]       msdu_total;
+  logic      [              1:0]       msdu_pad;
+  logic      [   MPDU_LEN_W-1:0]       chain_part;
+  logic      [   MPDU_LEN_W-1:0]       msdu_head;
+  logic                                key_fail;
+  logic                                key_lost_q;
+  logic                                key_late_q;
+  logic                                skip_q;
+  logic                                key_fresh;
+  logic                                engine_error;
 
   // Staging word packer
-  logic                                 pack_in_valid;
-  logic                                 pack_in_ready;
-  logic       [             63:0]       pack_in_data;
-  logic       [              3:0]       pack_in_bytes;
-  logic                                 pack_in_last;
-  logic                                 pack_done;
+  logic                                pack_in_valid;
+  logic                                pack_in_ready;
+  logic      [             63:0]       pack_in_data;
+  logic      [              3:0]       pack_in_bytes;
+  logic                                pack_in_last;
+  logic                                pack_done;
 
   // Staged blocks
-  logic       [  STG_BLOCK_W-1:0]       first_block;
-  logic       [ MPDU_BLOCK_W-1:0]       blocks;
-  logic                                 chain_valid;
-  logic                                 chain_ready;
+  logic      [  STG_BLOCK_W-1:0]       first_block;
+  logic      [ MPDU_BLOCK_W-1:0]       blocks;
+  logic                                chain_valid;
+  logic                                chain_ready;
 
   // Header octets
-  logic       [            255:0]       header;
-  logic       [              5:0]       header_len;
-  tx_desc_t                             lead;
-  tx_desc_t                             cur_desc;
+  logic      [            255:0]       header;
+  logic      [              5:0]       header_len;
+  tx_desc_t                            lead;
+  tx_desc_t                            cur_desc;
 
   assign lead = desc_q[0];
 
@@ -226,53 +215,43 @@ module clm_tx_build
   assign subframe_pad = 2'd0 - (msdu_len_q[msdu_first_q][1:0] + 2'd2);
   assign cur_desc = desc_q[desc_cur_q[DESC_W-1:0]];
 
-  // Check the slot against the plan and the MPDU's recorded PN. A retry reuses its PN while
-  // the slot keeps its generation. An MPDU sent under an older key is dropped, because its PN
-  // belongs to that key. A slot written since the plan was made leaves every other MPDU of the
-  // plan for retry, so that no later SN takes a new PN ahead of it.
-  assign agg_cry_bld_slot = hdr_q.key_slot;
-  assign current_protect = hdr_q.key_protect && key_state_q.valid;
-  assign current_sec = !current_protect ? '0 :
-                       key_state_q.gcmp ? MPDU_LEN_W'(SEC_HDR_LEN + MIC_LEN_GCMP) :
-                                          MPDU_LEN_W'(SEC_HDR_LEN + MIC_LEN_CCMP);
-  assign key_reuse = rec_q.key.pn_valid && (rec_q.key.key_slot == hdr_q.key_slot) &&
-                     (rec_q.key.key_gen == key_state_q.key_gen) && key_state_q.valid;
-  assign key_moved = hdr_q.key_data && (key_state_q.key_gen != hdr_q.key_gen);
-  assign key_lost = rec_q.key.pn_valid && rec_q.on_air && !key_reuse;
+  // Check the key and take the PN
+  assign engine_error = cry_bld_tx_valid && bld_cry_tx_ready && cry_bld_tx.last &&
+                        (cry_bld_tx.status != clm_crypto_pkg::CRY_OK);
 
-  // An MPDU the framer passed before it was built only takes its PN, and has no length to check
-  assign key_late = !key_lost && (key_moved || (!skip_q && (planned_sec_q != current_sec)));
-  assign key_fresh = current_protect && !key_reuse && !key_lost && !key_late;
-
-  // Keep a PN only when it was taken under the generation the MPDU was checked against
-  assign pn_current = cry_agg_pn.valid && (cry_agg_pn.key_gen == key_state_q.key_gen);
-
-  // Take a PN for a protected MPDU, once the last one is in its record
-  assign agg_cry_pn_req_valid = (state_q == BD_PN_REQ) && !key_wr_pending_q;
-  assign agg_cry_pn_req_slot = hdr_q.key_slot;
-  assign agg_tba_key_valid = key_wr_pending_q;
-  assign agg_tba_key = key_wr_q;
-
-  // Record a fresh PN with the scoreboard
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      key_wr_pending_q <= 1'b0;
-      key_wr_q <= '0;
-    end else begin
-      if (agg_tba_key_valid && tba_agg_key_ready) begin
-        key_wr_pending_q <= 1'b0;
-      end
-      if ((state_q == BD_PN_WAIT) && cry_agg_pn_valid && pn_current) begin
-        key_wr_pending_q <= 1'b1;
-        key_wr_q.txq <= hdr_q.info.txq;
-        key_wr_q.sn <= rec_q.sn;
-        key_wr_q.key.pn_valid <= 1'b1;
-        key_wr_q.key.key_slot <= hdr_q.key_slot;
-        key_wr_q.key.key_gen <= cry_agg_pn.key_gen;
-        key_wr_q.key.pn <= cry_agg_pn.pn;
-      end
-    end
-  end
+  clm_tx_build_key u_key (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bld_key_clear       (job_take),
+      .bld_key_protect     (fetch_hdr.key_protect),
+      .bld_key_skip        (skip_q),
+      .bld_key_rec         (rec_q),
+      .bld_key_hdr         (hdr_q),
+      .bld_key_body        (body_q),
+      .bld_key_header_len  (header_len),
+      .bld_key_read        (state_q == BD_KEY_READ),
+      .bld_key_pick        (state_q == BD_KEY_PICK),
+      .bld_key_pn_req      (state_q == BD_PN_REQ),
+      .bld_key_pn_wait     (state_q == BD_PN_WAIT),
+      .bld_key_engine_error(engine_error),
+      .key_bld_fresh       (key_fresh),
+      .key_bld_protect     (protect_on),
+      .key_bld_fail        (key_fail),
+      .key_bld_lost        (key_lost_q),
+      .key_bld_late        (key_late_q),
+      .key_bld_pn          (pn),
+      .key_bld_pn_gen      (pn_gen),
+      .key_bld_frame_len   (frame_len),
+      .agg_cry_bld_slot    (agg_cry_bld_slot),
+      .cry_agg_bld_state   (cry_agg_bld_state),
+      .agg_cry_pn_req_valid(agg_cry_pn_req_valid),
+      .agg_cry_pn_req_slot (agg_cry_pn_req_slot),
+      .cry_agg_pn_valid    (cry_agg_pn_valid),
+      .cry_agg_pn          (cry_agg_pn),
+      .agg_tba_key_valid   (agg_tba_key_valid),
+      .tba_agg_key_ready   (tba_agg_key_ready),
+      .agg_tba_key         (agg_tba_key)
+  );
 
   // Fetch descriptors and buffers ahead of the packer
   clm_tx_build_fetch u_fetch (
@@ -400,7 +379,6 @@ module clm_tx_build
   end
 
   // Pack chunks into beats; a protected header ends its own beat
-  assign protect_on = protect_q && pn_ok_q;
   assign word_ready = protect_on ? cry_agg_tx_ready : pack_in_ready;
   assign flushing = (state_q == BD_FLUSH) || (state_q == BD_HDR_END);
   assign word_valid = (acc_len_q >= 5'd8) || (flushing && (acc_len_q != '0));
@@ -430,10 +408,10 @@ module clm_tx_build
     agg_cry_tx.header = word_header;
     agg_cry_tx.last = word_last;
     agg_cry_tx.frame.key_slot = hdr_q.key_slot;
-    agg_cry_tx.frame.key_gen = pn_gen_q;
+    agg_cry_tx.frame.key_gen = pn_gen;
     agg_cry_tx.frame.key_id = hdr_q.key_id;
-    agg_cry_tx.frame.pn = pn_q;
-    agg_cry_tx.frame.length = frame_len_q;
+    agg_cry_tx.frame.pn = pn;
+    agg_cry_tx.frame.length = frame_len;
   end
 
   // Pack engine output, or the plain beats, into staging words
@@ -588,18 +566,9 @@ module clm_tx_build
       index_q <= '0;
       rec_q <= '0;
       hdr_q <= '0;
-      protect_q <= 1'b0;
       skip_q <= 1'b0;
-      pn_ok_q <= 1'b0;
-      pn_q <= '0;
-      pn_gen_q <= '0;
-      frame_len_q <= '0;
-      key_lost_q <= 1'b0;
-      key_late_q <= 1'b0;
       body_q <= '0;
       last_pad_q <= '0;
-      key_state_q <= '0;
-      planned_sec_q <= '0;
       failed_q <= 1'b0;
       desc_got_q <= '0;
       empty_q <= 1'b0;
@@ -614,11 +583,7 @@ module clm_tx_build
         index_q <= job.index;
         rec_q <= job.rec;
         hdr_q <= fetch_hdr;
-        protect_q <= fetch_hdr.key_protect;
         skip_q <= job.skip;
-        pn_ok_q <= 1'b0;
-        key_lost_q <= 1'b0;
-        key_late_q <= 1'b0;
         body_q <= '0;
         last_pad_q <= '0;
         failed_q <= 1'b0;
@@ -644,54 +609,8 @@ module clm_tx_build
         end
       end
 
-      // Read the slot and the protection octets the plan allowed for
-      if (state_q == BD_KEY_READ) begin
-        key_state_q   <= cry_agg_bld_state;
-        planned_sec_q <= rec_q.mpdu_len - MPDU_LEN_W'(header_len) - MPDU_LEN_W'(FCS_LEN) - body_q;
-      end
-
-      // Pick plain, the recorded PN, a fresh PN, a retry or a drop
-      if (state_q == BD_KEY_PICK) begin
-        frame_len_q <= body_q;
-        pn_gen_q <= key_state_q.key_gen;
-        if (key_lost) begin
-          failed_q   <= 1'b1;
-          key_lost_q <= 1'b1;
-          protect_q  <= 1'b0;
-        end else if (key_late) begin
-          failed_q   <= 1'b1;
-          key_late_q <= 1'b1;
-          protect_q  <= 1'b0;
-        end else if (!current_protect) begin
-          protect_q <= 1'b0;
-        end else if (key_reuse) begin
-          pn_ok_q <= 1'b1;
-          pn_q <= rec_q.key.pn;
-          pn_gen_q <= rec_q.key.key_gen;
-        end
-      end
-
-      // Take the PN. A slot written or emptied since the check leaves the MPDU for retry.
-      if ((state_q == BD_PN_WAIT) && cry_agg_pn_valid) begin
-        pn_ok_q <= pn_current;
-        pn_q <= cry_agg_pn.pn;
-        pn_gen_q <= cry_agg_pn.key_gen;
-        if (!pn_current) begin
-          failed_q   <= 1'b1;
-          key_late_q <= 1'b1;
-          protect_q  <= 1'b0;
-        end
-      end
-
-      // Drop an MPDU whose key was replaced after the check only if it was on air with its PN
-      if (cry_bld_tx_valid && bld_cry_tx_ready && cry_bld_tx.last &&
-          (cry_bld_tx.status != clm_crypto_pkg::CRY_OK)) begin
+      if (key_fail) begin
         failed_q <= 1'b1;
-        if (rec_q.on_air && rec_q.key.pn_valid) begin
-          key_lost_q <= 1'b1;
-        end else begin
-          key_late_q <= 1'b1;
-        end
       end
 
       // Sum the body octets of the MPDU from its descriptors. The pad of an A-MSDU subframe
@@ -746,6 +665,6 @@ module clm_tx_build
   assign bld_str_done_key_late = key_late_q && !key_lost_q;
   assign bld_str_done_block = first_block;
   assign bld_str_done_sealed = protect_on;
-  assign bld_str_done_key_gen = pn_gen_q;
+  assign bld_str_done_key_gen = pn_gen;
 
 endmodule

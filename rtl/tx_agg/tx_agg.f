@@ -20,6 +20,7 @@ clm_tx_build_free.sv
 clm_tx_build_hdr.sv
 clm_tx_build_write.sv
 clm_tx_build_fetch.sv
+clm_tx_build_key.sv
 clm_tx_build.sv
 clm_tx_agg_lookup.sv
 clm_tx_agg.sv
