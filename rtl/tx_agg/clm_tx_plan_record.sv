@@ -69,6 +69,11 @@ module clm_tx_plan_record
   logic       [SESS_GEN_W-1:0] drop_gen_q;
   tx_status_e                  drop_status_q;
   tba_event_e                  drop_kind_q;
+  logic                        drop_load;
+  logic       [      SN_W-1:0] drop_sn;
+  logic       [SESS_GEN_W-1:0] drop_gen;
+  tx_status_e                  drop_status;
+  tba_event_e                  drop_kind;
   logic                        ring_fault;
 
   // Number every MPDU in its queue's window. A category ring frame is sent with an SN of its
@@ -157,6 +162,30 @@ module clm_tx_plan_record
     end
   end
 
+  // Pick the drop to report, in the order drop, lost ring retry, key drop
+  assign drop_load = pln_rec_drop_valid || pln_rec_lost_valid || pln_rec_key_drop_valid;
+
+  always_comb begin
+    if (pln_rec_drop_valid) begin
+      drop_sn = rec_pln_sn;
+      drop_gen = pln_rec_gen;
+      drop_status = pln_rec_drop_fault ? TXS_FETCH_ERROR : TXS_TOO_LONG;
+      drop_kind = TBA_EV_ERROR;
+    end else if (pln_rec_lost_valid) begin
+      // Charge a lost ring retry like a late MPDU, so it is dropped only at its retry limit
+      drop_sn = pln_rec_lost_sn;
+      drop_gen = pln_rec_gen;
+      drop_status = TXS_FETCH_ERROR;
+      drop_kind = TBA_EV_LATE;
+    end else begin
+      // Take the count with the retry beat, which leads the plan's stored count by a cycle
+      drop_sn = pln_rec_key_drop_sn;
+      drop_gen = pln_rec_key_drop_gen;
+      drop_status = TXS_KEY_REPLACED;
+      drop_kind = TBA_EV_ERROR;
+    end
+  end
+
   // Report the drop one cycle after its record, when the framer is not reporting. A lost ring
   // retry has its record already and takes the same path.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,35 +198,15 @@ module clm_tx_plan_record
       drop_gen_q <= '0;
       drop_status_q <= TXS_TOO_LONG;
       drop_kind_q <= TBA_EV_ERROR;
-    end else if (pln_rec_drop_valid) begin
-      drop_txq_q <= pln_rec_txq;
-      drop_gen_q <= pln_rec_gen;
+    end else if (drop_load) begin
       drop_pending_q <= 1'b1;
       drop_aged_q <= 1'b0;
       drop_ripe_q <= 1'b0;
-      drop_sn_q <= rec_pln_sn;
-      drop_status_q <= pln_rec_drop_fault ? TXS_FETCH_ERROR : TXS_TOO_LONG;
-      drop_kind_q <= TBA_EV_ERROR;
-    end else if (pln_rec_lost_valid) begin
-      // Charge a lost ring retry like a late MPDU, so it is dropped only at its retry limit
+      drop_sn_q <= drop_sn;
       drop_txq_q <= pln_rec_txq;
-      drop_gen_q <= pln_rec_gen;
-      drop_pending_q <= 1'b1;
-      drop_aged_q <= 1'b0;
-      drop_ripe_q <= 1'b0;
-      drop_sn_q <= pln_rec_lost_sn;
-      drop_status_q <= TXS_FETCH_ERROR;
-      drop_kind_q <= TBA_EV_LATE;
-    end else if (pln_rec_key_drop_valid) begin
-      // Take the count with the retry beat, which leads the plan's stored count by a cycle
-      drop_txq_q <= pln_rec_txq;
-      drop_gen_q <= pln_rec_key_drop_gen;
-      drop_pending_q <= 1'b1;
-      drop_aged_q <= 1'b0;
-      drop_ripe_q <= 1'b0;
-      drop_sn_q <= pln_rec_key_drop_sn;
-      drop_status_q <= TXS_KEY_REPLACED;
-      drop_kind_q <= TBA_EV_ERROR;
+      drop_gen_q <= drop_gen;
+      drop_status_q <= drop_status;
+      drop_kind_q <= drop_kind;
     end else if (pln_tba_event_valid && tba_pln_event_ready) begin
       drop_pending_q <= 1'b0;
     end else begin
