@@ -1273,8 +1273,8 @@ total           7,467/7,529     99.2     3,919/3,983     98.4
 
 Verilator 5.052 never counts a ``case`` or ``if`` arm whose statement is a
 ``return`` in a function, although the arm runs, so those arms show as missed
-whatever the tests do. This holds for ``tid_to_ac`` in ``clm_dma_ring`` and
-``clm_tx_ba``, ``entry_exists`` in ``clm_regs_window``, ``dup_slot`` in
+whatever the tests do. This holds for ``tid_to_ac`` in ``clm_dma_ring``,
+``tid_ac`` in ``clm_tba_pkg``, ``entry_exists`` in ``clm_regs_window``, ``dup_slot`` in
 ``clm_rx_deagg_commit``, ``shift_out`` and ``clamp_window`` in
 ``clm_rx_reorder_step`` and ``clip_limit`` in ``clm_tba_merge``, 19 lines
 and 19 branches in all. They are reachable and are left in the figures
@@ -1317,7 +1317,7 @@ tx_ba          the pending count saturating (``clm_tba_count`` 43), a drop of a 
                unsent or late entry, and a late or error event on an entry in none of the
                listed states in ``clm_tba_merge`` (176, 192, 198), retry-read and drop
                stalls and an expired retry in ``clm_tba_retry`` (122, 138, 146), and a
-               drop issued from the drop queue of ``clm_tx_ba`` (576, 578)
+               drop issued from the drop queue of ``clm_tba_issue`` (356, 358)
 =============  ==========================================================================
 
 Of the 50 cover points, 49 are hit. ``c_rx_refused`` (a store refused

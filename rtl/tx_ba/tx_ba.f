@@ -1,3 +1,4 @@
+clm_tba_pkg.sv
 clm_tba_fence.sv
 clm_tba_merge.sv
 clm_tba_bar.sv
@@ -9,4 +10,6 @@ clm_tba_count.sv
 clm_tba_life.sv
 clm_tba_read.sv
 clm_tba_records.sv
+clm_tba_issue.sv
+clm_tba_write.sv
 clm_tx_ba.sv

@@ -367,4 +367,4 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | Layout exists only for `clm_resp`, `clm_airtime` and `clm_regs` (`make pnr`) | a `clm_chan_access` layout was started on this tree and stopped after global routing to land this change; the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is not in CI, and the cover point `c_rx_refused` (review case DR-2) is hit by no test | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
 | CI runs worked example 1, `loop_smoke` and `tx_life_carry_long` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
-| `clm_tx_ba.sv` has 1,027 lines of logic, `clm_tx_plan.sv` 707, `clm_tx_build.sv` 653 and `clm_tx_plan_store.sv` 625 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session setup fence and the on-air marks added to them, and the builder's buffer-tail masks; the aggregator top (602) is at the guide and the DMA top under it; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
+| `clm_tx_plan.sv` has 756 lines of logic, `clm_tx_build.sv` 653 and `clm_tx_plan_store.sv` 632 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back and the on-air marks added to them, and the builder's buffer-tail masks; the aggregator top (608) is at the guide, and the scoreboard top (592) and the DMA top are under it; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split |
