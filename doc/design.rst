@@ -38,22 +38,23 @@ Every connection is listed once. The type column names a ``clm_pkg`` type.
 
 Configuration and tables
 ^^^^^^^^^^^^^^^^^^^^^^^^
-
-=================================  =============  ===========================================
-signal                             type           meaning
-=================================  =============  ===========================================
-``reg_all_cfg``                    ``cfg_t``      global configuration, held steady between writes
-``reg_<unit>_tbl_wr_valid/ready``  ``tbl_wr_t``   whole table entry for the owning unit
-``reg_<unit>_tbl_rd_valid/ready``  index          entry read request
-``<unit>_reg_tbl_rd_valid``        128 bits       entry read data, in request order
-``reg_ca_tsf_wr_valid``            64 bits        TSF write
-``ca_all_tsf``                     64 bits        TSF in microseconds
-``reg_dma_doorbell_valid``         ring, index    producer index written by the host
-``<unit>_reg_event``               bit vector     interrupt and counter events, one cycle each
-``dag_reg_rx_event``               struct         ``dag_event_t``, receive events and each good MPDU's station and length
-``ror_reg_event``                  struct         ``ror_event_t``, releases, hole timeouts, drain results of an earlier setup
-``<unit>_reg_cnt_<source>``        ``cnt_*_t``    counter events of one source, one struct each
-=================================  =============  ===========================================
+    
+=================================  =================  ===========================================
+signal                             type               meaning
+=================================  =================  ===========================================
+``reg_all_cfg``                    ``cfg_t``          global configuration, held steady between writes
+``reg_<unit>_tbl_wr_valid/ready``  ``tbl_wr_t``       whole table entry for the owning unit
+``reg_<unit>_tbl_rd_valid/ready``  index              entry read request
+``<unit>_reg_tbl_rd_valid``        128 bits           entry read data, in request order
+``reg_ca_tsf_wr_valid``            64 bits            TSF write
+``ca_all_tsf``                     64 bits            TSF in microseconds
+``reg_dma_doorbell_valid``         ring, index        producer index written by the host
+``reg_agg_sess_hold``              ``sess_hold_t``    transmit session whose entry write is taken and not yet with every unit
+``<unit>_reg_event``               bit vector         interrupt and counter events, one cycle each
+``dag_reg_rx_event``               struct             ``dag_event_t``, receive events and each good MPDU's station and length
+``ror_reg_event``                  struct             ``ror_event_t``, releases, hole timeouts, drain results of an earlier setup
+``<unit>_reg_cnt_<source>``        ``cnt_*_t``        counter events of one source, one struct each
+=================================  =================  ===========================================
 
 The station table goes to ``agg`` (peer limits and rate) and to ``dag``
 (address match). The transmit session table goes to ``tba``, ``agg`` and
@@ -291,6 +292,16 @@ answer or timeout is flagged like that of any exchange running at the write.
 The write's merge is reported with ``tba_agg_merge_failed``, so the planner
 discards a plan of the earlier setup that has not started.
 
+The merge comes some cycles after the register port takes the write, so the
+register block also holds the session on ``reg_agg_sess_hold``. The hold is a
+flop set in the cycle of the AXI take of the ``TBL_CMD`` write and kept until
+every unit has taken the entry. A command refused when it is applied drops it.
+While it is held, the plan buffers offer no plan of the session and mark each
+one stale, a plan written during the hold included. The framer masks a data
+request of the session in the cycle it would rise and gives the start back, so
+a start that channel access grants in the cycle of the take never reaches the
+PHY. The plan is then discarded and made again.
+
 A block ack withdraws a due BlockAckReq only when its SSN is at or past the
 session's SSN before the window move, modulo 4,096. Channel access withdraws a
 held one only when the block ack's SSN is at or past the request's own SSN,
@@ -421,14 +432,14 @@ delimiters or its non-HT PPDU was not started, the end of that PPDU is merged
 as an unanswered exchange. That returns the frame for retry without a second
 charge, since its late report has charged the attempt already.
 
-A non-HT PPDU that the framer does not start ends with a transmit end flagged
+A data PPDU that the framer does not start ends with a transmit end flagged
 ``withdrawn`` and without ``ctrl``. Channel access then leaves its exchange
 without a success or a failure, so the contention window stays as it was. When
 the PPDU was to open a TXOP, the category goes back to contention with its
 spent backoff and starts again at the next slot boundary. Inside a TXOP the
 exchange ends and a new backoff is drawn. The backoff unit counts the medium as
 idle from the win until the framer raises the start, so that backoff keeps the
-slot grid of the idle medium. Channel access counts the TXOP of a non-HT start,
+slot grid of the idle medium. Channel access counts the TXOP of a data start,
 and asks for the ring's deficit charge, only when the framer's request rises.
 It holds the category's deficit from the win, and releases it a cycle after a
 start that was not raised, once the plan buffers have offered the plan again or

@@ -1055,7 +1055,13 @@ Writing an entry with ``valid`` set starts the session at ``ssn``. Writing it
 with ``valid`` clear ends it. Transmit MPDUs still held are then completed as
 dropped with ``TXS_RETRY_LIMIT``. The write also withdraws every BlockAckReq of
 the earlier setup, and no event of the earlier setup charges, acknowledges or
-completes an MPDU of the new one. A BlockAckReq whose request the PHY has
+completes an MPDU of the new one. The write of a transmit session entry counts
+from the cycle in which the register port takes the ``TBL_CMD`` write (the later
+of its AW and W handshakes). From the next cycle on, no PPDU with an MPDU of
+the earlier setup is started: ``mac_phy_txstart_valid`` does not rise for it,
+also not for an RTS exchange or a TXOP continuation already under way. Such a
+start is given back without a charge. A start request that has already risen
+goes on. A BlockAckReq whose request the PHY has
 already taken still goes on air, and its answer is ignored. One that is given
 back after the write does not contend again. The scoreboard tells the setups
 apart by a count of the writes of each entry, kept modulo 16, so this holds for an event

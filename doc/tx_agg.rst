@@ -205,7 +205,10 @@ ring plan is discarded and rebuilt in the same way as a session plan. The
 MPDUs that the ACK or block ack has just failed then go out in the next
 aggregate. A failing merge also marks the plan being planned when its retries
 have already been read. A plan started in the cycle of the merge, and any plan
-already started, is sent as it is. A marked plan is withdrawn from
+already started, is sent as it is. While ``reg_agg_sess_hold`` names a session
+whose entry write the register port has taken, every plan of that session is
+marked, also one written during the hold and one whose start the framer gives
+back for it. A marked plan is withdrawn from
 ``agg_ca_plan_valid``, is never started and is discarded in three steps:
 
 #. Each new MPDU of the plan is reported to the scoreboard as
@@ -403,7 +406,13 @@ receptions from the cycle it takes the plan. When any was busy up to the cycle
 it takes the MPDU record, it raises no TXSTART and reports no MPDU, ends the
 plan with a withdrawn transmit end, and pulses ``frm_pln_requeue_valid``. The
 plan buffers then clear the plan's started flag, so the plan is offered again
-with its MPDU staged as it was and contends again. The ``sifs_start`` flag of a
+with its MPDU staged as it was and contends again. The request of a plan whose
+session is held on ``reg_agg_sess_hold`` is masked in the cycle it would rise,
+and a request already shown to the PHY goes on. The framer then takes no record,
+reports no MPDU, ends the plan with a withdrawn transmit end and pulses
+``frm_pln_requeue_valid`` with ``frm_pln_requeue_stale``, so the plan buffers
+discard the plan. A non-HT plan whose session is held when its record is taken
+ends the same way. The ``sifs_start`` flag of a
 plan's TXVECTOR is the one channel access gives with the start, so a plan built
 for a TXOP continuation and started after a new contention opens its own TXOP.
 The framer queues PSDU words for the PHY in a RAM of 256 words in the large
@@ -539,6 +548,10 @@ descriptor of a chained MSDU, a failed first descriptor of a plan that is
 dropped while planning goes on, a chain split inside the first MSDU of a plan,
 a plan rebuilt after a merge while it was written and one
 rebuilt after it was offered (held from the merge until it is offered again),
+a session plan whose entry write is held while it is offered and while its
+start is taken, as a TXOP start and as a SIFS start (no request may rise, the
+start must come back withdrawn with no report, and the plan must be made
+again),
 an eviction case in which a 20-block pool holds the plan's first MPDU while
 the builder waits for a block of the second and a merge fails an older MPDU,
 with the scoreboard's queue short of room one cycle in four, a reset in mid-PPDU followed by

@@ -402,9 +402,10 @@ test                           case
                                ``TXS_RETRY_LIMIT`` when held at the write, ``TXS_OK`` when a
                                block ack ended 256 cycles before the write (either in
                                between), and ``retries`` one less than the PPDUs that carried
-                               it. No PPDU starts with an MPDU of a setup more than 16 cycles
-                               after the write that ended it reports DONE, no MPDU is sent
-                               again after an answer acknowledged it, no BlockAckReq of an
+                               it. No PPDU starts with an MPDU of a setup after the cycle in
+                               which the register port took the write that ended it, so a
+                               write aimed before the start request stops that start, no MPDU
+                               is sent again after an answer acknowledged it, no BlockAckReq of an
                                earlier setup follows the write, and the consumer index
                                reaches every posted slot after each round
 ``tx_session_rewrite_unsent``  the checks of ``tx_session_rewrite_sweep`` over eight rounds in

@@ -19,6 +19,12 @@ module clm_regs_chk
     input logic             host_reg_r_ready,
     input logic             reg_agg_tbl_wr_valid,
     input tbl_wr_t          reg_agg_tbl_wr,
+    input logic             reg_tba_tbl_wr_valid,
+    input tbl_wr_t          reg_tba_tbl_wr,
+    input sess_hold_t       reg_agg_sess_hold,
+    input logic             cmd_take,
+    input logic      [ 2:0] tbl_table,
+    input logic [TBL_INDEX_W-1:0] tbl_index,
     input logic             agg_reg_tbl_wr_ready,
     input logic             reg_dma_tbl_wr_valid,
     input tbl_wr_t          reg_dma_tbl_wr,
@@ -87,6 +93,21 @@ module clm_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     reg_cry_tbl_wr_valid |-> (reg_cry_tbl_wr.table_id == TBL_KEY) ||
         (reg_cry_tbl_wr.table_id == TBL_KEY_CTRL));
+
+  // A transmit session is held from the cycle after the AXI take of its write command until
+  // every owner has taken the entry. Sixteen sessions exist in both builds.
+  a_sess_hold_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_take && (tbl_table == 3'(TBL_TX_SESS)) && (tbl_index < TBL_INDEX_W'(16)) |=>
+        reg_agg_sess_hold.valid && (reg_agg_sess_hold.all ||
+        (reg_agg_sess_hold.session == SESS_W'($past(tbl_index)))));
+
+  a_sess_hold_owners :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (reg_tba_tbl_wr_valid || reg_agg_tbl_wr_valid || reg_dma_tbl_wr_valid) &&
+        (reg_tba_tbl_wr.table_id == TBL_TX_SESS) |->
+        reg_agg_sess_hold.valid && (reg_agg_sess_hold.all ||
+        (reg_agg_sess_hold.session == SESS_W'(reg_tba_tbl_wr.index))));
 
   a_dma_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -27,6 +27,8 @@ module clm_tx_framer_chk
     input logic                       seq_nonht_untaken,
     input logic                       seq_ppdu_ctrl,
     input logic                       seq_requeue,
+    input sess_hold_t                 reg_frm_sess_hold,
+    input queue_t                     seq_ppdu_txq,
     input logic                       asm_out_push,
     input logic                       asm_last_queued
 );
@@ -124,6 +126,14 @@ module clm_tx_framer_chk
   c_nonht_requeue :
   cover property (@(posedge clk) disable iff (!rst_n) seq_requeue);
 
+  // No plan's request rises for a session whose entry write the register port has taken and
+  // not every unit has yet
+  a_no_start_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $rose(mac_phy_txstart_valid) && !seq_ppdu_ctrl |->
+                   !sess_held(reg_frm_sess_hold, seq_ppdu_txq))
+  else $error("plan start raised for a session whose entry write is held");
+
   // Only a start whose moment passed is withdrawn
   assert property (@(posedge clk) disable iff (!rst_n)
                    seq_withdraw && mac_phy_txstart_valid |-> seq_launch_late)
@@ -183,6 +193,8 @@ bind clm_tx_framer clm_tx_framer_chk u_tx_framer_chk (
     .seq_nonht_untaken    (!u_seq.ppdu_ctrl_q && !u_seq.ppdu_vht_q && (u_seq.mpdus_left_q != '0)),
     .seq_ppdu_ctrl        (u_seq.ppdu_ctrl_q),
     .seq_requeue          (u_seq.record_requeue),
+    .reg_frm_sess_hold    (reg_frm_sess_hold),
+    .seq_ppdu_txq         (u_seq.ppdu_txq_q),
     .asm_out_push         (u_asm.out_push),
     .asm_last_queued      (u_asm.last_queued_q)
 );

@@ -19,7 +19,7 @@ from model import frames as fr  # noqa: E402
 
 # An answer that ended this long before the write's command is merged before it
 MERGE_MARGIN_CYC = 256
-# A PPDU of an earlier setup may still start this long after the window reported DONE
+# A BlockAckReq of an earlier setup may still start this long after the window reported DONE
 SEND_MARGIN_CYC = 16
 # A write this close to a start request is counted as landing around the start
 START_NEAR_CYC = 32
@@ -212,9 +212,9 @@ def check(out_dir, name, needed_places):
             if f.request < start:
                 report.error(f"{what}: PSDU {f.psdu} requested at cycle {f.request}, before the "
                              f"write at {start} that started its setup")
-            if end_done is not None and f.request > end_done + SEND_MARGIN_CYC:
+            if end_cmd is not None and f.request > end_cmd:
                 report.error(f"{what}: PSDU {f.psdu} requested at cycle {f.request}, after the "
-                             f"write that ended its setup was done at {end_done}")
+                             f"register port took the write that ended its setup at {end_cmd}")
             if acked_at is not None and f.request > acked_at:
                 report.error(f"{what}: sent again in PSDU {f.psdu} after an answer ending at "
                              f"cycle {acked_at} acknowledged it")
@@ -281,6 +281,10 @@ def check(out_dir, name, needed_places):
         kind, text = place(w, data_list, {i: e[0] for i, e in ends.items()})
         if kind == "free" and w.label in ("REWRITE_AT_READ", "REWRITE_AT_STAGED", "AGAIN"):
             kind = "busy"
+        # A write aimed just before a start stops that start, so no request follows it
+        if kind == "free" and w.label == "REWRITE_AT_START" and w.offset < 0:
+            kind = "before_start"
+            text = f"aimed {-w.offset} cycles before a start, which it stopped"
         reached.add(kind)
         old = [c for c, (s, _) in setup_of.items() if s == k]
         new = [c for c, (s, _) in setup_of.items() if s == k + 1]

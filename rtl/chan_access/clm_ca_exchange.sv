@@ -55,9 +55,9 @@ module clm_ca_exchange
     input  tx_end_t     agg_ca_txend,
     input  logic        agg_tba_event_valid,
     input  tba_event_t  agg_tba_event,
-    output logic        nonht_start,
-    output logic        nonht_request,
-    output logic        nonht_cancel,
+    output logic        data_start,
+    output logic        data_request,
+    output logic        data_cancel,
 
     // BlockAckReqs
     input  logic     [AC_NUM-1:0] bar_pending,
@@ -96,10 +96,9 @@ module clm_ca_exchange
   // receive end keeps the request well inside the framer's late mark.
   localparam logic [RXEND_W-1:0] NEXT_LAST_CYC = RXEND_W'(616);
 
-  // A plan of a session waits in the aggregator for five cycles after a write of the session
-  // entry, until the scoreboard's merge of the write marks it stale. An exchange started within
-  // eight cycles of a write belongs to the earlier setup. Writes come at least two cycles apart,
-  // so four are remembered.
+  // An exchange of a session started within eight cycles of a write of its entry is taken as
+  // one of the earlier setup, and its answer and reports are ignored. Writes come at least two
+  // cycles apart, so four are remembered.
   localparam int unsigned FENCE_HOLD_W = 3;
   localparam int unsigned FENCE_DEPTH = 4;
 
@@ -175,10 +174,10 @@ module clm_ca_exchange
   cnt_ac_event_t                                     count_next;
   cnt_ac_event_t                                     count_q;
 
-  // Non-HT start waiting for its request
-  logic                                              nonht_wait_q;
-  logic                                              nonht_opens_q;
-  logic                                              nonht_cancel_q;
+  // Data start waiting for its request
+  logic                                              data_wait_q;
+  logic                                              data_opens_q;
+  logic                                              data_cancel_q;
 
   // Name the exchange for the units around it
   assign exchange_ac = xac_q;
@@ -302,11 +301,11 @@ module clm_ca_exchange
 
       ST_DATA_TX: begin
         if (agg_ca_txend_valid && !agg_ca_txend.ctrl) begin
-          // Contend again for a non-HT TXOP start the framer did not raise, with the backoff and
+          // Contend again for a TXOP start the framer did not raise, with the backoff and
           // contention window as they were, because nothing went on air. One inside a TXOP
           // ends it.
           if (agg_ca_txend.withdrawn) begin
-            state_next = (nonht_wait_q && nonht_opens_q) ? ST_CONTEND : ST_END;
+            state_next = (data_wait_q && data_opens_q) ? ST_CONTEND : ST_END;
           end else if (agg_ca_txend.aborted) begin
             fail_now = 1'b1;
             fail_long = x_long_q;
@@ -404,25 +403,26 @@ module clm_ca_exchange
   assign ca_agg_start.with_rts = start_rts;
   assign ca_agg_start.sifs_start = start_sifs;
 
-  // Follow a non-HT start to its request. The framer raises it only after the MPDU check and
-  // may give the start back, so its TXOP and its air time count from the request. The hold on
-  // the ring's deficit ends a cycle after a start given back, once the plan is offered again.
-  assign nonht_start = start_now && (exchange_plan.txvector.rate.format != FMT_VHT);
-  assign nonht_request = nonht_wait_q && mac_phy_txstart_valid;
+  // Follow a data start to its request. The framer raises a non-HT one only after the MPDU
+  // check, and may give any start back before its request rises, so the TXOP won and the air
+  // time are counted from the request. The hold on the ring's deficit ends a cycle after a start
+  // given back, once the plan is offered again.
+  assign data_start = start_now;
+  assign data_request = data_wait_q && mac_phy_txstart_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nonht_wait_q   <= 1'b0;
-      nonht_opens_q  <= 1'b0;
-      nonht_cancel_q <= 1'b0;
+      data_wait_q   <= 1'b0;
+      data_opens_q  <= 1'b0;
+      data_cancel_q <= 1'b0;
     end else begin
-      if (nonht_start) begin
-        nonht_wait_q  <= 1'b1;
-        nonht_opens_q <= !start_sifs;
-      end else if (nonht_request || (agg_ca_txend_valid && !agg_ca_txend.ctrl)) begin
-        nonht_wait_q <= 1'b0;
+      if (data_start) begin
+        data_wait_q  <= 1'b1;
+        data_opens_q <= !start_sifs;
+      end else if (data_request || (agg_ca_txend_valid && !agg_ca_txend.ctrl)) begin
+        data_wait_q <= 1'b0;
       end
-      nonht_cancel_q <= nonht_wait_q && withdrawn && !agg_ca_txend.ctrl;
+      data_cancel_q <= data_wait_q && withdrawn && !agg_ca_txend.ctrl;
     end
   end
 
@@ -601,8 +601,7 @@ module clm_ca_exchange
 
   // Pulse the per-category counter events. A TXOP is won by the first frame sent after
   // contention, which is the data PPDU, an RTS or a BlockAckReq.
-  assign txop_won = (start_now && !start_sifs && !nonht_start) ||
-      (nonht_request && nonht_opens_q) ||
+  assign txop_won = (data_request && data_opens_q) ||
       (((state_q == ST_RTS_SEND) || (state_q == ST_BAR_SEND)) && medium_free && agg_ca_ctrl_ready);
 
   always_comb begin
@@ -633,7 +632,7 @@ module clm_ca_exchange
   assign unused_fields = ^{dag_ca_ctrl.ta, agg_ca_txend.ac, agg_tba_event.bitmap,
       agg_tba_event.status, agg_tba_event.size, agg_tba_event.gen, exchange_plan, exchange_bar};
 
-  assign nonht_cancel = nonht_cancel_q;
+  assign data_cancel = data_cancel_q;
 
   assign ca_tba_event_valid = event_valid_q;
   assign ca_tba_event = event_q;

@@ -89,9 +89,9 @@ module clm_chan_access
   logic                                win;
   logic                                rts_wait;
   logic                                start_now;
-  logic                                nonht_start;
-  logic                                nonht_request;
-  logic                                nonht_cancel;
+  logic                                data_start;
+  logic                                data_request;
+  logic                                data_cancel;
   logic                                ba_from_peer;
 
   // TXOP time and plan budgets
@@ -293,9 +293,9 @@ module clm_chan_access
       .agg_ca_txend          (agg_ca_txend),
       .agg_tba_event_valid   (agg_tba_event_valid),
       .agg_tba_event         (agg_tba_event),
-      .nonht_start           (nonht_start),
-      .nonht_request         (nonht_request),
-      .nonht_cancel          (nonht_cancel),
+      .data_start            (data_start),
+      .data_request          (data_request),
+      .data_cancel           (data_cancel),
       .bar_pending           (bar_pending),
       .bar_first             (bar_first),
       .exchange_bar          (xbar),
@@ -363,9 +363,9 @@ module clm_chan_access
       .agg_ca_plan_valid  (agg_ca_plan_valid),
       .agg_ca_plan_info   (agg_ca_plan_info),
       .charge_start       (start_now),
-      .charge_defer       (nonht_start),
-      .charge_commit      (nonht_request),
-      .charge_cancel      (nonht_cancel),
+      .charge_defer       (data_start),
+      .charge_commit      (data_request),
+      .charge_cancel      (data_cancel),
       .charge_start_ac    (xac_q),
       .charge_start_rate  (xplan.txvector.rate),
       .charge_start_length(xplan.txvector.psdu_length),

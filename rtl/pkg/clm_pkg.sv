@@ -480,6 +480,17 @@ package clm_pkg;
     logic [SESS_W-1:0] session;     // session, or ac_e in bits 1:0
   } queue_t;
 
+  // Transmit session entry write held from the register port's take until every unit has it
+  typedef struct packed {
+    logic              valid;
+    logic              all;      // two writes overlap, so every session is held
+    logic [SESS_W-1:0] session;
+  } sess_hold_t;
+
+  function automatic logic sess_held(input sess_hold_t hold, input queue_t txq);
+    return hold.valid && txq.is_session && (hold.all || (hold.session == txq.session));
+  endfunction
+
   // Doorbell and queue state toward channel access
   typedef struct packed {
     queue_t           txq;

@@ -48,6 +48,7 @@ module clm_regs
     output logic    reg_cry_tbl_wr_valid,
     output tbl_wr_t reg_cry_tbl_wr,
     input  logic    cry_reg_tbl_wr_ready,
+    output sess_hold_t reg_agg_sess_hold,
 
     // Table reads
     output logic                   reg_agg_tbl_rd_valid,
@@ -243,6 +244,22 @@ module clm_regs
   assign reg_host_b_valid = b_valid_q;
   assign reg_host_b_resp  = b_resp_q;
 
+  // Note a table write command in the cycle its address and data are both taken
+  logic                  aw_take;
+  logic                  w_take;
+  logic [REG_ADDR_W-1:0] take_addr;
+  logic [           1:0] take_command;
+  logic [           3:0] take_strb;
+  logic                  cmd_take;
+
+  assign aw_take = host_reg_aw_valid && reg_host_aw_ready;
+  assign w_take = host_reg_w_valid && reg_host_w_ready;
+  assign take_addr = aw_take ? host_reg_aw.addr : aw_addr_q;
+  assign take_command = w_take ? host_reg_w.data[1:0] : w_data_q[1:0];
+  assign take_strb = w_take ? host_reg_w.strb : w_strb_q;
+  assign cmd_take = (aw_take || w_take) && (aw_take || aw_held_q) && (w_take || w_held_q) &&
+      (take_addr == ADDR_TBL_CMD) && (take_strb == 4'hF) && (take_command == 2'b01);
+
   // -------------------------------------------------------------------
   // Write decode
   // -------------------------------------------------------------------
@@ -366,6 +383,7 @@ module clm_regs
       .top_window_write_valid(write_apply),
       .top_window_write_addr(aw_addr_q),
       .top_window_write_data(w_data_q),
+      .top_window_cmd_take(cmd_take),
       .top_window_ring_read_valid(ring_read_pending_q),
       .top_window_ring_read_ring(ring_read_ring_q),
       .window_top_ring_read_done(ring_read_done),
@@ -378,6 +396,7 @@ module clm_regs
       .window_top_sess_wr_valid(sess_wr_valid),
       .window_top_sess_wr_index(sess_wr_index),
       .window_top_sess_wr_station(sess_wr_station),
+      .window_top_sess_hold(reg_agg_sess_hold),
       .reg_agg_tbl_wr_valid(reg_agg_tbl_wr_valid),
       .reg_agg_tbl_wr(reg_agg_tbl_wr),
       .agg_reg_tbl_wr_ready(agg_reg_tbl_wr_ready),

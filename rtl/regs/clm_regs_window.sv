@@ -14,6 +14,7 @@ module clm_regs_window
     input logic                  top_window_write_valid,
     input logic [REG_ADDR_W-1:0] top_window_write_addr,
     input logic [          31:0] top_window_write_data,
+    input logic                  top_window_cmd_take,
 
     // Ring index reads
     input  logic              top_window_ring_read_valid,
@@ -32,6 +33,7 @@ module clm_regs_window
     output logic                   window_top_sess_wr_valid,
     output logic [SESS_INDEX_W-1:0] window_top_sess_wr_index,
     output logic [      STA_W-1:0] window_top_sess_wr_station,
+    output sess_hold_t              window_top_sess_hold,
 
     // Table writes
     output logic    reg_agg_tbl_wr_valid,
@@ -102,6 +104,15 @@ module clm_regs_window
   table_e                   start_table;
   logic   [TBL_INDEX_W-1:0] start_index;
   logic                     ring_read_start;
+  logic                     hold_arm;
+  logic                     cmd_write;
+  logic                     arm_q;
+  logic                     arm_next;
+  logic                     sess_busy_q;
+  logic                     sess_busy_next;
+  logic   [     SESS_W-1:0] sess_busy_index_q;
+  logic   [     SESS_W-1:0] sess_busy_index_next;
+  sess_hold_t               hold_q;
 
   // Take the station of a transmit session entry
   function automatic logic [STA_W-1:0] sess_station(input logic [TBL_DATA_W-1:0] data);
@@ -256,5 +267,34 @@ module clm_regs_window
   assign window_top_sess_wr_valid = start_valid && start_write && (start_table == TBL_TX_SESS);
   assign window_top_sess_wr_index = SESS_INDEX_W'(start_index);
   assign window_top_sess_wr_station = sess_station(data_q);
+
+  // Hold a transmit session from the cycle after the register port takes a write command for it
+  // until every unit has taken the entry. The hold is armed at the AXI take, before the command
+  // is applied, because a plan start of that session in between would send the MPDUs the write
+  // completes as dropped. A command refused at its apply drops the arm.
+  assign hold_arm = top_window_cmd_take && (table_q == 3'(TBL_TX_SESS)) &&
+      entry_exists(table_q, index_q);
+  assign cmd_write = top_window_write_valid && (top_window_write_addr == ADDR_TBL_CMD);
+  assign arm_next = hold_arm || (arm_q && !cmd_write);
+  assign sess_busy_next = window_top_sess_wr_valid || (sess_busy_q && !done_valid);
+  assign sess_busy_index_next = window_top_sess_wr_valid ? SESS_W'(index_q) : sess_busy_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_q <= 1'b0;
+      sess_busy_q <= 1'b0;
+      sess_busy_index_q <= '0;
+      hold_q <= '0;
+    end else begin
+      arm_q <= arm_next;
+      sess_busy_q <= sess_busy_next;
+      sess_busy_index_q <= sess_busy_index_next;
+      hold_q.valid <= arm_next || sess_busy_next;
+      hold_q.all <= arm_next && sess_busy_next && (SESS_W'(index_q) != sess_busy_index_next);
+      hold_q.session <= arm_next ? SESS_W'(index_q) : sess_busy_index_next;
+    end
+  end
+
+  assign window_top_sess_hold = hold_q;
 
 endmodule

@@ -120,6 +120,7 @@ module clm_lmac
   logic                             reg_cry_tbl_wr_valid;
   tbl_wr_t                          reg_cry_tbl_wr;
   logic                             cry_reg_tbl_wr_ready;
+  sess_hold_t                       reg_agg_sess_hold;
   logic                             reg_agg_tbl_rd_valid;
   logic          [ TBL_INDEX_W-1:0] reg_agg_tbl_rd_index;
   logic                             agg_reg_tbl_rd_ready;
@@ -446,6 +447,7 @@ module clm_lmac
       .reg_cry_tbl_wr_valid       (reg_cry_tbl_wr_valid),
       .reg_cry_tbl_wr             (reg_cry_tbl_wr),
       .cry_reg_tbl_wr_ready       (cry_reg_tbl_wr_ready),
+      .reg_agg_sess_hold          (reg_agg_sess_hold),
       .reg_agg_tbl_rd_valid       (reg_agg_tbl_rd_valid),
       .reg_agg_tbl_rd_index       (reg_agg_tbl_rd_index),
       .agg_reg_tbl_rd_ready       (agg_reg_tbl_rd_ready),
@@ -638,6 +640,7 @@ module clm_lmac
       .reg_agg_tbl_wr_valid    (reg_agg_tbl_wr_valid),
       .agg_reg_tbl_wr_ready    (agg_reg_tbl_wr_ready),
       .reg_agg_tbl_wr          (reg_agg_tbl_wr),
+      .reg_agg_sess_hold       (reg_agg_sess_hold),
       .reg_agg_tbl_rd_valid    (reg_agg_tbl_rd_valid),
       .reg_agg_tbl_rd_index    (reg_agg_tbl_rd_index),
       .agg_reg_tbl_rd_ready    (agg_reg_tbl_rd_ready),

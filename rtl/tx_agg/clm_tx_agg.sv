@@ -15,6 +15,7 @@ module clm_tx_agg
     input  logic                      reg_agg_tbl_wr_valid,
     output logic                      agg_reg_tbl_wr_ready,
     input  tbl_wr_t                   reg_agg_tbl_wr,
+    input  sess_hold_t                reg_agg_sess_hold,
     input  logic                      reg_agg_tbl_rd_valid,
     input  logic    [TBL_INDEX_W-1:0] reg_agg_tbl_rd_index,
     output logic                      agg_reg_tbl_rd_ready,
@@ -186,6 +187,7 @@ module clm_tx_agg
   frm_mpdu_t                           pln_frm_mpdu;
   logic                                frm_pln_done_valid;
   logic                                frm_pln_requeue_valid;
+  logic                                frm_pln_requeue_stale;
   logic                                frm_pln_fill_hold;
 
   // Builder
@@ -435,6 +437,8 @@ module clm_tx_agg
       .frm_pln_done_valid     (frm_pln_done_valid),
       .frm_pln_done_withdrawn (agg_ca_txend.withdrawn),
       .frm_pln_requeue_valid  (frm_pln_requeue_valid),
+      .frm_pln_requeue_stale  (frm_pln_requeue_stale),
+      .reg_str_sess_hold      (reg_agg_sess_hold),
       .frm_pln_fill_hold      (frm_pln_fill_hold),
       .str_bld_job_valid      (str_bld_job_valid),
       .bld_str_job_ready      (bld_str_job_ready),
@@ -579,7 +583,9 @@ module clm_tx_agg
       .pln_frm_mpdu         (pln_frm_mpdu),
       .frm_pln_done_valid   (frm_pln_done_valid),
       .frm_pln_requeue_valid(frm_pln_requeue_valid),
+      .frm_pln_requeue_stale(frm_pln_requeue_stale),
       .frm_pln_fill_hold    (frm_pln_fill_hold),
+      .reg_frm_sess_hold    (reg_agg_sess_hold),
       .rsp_agg_ctrl_valid   (rsp_ctrl_valid),
       .agg_rsp_ctrl_ready   (rsp_ctrl_ready),
       .rsp_agg_ctrl         (rsp_agg_ctrl),

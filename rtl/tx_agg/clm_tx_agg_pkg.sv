@@ -29,6 +29,7 @@ package clm_tx_agg_pkg;
     queue_t                txq;
     logic [6:0]            mpdus;
     logic [SESS_GEN_W-1:0] gen;          // setup count of the plan
+    logic                  held;         // its session entry write was held since the grant
   } frm_start_t;
 
   // One MPDU of the running plan, handed to the framer in plan order

@@ -20,7 +20,11 @@ module clm_tx_framer
     input  frm_mpdu_t  pln_frm_mpdu,
     output logic       frm_pln_done_valid,
     output logic       frm_pln_requeue_valid,
+    output logic       frm_pln_requeue_stale,
     output logic       frm_pln_fill_hold,
+
+    // Transmit session write taken by the register port
+    input sess_hold_t reg_frm_sess_hold,
 
     // Control frames
     input  logic        rsp_agg_ctrl_valid,
@@ -95,6 +99,8 @@ module clm_tx_framer
       .pln_frm_mpdu         (pln_frm_mpdu),
       .frm_pln_done_valid   (frm_pln_done_valid),
       .frm_pln_requeue_valid(frm_pln_requeue_valid),
+      .frm_pln_requeue_stale(frm_pln_requeue_stale),
+      .reg_frm_sess_hold    (reg_frm_sess_hold),
       .rsp_agg_ctrl_valid   (rsp_agg_ctrl_valid),
       .agg_rsp_ctrl_ready   (agg_rsp_ctrl_ready),
       .rsp_agg_ctrl         (rsp_agg_ctrl),

@@ -18,6 +18,10 @@ module clm_tx_framer_seq
     input  frm_mpdu_t  pln_frm_mpdu,
     output logic       frm_pln_done_valid,
     output logic       frm_pln_requeue_valid,
+    output logic       frm_pln_requeue_stale,
+
+    // Transmit session write taken by the register port
+    input sess_hold_t reg_frm_sess_hold,
 
     // Control frames
     input  logic        rsp_agg_ctrl_valid,
@@ -96,6 +100,8 @@ module clm_tx_framer_seq
   logic        [PSDU_DWORD_W-1:0]       dwords_left_q;
   logic                                 psdu_partial_q;
   logic                                 txstart_pending_q;
+  logic                                 txstart_shown_q;
+  logic                                 ppdu_held_q;
   logic                                 slot_busy_q;
   txvector_t                            txvector_q;
   logic                                 txend_seen_q;
@@ -140,6 +146,8 @@ module clm_tx_framer_seq
   logic                                 record_busy;
   logic                                 record_requeue;
   logic                                 record_report;
+  logic                                 plan_held;
+  logic                                 start_held;
   ctrl_frame_t                          ctrl_sel;
   logic                                 record_take;
   logic                                 token_push;
@@ -250,7 +258,7 @@ module clm_tx_framer_seq
 
   // Take a plan record when the next MPDU is due
   assign record_take = (state_q == SEQ_NEXT) && !ppdu_ctrl_q && (mpdus_left_q != '0) &&
-                       pln_frm_mpdu_valid;
+                       pln_frm_mpdu_valid && !start_held;
   assign frm_pln_mpdu_ready = record_take;
   assign mpdu_vht = ppdu_vht_q;
 
@@ -265,8 +273,15 @@ module clm_tx_framer_seq
   // an edge that saw the medium idle. The plan is offered again unchanged and its MPDU is not
   // reported, so nothing is charged.
   assign record_busy = !txvector_q.sifs_start && (slot_busy_q || ca_agg_slot_late);
-  assign record_requeue = record_checked && record_busy;
+  assign record_requeue = record_checked && (record_busy || plan_held);
   assign record_report = record_take && !record_requeue;
+
+  // Withdraw a plan start of a session whose entry write the register port has taken, as long as
+  // the PHY has not seen its request. The request is masked in the cycle it would rise, because
+  // the hold comes from a flop set by the AXI take of the cycle before. A shown request goes on.
+  // A hold that has ended since the grant still counts, because the write has been taken.
+  assign plan_held = !ppdu_ctrl_q && (ppdu_held_q || sess_held(reg_frm_sess_hold, ppdu_txq_q));
+  assign start_held = txstart_pending_q && !txstart_shown_q && plan_held;
 
   // Form the token of this cycle
   assign credit_ok = ppdu_ctrl_q || (outstanding_q < CREDIT_W'(DATA_DEPTH));
@@ -323,6 +338,10 @@ module clm_tx_framer_seq
         token_push = 1'b0;
       end
     endcase
+    if (start_held) begin
+      token_push = 1'b0;
+      read_issue = 1'b0;
+    end
     token.two_dwords = (token_dwords == 2'd2);
     token.ppdu_last  = (dwords_left_q == PSDU_DWORD_W'(token_dwords));
   end
@@ -406,6 +425,9 @@ module clm_tx_framer_seq
         end
       end
     endcase
+    if (start_held) begin
+      state_next = SEQ_IDLE;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -556,12 +578,28 @@ module clm_tx_framer_seq
       txstart_pending_q <= (pln_frm_start.txvector.rate.format == FMT_VHT);
     end else if (record_launch) begin
       txstart_pending_q <= 1'b1;
-    end else if (phy_mac_txstart_ready || withdraw) begin
+    end else if (phy_mac_txstart_ready || withdraw || start_held) begin
       txstart_pending_q <= 1'b0;
     end
   end
 
-  assign mac_phy_txstart_valid = txstart_pending_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txstart_shown_q <= 1'b0;
+      ppdu_held_q <= 1'b0;
+    end else begin
+      txstart_shown_q <= mac_phy_txstart_valid && !phy_mac_txstart_ready;
+      if (start_ctrl_rsp || start_ctrl_ca) begin
+        ppdu_held_q <= 1'b0;
+      end else if (start_plan) begin
+        ppdu_held_q <= pln_frm_start.held;
+      end else if (plan_held) begin
+        ppdu_held_q <= 1'b1;
+      end
+    end
+  end
+
+  assign mac_phy_txstart_valid = txstart_pending_q && !start_held;
   assign mac_phy_txvector = txvector_q;
 
   // Hold a VHT plan to the first words of its PSDU until 30 us after the PHY takes TXSTART. The
@@ -571,7 +609,7 @@ module clm_tx_framer_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_hold_q <= '0;
-    end else if (start_ctrl_rsp || start_ctrl_ca) begin
+    end else if (start_ctrl_rsp || start_ctrl_ca || start_held) begin
       fill_hold_q <= '0;
     end else if (start_plan) begin
       fill_hold_q <= (pln_frm_start.txvector.rate.format == FMT_VHT) ?
@@ -632,6 +670,7 @@ module clm_tx_framer_seq
       agg_ca_txend <= '0;
       frm_pln_done_valid <= 1'b0;
       frm_pln_requeue_valid <= 1'b0;
+      frm_pln_requeue_stale <= 1'b0;
     end else begin
       agg_tba_event_valid <= record_report || ecc_pending_q;
       if (ecc_pending_q && !record_report) begin
@@ -667,15 +706,17 @@ module clm_tx_framer_seq
         endcase
       end
       agg_ca_txend_valid <= ((state_q == SEQ_END) && txend_seen_q) || withdraw || record_void ||
-                            record_requeue;
+                            record_requeue || start_held;
       frm_pln_done_valid <= ((state_q == SEQ_END) && txend_seen_q && !ppdu_ctrl_q) || record_void;
-      frm_pln_requeue_valid <= record_requeue;
-      if (((state_q == SEQ_END) && txend_seen_q) || withdraw || record_void || record_requeue) begin
+      frm_pln_requeue_valid <= record_requeue || start_held;
+      frm_pln_requeue_stale <= (record_requeue && plan_held) || start_held;
+      if (((state_q == SEQ_END) && txend_seen_q) || withdraw || record_void || record_requeue ||
+          start_held) begin
         agg_ca_txend.ac <= ppdu_ac_q;
         agg_ca_txend.ctrl <= ppdu_ctrl_q;
         agg_ca_txend.ctrl_kind <= ppdu_ctrl_kind_q;
         agg_ca_txend.aborted <= 1'b0;
-        agg_ca_txend.withdrawn <= withdraw || record_void || record_requeue;
+        agg_ca_txend.withdrawn <= withdraw || record_void || record_requeue || start_held;
       end
     end
   end

@@ -35,7 +35,11 @@ module clm_tx_plan_store
     input  logic       frm_pln_done_valid,
     input  logic       frm_pln_done_withdrawn,
     input  logic       frm_pln_requeue_valid,
+    input  logic       frm_pln_requeue_stale,
     input  logic       frm_pln_fill_hold,
+
+    // Transmit session write taken by the register port
+    input sess_hold_t reg_str_sess_hold,
 
     // Builder jobs and results
     output logic                        str_bld_job_valid,
@@ -143,6 +147,7 @@ module clm_tx_plan_store
   logic                                                             feed_active_q;
   ac_e                                                              feed_ac_q;
   logic                                                             feed_start_q;
+  logic                                                             feed_held_q;
   ac_e                                                              start_ac;
   logic         [             6:0]                                  feed_next_q;
   logic                                                             feed_rec_valid_q;
@@ -183,6 +188,9 @@ module clm_tx_plan_store
   logic                                                             merge_busy_failed;
   logic         [      AC_NUM-1:0]                                  key_hit;
   logic         [      AC_NUM-1:0]                                  expire_hit;
+  logic         [      AC_NUM-1:0]                                  held;
+  logic         [      AC_NUM-1:0]                                  hold_hit;
+  logic         [      AC_NUM-1:0]                                  requeue_hit;
   logic         [            15:0]                                  tsf_us_q;
   logic         [      AC_NUM-1:0]                                  key_pending_q;
   logic                                                             replan;
@@ -230,10 +238,12 @@ module clm_tx_plan_store
 
   // Report plans whose first MPDU is staged. A category ring's next frame also waits for the
   // merge of the answer to the ring's frame before it, which may fail that frame and then
-  // discard this plan, so that the ring's frames go on air in ring order.
+  // discard this plan, so that the ring's frames go on air in ring order. A plan of a session
+  // whose entry write is held is not offered from the cycle after the register port takes it.
   always_comb begin
     for (int unsigned a = 0; a < AC_NUM; a++) begin
-      agg_ca_plan_valid[a] = built_q[a] && !started_q[a] && !stale_q[a] &&
+      held[a] = sess_held(reg_str_sess_hold, hdr_q[a].info.txq);
+      agg_ca_plan_valid[a] = built_q[a] && !started_q[a] && !stale_q[a] && !held[a] &&
                              (stage_q[a][0] != STAGE_WAIT) &&
                              !(!hdr_q[a].info.txq.is_session &&
                                ring_wait_q[hdr_q[a].info.txq.session[1:0]]);
@@ -283,6 +293,18 @@ module clm_tx_plan_store
     pln_frm_start.txq = hdr_q[start_ac].info.txq;
     pln_frm_start.mpdus = hdr_q[start_ac].info.mpdus;
     pln_frm_start.gen = hdr_q[start_ac].setup_gen;
+    pln_frm_start.held = start_take ? held[ca_agg_start.ac] : (feed_held_q || held[feed_ac_q]);
+  end
+
+  // Remember a hold that meets a start still waiting for the framer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_held_q <= 1'b0;
+    end else if (start_take) begin
+      feed_held_q <= held[ca_agg_start.ac];
+    end else if (feed_start_q && held[feed_ac_q]) begin
+      feed_held_q <= 1'b1;
+    end
   end
 
   assign feed_stage = stage_q[feed_ac_q][feed_index_q];
@@ -404,10 +426,11 @@ module clm_tx_plan_store
         feed_index_q <= feed_next_q[PLAN_INDEX_W-1:0];
         feed_next_q  <= feed_next_q + 7'd1;
       end
-      if (feed_rd_pending_q) begin
+      // Drop a record read for a start that the framer gave back before taking it
+      if (feed_rd_pending_q && feed_active_q && !frm_pln_requeue_valid) begin
         feed_rec_q <= pln_rec_t'(rd_data);
         feed_rec_valid_q <= 1'b1;
-      end else if (feed_take) begin
+      end else if (feed_take || frm_pln_requeue_valid) begin
         feed_rec_valid_q <= 1'b0;
       end
       if (frm_pln_done_valid || frm_pln_requeue_valid) begin
@@ -549,7 +572,8 @@ module clm_tx_plan_store
   // that plan stale as soon as it is written, and so does a plan whose session entry was
   // written between the planner's table read and its retry read. A plan started in the merge cycle goes on unchanged.
   // A waiting plan is also marked once the first of its MPDUs is past its lifetime, because the
-  // lifetime sweep can take thousands of cycles to reach it.
+  // lifetime sweep can take thousands of cycles to reach it. While a session entry write is held,
+  // every plan of that session is marked, one written meanwhile or given back by the framer too.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tsf_us_q <= '0;
@@ -572,12 +596,15 @@ module clm_tx_plan_store
                    hdr_q[a].key_data &&
                    (hdr_q[a].key_slot == cry_agg_key_write_slot) &&
                    !(start_take && (ca_agg_start.ac == ac_e'(a)));
-      skip_mark[a] = merge_hit[a] || key_hit[a] || expire_hit[a];
-      stale_set[a] = merge_hit[a] || key_hit[a] || expire_hit[a] ||
+      hold_hit[a] = held[a] && built_q[a] && !started_q[a] && !stale_q[a] &&
+                    !(start_take && (ca_agg_start.ac == ac_e'(a)));
+      requeue_hit[a] = frm_pln_requeue_valid && frm_pln_requeue_stale && (feed_ac_q == ac_e'(a));
+      skip_mark[a] = merge_hit[a] || key_hit[a] || expire_hit[a] || hold_hit[a] || requeue_hit[a];
+      stale_set[a] = skip_mark[a] ||
                      (pln_str_hdr_valid && (pln_str_hdr_ac == ac_e'(a)) &&
                       (pending_failed_q[a] || key_pending_q[a] || pln_str_setup_stale ||
-                       ((merge_busy_failed || cry_agg_key_write_valid) &&
-                        (pln_str_busy_ac == ac_e'(a)))));
+                       sess_held(reg_str_sess_hold, pln_str_hdr.info.txq) ||
+          ((merge_busy_failed || cry_agg_key_write_valid) && (pln_str_busy_ac == ac_e'(a)))));
     end
   end
 

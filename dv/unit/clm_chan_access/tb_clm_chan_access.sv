@@ -2124,6 +2124,52 @@ module tb_clm_chan_access;
     quiet_after = 1'b1;
   endtask
 
+  // A VHT start that the framer gives back before its request rises, as it does for a session
+  // whose entry write the register port has taken, costs no charge, TXOP or backoff
+  task automatic test_vht_given_back();
+    int unsigned q;
+    int unsigned aifs;
+    $display("test VHT given back: a VHT data start withdrawn before its request contends again");
+    cfg = base_cfg();
+    cfg.edca[AC_BE].cwmin_exp = 4'd4;
+    cfg.edca[AC_BE].cwmax_exp = 4'd4;
+    reset_all();
+    quiet_after = 1'b0;
+    aifs = aifs_of(2);
+    q = 1;
+    plan_ba[q] = 1'b0;
+    plan_ack[q] = 1'b1;
+    plan_nonht[q] = 1'b0;
+    plan_length[q] = 1500;
+    unstart_ppdus = 3;
+    add_work(q, AC_BE, 1);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(4, 2_000_000);
+    wait_phy_idle();
+    wait_cycles(150 * CYC_PER_US);
+
+    // The medium stays idle, so each start after a give-back keeps the slot grid with no
+    // backoff drawn
+    for (int i = 1; i < starts.size(); i++) begin
+      longint unsigned gap;
+      gap = starts[i].cycle - starts[i-1].done;
+      check(!starts[i].sifs && grid_slots(starts[i].cycle, idle_since, aifs) >= 0, $sformatf(
+            "start %0d at %0d is off the slot grid of the medium idle since %0d", i,
+            starts[i].cycle, idle_since));
+      check(gap <= SLOT_CYC + 16, $sformatf(
+            "start %0d: %0d cycles after the give-back before it, a slot is %0d", i, gap,
+            SLOT_CYC));
+    end
+    check(starts.size() == 4 && !starts[3].unstarted, "the fourth start is sent");
+    check(events.size() == 1 && events[0].kind == TBA_EV_BITMAP, $sformatf(
+          "%0d scoreboard events, only the ACK of the sent PPDU expected", events.size()));
+    check(count_txop[AC_BE] == 1, $sformatf("%0d TXOPs won for 1 start raised of 4",
+                                            count_txop[AC_BE]));
+    check(charges == 1, $sformatf("%0d air-time charges for 1 PPDU sent", charges));
+    quiet_after = 1'b1;
+  endtask
+
   task automatic test_requeue();
     int unsigned q;
     int unsigned aifs;
@@ -2336,6 +2382,7 @@ module tb_clm_chan_access;
     test_foreign();
     test_single();
     test_unstarted();
+    test_vht_given_back();
     test_requeue();
     test_late_work();
     test_own_response();

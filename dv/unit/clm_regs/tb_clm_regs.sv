@@ -133,6 +133,7 @@ module tb_clm_regs
   logic           [            15:0] uncorrectable_count = '0;
   logic           [            15:0] lost_count = '0;
   logic                              irq;
+  sess_hold_t                        sess_hold;
 
   clm_regs #(
       .SMALL_BUILD(SMALL_BUILD)
@@ -173,6 +174,7 @@ module tb_clm_regs
       .reg_cry_tbl_wr_valid(key_wr_valid),
       .reg_cry_tbl_wr(key_wr),
       .cry_reg_tbl_wr_ready(1'b1),
+      .reg_agg_sess_hold(sess_hold),
       .reg_agg_tbl_rd_valid(rd_valid[0]),
       .reg_agg_tbl_rd_index(rd_index[0]),
       .agg_reg_tbl_rd_ready(rd_ready[0]),
@@ -1321,6 +1323,95 @@ module tb_clm_regs
     $display("tb_clm_regs: %0d completions across a session rewrite counted for their stations", sent);
   endtask
 
+  // Follow a transmit session write command from its AXI take to its last owner. The session is
+  // held from the cycle after the take, the later of the address and data handshakes, until the
+  // cycle after the last owner takes the entry, and at no other time.
+  bit                   hold_aw_got = 1'b0;
+  bit                   hold_w_got = 1'b0;
+  bit                   hold_due = 1'b0;
+  bit                   hold_watch = 1'b0;
+  logic [UNITS-1:0]     hold_owners = '0;
+  logic [SESS_W-1:0]    hold_index;
+  int unsigned          hold_errors = 0;
+  int unsigned          hold_cycles = 0;
+  logic                 hold_drop_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && hold_watch) begin
+      automatic bit aw_now = aw_valid && aw_ready;
+      automatic bit w_now = w_valid && w_ready;
+      automatic logic [UNITS-1:0] owners = hold_owners;
+      if (hold_due) begin
+        hold_cycles++;
+        if (!sess_hold.valid || (!sess_hold.all && (sess_hold.session != hold_index))) begin
+          hold_errors++;
+          $display("error: session %0d not held in cycle %0d of its write", hold_index, hold_cycles);
+        end
+      end else if (sess_hold.valid) begin
+        hold_errors++;
+        $display("error: session hold %p outside a session write command", sess_hold);
+      end
+      for (int u = 0; u < UNITS; u++) begin
+        if (wr_valid[u] && wr_ready[u]) owners[u] = 1'b0;
+      end
+      hold_owners <= owners;
+      if (hold_due && (owners == '0)) begin
+        hold_due <= 1'b0;
+      end
+      if ((aw_now || hold_aw_got) && (w_now || hold_w_got) && (aw_now || w_now)) begin
+        hold_aw_got <= 1'b0;
+        hold_w_got <= 1'b0;
+        hold_due <= 1'b1;
+        hold_cycles = 0;
+        hold_owners <= '0;
+        hold_owners[UNIT_TBA] <= 1'b1;
+        hold_owners[UNIT_AGG] <= 1'b1;
+        hold_owners[UNIT_DMA] <= 1'b1;
+      end else begin
+        if (aw_now) hold_aw_got <= 1'b1;
+        if (w_now) hold_w_got <= 1'b1;
+      end
+    end
+  end
+
+  task automatic test_session_hold();
+    logic [31:0] status;
+    $display("tb_clm_regs: session hold from the take of a session write to its last owner");
+    hold_index = SESS_W'(SESSIONS - 2);
+    write(ADDR_TBL_TABLE, 32'(TBL_TX_SESS));
+    write(ADDR_TBL_INDEX, 32'(hold_index));
+    unit_ready_pct = 30;
+    for (int gap = -2; gap <= 2; gap++) begin
+      @(negedge clk);
+      hold_watch = 1'b1;
+      units_stalled = 1'b1;
+      fork
+        begin
+          if (gap < 0) repeat (-gap) @(negedge clk);
+          send_aw(ADDR_TBL_CMD);
+        end
+        begin
+          if (gap > 0) repeat (gap) @(negedge clk);
+          send_w(32'h1, 4'hF);
+        end
+      join
+      repeat (12) @(negedge clk);
+      units_stalled = 1'b0;
+      wait_table_done(status);
+      repeat (4) @(negedge clk);
+      if (status[2:0] != 3'b010) begin
+        $display("error: session write status %h", status);
+        errors++;
+      end
+    end
+    hold_watch = 1'b0;
+    unit_ready_pct = 100;
+    if (hold_errors != 0) begin
+      errors++;
+    end
+    $display("tb_clm_regs: session hold checked over 5 session writes, %0d errors", hold_errors);
+  endtask
+
   // Per-category and error counters in flops
   task automatic test_flat_counters();
     int unsigned want[FLAT_COUNTERS];
@@ -1662,6 +1753,7 @@ module tb_clm_regs
     test_station_counters();
     test_counter_worst_load();
     test_session_rewrite();
+    test_session_hold();
     test_flat_counters();
     test_ecc();
     test_back_to_back();

@@ -28,6 +28,7 @@ module tb_tx_agg;
   logic                              reg_agg_tbl_wr_valid;
   logic                              agg_reg_tbl_wr_ready;
   tbl_wr_t                           reg_agg_tbl_wr;
+  sess_hold_t                        reg_agg_sess_hold = '0;
   logic                              reg_agg_tbl_rd_valid;
   logic            [TBL_INDEX_W-1:0] reg_agg_tbl_rd_index;
   logic                              agg_reg_tbl_rd_ready;
@@ -250,6 +251,7 @@ module tb_tx_agg;
       .reg_agg_tbl_wr_valid(small_reg_agg_tbl_wr_valid),
       .agg_reg_tbl_wr_ready(small_agg_reg_tbl_wr_ready),
       .reg_agg_tbl_wr(small_reg_agg_tbl_wr),
+      .reg_agg_sess_hold('0),
       .reg_agg_tbl_rd_valid(small_reg_agg_tbl_rd_valid),
       .reg_agg_tbl_rd_index(small_reg_agg_tbl_rd_index),
       .agg_reg_tbl_rd_ready(small_agg_reg_tbl_rd_ready),
@@ -1640,7 +1642,141 @@ module tb_tx_agg;
 
     // Send the session's plan, so its staged MPDUs do not hold blocks in the cases after it
     if (ready) hazard_send(AC_BE, 1'b0);
+    session_holds();
     $display("tb: planner hazard cases done at cycle %0d, %0d failed", cycle, hazard_errors);
+  endtask
+
+  // Watch the PHY start and the reports of the session whose entry write is held
+  int unsigned hold_session;
+  int unsigned hold_rises;
+  int unsigned hold_sent;
+  int unsigned hold_withdrawn;
+  int unsigned hold_requests;
+  logic        hold_txstart_q;
+
+  always @(posedge clk) begin
+    hold_txstart_q <= mac_phy_txstart_valid;
+    if (rst_n && reg_agg_sess_hold.valid && mac_phy_txstart_valid && !hold_txstart_q) begin
+      hold_rises <= hold_rises + 1;
+    end
+    if (rst_n && mac_phy_txstart_valid && !hold_txstart_q) begin
+      hold_requests <= hold_requests + 1;
+    end
+    if (rst_n && agg_tba_event_valid && tba_agg_event_ready && agg_tba_event.txq.is_session &&
+        (int'(agg_tba_event.txq.session) == hold_session) && (agg_tba_event.kind == TBA_EV_SENT)) begin
+      hold_sent <= hold_sent + 1;
+    end
+    if (rst_n && agg_ca_txend_valid && agg_ca_txend.withdrawn && !agg_ca_txend.ctrl) begin
+      hold_withdrawn <= hold_withdrawn + 1;
+    end
+  end
+
+  // Post two MSDUs on a session and wait until its plan is offered
+  task automatic hold_plan(input ac_e ac, output bit ready);
+    queue_t txq;
+    txq = '0;
+    txq.is_session = 1'b1;
+    txq.session = SESS_W'(hold_session);
+    ring[queue_number(txq)][ring_posted[queue_number(txq)]] =
+        hazard_desc(9, KIND_QOS_DATA, 0, 500, 0);
+    ring[queue_number(txq)][ring_posted[queue_number(txq)]+1] =
+        hazard_desc(9, KIND_QOS_DATA, 0, 900, 0);
+    ring_posted[queue_number(txq)] += 2;
+    @(negedge clk);
+    ca_agg_plan_req = '0;
+    ca_agg_plan_req.ac = ac;
+    ca_agg_plan_req.txq = txq;
+    ca_agg_plan_req.budget_cycles = CYC_W'(5484 * CYC_PER_US);
+    ca_agg_plan_req_valid = 1'b1;
+    do @(posedge clk); while (!agg_ca_plan_req_ready);
+    @(negedge clk);
+    ca_agg_plan_req_valid = 1'b0;
+    hazard_wait(ac, ready);
+  endtask
+
+  // Raise the hold of the session, as the register port does in the cycle after it takes the
+  // write command, and drop it after the given cycles
+  task automatic hold_pulse(input int unsigned cycles);
+    reg_agg_sess_hold.valid = 1'b1;
+    reg_agg_sess_hold.all = 1'b0;
+    reg_agg_sess_hold.session = SESS_W'(hold_session);
+    repeat (cycles) @(negedge clk);
+    reg_agg_sess_hold = '0;
+  endtask
+
+  // Hold a session entry write against a waiting plan, and against a start that channel access
+  // gives in the cycle of the register port's take, opening a TXOP or SIFS after a block ack.
+  // No request may rise for the earlier plan, the start is given back without a report, and the
+  // plan is discarded and made again.
+  task automatic session_holds();
+    tx_sess_entry_t sess;
+    bit ready;
+    bit ok;
+    string seen;
+    int unsigned withdrawn_before;
+    int unsigned requests_before;
+    hold_session = 10;
+    sess = '0;
+    sess.valid = 1'b1;
+    sess.station = STA_W'(9);
+    sess.win_size = 7'd16;
+    table_write(TBL_TX_SESS, hold_session, TBL_DATA_W'(sess));
+    room_of[hold_session] = '{next_sn: SN_W'(0), count: (WIN_W + 1)'(16)};
+    retries_of[hold_session] = {};
+    merged_of[hold_session] = 1'b1;
+    counted_of[hold_session] = 0;
+    ring_posted[AC_NUM+hold_session] = 0;
+    ring_fetch[AC_NUM+hold_session] = 0;
+
+    // Hold against a plan waiting to be offered
+    hold_plan(AC_VI, ready);
+    @(negedge clk);
+    hold_rises = 0;
+    hold_sent = 0;
+    requests_before = hold_requests;
+    fork
+      hold_pulse(6);
+      begin
+        @(negedge clk);
+        ok = ready && !agg_ca_plan_valid[AC_VI] && u_dut.u_store.stale_q[AC_VI];
+      end
+    join
+    seen = $sformatf("ready %0d offered %0d stale %0d", ready, agg_ca_plan_valid[AC_VI],
+                     u_dut.u_store.stale_q[AC_VI]);
+    hazard_check(ok, {"waiting plan of a held session neither offered nor kept, ", seen});
+    hazard_wait(AC_VI, ready);
+    ok = ready && (hold_rises == 0) && (hold_requests == requests_before) && (hold_sent == 0);
+    seen = $sformatf("ready %0d requests %0d sent %0d", ready, hold_requests - requests_before,
+                     hold_sent);
+    hazard_check(ok, {"held session's plan made again before any request, ", seen});
+    if (ready) hazard_send(AC_VI, 1'b0);
+
+    // Start the plan in the cycle of the take, as a TXOP start and as a SIFS start
+    for (int unsigned sifs = 0; sifs < 2; sifs++) begin
+      hold_plan(AC_VI, ready);
+      @(negedge clk);
+      hold_rises = 0;
+      hold_sent = 0;
+      withdrawn_before = hold_withdrawn;
+      requests_before = hold_requests;
+      ca_agg_start_valid = 1'b1;
+      ca_agg_start.ac = AC_VI;
+      ca_agg_start.sifs_start = sifs[0];
+      @(negedge clk);
+      ca_agg_start_valid = 1'b0;
+      ca_agg_start.sifs_start = 1'b0;
+      hold_pulse(6);
+      repeat (4) @(negedge clk);
+      ok = ready && (hold_rises == 0) && (hold_requests == requests_before) &&
+           (hold_withdrawn == withdrawn_before + 1) && (hold_sent == 0);
+      seen = $sformatf("sifs %0d requests %0d withdrawn %0d sent %0d", sifs,
+                       hold_requests - requests_before, hold_withdrawn - withdrawn_before,
+                       hold_sent);
+      hazard_check(ok, {"start taken with the write given back unreported, ", seen});
+      hazard_wait(AC_VI, ready);
+      hazard_check(ready, "held session's started plan made again");
+      if (ready) hazard_send(AC_VI, 1'b0);
+    end
   endtask
 
   // Watch the records and drop reports of the queue under the long-chain cases

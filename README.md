@@ -180,7 +180,8 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
   at its own response timeout, and completions and `CNT_STA_TX_OCTETS` take the
   MPDU as last sent. A write of a session entry completes the MPDUs it holds
   with `TXS_RETRY_LIMIT`, withdraws the earlier setup's BlockAckReqs and fences
-  off the earlier setup's events by a setup count. A session whose BlockAckReq goes
+  off the earlier setup's events by a setup count. No PPDU of the earlier setup
+  starts after the register port takes the write. A session whose BlockAckReq goes
   unanswered is planned at its turns until a block ack comes, and a
   zero-length MPDU is charged once per exchange. The
   completion's `retries` is the MPDU's transmissions less one, and Retry is set
@@ -339,10 +340,9 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back, and the reorder pipeline model leaves out the register stage added for timing | with the stage the model did not finish in five minutes; the unit benches cover these |
 | The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it; the hole-timeout flush is proved on the reorder step only, and the proofs assume one setup per session | each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step |
 | Property 5 is proved where starts are issued (`clm_chan_access`, `clm_resp`), not at `mac_phy_txstart_valid` | the framer's delay before TXSTART is outside the proof; in simulation the framer checker asserts that a plan's request without `sifs_start` rises only if CCA, the NAV and receptions stayed idle from its win to the edge before it (`clm_tx_framer_chk`), and `tx_cca_slot` (VHT, CCA from two cycles before a slot boundary to five after it) and `tx_cca_nonht` (non-HT, CCA in each cycle from 8 before the request to the request) check it at the PHY |
-| An A-MPDU of the earlier setup whose start request rises 0 to 4 cycles after the register port takes a write of its session entry goes on air with the MPDUs that the write completes with `TXS_RETRY_LIMIT` | the window reports DONE 4 cycles after the command and the waiting plan is marked stale 5 cycles after the write; `tx_session_rewrite_sweep` allows such a start up to 16 cycles after DONE, and its peer ignores the SNs because its new window lies 1,024 past them |
+| A non-HT session PPDU whose request is stopped because the register port took a write of its session entry in the cycle the framer checked its MPDU has already reported that MPDU as sent, so when the scoreboard takes that report ahead of the write, the MPDU's `TXS_RETRY_LIMIT` completion counts one transmission more than went on air (found by reading) | the framer reports a non-HT MPDU as it checks it, a cycle before its request rises, and the hold is seen only from the cycle after the take; the scoreboard takes the write ahead of the report unless it is short of completion room, and no test writes the entry in that cycle |
 | A session setup is told from the next by a 4-bit count, so an event of an earlier setup that waits while 16 or more later writes of the same entry are taken can act on the newest setup | the count is carried with every queued event; a write waits for completion room and the events drain within microseconds, so 16 writes of one entry inside that time are not expected from a host |
 | A session ring whose entry is written 16 or more times while the block holds descriptors of the ring that are not yet completed, with no completion of the ring written in between, can take the newest setup's completions for those of the setup its window holds | the ring restarts its window only at a completion whose 4-bit setup count differs from its window's; the specification asks for fewer than 16 such writes, and no test makes them |
-| Channel access takes an exchange that starts within 8 cycles after a session write for one of the earlier setup | the planner marks its waiting plan stale 5 cycles after the write, and the 8-cycle window covers that; it is not asserted |
 | A BlockAckReq that the PHY has already taken when its session entry is written is still sent, and its answer or timeout is ignored, and only the `clm_chan_access` unit test reaches one that the framer gives back after such a write (design review RC-2) | a start handed to the transmitter is not withdrawn, as for data PPDUs; `tx_session_reset_bar` keeps the medium busy, so its request never reaches the framer |
 | A BlockAckReq still queued in the scoreboard when a block ack at or past its SSN arrives is sent once more | only a BlockAckReq held in channel access is withdrawn in that case; the peer answers it and nothing is charged |
 | The scoreboard's on-air marks, which keep the lifetime sweep off the MPDUs of a started PPDU, are argued correct and not asserted | they rely on one PPDU at a time, on the sweep and the plan store reading the same registered TSF, and on no plan starting in the cycle after an expiry was seen |
@@ -367,4 +367,4 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | Layout exists only for `clm_resp`, `clm_airtime` and `clm_regs` (`make pnr`) | a `clm_chan_access` layout was started on this tree and stopped after global routing to land this change; the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is not in CI, and the cover point `c_rx_refused` (review case DR-2) is hit by no test | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
 | CI runs worked example 1, `loop_smoke` and `tx_life_carry_long` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
-| `clm_tx_ba.sv` has 1,027 lines of logic, `clm_tx_plan.sv` 707, `clm_tx_build.sv` 653 and `clm_tx_plan_store.sv` 625 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session setup fence and the on-air marks added to them, and the builder's buffer-tail masks; the aggregator top (602) is at the guide and the DMA top under it; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
+| `clm_tx_ba.sv` has 1,033 lines of logic, `clm_tx_plan.sv` 756, `clm_tx_build.sv` 653, `clm_tx_plan_store.sv` 653, `clm_tx_framer_seq.sv` 621, `clm_tx_agg.sv` 614 and `clm_regs.sv` 609 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session setup fence, the session write hold and the on-air marks added to them, and the builder's buffer-tail masks; the DMA top is under the guide; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
