@@ -875,6 +875,7 @@ endtask
 `include "tb_tests_stress_mix.svh"
 `include "tb_tests_ring_rules.svh"
 `include "tb_tests_key_retry.svh"
+`include "tb_tests_rx_refused.svh"
 
 task automatic run_test(input string name);
   // Run each test in a process of its own. Verilator then emits each one as a separate
@@ -903,6 +904,8 @@ task automatic run_test(input string name);
     "rx_errors": fork test_rx_errors(); join
     "rx_hole": fork test_rx_hole(); join
     "rx_bar": fork test_rx_bar(); join
+    "rx_slot_refused": fork test_rx_slot_refused(); join
+    "rx_slot_refused_stall": fork test_rx_slot_refused_stall(); join
     "tx_ampdu": fork test_tx_ampdu(); join
     "tx_lost_ba": fork test_tx_lost_ba(); join
     "tx_slverr": fork test_tx_slverr(); join
