@@ -687,28 +687,43 @@ Receive sessions and limits
 
 These receive tests run in both builds and are checked against the reorder
 model. ``rx_released_dup`` and ``rx_first_limit`` replay the peer's PPDUs
-through ``dv/top/check_rx_old_single.py``. ``rx_session_churn`` logs each
+through ``dv/top/check_rx_old_single.py``. ``dv/top/check_rx_slot_refused.py``
+replays both ``rx_slot_refused`` tests with the drain held while a completion
+waits for the ring or host memory takes no write. It checks every block ack,
+the completions in both passes of the ring, each buffer against the stored
+copy, the indices of both receive rings at each read, and the counters. A
+refusal counts in no counter. ``rx_session_churn`` logs each
 A-MPDU and each session table write in ``churn.txt``, and
 ``dv/top/check_rx_session_churn.py`` replays them with one recipient model
 per setup.
 
-======================  ==================================================================
-test                    case
-======================  ==================================================================
-``rx_released_dup``     SNs 100 to 107 released, then 103 and 100 resent alone (ACK), SNs
-                        166 to 169 moving WinStartR to 106, then 103 (old, no ACK), 106 and
-                        107 (ACK) resent
-``rx_first_limit``      a 3,895-octet peer whose first MPDU is 3,926 octets (dropped, one
-                        bad delimiter counted, no bitmap bit), then an A-MPDU led by an
-                        MPDU of exactly 3,895 octets
-``rx_session_churn``    three sessions of one station, six rounds: one session set up
-                        again while its drain results are in flight and while MPDUs are
-                        held behind a hole, another torn down and set up again two rounds
-                        later, with its A-MPDUs in between received outside a session.
-                        Every good MPDU must complete once (in SN order within its setup,
-                        or ``RXS_FLUSHED`` for a setup that ended), every block ack must
-                        match the model, and every buffer taken must be completed
-======================  ==================================================================
+==========================  ==================================================================
+test                        case
+==========================  ==================================================================
+``rx_released_dup``         SNs 100 to 107 released, then 103 and 100 resent alone (ACK), SNs
+                            166 to 169 moving WinStartR to 106, then 103 (old, no ACK), 106 and
+                            107 (ACK) resent
+``rx_first_limit``          a 3,895-octet peer whose first MPDU is 3,926 octets (dropped, one
+                            bad delimiter counted, no bitmap bit), then an A-MPDU led by an
+                            MPDU of exactly 3,895 octets
+``rx_slot_refused``         SNs 94 to 110 into a 16-entry completion ring that the host leaves
+                            full, so one completion waits and the drain of 111 and 112 is
+                            held. A BlockAckReq to 120, then 121, 175 and 176, of which 175
+                            and 176 fall on the slots of 111 and 112 and must be refused. The
+                            host then consumes the ring, the peer sends 120, 175 and 176
+                            again and a BlockAckReq to 175 releases them. Only 23 buffers are
+                            posted, one for each MPDU that is delivered
+``rx_slot_refused_stall``   the same window, with host memory taking no address from before
+                            111 and 112 arrive until after 175 and 176 are refused, and a
+                            64-entry completion ring
+``rx_session_churn``        three sessions of one station, six rounds: one session set up
+                            again while its drain results are in flight and while MPDUs are
+                            held behind a hole, another torn down and set up again two rounds
+                            later, with its A-MPDUs in between received outside a session.
+                            Every good MPDU must complete once (in SN order within its setup,
+                            or ``RXS_FLUSHED`` for a setup that ended), every block ack must
+                            match the model, and every buffer taken must be completed
+==========================  ==================================================================
 
 Buffer tails, TXOP use, receive enable and completion halts
 -------------------------------------------------------------
@@ -1224,7 +1239,7 @@ cover point                                  case                               
 ``c_rx_cut``                                 MPDU cut by a PHY error                                                    ``rx_errors``
 ``c_rx_no_space``                            no staging space or host buffer                                            ``cnt_station``
 ``c_rx_duplicate``                           duplicate or old MPDU                                                      ``rx_released_dup``
-``c_rx_refused``                             slot still held by an older SN                                             review case DR-2
+``c_rx_refused``                             slot still held by an older SN                                             ``rx_slot_refused_stall``
 ``c_rx_other_bss``                           group data of another BSS dropped                                          none named
 ``c_hole_flushed``                           hole timeout moves the head                                                ``rx_hole``
 ``c_stale_result``, ``c_rx_flushed``         drain result of an earlier setup                                           ``rx_session_churn``
@@ -1320,9 +1335,11 @@ tx_ba          the pending count saturating (``clm_tba_count`` 43), a drop of a 
                drop issued from the drop queue of ``clm_tx_ba`` (576, 578)
 =============  ==========================================================================
 
-Of the 50 cover points, 49 are hit. ``c_rx_refused`` (a store refused
-because its slot is still held by an older SN) is planned for review case
-DR-2 and is reached by no test, so ``make coverage`` fails on it.
+Of the 50 cover points, 49 are hit in that run. ``c_rx_refused`` (a store
+refused because its slot is still held by an older SN, review case DR-2) was
+reached by no test of it. ``rx_slot_refused_stall``, run alone with
+``COVERAGE=1`` in the small build, hits it twice. The figures above were not
+measured again with that test.
 
 Mutants
 -------

@@ -263,7 +263,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | Murphi reorder pipeline (without the timing stage) | no error | 1,419,911 states, 255 s on a loaded machine (70 s unloaded before), no error | `make model` |
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 29 killed, M27 and M32 proved equivalent, M20 waived, the three settled without simulation | `make mutants` |
-| line and branch coverage of the CI suite, both builds | 90% of lines and branches, every cover point hit | 99.2% of lines and 98.4% of branches, 49 of 50 cover points (`c_rx_refused` not hit), over 178 of the 204 CI jobs, 26 top-level tests of 27 to 84 plain CPU-s each not run; those 178 jobs took 9,611 CPU-s instrumented against 5,341 plain | `make test COVERAGE=1`, `make coverage` |
+| line and branch coverage of the CI suite, both builds | 90% of lines and branches, every cover point hit | 99.2% of lines and 98.4% of branches, 49 of 50 cover points, over 178 of the 204 CI jobs (`c_rx_refused` is hit by `rx_slot_refused_stall`, run alone with `COVERAGE=1` in the small build and not part of that measurement), 26 top-level tests of 27 to 84 plain CPU-s each not run; those 178 jobs took 9,611 CPU-s instrumented against 5,341 plain | `make test COVERAGE=1`, `make coverage` |
 | synthesis, large build | 320 MHz on ASAP7 | 1,005,797 cells, 125,843 flops, 1,202 macros, 559,454 µm²; at the slow corner after a coarse placement and buffering, worst setup slack +593.7 ps with no failing endpoint, on a path from the `mem_mac_b_valid` input to the DMA's receive-buffer state, and +597.2 ps inside the reorder engine; the scoreboard's merge paths, which missed by 62.9 ps on an earlier tree, have +806 ps after the decoded merge masks; run on this tree before the planner's change for MSDU chains of more than eight descriptors | `make synth` |
 | synthesis of the transmit scoreboard alone (`clm_tx_ba`), large build | 320 MHz on ASAP7 | 164,219 cells, 207,545 µm²; at the slow corner after a coarse placement and buffering, worst slack -3.0 ps at one endpoint, the `tba_ca_fence` output, on a path from the `agg_tba_new_sn` input through the issue stage, against the port budgets; +576.7 ps inside the unit (the setup fence's counts) and +1,026.4 ps on the paths through the bitmap merge (`u_merge`) | the stock flow's `synth` target with `UNIT=clm_tx_ba` and `BUILD=large` on `syn/config.mk`, then `syn/timing.tcl` on its netlist with `DESIGN_NAME=clm_tx_ba` |
 | synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on an earlier tree, before the builder's fetch stage, the framer's RAM queue and the session setup fence (35 minutes) | `make gates` |
@@ -365,6 +365,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The gate-level run (`make gates`) was not repeated on this tree | it passed on an earlier tree, before the builder's fetch stage, the framer's RAM queue and the session setup fence; it takes about 35 minutes and the machine ran a synthesis and a layout meanwhile |
 | The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps, and the whole block was not synthesized on this tree |
 | Layout exists only for `clm_resp`, `clm_airtime` and `clm_regs` (`make pnr`) | a `clm_chan_access` layout was started on this tree and stopped after global routing to land this change; the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
-| Coverage is not in CI, and the cover point `c_rx_refused` (review case DR-2) is hit by no test | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
+| Coverage is not in CI | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
+| `rx_slot_refused` fails: with the receive completion ring full and one completion waiting, the block still drains later session MPDUs, so a BlockAckReq past them leaves no slot held and SNs 175 and 176 are stored and acknowledged where the specification refuses them | the interface specification holds back the drain of the next session MPDU while completions wait for the ring; in the test the buffer ring index reaches 22 while the ring is full (17 expected), and the retries of 175 and 176 then find no buffer (`CNT_NO_BUFFER` 2); `rx_slot_refused_stall` reaches the refusal by stalling host memory and passes |
 | CI runs worked example 1, `loop_smoke` and `tx_life_carry_long` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
 | `clm_tx_ba.sv` has 1,027 lines of logic, `clm_tx_plan.sv` 707, `clm_tx_build.sv` 653 and `clm_tx_plan_store.sv` 625 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session setup fence and the on-air marks added to them, and the builder's buffer-tail masks; the aggregator top (602) is at the guide and the DMA top under it; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split; the scoreboard was not split because its merge is the open timing path |
