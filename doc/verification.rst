@@ -415,6 +415,21 @@ test                           case
                                written a second time 200 cycles or 3 µs after the first, or
                                MSDUs posted just before the write are planned under the new
                                setup
+``tx_session_write_start``     VHT-MCS 7 on one stream at 80 MHz, 200-octet MSDUs on TID 6 with
+                               window 16, every category at AIFSN 2 with a contention window
+                               of 0. In each round three MSDUs are staged behind a busy
+                               medium, the next setup (SSN 1,000 on) is loaded into the table
+                               window, and the medium goes idle on a multiple of 2,880 cycles.
+                               Two rounds without a write measure the time from the idle
+                               medium to the start request and check that it repeats. In 13
+                               more rounds the register port takes TBL_CMD 0 to 12 cycles
+                               before the predicted request, and three MSDUs of the new setup
+                               follow. No PPDU whose request rises after the take carries an
+                               MPDU of the earlier setup. The held MPDUs complete once with
+                               ``TXS_RETRY_LIMIT`` and ``retries`` 0, or ``TXS_OK`` when their
+                               PPDU was requested in the cycle of the take. The new MSDUs are
+                               sent once under their setup's SNs and complete with ``TXS_OK``,
+                               and the peer's window of each setup takes no SN twice
 ``tx_bar_after_drop``          small build, retry limit 1, ``MAX_MPDUS`` 3, TXOP limit
                                3,000 µs, six MSDUs at SSN 40 with every buffer read of SN 40
                                answered SLVERR. SN 40 completes with ``TXS_FETCH_ERROR`` and
