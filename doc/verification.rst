@@ -415,6 +415,33 @@ test                           case
                                written a second time 200 cycles or 3 µs after the first, or
                                MSDUs posted just before the write are planned under the new
                                setup
+``tx_session_write_rts``       both builds, every category at AIFSN 2 with a contention window
+                               of 0, the own address written and written back so every backoff
+                               is drawn again, ``RTS_THRESHOLD`` 100, VHT-MCS 7 on one stream
+                               at 80 MHz, TID 6 with window 16. In each round three MSDUs of
+                               200 octets are staged behind a busy medium, the medium is freed
+                               on a slot boundary and the entry is written again, SSN 1,000
+                               on, so that the register port takes it at a cycle set from a
+                               calibration round: 4 cycles before to 300 after the RTS request,
+                               around the RTS end, while the CTS is awaited and received, and
+                               from the CTS receive end to 4 cycles after the A-MPDU's request.
+                               No RTS or data PPDU of the earlier setup has its request rise
+                               after the take, and every MSDU completes once, with
+                               ``TXS_RETRY_LIMIT`` when held at the take
+``tx_session_write_txop``      the setup of ``tx_session_write_rts`` without RTS, ``MAX_MPDUS``
+                               3 and a TXOP limit of 1,000 µs, six MSDUs a round, so that a
+                               second A-MPDU continues the TXOP SIFS after the first block ack.
+                               The take is placed on the first A-MPDU, in the SIFS before its
+                               block ack, during it, 0 to 256 cycles after its receive end and
+                               24 cycles before to 4 after the continuation's request, with the
+                               same checks
+``tx_session_write_other``     two sessions of AC_VO (TIDs 6 and 7) with three MSDUs each a
+                               round, posted in alternating order, and the entry of the TID 6
+                               session written while its plan waits, 12 cycles before to 1
+                               after the first request, at the first block ack's receive end
+                               and just before the second request. The TID 7 session sends
+                               every MSDU once and completes it with ``TXS_OK``, and the
+                               checks above hold for the written session
 ``tx_bar_after_drop``          small build, retry limit 1, ``MAX_MPDUS`` 3, TXOP limit
                                3,000 µs, six MSDUs at SSN 40 with every buffer read of SN 40
                                answered SLVERR. SN 40 completes with ``TXS_FETCH_ERROR`` and
