@@ -343,6 +343,8 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A non-HT session PPDU whose request is stopped because the register port took a write of its session entry in the cycle the framer checked its MPDU has already reported that MPDU as sent, so when the scoreboard takes that report ahead of the write, the MPDU's `TXS_RETRY_LIMIT` completion counts one transmission more than went on air (found by reading) | the framer reports a non-HT MPDU as it checks it, a cycle before its request rises, and the hold is seen only from the cycle after the take; the scoreboard takes the write ahead of the report unless it is short of completion room, and no test writes the entry in that cycle |
 | A session setup is told from the next by a 4-bit count, so an event of an earlier setup that waits while 16 or more later writes of the same entry are taken can act on the newest setup | the count is carried with every queued event; a write waits for completion room and the events drain within microseconds, so 16 writes of one entry inside that time are not expected from a host |
 | A session ring whose entry is written 16 or more times while the block holds descriptors of the ring that are not yet completed, with no completion of the ring written in between, can take the newest setup's completions for those of the setup its window holds | the ring restarts its window only at a completion whose 4-bit setup count differs from its window's; the specification asks for fewer than 16 such writes, and no test makes them |
+| `tx_session_write_rts` fails in both builds: an RTS for the plan of the earlier setup has its start request rise 1 to 4 cycles after the register port takes a write of its session entry, and the CTS exchange then ends with no PPDU | the RTS start is granted before the write reaches channel access; no MPDU of the earlier setup goes on air, but the RTS is a start request of a plan the write has discarded |
+| What becomes of a TXOP whose RTS or CTS protects a plan of a session written during the exchange is not stated in the specification | `tx_session_write_rts` checks only that no PPDU of the earlier setup starts and that the next round completes; in its runs nothing is sent after such a CTS |
 | A BlockAckReq that the PHY has already taken when its session entry is written is still sent, and its answer or timeout is ignored, and only the `clm_chan_access` unit test reaches one that the framer gives back after such a write (design review RC-2) | a start handed to the transmitter is not withdrawn, as for data PPDUs; `tx_session_reset_bar` keeps the medium busy, so its request never reaches the framer |
 | A BlockAckReq still queued in the scoreboard when a block ack at or past its SSN arrives is sent once more | only a BlockAckReq held in channel access is withdrawn in that case; the peer answers it and nothing is charged |
 | The scoreboard's on-air marks, which keep the lifetime sweep off the MPDUs of a started PPDU, are argued correct and not asserted | they rely on one PPDU at a time, on the sweep and the plan store reading the same registered TSF, and on no plan starting in the cycle after an expiry was seen |
@@ -366,6 +368,6 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps, and the whole block was not synthesized on this tree |
 | Layout exists only for `clm_resp`, `clm_airtime` and `clm_regs` (`make pnr`) | a `clm_chan_access` layout was started on this tree and stopped after global routing to land this change; the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
 | Coverage is not in CI | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
-| `rx_slot_refused` fails: with the receive completion ring full and one completion waiting, the block still drains later session MPDUs, so a BlockAckReq past them leaves no slot held and SNs 175 and 176 are stored and acknowledged where the specification refuses them | the interface specification holds back the drain of the next session MPDU while completions wait for the ring; in the test the buffer ring index reaches 22 while the ring is full (17 expected), and the retries of 175 and 176 then find no buffer (`CNT_NO_BUFFER` 2); `rx_slot_refused_stall` reaches the refusal by stalling host memory and passes |
+| `rx_slot_refused` fails: with the receive completion ring full and one completion waiting, the block still drains later session MPDUs, so a BlockAckReq past them leaves no slot held and SNs 175 and 176 are stored and acknowledged where the specification refuses them | the interface specification holds back the drain of the next session MPDU while completions wait for the ring; in the test the buffer ring index reaches 22 while the ring is full (17 expected), and the retries of 175 and 176 then find no buffer (`CNT_NO_BUFFER` 2); `rx_slot_refused_stall` reaches the refusal by stalling host memory and passes; nothing is lost or duplicated, and the specification gives neither how many completions the block queues before the drain holds back nor which of its two statements on a full ring rules (its table of meeting requests says receive buffers run out first) |
 | CI runs worked example 1, `loop_smoke` and `tx_life_carry_long` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
 | `clm_tx_plan.sv` has 756 lines of logic, `clm_tx_plan_store.sv` 652, `clm_tx_framer_seq.sv` 621, `clm_tx_agg.sv` 614 and `clm_regs.sv` 609 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session write hold and the on-air marks added to them; the scoreboard top (592), the builder (589) and the DMA top are under the guide; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split |
