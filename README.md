@@ -265,12 +265,13 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 29 killed, M27 and M32 proved equivalent, M20 waived, the three settled without simulation | `make mutants` |
 | line and branch coverage of the CI suite, both builds | 90% of lines and branches, every cover point hit | 99.2% of lines and 98.4% of branches, 49 of 50 cover points, over 178 of the 204 CI jobs (`c_rx_refused` is hit by `rx_slot_refused_stall`, run alone with `COVERAGE=1` in the small build and not part of that measurement), 26 top-level tests of 27 to 84 plain CPU-s each not run; those 178 jobs took 9,611 CPU-s instrumented against 5,341 plain | `make test COVERAGE=1`, `make coverage` |
-| synthesis, large build | 320 MHz on ASAP7 | 1,005,797 cells, 125,843 flops, 1,202 macros, 559,454 µm²; at the slow corner after a coarse placement and buffering, worst setup slack +593.7 ps with no failing endpoint, on a path from the `mem_mac_b_valid` input to the DMA's receive-buffer state, and +597.2 ps inside the reorder engine; the scoreboard's merge paths, which missed by 62.9 ps on an earlier tree, have +806 ps after the decoded merge masks; run on this tree before the planner's change for MSDU chains of more than eight descriptors | `make synth` |
+| synthesis, large build | 320 MHz on ASAP7 | 1,006,028 cells, 125,844 flops, 1,202 macros, 559,474 µm²; at the slow corner after a coarse placement and buffering, worst setup slack +593.7 ps with no failing endpoint, on a path from the `mem_mac_b_valid` input to the DMA's receive-buffer state, and +597.2 ps inside the reorder engine; the scoreboard has +776 ps and the aggregator, with the builder's `clm_fifo_ram` queue, +689 ps; run on the tree before the builder and scoreboard splits and the session write hold | `make synth` |
 | synthesis of the transmit scoreboard alone (`clm_tx_ba`), large build | 320 MHz on ASAP7 | 164,219 cells, 207,545 µm²; at the slow corner after a coarse placement and buffering, worst slack -3.0 ps at one endpoint, the `tba_ca_fence` output, on a path from the `agg_tba_new_sn` input through the issue stage, against the port budgets; +576.7 ps inside the unit (the setup fence's counts) and +1,026.4 ps on the paths through the bitmap merge (`u_merge`) | the stock flow's `synth` target with `UNIT=clm_tx_ba` and `BUILD=large` on `syn/config.mk`, then `syn/timing.tcl` on its netlist with `DESIGN_NAME=clm_tx_ba` |
 | synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on an earlier tree, before the builder's fetch stage, the framer's RAM queue and the session setup fence (35 minutes) | `make gates` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 | layout of `clm_airtime`, small build | the same | 13,787 instances, 12,885 nets routed, 0 DRC violations, worst setup slack +970.6 ps and hold slack +36.6 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_airtime` |
 | layout of `clm_regs`, small build | the same | 36,885 instances, 35,858 nets routed, 0 DRC violations, 32.9% utilization, worst setup slack +974.7 ps and hold slack +36.9 ps over the WC and BC corners; run on the tree before this change's session fence, key and planner changes, which leave the register unit's own RTL as it was | `make pnr PNR_UNITS=clm_regs` |
+| layout of `clm_chan_access`, small build | the same | 24,285 instances, 24,458 nets routed, 0 DRC violations, 33.4% utilization, worst setup slack +256.4 ps and hold slack +34.9 ps over the WC and BC corners (WC setup +256.4, hold +44.0; BC setup +800.3, hold +34.9); run on the tree before the session write hold, which changes how channel access follows a data start to its request | `make pnr PNR_UNITS=clm_chan_access` |
 
 Figures per unit from `make synth` (large build, slow corner, timed after a coarse
 initial placement and buffering, not after the placed flow), on the same tree as
@@ -278,19 +279,19 @@ the synthesis row above:
 
 | unit | cells | flops | macros | area (um2) | worst slack (ps) |
 |---|---|---|---|---|---|
-| u_tx_ba | 162,896 | 14,577 | 686 | 207,650 | 806 |
+| u_tx_ba | 162,896 | 14,577 | 686 | 207,650 | 776 |
 | u_rx_reorder | 70,515 | 6,850 | 332 | 128,470 | 597 |
 | u_stage | 104,118 | 16,708 | 24 | 94,271 | above 948 |
-| u_crypto | 259,810 | 20,337 | 51 | 45,261 | 841 |
-| u_tx_agg | 136,752 | 20,355 | 34 | 25,761 | 713 |
+| u_crypto | 259,808 | 20,337 | 51 | 45,260 | 841 |
+| u_tx_agg | 136,985 | 20,356 | 34 | 25,782 | 689 |
 | u_rx_deagg | 98,064 | 19,916 | 32 | 23,817 | above 948 |
 | u_dma | 81,829 | 13,008 | 36 | 19,793 | 594 |
-| u_chan_access | 39,397 | 5,719 | 3 | 6,110 | 844 |
+| u_chan_access | 39,397 | 5,719 | 3 | 6,110 | 820 |
 | u_regs | 33,760 | 5,355 | 4 | 5,662 | above 948 |
 | u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 948 |
 | top | 2,813 | 604 | 0 | 423 | above 948 |
 | u_resp | 1,535 | 277 | 0 | 219 | above 948 |
-| total | 1,005,797 | 125,843 | 1202 | 559,454 | 594 |
+| total | 1,006,028 | 125,844 | 1202 | 559,474 | 594 |
 
 ## Known issues
 
@@ -335,7 +336,6 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A plan made again after a session write that changes the TID uses the earlier TID's category (found by reading) | the rebuild reuses the request kept per category; no test writes a new TID into a session that holds a plan |
 | A plan that takes longer than about 16 ms between reading its queue entry and writing it back could write back a read stamp that the carried-stamp sweep can no longer correct | the sweep corrects only stamps found 32,768 to 49,151 µs old, and the planner's own write wins; plans take microseconds, so this is argued and not asserted |
 | In simulation the first clock edge can run the core on its random power-up state, when the reset synchronizer powers up low and the flop that releases the core powers up high | an asynchronous reset whose input starts low sees no edge in Verilator; silicon holds the flop in reset by level; every checker starts at the first reset |
-| The head of the builder's buffer-request queue comes through the output select of `clm_fifo_ram`, on the passed-MPDU lookup path to the DMA request valid | the swap to `clm_fifo_ram` came after the last synthesis, so the path is untimed |
 | The test plan maps the cover points `c_stale_result` and `c_rx_flushed` to `rx_session_churn`, which hits neither | other tests hit both, so both count as hit |
 | The Murphi models leave out the scoreboard's window move in the write stage and its flush rule, the release of MPDUs of an earlier setup first and the drain hold-back, and the reorder pipeline model leaves out the register stage added for timing | with the stage the model did not finish in five minutes; the unit benches cover these |
 | The whole-engine reorder proofs are bounded at 10 and 15 cycles, with SSN fixed at 4,092 and SNs within 32 of it; the hole-timeout flush is proved on the reorder step only, and the proofs assume one setup per session | each further cycle roughly doubled the solver time; properties 1 to 3 are proved unbounded on the reorder step |
@@ -365,8 +365,8 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
 | The full design is timed at 320 MHz only after a coarse placement and buffering (`make synth`) | the placed flow is run on units only (`make pnr`), so wire delays after detailed placement and the clock-tree skew of the full design are not in the figure |
 | The gate-level run (`make gates`) was not repeated on this tree | it passed on an earlier tree, before the builder's fetch stage, the framer's RAM queue and the session setup fence; it takes about 35 minutes and the machine ran a synthesis and a layout meanwhile |
-| The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps, and the whole block was not synthesized on this tree |
-| Layout exists only for `clm_resp`, `clm_airtime` and `clm_regs` (`make pnr`) | a `clm_chan_access` layout was started on this tree and stopped after global routing to land this change; the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction) |
+| The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps; in the whole block (`make synth`) the scoreboard has +776 ps |
+| Layout exists only for `clm_resp`, `clm_airtime`, `clm_regs` and `clm_chan_access` (`make pnr`) | the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction); the `clm_chan_access` layout was run on the tree before the session write hold |
 | Coverage is not in CI | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
 | `rx_slot_refused` fails: with the receive completion ring full and one completion waiting, the block still drains later session MPDUs, so a BlockAckReq past them leaves no slot held and SNs 175 and 176 are stored and acknowledged where the specification refuses them | the interface specification holds back the drain of the next session MPDU while completions wait for the ring; in the test the buffer ring index reaches 22 while the ring is full (17 expected), and the retries of 175 and 176 then find no buffer (`CNT_NO_BUFFER` 2); `rx_slot_refused_stall` reaches the refusal by stalling host memory and passes; nothing is lost or duplicated, and the specification gives neither how many completions the block queues before the drain holds back nor which of its two statements on a full ring rules (its table of meeting requests says receive buffers run out first) |
 | CI runs worked example 1, `loop_smoke` and `tx_life_carry_long` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
