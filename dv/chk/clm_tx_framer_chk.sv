@@ -18,6 +18,7 @@ module clm_tx_framer_chk
     input logic                       rsp_agg_ctrl_valid,
     input logic                       agg_rsp_ctrl_ready,
     input logic                       agg_ca_ctrl_ready,
+    input ctrl_frame_t                ca_agg_ctrl,
     input logic                       frm_pln_start_ready,
     input logic                       seq_token_taken,
     input logic      [           1:0] seq_token_dwords,
@@ -126,13 +127,33 @@ module clm_tx_framer_chk
   c_nonht_requeue :
   cover property (@(posedge clk) disable iff (!rst_n) seq_requeue);
 
-  // No plan's request rises for a session whose entry write the register port has taken and
-  // not every unit has yet
+  // Note the plan of an RTS at its take
+  logic   rts_q;
+  queue_t rts_txq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rts_q <= 1'b0;
+      rts_txq_q <= '0;
+    end else if (agg_rsp_ctrl_ready || agg_ca_ctrl_ready || frm_pln_start_ready) begin
+      rts_q <= agg_ca_ctrl_ready && (ca_agg_ctrl.kind == CTRL_RTS);
+      rts_txq_q <= ca_agg_ctrl.txq;
+    end
+  end
+
+  // No plan's request, nor the RTS of a plan, rises for a session whose entry write the
+  // register port has taken and not every unit has yet
   a_no_start_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    $rose(mac_phy_txstart_valid) && !seq_ppdu_ctrl |->
                    !sess_held(reg_frm_sess_hold, seq_ppdu_txq))
   else $error("plan start raised for a session whose entry write is held");
+
+  a_no_rts_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $rose(mac_phy_txstart_valid) && seq_ppdu_ctrl && rts_q |->
+                   !sess_held(reg_frm_sess_hold, rts_txq_q))
+  else $error("RTS raised for a plan of a session whose entry write is held");
 
   // Only a start whose moment passed is withdrawn
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,6 +205,7 @@ bind clm_tx_framer clm_tx_framer_chk u_tx_framer_chk (
     .rsp_agg_ctrl_valid   (rsp_agg_ctrl_valid),
     .agg_rsp_ctrl_ready   (agg_rsp_ctrl_ready),
     .agg_ca_ctrl_ready    (agg_ca_ctrl_ready),
+    .ca_agg_ctrl          (ca_agg_ctrl),
     .frm_pln_start_ready  (frm_pln_start_ready),
     .seq_token_taken      (u_seq.token_taken),
     .seq_token_dwords     (u_seq.token_dwords),

@@ -181,8 +181,10 @@ module clm_ca_ctrl
       ctrl_q.txvector.tx_power <= exchange_plan.txvector.tx_power;
       ctrl_q.ta <= own_addr;
       ctrl_q.duration_us <= rts_duration + exchange_plan.duration_us;
+      ctrl_q.txq <= exchange_plan.txq;
     end else if (rts_wait && rts_match) begin
       ctrl_q.duration_us <= rts_duration + exchange_plan.duration_us;
+      ctrl_q.txq <= exchange_plan.txq;
     end
   end
 

@@ -546,6 +546,7 @@ package clm_pkg;
     logic [SN_W-1:0]  ssn;
     logic [63:0]      bitmap;
     logic [STA_W-1:0] station;  // receiver of an RTS or BlockAckReq, looked up for its RA
+    queue_t           txq;      // plan an RTS protects, zero in any other frame
   } ctrl_frame_t;
 
   // Transmit scoreboard events from the framer and receiver

@@ -1651,6 +1651,8 @@ module tb_tx_agg;
   int unsigned hold_rises;
   int unsigned hold_sent;
   int unsigned hold_withdrawn;
+  int unsigned hold_rts_withdrawn;
+  int unsigned hold_requeues;
   int unsigned hold_requests;
   logic        hold_txstart_q;
 
@@ -1668,6 +1670,13 @@ module tb_tx_agg;
     end
     if (rst_n && agg_ca_txend_valid && agg_ca_txend.withdrawn && !agg_ca_txend.ctrl) begin
       hold_withdrawn <= hold_withdrawn + 1;
+    end
+    if (rst_n && u_dut.frm_pln_requeue_valid) begin
+      hold_requeues <= hold_requeues + 1;
+    end
+    if (rst_n && agg_ca_txend_valid && agg_ca_txend.withdrawn && agg_ca_txend.ctrl &&
+        (agg_ca_txend.ctrl_kind == CTRL_RTS)) begin
+      hold_rts_withdrawn <= hold_rts_withdrawn + 1;
     end
   end
 
@@ -1715,6 +1724,7 @@ module tb_tx_agg;
     string seen;
     int unsigned withdrawn_before;
     int unsigned requests_before;
+    int unsigned requeues_before;
     hold_session = 10;
     sess = '0;
     sess.valid = 1'b1;
@@ -1777,6 +1787,40 @@ module tb_tx_agg;
       hazard_check(ready, "held session's started plan made again");
       if (ready) hazard_send(AC_VI, 1'b0);
     end
+
+    // Hand over the RTS of the session's plan with the take in its cycle, and with a one-cycle
+    // hold that ends before its request would rise
+    for (int unsigned early = 0; early < 2; early++) begin
+      @(negedge clk);
+      withdrawn_before = hold_rts_withdrawn;
+      requests_before = hold_requests;
+      requeues_before = hold_requeues;
+      ca_agg_ctrl = '0;
+      ca_agg_ctrl.kind = CTRL_RTS;
+      ca_agg_ctrl.station = STA_W'(9);
+      ca_agg_ctrl.txvector.rate.format = FMT_NON_HT;
+      ca_agg_ctrl.txvector.psdu_length = PSDU_LEN_W'(20);
+      ca_agg_ctrl.txq.is_session = 1'b1;
+      ca_agg_ctrl.txq.session = SESS_W'(hold_session);
+      ca_agg_ctrl_valid = 1'b1;
+      if (early) begin
+        reg_agg_sess_hold.valid = 1'b1;
+        reg_agg_sess_hold.session = SESS_W'(hold_session);
+      end
+      do @(posedge clk); while (!agg_ca_ctrl_ready);
+      @(negedge clk);
+      ca_agg_ctrl_valid = 1'b0;
+      reg_agg_sess_hold = '0;
+      if (!early) hold_pulse(6);
+      repeat (8) @(negedge clk);
+      ok = (hold_requests == requests_before) && (hold_rts_withdrawn == withdrawn_before + 1) &&
+           !mac_phy_txstart_valid && (hold_requeues == requeues_before);
+      seen = $sformatf("early %0d requests %0d withdrawn %0d requeues %0d", early,
+                       hold_requests - requests_before, hold_rts_withdrawn - withdrawn_before,
+                       hold_requeues - requeues_before);
+      hazard_check(ok, {"RTS of a held session's plan withdrawn before its request, ", seen});
+    end
+    ca_agg_ctrl = '0;
   endtask
 
   // Watch the records and drop reports of the queue under the long-chain cases
