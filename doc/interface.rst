@@ -1060,8 +1060,10 @@ from the cycle in which the register port takes the ``TBL_CMD`` write (the later
 of its AW and W handshakes). From the next cycle on, no PPDU with an MPDU of
 the earlier setup is started: ``mac_phy_txstart_valid`` does not rise for it,
 also not for an RTS exchange or a TXOP continuation already under way. Such a
-start is given back without a charge. A start request that has already risen
-goes on. A BlockAckReq whose request the PHY has
+start is given back without a charge. An RTS that protects a plan of the earlier
+setup is withdrawn the same way before its request rises, so no TXOP is opened,
+and the category contends again with its backoff and contention window as they
+were. A start request that has already risen goes on. A BlockAckReq whose request the PHY has
 already taken still goes on air, and its answer is ignored. One that is given
 back after the write does not contend again. The scoreboard tells the setups
 apart by a count of the writes of each entry, kept modulo 16, so this holds for an event

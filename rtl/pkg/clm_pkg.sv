@@ -547,6 +547,7 @@ package clm_pkg;
     logic [63:0]      bitmap;
     logic [STA_W-1:0] station;  // receiver of an RTS or BlockAckReq, looked up for its RA
     queue_t           txq;      // plan an RTS protects, zero in any other frame
+    logic             held;     // txq was held by a session write while the RTS waited
   } ctrl_frame_t;
 
   // Transmit scoreboard events from the framer and receiver

@@ -333,6 +333,7 @@ module clm_tx_agg
       .rst_n                 (rst_n),
       .ca_agg_ctrl_valid     (ca_agg_ctrl_valid && active_q),
       .ca_agg_ctrl           (ca_agg_ctrl),
+      .reg_lku_sess_hold     (reg_agg_sess_hold),
       .frm_lku_ctrl_ready    (ca_ctrl_ready),
       .lku_agg_ctrl_hold     (lookup_hold),
       .lku_frm_ctrl          (ca_ctrl_frame),

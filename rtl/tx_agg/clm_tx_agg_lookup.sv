@@ -10,6 +10,7 @@ module clm_tx_agg_lookup
     // Control frames from channel access
     input  logic        ca_agg_ctrl_valid,
     input  ctrl_frame_t ca_agg_ctrl,
+    input  sess_hold_t  reg_lku_sess_hold,
     input  logic        frm_lku_ctrl_ready,
     output logic        lku_agg_ctrl_hold,
     output ctrl_frame_t lku_frm_ctrl,
@@ -36,6 +37,7 @@ module clm_tx_agg_lookup
   logic             lookup_done_q;
   logic [STA_W-1:0] lookup_station_q;
   logic [     47:0] lookup_ra_q;
+  logic             lookup_held_q;
 
   // Address every control frame from channel access to the station it names. Channel access
   // may withdraw the offer when the medium turns busy, so a withdrawn lookup is dropped and
@@ -43,6 +45,7 @@ module clm_tx_agg_lookup
   always_comb begin
     lku_frm_ctrl = ca_agg_ctrl;
     lku_frm_ctrl.ra = lookup_ra_q;
+    lku_frm_ctrl.held = ca_agg_ctrl.held || lookup_held_q;
   end
 
   assign lookup_offered = ca_agg_ctrl_valid;
@@ -76,6 +79,18 @@ module clm_tx_agg_lookup
       lookup_station_q <= '0;
     end else if (lookup_start) begin
       lookup_station_q <= ca_agg_ctrl.station;
+    end
+  end
+
+  // Note a session write held against the plan of an RTS while it waits here. The hold can
+  // start and end within the lookup, so the framer would not see it at the take.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_held_q <= 1'b0;
+    end else if (lookup_start) begin
+      lookup_held_q <= sess_held(reg_lku_sess_hold, ca_agg_ctrl.txq);
+    end else if (lookup_offered) begin
+      lookup_held_q <= lookup_held_q || sess_held(reg_lku_sess_hold, ca_agg_ctrl.txq);
     end
   end
 

@@ -594,7 +594,8 @@ module clm_tx_framer_seq
     end else begin
       txstart_shown_q <= mac_phy_txstart_valid && !phy_mac_txstart_ready;
       if (start_ctrl_rsp || start_ctrl_ca) begin
-        ppdu_held_q <= ctrl_rts && sess_held(reg_frm_sess_hold, ca_agg_ctrl.txq);
+        ppdu_held_q <= ctrl_rts &&
+            (ca_agg_ctrl.held || sess_held(reg_frm_sess_hold, ca_agg_ctrl.txq));
       end else if (start_plan) begin
         ppdu_held_q <= pln_frm_start.held;
       end else if (plan_held) begin

@@ -343,8 +343,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A non-HT session PPDU whose request is stopped because the register port took a write of its session entry in the cycle the framer checked its MPDU has already reported that MPDU as sent, so when the scoreboard takes that report ahead of the write, the MPDU's `TXS_RETRY_LIMIT` completion counts one transmission more than went on air (found by reading) | the framer reports a non-HT MPDU as it checks it, a cycle before its request rises, and the hold is seen only from the cycle after the take; the scoreboard takes the write ahead of the report unless it is short of completion room, and no test writes the entry in that cycle |
 | A session setup is told from the next by a 4-bit count, so an event of an earlier setup that waits while 16 or more later writes of the same entry are taken can act on the newest setup | the count is carried with every queued event; a write waits for completion room and the events drain within microseconds, so 16 writes of one entry inside that time are not expected from a host |
 | A session ring whose entry is written 16 or more times while the block holds descriptors of the ring that are not yet completed, with no completion of the ring written in between, can take the newest setup's completions for those of the setup its window holds | the ring restarts its window only at a completion whose 4-bit setup count differs from its window's; the specification asks for fewer than 16 such writes, and no test makes them |
-| `tx_session_write_rts` fails in both builds: an RTS for the plan of the earlier setup has its start request rise 1 to 4 cycles after the register port takes a write of its session entry, and the CTS exchange then ends with no PPDU | the RTS start is granted before the write reaches channel access; no MPDU of the earlier setup goes on air, but the RTS is a start request of a plan the write has discarded |
-| What becomes of a TXOP whose RTS or CTS protects a plan of a session written during the exchange is not stated in the specification | `tx_session_write_rts` checks only that no PPDU of the earlier setup starts and that the next round completes; in its runs nothing is sent after such a CTS |
+| What becomes of a TXOP whose CTS has come back for a plan of a session written after its RTS request rose is not stated in the specification | `tx_session_write_rts` checks only that no PPDU of the earlier setup starts and that the next round completes; in its runs nothing is sent after such a CTS |
 | A BlockAckReq that the PHY has already taken when its session entry is written is still sent, and its answer or timeout is ignored, and only the `clm_chan_access` unit test reaches one that the framer gives back after such a write (design review RC-2) | a start handed to the transmitter is not withdrawn, as for data PPDUs; `tx_session_reset_bar` keeps the medium busy, so its request never reaches the framer |
 | A BlockAckReq still queued in the scoreboard when a block ack at or past its SSN arrives is sent once more | only a BlockAckReq held in channel access is withdrawn in that case; the peer answers it and nothing is charged |
 | The scoreboard's on-air marks, which keep the lifetime sweep off the MPDUs of a started PPDU, are argued correct and not asserted | they rely on one PPDU at a time, on the sweep and the plan store reading the same registered TSF, and on no plan starting in the cycle after an expiry was seen |
