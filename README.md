@@ -367,6 +367,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps; in the whole block (`make synth`) the scoreboard has +776 ps |
 | Layout exists only for `clm_resp`, `clm_airtime`, `clm_regs` and `clm_chan_access` (`make pnr`) | the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction); the `clm_chan_access` layout was run on the tree before the session write hold |
 | Coverage is not in CI | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
+| An RTS withdrawn because the register port has taken a write of its session entry is counted in `CNT_TXOP_WON` of its category and in `CNT_LATE_START` (found by reading) | channel access counts a TXOP won when it hands the RTS to the framer, and counts every withdrawn control frame as late; no frame goes on air and nothing is charged, so only these two counters are off by one for each such write |
 | `rx_slot_refused` fails: with the receive completion ring full and one completion waiting, the block still drains later session MPDUs, so a BlockAckReq past them leaves no slot held and SNs 175 and 176 are stored and acknowledged where the specification refuses them | the interface specification holds back the drain of the next session MPDU while completions wait for the ring; in the test the buffer ring index reaches 22 while the ring is full (17 expected), and the retries of 175 and 176 then find no buffer (`CNT_NO_BUFFER` 2); `rx_slot_refused_stall` reaches the refusal by stalling host memory and passes; nothing is lost or duplicated, and the specification gives neither how many completions the block queues before the drain holds back nor which of its two statements on a full ring rules (its table of meeting requests says receive buffers run out first) |
 | CI runs worked example 1, `loop_smoke` and `tx_life_carry_long` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
 | `clm_tx_plan.sv` has 756 lines of logic, `clm_tx_plan_store.sv` 652, `clm_tx_framer_seq.sv` 621, `clm_tx_agg.sv` 614 and `clm_regs.sv` 609 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session write hold and the on-air marks added to them; the scoreboard top (592), the builder (589) and the DMA top are under the guide; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split |
