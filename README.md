@@ -101,14 +101,12 @@ build at `-O0`, except `clm_chan_access`, which names `-O2` in
 used where it is installed.
 
 A `.ci/run` of this tree on a clean clone with an empty HOME and an empty
-ccache passed on 8 cores of this machine in 16.0 minutes (`make test` 10.5
-minutes with 4,841 CPU seconds in its jobs and 210 passed, 0 failed and 0 known
-failures, formal with 8 proofs passed, mutants 29 killed, 2 proved equivalent,
-1 waived), using 104 CPU minutes in all. A run with `JOBS=2` of an earlier
-tree, before the category-ring bursts, held to two cores with `taskset`, passed
-in 82.3 minutes with 7,793 CPU seconds in `make test`. This tree's run was not
-repeated on two cores. From its CPU minutes a two-core run is expected near 60
-minutes.
+ccache passed on 8 cores of this machine in 19.9 minutes (`make test` 13.5
+minutes with 6,031 CPU seconds in its jobs and 215 passed, 0 failed and 1 known
+failure, formal with 8 proofs passed, mutants 29 killed, 2 proved equivalent,
+1 waived), using 128 CPU minutes in all, while a gate-level run shared the
+machine. This tree's run was not repeated on two cores. From its CPU minutes a
+two-core run is expected near 70 minutes.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
@@ -267,7 +265,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | line and branch coverage of the CI suite, both builds | 90% of lines and branches, every cover point hit | 99.2% of lines and 98.4% of branches, 49 of 50 cover points, over 178 of the 204 CI jobs (`c_rx_refused` is hit by `rx_slot_refused_stall`, run alone with `COVERAGE=1` in the small build and not part of that measurement), 26 top-level tests of 27 to 84 plain CPU-s each not run; those 178 jobs took 9,611 CPU-s instrumented against 5,341 plain | `make test COVERAGE=1`, `make coverage` |
 | synthesis, large build | 320 MHz on ASAP7 | 1,006,028 cells, 125,844 flops, 1,202 macros, 559,474 µm²; at the slow corner after a coarse placement and buffering, worst setup slack +593.7 ps with no failing endpoint, on a path from the `mem_mac_b_valid` input to the DMA's receive-buffer state, and +597.2 ps inside the reorder engine; the scoreboard has +776 ps and the aggregator, with the builder's `clm_fifo_ram` queue, +689 ps; run on the tree before the builder and scoreboard splits and the session write hold | `make synth` |
 | synthesis of the transmit scoreboard alone (`clm_tx_ba`), large build | 320 MHz on ASAP7 | 164,219 cells, 207,545 µm²; at the slow corner after a coarse placement and buffering, worst slack -3.0 ps at one endpoint, the `tba_ca_fence` output, on a path from the `agg_tba_new_sn` input through the issue stage, against the port budgets; +576.7 ps inside the unit (the setup fence's counts) and +1,026.4 ps on the paths through the bitmap merge (`u_merge`) | the stock flow's `synth` target with `UNIT=clm_tx_ba` and `BUILD=large` on `syn/config.mk`, then `syn/timing.tcl` on its netlist with `DESIGN_NAME=clm_tx_ba` |
-| synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on an earlier tree, before the builder's fetch stage, the framer's RAM queue and the session setup fence (35 minutes) | `make gates` |
+| synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on this tree before the RTS withdrawal of a held session plan | `make gates` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 | layout of `clm_airtime`, small build | the same | 13,787 instances, 12,885 nets routed, 0 DRC violations, worst setup slack +970.6 ps and hold slack +36.6 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_airtime` |
 | layout of `clm_regs`, small build | the same | 36,885 instances, 35,858 nets routed, 0 DRC violations, 32.9% utilization, worst setup slack +974.7 ps and hold slack +36.9 ps over the WC and BC corners; run on the tree before this change's session fence, key and planner changes, which leave the register unit's own RTL as it was | `make pnr PNR_UNITS=clm_regs` |
@@ -363,7 +361,6 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | No test writes a session entry with a new station while the session holds MPDUs (design review RC-8) | the register map counts the drops of such a write for the station before the write, as read from the scoreboard RTL, and no test checks the per-station counts of that case |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
 | The full design is timed at 320 MHz only after a coarse placement and buffering (`make synth`) | the placed flow is run on units only (`make pnr`), so wire delays after detailed placement and the clock-tree skew of the full design are not in the figure |
-| The gate-level run (`make gates`) was not repeated on this tree | it passed on an earlier tree, before the builder's fetch stage, the framer's RAM queue and the session setup fence; it takes about 35 minutes and the machine ran a synthesis and a layout meanwhile |
 | The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps; in the whole block (`make synth`) the scoreboard has +776 ps |
 | Layout exists only for `clm_resp`, `clm_airtime`, `clm_regs` and `clm_chan_access` (`make pnr`) | the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction); the `clm_chan_access` layout was run on the tree before the session write hold |
 | Coverage is not in CI | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
