@@ -267,7 +267,7 @@ module clm_tx_framer_seq
   // Start a non-HT PPDU only once its MPDU has passed the staging and key checks. It has no
   // delimiter to send in place of the MPDU, so a frame that fails them is not started at all.
   assign record_checked = record_take && !mpdu_vht && (pln_frm_mpdu.state == MPDU_STAGED);
-  assign record_launch = record_checked && !record_busy;
+  assign record_launch = record_checked && !record_requeue;
   assign record_void = record_take && !mpdu_vht && (pln_frm_mpdu.state != MPDU_STAGED);
 
   // Give a checked TXOP start back to the plan store when the medium was busy in any cycle from

@@ -1648,6 +1648,7 @@ module tb_tx_agg;
 
   // Watch the PHY start and the reports of the session whose entry write is held
   int unsigned hold_session;
+  int unsigned hold_station;
   int unsigned hold_rises;
   int unsigned hold_sent;
   int unsigned hold_withdrawn;
@@ -1687,9 +1688,9 @@ module tb_tx_agg;
     txq.is_session = 1'b1;
     txq.session = SESS_W'(hold_session);
     ring[queue_number(txq)][ring_posted[queue_number(txq)]] =
-        hazard_desc(9, KIND_QOS_DATA, 0, 500, 0);
+        hazard_desc(hold_station, KIND_QOS_DATA, 0, 500, 0);
     ring[queue_number(txq)][ring_posted[queue_number(txq)]+1] =
-        hazard_desc(9, KIND_QOS_DATA, 0, 900, 0);
+        hazard_desc(hold_station, KIND_QOS_DATA, 0, 900, 0);
     ring_posted[queue_number(txq)] += 2;
     @(negedge clk);
     ca_agg_plan_req = '0;
@@ -1713,22 +1714,14 @@ module tb_tx_agg;
     reg_agg_sess_hold = '0;
   endtask
 
-  // Hold a session entry write against a waiting plan, and against a start that channel access
-  // gives in the cycle of the register port's take, opening a TXOP or SIFS after a block ack.
-  // No request may rise for the earlier plan, the start is given back without a report, and the
-  // plan is discarded and made again.
-  task automatic session_holds();
+  // Set up the session whose entry write is held, for the given station
+  task automatic hold_setup(input int unsigned session, input int unsigned station);
     tx_sess_entry_t sess;
-    bit ready;
-    bit ok;
-    string seen;
-    int unsigned withdrawn_before;
-    int unsigned requests_before;
-    int unsigned requeues_before;
-    hold_session = 10;
+    hold_session = session;
+    hold_station = station;
     sess = '0;
     sess.valid = 1'b1;
-    sess.station = STA_W'(9);
+    sess.station = STA_W'(station);
     sess.win_size = 7'd16;
     table_write(TBL_TX_SESS, hold_session, TBL_DATA_W'(sess));
     room_of[hold_session] = '{next_sn: SN_W'(0), count: (WIN_W + 1)'(16)};
@@ -1737,6 +1730,20 @@ module tb_tx_agg;
     counted_of[hold_session] = 0;
     ring_posted[AC_NUM+hold_session] = 0;
     ring_fetch[AC_NUM+hold_session] = 0;
+  endtask
+
+  // Hold a session entry write against a waiting plan, and against a start that channel access
+  // gives in the cycle of the register port's take, opening a TXOP or SIFS after a block ack.
+  // No request may rise for the earlier plan, the start is given back without a report, and the
+  // plan is discarded and made again.
+  task automatic session_holds();
+    bit ready;
+    bit ok;
+    string seen;
+    int unsigned withdrawn_before;
+    int unsigned requests_before;
+    int unsigned requeues_before;
+    hold_setup(10, 9);
 
     // Hold against a plan waiting to be offered
     hold_plan(AC_VI, ready);
@@ -1821,6 +1828,33 @@ module tb_tx_agg;
       hazard_check(ok, {"RTS of a held session's plan withdrawn before its request, ", seen});
     end
     ca_agg_ctrl = '0;
+
+    // Start a non-HT plan of a session with the take in its cycle, so the hold meets the MPDU
+    // check before the request. The plan is given back once, with one requeue and no request.
+    hold_setup(11, 6);
+    hold_plan(AC_VI, ready);
+    @(negedge clk);
+    hold_rises = 0;
+    hold_sent = 0;
+    withdrawn_before = hold_withdrawn;
+    requests_before = hold_requests;
+    requeues_before = hold_requeues;
+    ca_agg_start_valid = 1'b1;
+    ca_agg_start.ac = AC_VI;
+    @(negedge clk);
+    ca_agg_start_valid = 1'b0;
+    hold_pulse(6);
+    repeat (8) @(negedge clk);
+    ok = ready && (hold_rises == 0) && (hold_requests == requests_before) &&
+         (hold_withdrawn == withdrawn_before + 1) && (hold_requeues == requeues_before + 1) &&
+         (hold_sent == 0);
+    seen = $sformatf("ready %0d requests %0d withdrawn %0d requeues %0d sent %0d", ready,
+                     hold_requests - requests_before, hold_withdrawn - withdrawn_before,
+                     hold_requeues - requeues_before, hold_sent);
+    hazard_check(ok, {"non-HT start held at its MPDU check given back once, ", seen});
+    hazard_wait(AC_VI, ready);
+    hazard_check(ready, "held session's non-HT plan made again");
+    if (ready) hazard_send(AC_VI, 1'b0);
   endtask
 
   // Watch the records and drop reports of the queue under the long-chain cases
