@@ -101,11 +101,10 @@ build at `-O0`, except `clm_chan_access`, which names `-O2` in
 used where it is installed.
 
 A `.ci/run` of this tree on a clean clone with an empty HOME and an empty
-ccache passed on 8 cores of this machine in 19.9 minutes (`make test` 13.5
-minutes with 6,031 CPU seconds in its jobs and 215 passed, 0 failed and 1 known
+ccache passed on 8 cores of this machine in 19.9 minutes (`make test` 12.9
+minutes with 5,954 CPU seconds in its jobs and 215 passed, 0 failed and 1 known
 failure, formal with 8 proofs passed, mutants 29 killed, 2 proved equivalent,
-1 waived), using 128 CPU minutes in all, while a gate-level run shared the
-machine. This tree's run was not repeated on two cores. From its CPU minutes a
+1 waived), using 132 CPU minutes in all. This tree's run was not repeated on two cores. From its CPU minutes a
 two-core run is expected near 70 minutes.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
