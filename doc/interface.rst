@@ -628,9 +628,11 @@ count it was stored under through staging to its drain result. A drain result
 of an earlier setup changes no slot of the present one. It is completed with
 ``RXS_FLUSHED`` and ``in_session`` set, apart from the sequence order, so that
 its host buffer comes back. Its station, TID, rate, RSSI and TSF fields are
-those of the MPDU. No drain result is ever lost. While completions wait for
-the completion ring, the drain holds back the next session MPDU, so a slow
-completion ring can stall the drain of every MPDU behind it.
+those of the MPDU. No drain result is ever lost. While completions of an
+earlier setup wait for the completion ring, the drain holds back the next
+session MPDU once 24 of them wait, so a slow completion ring can stall the
+drain of every MPDU behind them. Completions of the present setup do not hold
+the drain back.
 
 The MPDUs of the earlier setup whose drain result has already come are kept
 at the setup. They are completed in SN order, with the status of their drain
