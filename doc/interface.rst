@@ -325,11 +325,11 @@ long retry limit and a category ring frame to the short one (``RETRY``, where
 * when an RTS for its plan gets no CTS, against the short limit (for a
   session every MPDU waiting in its window, for a category ring only the
   frame of that plan);
-* when a PPDU or a BlockAckReq of its session gets no block ack while the MPDU
+* when a PPDU or a BlockAckReq of its session gets no response while the MPDU
   waits unacknowledged in the window, also when it was not in that PPDU.
 
 One exchange charges an MPDU at most one attempt. A PPDU or BlockAckReq that
-gets no block ack is charged when its response timeout ends, however long the
+gets no response is charged when its response timeout ends, however long the
 PPDU is. An MPDU that a PPDU carries as zero-length delimiters is charged for
 them, and the answer to that PPDU, a block ack or none, charges it nothing
 more. Its last attempt is then the late or failed read, so an MPDU whose reads

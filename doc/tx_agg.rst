@@ -564,7 +564,11 @@ a station whose counters restart when its entry turns valid again. Directed
 cases checked in the bench post chains of 9 and 17 descriptors among single
 MSDUs on a session ring and on a category ring, plan each queue until its last
 slot has a record, and compare the records and drop reports with the
-descriptor limit. The
+descriptor limit. Two more directed cases plan one session MPDU for a station
+at a non-HT rate and one for a station at a VHT rate. The first plan must
+solicit an ACK and the second a block ack, each with the Duration of that
+response, and after either PPDU the category must wait until the answer is
+merged. The
 bench holds the scoreboard busy for 3,000 cycles after every ring drop, as a
 full completion ring does, and fails a ring record that arrives in that time.
 The checker compares the station of every ring record with the case's

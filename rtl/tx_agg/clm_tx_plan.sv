@@ -880,8 +880,8 @@ module clm_tx_plan
     pln_str_hdr.info.duration_us = unanswered_q ? '0 : resp_dur;
     pln_str_hdr.info.ppdu_cycles = ppdu_cyc;
     pln_str_hdr.info.needs_rts = rts_length_above(ampdu_len_q, reg_all_cfg.rts_threshold);
-    pln_str_hdr.info.needs_ba = req_q.txq.is_session;
-    pln_str_hdr.info.needs_ack = !req_q.txq.is_session && !unanswered_q;
+    pln_str_hdr.info.needs_ba = req_q.txq.is_session && vht_q;
+    pln_str_hdr.info.needs_ack = !(req_q.txq.is_session && vht_q) && !unanswered_q;
     pln_str_hdr.info.mpdus = count_q;
     pln_str_hdr.info.station = station_q;
     pln_str_hdr.info.tid = sess_q.tid;

@@ -691,7 +691,8 @@ module clm_tx_plan_store
       await_txq_q <= '0;
     end else begin
       // A non-HT PPDU that the framer did not start has no answer to wait for
-      if (frm_pln_done_valid && !frm_pln_done_withdrawn && hdr_q[feed_ac_q].info.needs_ba) begin
+      if (frm_pln_done_valid && !frm_pln_done_withdrawn &&
+          hdr_q[feed_ac_q].info.txq.is_session) begin
         await_q <= 1'b1;
         await_ac_q <= feed_ac_q;
         await_txq_q <= hdr_q[feed_ac_q].info.txq;

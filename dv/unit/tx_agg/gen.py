@@ -382,6 +382,10 @@ def main():
     # their read stamp and across a ring restart
     host.lines.append("HAZARDS")
 
+    # Responses of session plans, checked in the testbench: an ACK for a non-HT PPDU and a block
+    # ack for a VHT one, each awaited by the category until its merge
+    host.lines.append("RESPONSES")
+
     # Read back at the end: the mid-PPDU reset forgot every write made before it
     table_reads(host, "end", [3, 4, 7, 72, 200])
 

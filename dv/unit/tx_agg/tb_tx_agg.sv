@@ -1994,6 +1994,96 @@ module tb_tx_agg;
     $display("tb: long-chain cases done at cycle %0d, %0d failed", cycle, hazard_errors);
   endtask
 
+  // Plan one MPDU of a session for a station at a VHT or a non-HT rate, and compare the response
+  // it solicits with the rule: a block ack for a VHT PPDU of a session and an ACK otherwise, each
+  // timed at 24 Mb/s, the highest basic rate. After the PPDU the category must wait for the merge
+  // of the answer, and a merge of the session that answers nothing must not end the wait.
+  task automatic response_case(input int unsigned session, input int unsigned station,
+                               input bit vht);
+    localparam int unsigned ACK_DURATION_US = 44;
+    localparam int unsigned BLOCK_ACK_DURATION_US = 48;
+    tx_sess_entry_t sess;
+    queue_t txq;
+    plan_info_t info;
+    bit ready;
+    bit ok;
+    bit waited;
+    string label;
+    string seen;
+    label = vht ? "VHT" : "non-HT";
+
+    // Set up the station, its session and one MSDU
+    table_write(TBL_STATION, station, TBL_DATA_W'(hazard_station(station, vht)));
+    sess = '0;
+    sess.valid = 1'b1;
+    sess.station = STA_W'(station);
+    sess.win_size = 7'd16;
+    table_write(TBL_TX_SESS, session, TBL_DATA_W'(sess));
+    room_of[session] = '{next_sn: SN_W'(0), count: (WIN_W + 1)'(16)};
+    retries_of[session] = {};
+    merged_of[session] = 1'b1;
+    counted_of[session] = 0;
+    txq = '0;
+    txq.is_session = 1'b1;
+    txq.session = SESS_W'(session);
+    ring[queue_number(txq)][0] = hazard_desc(station, KIND_QOS_DATA, 0, 600, 0);
+    ring_posted[queue_number(txq)] = 1;
+    ring_fetch[queue_number(txq)] = 0;
+
+    // Ask for the plan and read its summary
+    @(negedge clk);
+    ca_agg_plan_req = '0;
+    ca_agg_plan_req.ac = AC_VI;
+    ca_agg_plan_req.txq = txq;
+    ca_agg_plan_req.budget_cycles = CYC_W'(5484 * CYC_PER_US);
+    ca_agg_plan_req_valid = 1'b1;
+    do @(posedge clk); while (!agg_ca_plan_req_ready);
+    @(negedge clk);
+    ca_agg_plan_req_valid = 1'b0;
+    hazard_wait(int'(AC_VI), ready);
+    info = agg_ca_plan_info[AC_VI];
+    ok = ready && (info.needs_ack == !vht) && (info.needs_ba == vht) && (info.mpdus == 7'd1) &&
+         (info.txvector.rate.format == (vht ? FMT_VHT : FMT_NON_HT)) &&
+         (32'(info.duration_us) == (vht ? BLOCK_ACK_DURATION_US : ACK_DURATION_US));
+    seen = $sformatf("ready %0d needs_ack %0d needs_ba %0d MPDUs %0d Duration %0d us", ready,
+                     info.needs_ack, info.needs_ba, info.mpdus, info.duration_us);
+    hazard_check(ok, {label, " session plan solicits ", vht ? "a block ack, " : "an ACK, ", seen});
+    if (!ready) return;
+
+    // Send the PPDU, then hold back its answer
+    hazard_send(int'(AC_VI), 1'b0);
+    waited = 1'b1;
+    for (int unsigned n = 0; n < AWAIT_CYCLES; n++) begin
+      @(negedge clk);
+      waited = waited && agg_ca_plan_hold[AC_VI] && u_dut.u_store.await_q &&
+               (u_dut.u_store.await_txq_q == txq);
+      tba_agg_merge_valid = (n == AWAIT_CYCLES / 2);
+      tba_agg_merge_failed = 1'b0;
+      tba_agg_merge_answer = 1'b0;
+      tba_agg_merge = txq;
+    end
+
+    // Merge the answer
+    @(negedge clk);
+    tba_agg_merge_valid  = 1'b1;
+    tba_agg_merge_answer = 1'b1;
+    @(negedge clk);
+    tba_agg_merge_valid  = 1'b0;
+    tba_agg_merge_answer = 1'b0;
+    @(negedge clk);
+    ok = waited && !u_dut.u_store.await_q;
+    seen = $sformatf("waited %0d, waiting after the answer %0d", waited, u_dut.u_store.await_q);
+    hazard_check(ok, {label, " session PPDU waits for the merge of its answer, ", seen});
+  endtask
+
+  // Responses solicited by a non-HT and a VHT session plan
+  task automatic session_responses();
+    $fdisplay(fout, "DIRECTED");
+    response_case(20, 20, 1'b0);
+    response_case(21, 21, 1'b1);
+    $display("tb: response cases done at cycle %0d, %0d failed", cycle, hazard_errors);
+  endtask
+
   // Read the command file and run each case
   initial begin
     string outdir;
@@ -2496,6 +2586,8 @@ module tb_tx_agg;
         planner_hazards();
       end else if (cmd == "LONGCHAINS") begin
         long_chains();
+      end else if (cmd == "RESPONSES") begin
+        session_responses();
       end else if (cmd == "END") begin
         break;
       end
