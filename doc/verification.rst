@@ -185,6 +185,10 @@ delimiter without EOF, and expects the model's service order exactly. It also
 expects the two air times over the rounds in which both stations had work to
 lie within one quantum and one PPDU of each other.
 
+A peer answers a single QoS data MPDU with Normal Ack, in a non-HT PPDU as in
+a VHT one, with an ACK. While a session of its TID is open, the peer also
+scores the MPDU, so the block ack that answers a later BlockAckReq reports it.
+
 The channel-access bench covers the same rules with its own planner and
 air-time models. Its cases include an RTS that must leave within 8 cycles of
 the slot boundary, with the plan rebuilt before the win and at the win, a
@@ -458,6 +462,18 @@ test                           case
                                and just before the second request. The TID 7 session sends
                                every MSDU once and completes it with ``TXS_OK``, and the
                                checks above hold for the written session
+``tx_nonht_session_ack``       both builds, station 0 at 24 Mb/s, a transmit session of TID 6
+                               window 16 and four MSDUs of 60 to 1,500 octets, each answered by
+                               the peer with an ACK. Every MPDU goes alone in a non-HT PPDU with
+                               Normal Ack, Retry clear and a Duration of SIFS and an ACK at
+                               24 Mb/s, and is sent once. At the reset retry limit and at a long
+                               limit of 1, every MSDU completes with ``TXS_OK`` and ``retries``
+                               0, no BlockAckReq is sent, and ``CNT_RETRY``, ``CNT_DROP``,
+                               ``CNT_RESP_TIMEOUT``, ``CNT_FOREIGN`` and ``BA_MISSED`` stay 0.
+                               When the ACK of SN 1 is lost, one BlockAckReq follows, SN 1 is
+                               not sent again, every MSDU completes with ``TXS_OK`` and
+                               ``retries`` 0, and ``CNT_RETRY``, ``CNT_RESP_TIMEOUT`` of AC_VO
+                               and ``BA_MISSED`` read 1
 ``tx_bar_after_drop``          small build, retry limit 1, ``MAX_MPDUS`` 3, TXOP limit
                                3,000 µs, six MSDUs at SSN 40 with every buffer read of SN 40
                                answered SLVERR. SN 40 completes with ``TXS_FETCH_ERROR`` and

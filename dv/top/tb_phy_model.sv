@@ -66,6 +66,7 @@ module tb_phy_model
   logic        [47:0] peer2_addr = '0;
   logic        [11:0] peer2_win_start                   [16];
   logic        [63:0] peer2_bitmap                      [16];
+  bit                 peer2_session                     [16];
   bit                 rx_second = 1'b0;
 
   // Counters and checks
@@ -134,6 +135,7 @@ module tb_phy_model
   endfunction
 
   function automatic void peer2_open_session(input logic [3:0] tid, input logic [11:0] ssn);
+    peer2_session[tid] = 1'b1;
     peer2_win_start[tid] = ssn;
     peer2_bitmap[tid] = '0;
   endfunction
@@ -592,6 +594,30 @@ module tb_phy_model
             solicit_ba = 1'b1;
           end
           8'hD4, 8'hC4, 8'h94: ;
+          8'h88: begin
+            solicit_ack = 1'b1;
+
+            // Score a Normal Ack MPDU of an open session, as its VHT single MPDU would be
+            if (tx_psdu.size() >= 26 && tx_psdu[24][6:5] == 2'b00) begin
+              logic [3:0] tid;
+              logic [11:0] sn;
+              tid = tx_psdu[24][3:0];
+              sn  = get16(tx_psdu, 22) >> 4;
+              if (rx_second ? peer2_session[tid] : peer_session[tid]) begin
+                peer_score(tid, sn);
+                note($sformatf("PEER_RX %0d 0 %0d %0d %0d", psdus_sent - 1, tid, sn, rx_second));
+              end
+
+              // Lose the ACK of each listed TID and SN once
+              foreach (lost_ack_keys[k]) begin
+                if (lost_ack_keys[k] == 4096 * int'(tid) + int'(sn)) begin
+                  lost_ack_keys.delete(k);
+                  lose_ack = 1'b1;
+                  break;
+                end
+              end
+            end
+          end
           default: solicit_ack = 1'b1;
         endcase
         peer_mpdus_good++;
@@ -763,6 +789,7 @@ module tb_phy_model
       peer_bitmap[t] = '0;
       peer2_win_start[t] = '0;
       peer2_bitmap[t] = '0;
+      peer2_session[t] = 1'b0;
     end
     forever begin
       bit cca_before;

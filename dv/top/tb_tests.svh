@@ -878,6 +878,7 @@ endtask
 `include "tb_tests_ring_rules.svh"
 `include "tb_tests_key_retry.svh"
 `include "tb_tests_rx_refused.svh"
+`include "tb_tests_nonht_ack.svh"
 
 task automatic run_test(input string name);
   // Run each test in a process of its own. Verilator then emits each one as a separate
@@ -992,6 +993,7 @@ task automatic run_test(input string name);
     "tx_session_write_rts": fork test_tx_session_write_rts(); join
     "tx_session_write_txop": fork test_tx_session_write_txop(); join
     "tx_session_write_other": fork test_tx_session_write_other(); join
+    "tx_nonht_session_ack": fork test_tx_nonht_session_ack(); join
     "tx_bar_after_drop": fork test_tx_bar_after_drop(); join
     "tx_peak_64": fork test_tx_peak_64(); join
     "tx_peak_1500": fork test_tx_peak_1500(); join
