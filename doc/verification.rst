@@ -369,118 +369,130 @@ build and 49 in the small one at VHT-MCS 9 with short GI). They report the
 goodput of the MSDU octets from the first data preamble to the end of the last
 data PPDU, and the most host reads outstanding.
 
-=============================  ==================================================================
-test                           case
-=============================  ==================================================================
-``tx_session_end_held``        small build, eight MSDUs of 200 octets on a session of TID 1 at
-                               SSN 500, window 16, held behind a busy medium. Once every
-                               descriptor is read the entry is written with ``valid`` clear.
-                               All eight complete once with ``TXS_RETRY_LIMIT``, the consumer
-                               index reads 8, and no data or BlockAckReq of the session goes
-                               on air after the write
-``tx_session_reset_bar``       small build, retry limit 1, four MSDUs at SSN 1000 to a silent
-                               peer. The unanswered A-MPDU drops them, the medium is held busy
-                               while the BlockAckReq is due, and the entry is written again at
-                               SSN 2000. No BlockAckReq with an SSN outside the new window goes
-                               on air after the write
-``tx_session_reset_timeout``   small build, retry limit 1, ``BAR_TIMEOUT`` 300 µs, the same
-                               four MSDUs until a BlockAckReq goes unanswered. 5 µs after it
-                               the entry is written at SSN 2000, the peer answers again and
-                               four MSDUs follow. They are sent and complete with ``TXS_OK``,
-                               as the model gives
-``tx_session_rewrite_sweep``   small build, retry limit 1, a contention window of 0, 300-octet
-                               MSDUs on TID 0. In each of 30 rounds four MSDUs are sent and the
-                               entry is written again with an SSN 1,024 past them, at a point
-                               of their exchange: at the doorbell and 48 to 200 cycles after
-                               it, once their descriptors or buffers are read behind a busy
-                               medium, 24 cycles before to 8 after the start request, on air,
-                               at and after the PPDU end, after the block ack, while a lost
-                               block ack times out, and with the last MPDU late from the host
-                               or its buffer read answered SLVERR, seven rounds under a TXOP
-                               limit of 3,000 µs. New MSDUs are posted at once. Every MSDU
-                               completes once under the SN its setup gives it, with
-                               ``TXS_RETRY_LIMIT`` when held at the write, ``TXS_OK`` when a
-                               block ack ended 256 cycles before the write (either in
-                               between), and ``retries`` one less than the PPDUs that carried
-                               it. No PPDU starts with an MPDU of a setup after the cycle in
-                               which the register port took the write that ended it, so a
-                               write aimed before the start request stops that start, no MPDU
-                               is sent again after an answer acknowledged it, no BlockAckReq of an
-                               earlier setup follows the write, and the consumer index
-                               reaches every posted slot after each round
-``tx_session_rewrite_unsent``  the checks of ``tx_session_rewrite_sweep`` over eight rounds in
-                               which a planned A-MPDU of six or twelve MSDUs waits behind a
-                               busy medium when the entry is written, so that its MPDUs are
-                               returned unsent, and a plan of the new setup follows. The
-                               medium is freed 0 to 80 µs after the write, the entry is
-                               written a second time 200 cycles or 3 µs after the first, or
-                               MSDUs posted just before the write are planned under the new
-                               setup
-``tx_session_write_start``     VHT-MCS 7 on one stream at 80 MHz, 200-octet MSDUs on TID 6 with
-                               window 16, every category at AIFSN 2 with a contention window
-                               of 0. In each round three MSDUs are staged behind a busy
-                               medium, the next setup (SSN 1,000 on) is loaded into the table
-                               window, and the medium goes idle on a multiple of 2,880 cycles.
-                               Two rounds without a write measure the time from the idle
-                               medium to the start request and check that it repeats. In 13
-                               more rounds the register port takes TBL_CMD 0 to 12 cycles
-                               before the predicted request, and three MSDUs of the new setup
-                               follow. No PPDU whose request rises after the take carries an
-                               MPDU of the earlier setup. The held MPDUs complete once with
-                               ``TXS_RETRY_LIMIT`` and ``retries`` 0, or ``TXS_OK`` when their
-                               PPDU was requested in the cycle of the take. The new MSDUs are
-                               sent once under their setup's SNs and complete with ``TXS_OK``,
-                               and the peer's window of each setup takes no SN twice
-``tx_session_write_rts``       both builds, every category at AIFSN 2 with a contention window
-                               of 0, the own address written and written back so every backoff
-                               is drawn again, ``RTS_THRESHOLD`` 100, VHT-MCS 7 on one stream
-                               at 80 MHz, TID 6 with window 16. In each round three MSDUs of
-                               200 octets are staged behind a busy medium, the medium is freed
-                               on a slot boundary and the entry is written again, SSN 1,000
-                               on, so that the register port takes it at a cycle set from a
-                               calibration round: 4 cycles before to 300 after the RTS request,
-                               around the RTS end, while the CTS is awaited and received, and
-                               from the CTS receive end to 4 cycles after the A-MPDU's request.
-                               No RTS or data PPDU of the earlier setup has its request rise
-                               after the take, and every MSDU completes once, with
-                               ``TXS_RETRY_LIMIT`` when held at the take
-``tx_session_write_txop``      the setup of ``tx_session_write_rts`` without RTS, ``MAX_MPDUS``
-                               3 and a TXOP limit of 1,000 µs, six MSDUs a round, so that a
-                               second A-MPDU continues the TXOP SIFS after the first block ack.
-                               The take is placed on the first A-MPDU, in the SIFS before its
-                               block ack, during it, 0 to 256 cycles after its receive end and
-                               24 cycles before to 4 after the continuation's request, with the
-                               same checks
-``tx_session_write_other``     two sessions of AC_VO (TIDs 6 and 7) with three MSDUs each a
-                               round, posted in alternating order, and the entry of the TID 6
-                               session written while its plan waits, 12 cycles before to 1
-                               after the first request, at the first block ack's receive end
-                               and just before the second request. The TID 7 session sends
-                               every MSDU once and completes it with ``TXS_OK``, and the
-                               checks above hold for the written session
-``tx_bar_after_drop``          small build, retry limit 1, ``MAX_MPDUS`` 3, TXOP limit
-                               3,000 µs, six MSDUs at SSN 40 with every buffer read of SN 40
-                               answered SLVERR. SN 40 completes with ``TXS_FETCH_ERROR`` and
-                               41 to 45 with ``TXS_OK``, a BlockAckReq with an SSN past 40 is
-                               sent within 100,000 cycles of the last completion, and the
-                               peer's reorder model releases 41 to 45 in order
-``tx_peak_64``                 64 MSDUs of 64 octets without A-MSDU behind one doorbell, window
-                               64, TXOP limit 2,000 µs, VHT-MCS 9 with short GI and LDPC on 4
-                               streams at 160 MHz or 2 at 80 MHz. No underrun and no
-                               zero-length delimiter, every MSDU acknowledged once
-``tx_peak_1500``               large build, ``tx_peak_64`` with 1,500-octet MSDUs
-``tx_life_on_air``             small build, six MSDUs of 178 to 1,402 octets on TID 6 at SSN 268
-                               with a lifetime of 112 µs, at VHT-MCS 3 on 2 streams. No MPDU
-                               completes while a PPDU carrying it is on air, one that the
-                               block ack reports completes with ``TXS_OK``, and no PPDU starts
-                               past the lifetime of one of its MPDUs
-``tx_bar_sweep_wait``          large build, ``BAR_TIMEOUT`` 60 µs, short limit 1 and long limit
-                               3, twelve MSDUs of 1,500 octets at SSN 2584 in A-MPDUs of four at
-                               VHT-MCS 1 on 4 streams at 80 MHz, SN 2589 lost once. Each block
-                               ack comes more than 60 µs after the last MPDU of its PPDU left
-                               the framer. Every completion's status and ``retries`` and
-                               ``CNT_RETRY`` match the model, and no BlockAckReq is sent
-=============================  ==================================================================
+==============================  ==================================================================
+test                            case
+==============================  ==================================================================
+``tx_session_end_held``         small build, eight MSDUs of 200 octets on a session of TID 1 at
+                                SSN 500, window 16, held behind a busy medium. Once every
+                                descriptor is read the entry is written with ``valid`` clear.
+                                All eight complete once with ``TXS_RETRY_LIMIT``, the consumer
+                                index reads 8, and no data or BlockAckReq of the session goes
+                                on air after the write
+``tx_session_reset_bar``        small build, retry limit 1, four MSDUs at SSN 1000 to a silent
+                                peer. The unanswered A-MPDU drops them, the medium is held busy
+                                while the BlockAckReq is due, and the entry is written again at
+                                SSN 2000. No BlockAckReq with an SSN outside the new window goes
+                                on air after the write
+``tx_session_reset_timeout``    small build, retry limit 1, ``BAR_TIMEOUT`` 300 µs, the same
+                                four MSDUs until a BlockAckReq goes unanswered. 5 µs after it
+                                the entry is written at SSN 2000, the peer answers again and
+                                four MSDUs follow. They are sent and complete with ``TXS_OK``,
+                                as the model gives
+``tx_session_rewrite_sweep``    small build, retry limit 1, a contention window of 0, 300-octet
+                                MSDUs on TID 0. In each of 30 rounds four MSDUs are sent and the
+                                entry is written again with an SSN 1,024 past them, at a point
+                                of their exchange: at the doorbell and 48 to 200 cycles after
+                                it, once their descriptors or buffers are read behind a busy
+                                medium, 24 cycles before to 8 after the start request, on air,
+                                at and after the PPDU end, after the block ack, while a lost
+                                block ack times out, and with the last MPDU late from the host
+                                or its buffer read answered SLVERR, seven rounds under a TXOP
+                                limit of 3,000 µs. New MSDUs are posted at once. Every MSDU
+                                completes once under the SN its setup gives it, with
+                                ``TXS_RETRY_LIMIT`` when held at the write, ``TXS_OK`` when a
+                                block ack ended 256 cycles before the write (either in
+                                between), and ``retries`` one less than the PPDUs that carried
+                                it. No PPDU starts with an MPDU of a setup after the cycle in
+                                which the register port took the write that ended it, so a
+                                write aimed before the start request stops that start, no MPDU
+                                is sent again after an answer acknowledged it, no BlockAckReq of an
+                                earlier setup follows the write, and the consumer index
+                                reaches every posted slot after each round
+``tx_session_rewrite_unsent``   the checks of ``tx_session_rewrite_sweep`` over eight rounds in
+                                which a planned A-MPDU of six or twelve MSDUs waits behind a
+                                busy medium when the entry is written, so that its MPDUs are
+                                returned unsent, and a plan of the new setup follows. The
+                                medium is freed 0 to 80 µs after the write, the entry is
+                                written a second time 200 cycles or 3 µs after the first, or
+                                MSDUs posted just before the write are planned under the new
+                                setup
+``tx_session_write_start``      VHT-MCS 7 on one stream at 80 MHz, 200-octet MSDUs on TID 6 with
+                                window 16, every category at AIFSN 2 with a contention window
+                                of 0. In each round three MSDUs are staged behind a busy
+                                medium, the next setup (SSN 1,000 on) is loaded into the table
+                                window, and the medium goes idle on a multiple of 2,880 cycles.
+                                Two rounds without a write measure the time from the idle
+                                medium to the start request and check that it repeats. In 13
+                                more rounds the register port takes TBL_CMD 0 to 12 cycles
+                                before the predicted request, and three MSDUs of the new setup
+                                follow. No PPDU whose request rises after the take carries an
+                                MPDU of the earlier setup. The held MPDUs complete once with
+                                ``TXS_RETRY_LIMIT`` and ``retries`` 0, or ``TXS_OK`` when their
+                                PPDU was requested in the cycle of the take. The new MSDUs are
+                                sent once under their setup's SNs and complete with ``TXS_OK``,
+                                and the peer's window of each setup takes no SN twice
+``tx_session_write_rts``        both builds, every category at AIFSN 2 with a contention window
+                                of 0, the own address written and written back so every backoff
+                                is drawn again, ``RTS_THRESHOLD`` 100, VHT-MCS 7 on one stream
+                                at 80 MHz, TID 6 with window 16. In each round three MSDUs of
+                                200 octets are staged behind a busy medium, the medium is freed
+                                on a slot boundary and the entry is written again, SSN 1,000
+                                on, so that the register port takes it at a cycle set from a
+                                calibration round: 4 cycles before to 300 after the RTS request,
+                                around the RTS end, while the CTS is awaited and received, and
+                                from the CTS receive end to 4 cycles after the A-MPDU's request.
+                                No RTS or data PPDU of the earlier setup has its request rise
+                                after the take, and every MSDU completes once, with
+                                ``TXS_RETRY_LIMIT`` when held at the take
+``tx_session_write_txop``       the setup of ``tx_session_write_rts`` without RTS, ``MAX_MPDUS``
+                                3 and a TXOP limit of 1,000 µs, six MSDUs a round, so that a
+                                second A-MPDU continues the TXOP SIFS after the first block ack.
+                                The take is placed on the first A-MPDU, in the SIFS before its
+                                block ack, during it, 0 to 256 cycles after its receive end and
+                                24 cycles before to 4 after the continuation's request, with the
+                                same checks
+``tx_session_write_other``      two sessions of AC_VO (TIDs 6 and 7) with three MSDUs each a
+                                round, posted in alternating order, and the entry of the TID 6
+                                session written while its plan waits, 12 cycles before to 1
+                                after the first request, at the first block ack's receive end
+                                and just before the second request. The TID 7 session sends
+                                every MSDU once and completes it with ``TXS_OK``, and the
+                                checks above hold for the written session
+``tx_session_write_rts_count``  the setup of ``tx_session_write_rts``, with the register port
+                                taking the entry write 5,000, 300, 32 and 16 cycles before the
+                                RTS request of the calibration round and at every cycle from 12
+                                before to 2 after it. ``CNT_LATE_START`` and the per-category
+                                counters are read before and after each round. Over a round
+                                ``CNT_TXOP_WON(AC_VO)`` rises by the start requests with
+                                ``sifs_start`` clear that rose, ``CNT_LATE_START`` by the
+                                requests that fell untaken, and no other per-category counter
+                                changes. No request rises after the take, each near take lands
+                                on its cycle, every MSDU completes as in ``tx_session_write_rts``
+                                and a last round without a write sends its A-MPDU under the new
+                                setup
+``tx_bar_after_drop``           small build, retry limit 1, ``MAX_MPDUS`` 3, TXOP limit
+                                3,000 µs, six MSDUs at SSN 40 with every buffer read of SN 40
+                                answered SLVERR. SN 40 completes with ``TXS_FETCH_ERROR`` and
+                                41 to 45 with ``TXS_OK``, a BlockAckReq with an SSN past 40 is
+                                sent within 100,000 cycles of the last completion, and the
+                                peer's reorder model releases 41 to 45 in order
+``tx_peak_64``                  64 MSDUs of 64 octets without A-MSDU behind one doorbell, window
+                                64, TXOP limit 2,000 µs, VHT-MCS 9 with short GI and LDPC on 4
+                                streams at 160 MHz or 2 at 80 MHz. No underrun and no
+                                zero-length delimiter, every MSDU acknowledged once
+``tx_peak_1500``                large build, ``tx_peak_64`` with 1,500-octet MSDUs
+``tx_life_on_air``              small build, six MSDUs of 178 to 1,402 octets on TID 6 at SSN 268
+                                with a lifetime of 112 µs, at VHT-MCS 3 on 2 streams. No MPDU
+                                completes while a PPDU carrying it is on air, one that the
+                                block ack reports completes with ``TXS_OK``, and no PPDU starts
+                                past the lifetime of one of its MPDUs
+``tx_bar_sweep_wait``           large build, ``BAR_TIMEOUT`` 60 µs, short limit 1 and long limit
+                                3, twelve MSDUs of 1,500 octets at SSN 2584 in A-MPDUs of four at
+                                VHT-MCS 1 on 4 streams at 80 MHz, SN 2589 lost once. Each block
+                                ack comes more than 60 µs after the last MPDU of its PPDU left
+                                the framer. Every completion's status and ``retries`` and
+                                ``CNT_RETRY`` match the model, and no BlockAckReq is sent
+==============================  ==================================================================
 
 Mixed traffic
 -------------
