@@ -339,9 +339,9 @@ module clm_tba_merge
       word_out.flight_since = tsf_us;
     end
 
-    // Keep the BlockAckReq state
+    // Keep the BlockAckReq state. A lone ACK carries no SSN, so it leaves every flag alone.
     if (!is_ring) begin
-      if (op_bitmap) begin
+      if (op_bitmap && !event_ack_only) begin
         word_out.bar_due = word_in.bar_stale;
         word_out.bar_queued = 1'b0;
         word_out.bar_wait = 1'b0;

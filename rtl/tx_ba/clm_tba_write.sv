@@ -15,6 +15,7 @@ module clm_tba_write
 
     // Event and merge results of the write stage
     input stage_t                             s3_q,
+    input logic                               ack_only_s2_q,
     input tba_sess_word_t                     word_s3_q,
     input logic           [         4:0]      bar_flags_s3_q,
     input logic           [    SN_W-1:0]      move_base_s3_q,
@@ -73,6 +74,8 @@ module clm_tba_write
   localparam int unsigned BAR_DEPTH = 4;
 
   logic                                                   is_ring_s3;
+  logic                                                   ack_only_s3_q;
+  logic                                                   block_ack_s3;
   tba_sess_word_t                                         word_kept_s3;
   tba_sess_word_t                                         word_advanced;
   logic           [       WIN_SIZE-1:0]                   passed_s3;
@@ -108,10 +111,22 @@ module clm_tba_write
   assign is_ring_s3 = (s3_q.session < QUEUE_ID_W'(AC_NUM));
   assign bar_room   = (32'(bar_count) + 32'(bar_push_s4_q)) < BAR_DEPTH;
 
-  // Keep a BlockAckReq that a block ack has not answered
+  // Keep a BlockAckReq that a block ack has not answered. A lone ACK is left out, because the
+  // merge has not touched the BlockAckReq flags for it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_only_s3_q <= 1'b0;
+    end else begin
+      ack_only_s3_q <= ack_only_s2_q;
+    end
+  end
+
+  assign block_ack_s3 = s3_q.valid && (s3_q.op == OP_BITMAP) && !ack_only_s3_q && !is_ring_s3 &&
+      word_s3_q.valid;
+
   clm_tba_bar u_bar (
       .word_in      (word_s3_q),
-      .bitmap       (s3_q.valid && (s3_q.op == OP_BITMAP) && !is_ring_s3 && word_s3_q.valid),
+      .bitmap       (block_ack_s3),
       .bar_cleared  (s3_q.bar_clear),
       .event_ssn    (s3_q.sn),
       .base_ssn     (move_base_s3_q),

@@ -636,6 +636,7 @@ module clm_tx_ba
       .rst_n               (rst_n),
       .tsf_low             (ca_all_tsf[31:0]),
       .s3_q                (s3_q),
+      .ack_only_s2_q       (ack_only_s2_q),
       .word_s3_q           (word_s3_q),
       .bar_flags_s3_q      (bar_flags_s3_q),
       .move_base_s3_q      (move_base_s3_q),

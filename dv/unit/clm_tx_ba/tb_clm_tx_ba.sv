@@ -226,6 +226,8 @@ module tb_clm_tx_ba;
   cpl_exp_t     m_cpl              [QUEUES] [     $];
   int unsigned  m_bar              [     $];
   int unsigned  m_bar_ssn          [     $];
+  // SSN of a BlockAckReq sent again after BAR_TIMEOUT, which is the window start when it goes
+  localparam int unsigned BAR_RESEND = 32'hFFFF_FFFF;
   int unsigned  m_station          [QUEUES];
   int unsigned  m_tid              [QUEUES];
   int unsigned  m_lifetime         [QUEUES];
@@ -463,8 +465,11 @@ module tb_clm_tx_ba;
     bit was_due;
     bit passed;
     bit kept;
+    bit ack_only;
     prior   = m_state[q];
     was_due = m_bar_due[q];
+    // A one-bit bitmap that is not flagged as a block ack is an ACK
+    ack_only = !block_ack && (bitmap == 64'h1);
     // The peer has moved past every drop when the SSN is at or past the window start
     passed  = mod_sn(ba - m_ssn[q]) < 2048;
     // Only an SSN up to the next SN flushes the MPDUs below it
@@ -475,8 +480,8 @@ module tb_clm_tx_ba;
       bit below;
       sn = mod_sn(m_ssn[q] + k);
       d = mod_sn(sn - ba);
-      // A one-bit bitmap that is not flagged as a block ack is an ACK and flushes nothing
-      below = ahead && (block_ack || (bitmap != 64'h1)) && (mod_sn(ba - sn) >= 1) &&
+      // An ACK flushes nothing
+      below = ahead && !ack_only && (mod_sn(ba - sn) >= 1) &&
           (mod_sn(ba - sn) < 2048);
       model_settle(q, sn);
       if (d < 64 && bitmap[d] && m_state[q][sn] inside {M_INFLIGHT, M_FAILED}) begin
@@ -488,10 +493,11 @@ module tb_clm_tx_ba;
       end
     end
     // A BlockAckReq that channel access still holds stays, and a due one stays until the peer
-    // has passed the window start
-    kept = !is_ring(q) && m_valid[q] && !ca_bar_clear &&
-        ((m_bar_due[q] && !m_bar_wait[q]) || !passed);
-    if (!is_ring(q) && m_valid[q] && !kept) begin
+    // has passed the window start. An ACK carries no SSN and leaves the BlockAckReq as it was.
+    kept = !is_ring(q) && m_valid[q] && (ack_only ? m_bar_due[q] : (!ca_bar_clear &&
+        ((m_bar_due[q] && !m_bar_wait[q]) || !passed)));
+    if (!is_ring(q) && m_valid[q] && !kept && !ack_only) begin
+      if (m_bar_wait[q]) model_forget_resend(q);
       m_bar_due[q]   = m_bar_stale[q] && !passed;
       m_bar_stale[q] = 0;
       m_bar_wait[q]  = 0;
@@ -508,6 +514,7 @@ module tb_clm_tx_ba;
     model_state_e prior[SN_MOD];
     bit any;
     bit was_due;
+    bit resend;
     prior = m_state[q];
     was_due = m_bar_due[q];
     any = 0;
@@ -524,15 +531,29 @@ module tb_clm_tx_ba;
       end
     end
     if (!is_ring(q) && any) m_bar_due[q] = 1;
-    // A BlockAckReq that got no block ack is sent again after BAR_TIMEOUT, and the session is
-    // planned from then until a block ack comes
-    if (!is_ring(q) && !any && m_bar_due[q]) begin
-      was_due = 0;
+    // A BlockAckReq that got no block ack is sent again after BAR_TIMEOUT, with the window start
+    // of that time, and the session is planned from then until a block ack comes
+    resend = !is_ring(q) && !any && m_bar_due[q];
+    if (resend) begin
       m_bar_wait[q] = 1;
       m_bar_lost[q] = 1;
       m_hold_since[q] = longint'(tsf_us);
     end
     model_finish(q, prior, TXS_OK, TXS_RETRY_LIMIT, was_due);
+    if (resend) begin
+      m_bar.push_back(q);
+      m_bar_ssn.push_back(BAR_RESEND);
+    end
+  endfunction
+
+  // Withdraw a BlockAckReq still waiting to be sent again
+  function automatic void model_forget_resend(input int unsigned q);
+    for (int i = m_bar.size() - 1; i >= 0; i--) begin
+      if (m_bar[i] == q && m_bar_ssn[i] == BAR_RESEND) begin
+        m_bar.delete(i);
+        m_bar_ssn.delete(i);
+      end
+    end
   endfunction
 
   // Charge a missing CTS to every MPDU waiting to go, against the short retry limit. A category
@@ -966,6 +987,13 @@ module tb_clm_tx_ba;
         ssn = m_bar_ssn[at];
         m_bar.delete(at);
         m_bar_ssn.delete(at);
+        // Take the window start for a BlockAckReq sent again, which a newer drop no longer needs
+        // to follow
+        if (ssn == BAR_RESEND) begin
+          ssn = m_ssn[q];
+          m_bar_wait[q]  = 0;
+          m_bar_stale[q] = 0;
+        end
         check(qindex(bar.txq) == q && int'(bar.ssn) == ssn, $sformatf(
               "BlockAckReq q %0d ssn %0d, expected %0d %0d", qindex(bar.txq), bar.ssn, q, ssn));
       end
@@ -2848,6 +2876,113 @@ module tb_clm_tx_ba;
     settle();
   endtask
 
+  // Wait for a BlockAckReq sent again, and check that it went no earlier than BAR_TIMEOUT after
+  // the last MPDU of its session
+  task automatic expect_resend(input int unsigned bars, input longint unsigned sent_us,
+                               input string what);
+    longint unsigned deadline_us;
+    release_inputs();
+    while (tsf_us < sent_us + cfg.bar_timeout_us - 2) tick();
+    check(bar_seen == bars, $sformatf("%s: BlockAckReq sent again inside BAR_TIMEOUT", what));
+    deadline_us = sent_us + cfg.bar_timeout_us + 50;
+    while (bar_seen == bars && tsf_us < deadline_us) tick();
+    check(bar_seen == bars + 1, $sformatf(
+          "%s: no BlockAckReq within 50 us after BAR_TIMEOUT", what));
+    check(m_bar.size() == 0, $sformatf("%s: %0d BlockAckReqs still expected", what, m_bar.size()));
+  endtask
+
+  task automatic test_ack_in_bar_wait();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned bars;
+    int unsigned limit;
+    longint unsigned sent_us;
+    $display("test ack in bar wait: an ACK of a session MPDU leaves an unanswered BlockAckReq due");
+    q = AC_NUM + 7;
+    limit = cfg.long_retry_limit;
+    cfg.long_retry_limit = 8'd8;
+    setup(7, 200, 8);
+    plan(q, room, next_sn);
+    send_new(q, 200, -1);
+    send_agg(q, TBA_EV_SENT, 200, TXS_OK);
+    bars = bar_seen;
+    send_timeout(q);
+    settle();
+    wait_bars();
+    check(bar_seen == bars + 1, "BlockAckReq after the lost ACK");
+
+    // Leave the BlockAckReq unanswered
+    cfg.bar_timeout_us = 16'd30;
+    send_timeout(q);
+    settle();
+
+    // Send the MPDU again and take its ACK inside the wait
+    plan(q, room, next_sn);
+    check(plan_retries.size() == 1 && plan_retries[0] == 200, "MPDU 200 planned inside the wait");
+    send_agg(q, TBA_EV_SENT, 200, TXS_OK);
+    sent_us = tsf_us;
+    send_bitmap(q, 200, 64'h1, TXS_OK);
+    settle();
+    check(m_ssn[q] == 201 && m_bar_due[q] && m_bar_lost[q],
+          "window at 201 with the BlockAckReq still due");
+    expect_resend(bars + 1, sent_us, "ACK inside the wait");
+
+    // Answer the BlockAckReq
+    cfg.bar_timeout_us = 16'd0;
+    send_block_ack(q, 201, 64'h0);
+    settle();
+    check(!m_bar_due[q], "BlockAckReq answered");
+    cfg.long_retry_limit = 8'(limit);
+  endtask
+
+  // A non-HT session at long limit 1: the first MPDU is dropped at its lost ACK, and the ACK of
+  // the next one leaves the BlockAckReq that moves the peer past the gap
+  task automatic test_ack_in_bar_wait_non_ht();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned bars;
+    int unsigned limit;
+    longint unsigned sent_us;
+    $display("test ack in bar wait non-HT: the peer learns of a drop after the next MPDU's ACK");
+    q = AC_NUM + 9;
+    limit = cfg.long_retry_limit;
+    cfg.long_retry_limit = 8'd1;
+    setup(9, 100, 8);
+    plan(q, room, next_sn);
+    send_new(q, 100, -1);
+    send_agg(q, TBA_EV_SENT, 100, TXS_OK);
+    bars = bar_seen;
+    send_timeout(q);
+    settle();
+    wait_bars();
+    check(m_ssn[q] == 101 && bar_seen == bars + 1, "MPDU 100 dropped, BlockAckReq at 101");
+
+    // Leave the BlockAckReq unanswered
+    cfg.bar_timeout_us = 16'd30;
+    send_timeout(q);
+    settle();
+
+    // Send the next MPDU and take its ACK inside the wait
+    plan(q, room, next_sn);
+    check(room != 0 && next_sn == 101, "MPDU 101 planned inside the wait");
+    send_new(q, 101, -1);
+    send_agg(q, TBA_EV_SENT, 101, TXS_OK);
+    sent_us = tsf_us;
+    send_bitmap(q, 101, 64'h1, TXS_OK);
+    settle();
+    check(m_ssn[q] == 102 && m_bar_due[q], "window at 102 with the BlockAckReq still due");
+    expect_resend(bars + 1, sent_us, "non-HT ACK inside the wait");
+
+    // Answer the BlockAckReq
+    cfg.bar_timeout_us = 16'd0;
+    send_block_ack(q, 102, 64'h0);
+    settle();
+    check(!m_bar_due[q], "BlockAckReq answered");
+    cfg.long_retry_limit = 8'(limit);
+  endtask
+
   initial begin
     rd_valid = 1'b0;
     rd_index = '0;
@@ -2898,6 +3033,8 @@ module tb_clm_tx_ba;
     test_session_reset_expire();
     test_session_reset_record();
     test_session_reset_report();
+    test_ack_in_bar_wait();
+    test_ack_in_bar_wait_non_ht();
     // Call the random test from one place, because each call site gets its own
     // inlined copy of the task, and three copies made a fifth of the C++
     for (int k = 0; k < RANDOM_RUNS; k++) test_random(k + 1, 1000, RANDOM_RESET_AT[k]);
