@@ -396,12 +396,15 @@ module clm_tx_ba
 
   // The forwarded word is selected in the read stage, because a select in front of the merge
   // fans out to all of it and lies on the longest path of the unit. Only the BlockAckReq flags,
-  // which the window move and the push set in the write stage, are taken a cycle later.
+  // which the block-ack check, the window move and the push set in the write stage, are taken
+  // a cycle later.
   always_comb begin
     word_s2 = word_s2_q;
     if (forward_s2_q) begin
       word_s2.bar_due = word_s3.bar_due;
       word_s2.bar_queued = word_s3.bar_queued;
+      word_s2.bar_wait = word_s3.bar_wait;
+      word_s2.bar_lost = word_s3.bar_lost;
       word_s2.bar_stale = word_s3.bar_stale;
     end
   end

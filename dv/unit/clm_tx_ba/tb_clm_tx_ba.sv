@@ -977,6 +977,11 @@ module tb_clm_tx_ba;
         foreach (m_bar[i]) begin
           if (at < 0 && m_bar[i] == qindex(bar.txq)) at = i;
         end
+      end else begin
+        // A BlockAckReq sent again goes when the sweep ends its wait, so others can pass it
+        while (at < m_bar.size() && m_bar_ssn[at] == BAR_RESEND && m_bar[at] != qindex(bar.txq))
+          at++;
+        if (at == m_bar.size()) at = 0;
       end
       if (m_bar.size() == 0 || at < 0) begin
         check(0, $sformatf("unexpected BlockAckReq q %0d", qindex(bar.txq)));
@@ -2983,6 +2988,64 @@ module tb_clm_tx_ba;
     cfg.long_retry_limit = 8'(limit);
   endtask
 
+  // Two block acks of a data PPDU, back to back, with an SSN behind the window start: the first
+  // keeps the unanswered BlockAckReq, and the second must see it kept
+  task automatic test_bar_wait_back_to_back();
+    int unsigned q;
+    int unsigned room;
+    int unsigned next_sn;
+    int unsigned bars;
+    int unsigned limit;
+    longint unsigned sent_us;
+    $display("test bar wait back to back: a kept BlockAckReq wait reaches the next event");
+    q = AC_NUM + 11;
+    limit = cfg.long_retry_limit;
+    cfg.long_retry_limit = 8'd8;
+    setup(11, 40, 16);
+    plan(q, room, next_sn);
+    send_new(q, 40, -1);
+    send_agg(q, TBA_EV_SENT, 40, TXS_OK);
+    bars = bar_seen;
+    send_timeout(q);
+    settle();
+    wait_bars();
+    check(bar_seen == bars + 1, "BlockAckReq after the lost block ack");
+
+    // Leave the BlockAckReq unanswered
+    cfg.bar_timeout_us = 16'd30;
+    send_timeout(q);
+    settle();
+
+    // The peer still stands at 38 and answers a data PPDU twice in a row
+    plan(q, room, next_sn);
+    send_agg(q, TBA_EV_SENT, 40, TXS_OK);
+    sent_us = tsf_us;
+    drive_begin();
+    ca_bar_clear = 1'b0;
+    send_block_ack(q, 38, 64'h0);
+    send_block_ack(q, 38, 64'h0);
+    @(negedge clk);
+    ca_valid = 1'b0;
+    ca_bar_clear = 1'b1;
+    settle();
+    check(m_bar_wait[q] && m_bar_lost[q], "BlockAckReq still waiting");
+    plan(q, room, next_sn);
+    check(room == 15 && plan_retries.size() == 1, $sformatf(
+          "room %0d and %0d retries inside the wait", room, plan_retries.size()));
+    expect_resend(bars + 1, sent_us, "block acks behind the window start");
+
+    // Answer the BlockAckReq and acknowledge the MPDU
+    cfg.bar_timeout_us = 16'd0;
+    send_block_ack(q, 40, 64'h0);
+    settle();
+    plan(q, room, next_sn);
+    send_agg(q, TBA_EV_SENT, 40, TXS_OK);
+    send_block_ack(q, 40, 64'h1);
+    settle();
+    check(m_ssn[q] == 41 && !m_bar_due[q], "window at 41 with no BlockAckReq due");
+    cfg.long_retry_limit = 8'(limit);
+  endtask
+
   initial begin
     rd_valid = 1'b0;
     rd_index = '0;
@@ -3035,6 +3098,7 @@ module tb_clm_tx_ba;
     test_session_reset_report();
     test_ack_in_bar_wait();
     test_ack_in_bar_wait_non_ht();
+    test_bar_wait_back_to_back();
     // Call the random test from one place, because each call site gets its own
     // inlined copy of the task, and three copies made a fifth of the C++
     for (int k = 0; k < RANDOM_RUNS; k++) test_random(k + 1, 1000, RANDOM_RESET_AT[k]);
