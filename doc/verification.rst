@@ -458,6 +458,19 @@ test                           case
                                and just before the second request. The TID 7 session sends
                                every MSDU once and completes it with ``TXS_OK``, and the
                                checks above hold for the written session
+``tx_session_write_bar``       the setup of ``tx_session_write_rts`` without RTS. In each round
+                               the peer does not answer the A-MPDU of three 200-octet MSDUs,
+                               so a BlockAckReq follows the block-ack timeout. A round without
+                               a write measures the time from the idle medium to its request,
+                               and the register port then takes TBL_CMD 2 cycles after to 12
+                               before that moment and 16, 1,000 and 10,000 before, SSN 1,000
+                               on. No BlockAckReq request rises after the take, one that has
+                               risen by the take goes on air, the held MSDUs complete once with
+                               ``TXS_RETRY_LIMIT`` and three MSDUs of the new setup with
+                               ``TXS_OK``. Two more rounds, 1 and 2 cycles before the request,
+                               set the session up again 3 and 1 SNs before the stale SSN, and
+                               their MSDUs also complete with ``TXS_OK``. A last round without
+                               a write repeats the measured time
 ``tx_bar_after_drop``          small build, retry limit 1, ``MAX_MPDUS`` 3, TXOP limit
                                3,000 µs, six MSDUs at SSN 40 with every buffer read of SN 40
                                answered SLVERR. SN 40 completes with ``TXS_FETCH_ERROR`` and

@@ -864,6 +864,7 @@ endtask
 `include "tb_tests_session_rewrite.svh"
 `include "tb_tests_session_write_start.svh"
 `include "tb_tests_session_write.svh"
+`include "tb_tests_session_write_bar.svh"
 `include "tb_tests_bar_wait.svh"
 `include "tb_tests_peak_host.svh"
 `include "tb_tests_ring_burst.svh"
@@ -992,6 +993,7 @@ task automatic run_test(input string name);
     "tx_session_write_rts": fork test_tx_session_write_rts(); join
     "tx_session_write_txop": fork test_tx_session_write_txop(); join
     "tx_session_write_other": fork test_tx_session_write_other(); join
+    "tx_session_write_bar": fork test_tx_session_write_bar(); join
     "tx_bar_after_drop": fork test_tx_bar_after_drop(); join
     "tx_peak_64": fork test_tx_peak_64(); join
     "tx_peak_1500": fork test_tx_peak_1500(); join
