@@ -1063,9 +1063,10 @@ also not for an RTS exchange or a TXOP continuation already under way. Such a
 start is given back without a charge. An RTS that protects a plan of the earlier
 setup is withdrawn the same way before its request rises, so no TXOP is opened,
 and the category contends again with its backoff and contention window as they
-were. A start request that has already risen goes on. A BlockAckReq whose request the PHY has
-already taken still goes on air, and its answer is ignored. One that is given
-back after the write does not contend again. The scoreboard tells the setups
+were. A start request that has risen by the cycle of the take goes on. A
+BlockAckReq of the earlier setup that goes on air this way has its answer
+ignored. Any other BlockAckReq of the earlier setup is withdrawn before its
+request rises and is dropped, so it does not contend again. The scoreboard tells the setups
 apart by a count of the writes of each entry, kept modulo 16, so this holds for an event
 that waits while at most 15 later writes of the same entry are taken. Receive MPDUs held for reordering are
 completed as described under Receive reordering: in SN order when their drain

@@ -386,8 +386,8 @@ CNT_ACK_SENT, CNT_CTS_SENT and CNT_BA_SENT count the responses that the
 response generator starts, one per response. CNT_CTS_NAV counts RTS frames
 addressed to this block that got no CTS because the NAV was set.
 CNT_LATE_START counts the transmit start requests that the block withdrew
-before the PHY took them, one per request, by the rules of the interface
-specification (PHY transmit, Start handshake). A withdrawn response is also
+after they rose and before the PHY took them, one per request, by the rules of
+the interface specification (PHY transmit, Start handshake). A withdrawn response is also
 counted in CNT_ACK_SENT, CNT_CTS_SENT or CNT_BA_SENT, because those count the
 responses that the response generator starts.
 
@@ -421,9 +421,10 @@ Per-category counters
 
 Each of these counters exists once per access category, four words apart in
 ``ac_e`` order (AC_BK, AC_BE, AC_VI, AC_VO). CNT_TXOP_WON counts the TXOPs that a category
-starts after its backoff, not the PPDUs sent inside a TXOP. A non-HT data PPDU
-counts when its start request is raised, so a start that is given back or not
-started counts nothing. CNT_COLLISION
+starts after its backoff, not the PPDUs sent inside a TXOP. Every TXOP counts
+when the start request of its first frame (a data PPDU, an RTS or a
+BlockAckReq) rises, so a start or control frame that is given back before its
+request rises counts nothing. CNT_COLLISION
 counts internal collisions that the category lost to a higher one.
 CNT_RTS_FAIL counts RTS frames answered by no CTS within ACK_TIMEOUT, and
 CNT_RESP_TIMEOUT counts ACK and block-ack timeouts, BlockAckReq included.

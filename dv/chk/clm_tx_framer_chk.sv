@@ -127,22 +127,25 @@ module clm_tx_framer_chk
   c_nonht_requeue :
   cover property (@(posedge clk) disable iff (!rst_n) seq_requeue);
 
-  // Note the plan of an RTS at its take
+  // Note the session of an RTS or BlockAckReq at its take
   logic   rts_q;
-  queue_t rts_txq_q;
+  logic   bar_q;
+  queue_t ctrl_txq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rts_q <= 1'b0;
-      rts_txq_q <= '0;
+      bar_q <= 1'b0;
+      ctrl_txq_q <= '0;
     end else if (agg_rsp_ctrl_ready || agg_ca_ctrl_ready || frm_pln_start_ready) begin
       rts_q <= agg_ca_ctrl_ready && (ca_agg_ctrl.kind == CTRL_RTS);
-      rts_txq_q <= ca_agg_ctrl.txq;
+      bar_q <= agg_ca_ctrl_ready && (ca_agg_ctrl.kind == CTRL_BAR);
+      ctrl_txq_q <= ca_agg_ctrl.txq;
     end
   end
 
-  // No plan's request, nor the RTS of a plan, rises for a session whose entry write the
-  // register port has taken and not every unit has yet
+  // No request of a plan, RTS or BlockAckReq rises for a session whose entry write the register
+  // port has taken and not every unit has yet
   a_no_start_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    $rose(mac_phy_txstart_valid) && !seq_ppdu_ctrl |->
@@ -152,8 +155,14 @@ module clm_tx_framer_chk
   a_no_rts_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    $rose(mac_phy_txstart_valid) && seq_ppdu_ctrl && rts_q |->
-                   !sess_held(reg_frm_sess_hold, rts_txq_q))
+                   !sess_held(reg_frm_sess_hold, ctrl_txq_q))
   else $error("RTS raised for a plan of a session whose entry write is held");
+
+  a_no_bar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $rose(mac_phy_txstart_valid) && seq_ppdu_ctrl && bar_q |->
+                   !sess_held(reg_frm_sess_hold, ctrl_txq_q))
+  else $error("BlockAckReq raised for a session whose entry write is held");
 
   // Only a start whose moment passed is withdrawn
   assert property (@(posedge clk) disable iff (!rst_n)

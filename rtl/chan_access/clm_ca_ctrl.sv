@@ -22,17 +22,20 @@ module clm_ca_ctrl
     input logic                  rts_wait,
     input logic                  rts_match,
     input logic       [US_W-1:0] rts_duration,
+    input logic                  bar_offered,
     input logic                  bar_sent,
-    input logic                  bar_given_back,
+    input logic                  bar_returned,
     input logic                  bar_done,
     input logic                  merge_valid,
     input queue_t                merge_txq,
     input logic       [SN_W-1:0] merge_ssn,
     input logic                  fence_valid,
     input queue_t                fence_txq,
+    input sess_hold_t            reg_ca_sess_hold,
 
     // Pending requests and the frame to send
     output logic        [AC_NUM-1:0] bar_pending,
+    output logic        [AC_NUM-1:0] bar_contend,
     output logic                     merge_cleared,
     output logic                     bar_first,
     output bar_req_t                 exchange_bar,
@@ -53,6 +56,8 @@ module clm_ca_ctrl
   logic        [AC_NUM-1:0] fence_match;
   logic        [AC_NUM-1:0] fenced;
   logic        [AC_NUM-1:0] bar_fenced_q;
+  logic        [AC_NUM-1:0] bar_held;
+  logic        [AC_NUM-1:0] bar_owned;
   logic        [AC_NUM-1:0] dropped;
   logic                     taken_fenced;
   ctrl_frame_t              ctrl_q;
@@ -83,20 +88,32 @@ module clm_ca_ctrl
   // Withdraw a BlockAckReq once a block ack of its session starts at or past its SSN, modulo
   // 4,096, and one of a session whose entry is written. A block ack with an earlier SSN shows
   // that the peer still holds MPDUs behind a drop, so the request is still sent. A request
-  // already handed to the framer at the write stays until its exchange ends, and is dropped if
-  // the framer gives it back, because it must not contend again.
+  // offered or handed to the framer at the write stays until its exchange ends, and is dropped
+  // when it returns to contention, because it must not contend again.
   always_comb begin
     for (int c = 0; c < AC_NUM; c++) begin
       logic [SN_W-1:0] distance;
       distance = merge_ssn - bar_q[c].ssn;
       answered[c] = bar_pending_q[c] && merge_valid && (merge_txq == bar_q[c].txq) &&
           !distance[SN_W-1];
+      bar_owned[c] = (bar_offered || bar_sent) && (exchange_ac == ac_e'(c));
       fence_match[c] = bar_pending_q[c] && fence_valid && (fence_txq == bar_q[c].txq);
-      fenced[c] = fence_match[c] && !(bar_sent && (exchange_ac == ac_e'(c)));
-      dropped[c] = bar_given_back && (exchange_ac == ac_e'(c)) &&
-          (bar_fenced_q[c] || fence_match[c]);
+      fenced[c] = fence_match[c] && !bar_owned[c];
+      dropped[c] = bar_returned && (exchange_ac == ac_e'(c)) && (bar_fenced_q[c] || fence_match[c]);
     end
   end
+
+  // Keep a request out of contention while a write of its session entry is held. The hold
+  // lasts until the scoreboard has taken the write, so a request that the framer gives back
+  // under the hold is cleared by the write before it can win again. One of a write that the
+  // register port refuses contends again once the hold ends.
+  always_comb begin
+    for (int c = 0; c < AC_NUM; c++) begin
+      bar_held[c] = sess_held(reg_ca_sess_hold, bar_q[c].txq);
+    end
+  end
+
+  assign bar_contend = bar_pending_q & ~bar_held;
 
   assign merge_cleared = (answered != '0);
 
@@ -128,7 +145,7 @@ module clm_ca_ctrl
       for (int c = 0; c < AC_NUM; c++) begin
         if (tba_ca_bar_valid && ca_tba_bar_ready && (tba_ca_bar.ac == ac_e'(c))) begin
           bar_fenced_q[c] <= 1'b0;
-        end else if (fence_match[c] && bar_sent && (exchange_ac == ac_e'(c))) begin
+        end else if (fence_match[c] && bar_owned[c]) begin
           bar_fenced_q[c] <= 1'b1;
         end
       end
@@ -146,7 +163,7 @@ module clm_ca_ctrl
 
   // Send a waiting plan ahead of a BlockAckReq when the category's last win sent one, so that
   // peers which stop answering cannot keep the category's data off the air with their requests
-  assign bar_first = bar_pending_q[exchange_ac] && !(bar_turn_q[exchange_ac] && exchange_plan_valid);
+  assign bar_first = bar_contend[exchange_ac] && !(bar_turn_q[exchange_ac] && exchange_plan_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,6 +187,7 @@ module clm_ca_ctrl
       ctrl_q.ta <= own_addr;
       ctrl_q.tid <= exchange_bar.tid;
       ctrl_q.ssn <= exchange_bar.ssn;
+      ctrl_q.txq <= exchange_bar.txq;
     end else if (win && use_rts) begin
       ctrl_q <= '0;
       ctrl_q.kind <= CTRL_RTS;

@@ -64,8 +64,9 @@ module clm_ca_exchange
     input  logic                  bar_first,
     input  bar_req_t              exchange_bar,
     input  logic                  merge_cleared,
+    output logic                  bar_offered,
     output logic                  bar_sent,
-    output logic                  bar_given_back,
+    output logic                  bar_returned,
     output logic                  bar_done,
     output logic                  merge_valid,
     output queue_t                merge_txq,
@@ -179,12 +180,19 @@ module clm_ca_exchange
   logic                                              data_opens_q;
   logic                                              data_cancel_q;
 
+  // Control frame waiting for its request
+  logic                                              ctrl_handover;
+  logic                                              ctrl_request;
+  logic                                              ctrl_wait_q;
+  logic                                              request_risen_q;
+
   // Name the exchange for the units around it
   assign exchange_ac = xac_q;
   assign contending = (state_q == ST_CONTEND);
   assign exchange_open = (state_q != ST_CONTEND) && (state_q != ST_END);
   assign win = (state_q == ST_WIN);
   assign rts_wait = (state_q == ST_RTS_DURATION);
+  assign bar_offered = (state_q == ST_BAR_SEND);
   assign bar_sent = state_q inside {ST_BAR_TX, ST_WAIT_BAR};
 
   // Count the medium idle from the win until the framer raises its start, so that an exchange
@@ -570,10 +578,14 @@ module clm_ca_exchange
   assign ca_tba_stale_valid = x_stale_q && (state_q inside {ST_DATA_TX, ST_WAIT_RESP});
   assign ca_tba_stale_txq = x_txq_q;
 
-  // Give up a BlockAckReq withdrawn before the framer took it
-  assign bar_withdrawn = (state_q == ST_BAR_SEND) && (!bar_pending[xac_q] || fence_hit);
-  assign bar_given_back = (state_q == ST_BAR_TX) && withdrawn && agg_ca_txend.ctrl &&
-      (agg_ca_txend.ctrl_kind == CTRL_BAR);
+  // Offer no BlockAckReq that a session write cleared in the cycle of the win. A write that
+  // meets the offer later leaves it up, because the framer withdraws it under the write's hold.
+  assign bar_withdrawn = (state_q == ST_BAR_SEND) && !bar_pending[xac_q];
+
+  // Return a BlockAckReq to contention when the medium turns busy or the framer gives it back
+  assign bar_returned = ((state_q == ST_BAR_SEND) && !medium_free) ||
+      ((state_q == ST_BAR_TX) && withdrawn && agg_ca_txend.ctrl &&
+      (agg_ca_txend.ctrl_kind == CTRL_BAR));
 
   // Close BlockAckReqs and merges
   assign bar_done = (state_q == ST_WAIT_BAR) && (ba_match || timer_expired);
@@ -599,10 +611,35 @@ module clm_ca_exchange
     end
   end
 
-  // Pulse the per-category counter events. A TXOP is won by the first frame sent after
-  // contention, which is the data PPDU, an RTS or a BlockAckReq.
-  assign txop_won = (data_request && data_opens_q) ||
-      (((state_q == ST_RTS_SEND) || (state_q == ST_BAR_SEND)) && medium_free && agg_ca_ctrl_ready);
+  // Follow an RTS or BlockAckReq to its request. The framer gives back one whose session entry
+  // write is held before its request rises, so the TXOP is counted from the request.
+  assign ctrl_handover = (state_q inside {ST_RTS_SEND, ST_BAR_SEND}) && ca_agg_ctrl_valid &&
+      agg_ca_ctrl_ready;
+  assign ctrl_request = ctrl_wait_q && mac_phy_txstart_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_wait_q <= 1'b0;
+    end else if (ctrl_handover) begin
+      ctrl_wait_q <= 1'b1;
+    end else if (ctrl_request || (agg_ca_txend_valid && agg_ca_txend.ctrl)) begin
+      ctrl_wait_q <= 1'b0;
+    end
+  end
+
+  // Note a request of the open PPDU, responses included, until its transmit end. Only a
+  // control frame whose request has risen counts as a late start when it is withdrawn.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_risen_q <= 1'b0;
+    end else begin
+      request_risen_q <= mac_phy_txstart_valid || (request_risen_q && !agg_ca_txend_valid);
+    end
+  end
+
+  // Pulse the per-category counter events. A TXOP is won by the request of the first frame
+  // after contention, which is the data PPDU, an RTS or a BlockAckReq.
+  assign txop_won = (data_request && data_opens_q) || ctrl_request;
 
   always_comb begin
     count_next = '0;
@@ -615,7 +652,7 @@ module clm_ca_exchange
     count_next.session_timeout = event_valid && ((event_next.kind == TBA_EV_TIMEOUT) ||
         (event_next.kind == TBA_EV_RTS_FAIL));
     count_next.session_timeout_txq = event_next.txq;
-    count_next.late_start = withdrawn && agg_ca_txend.ctrl;
+    count_next.late_start = withdrawn && agg_ca_txend.ctrl && request_risen_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -38,6 +38,7 @@ module clm_chan_access
     output logic         ca_tba_bar_ready,
     input  logic         tba_ca_fence_valid,
     input  queue_t       tba_ca_fence,
+    input  sess_hold_t   reg_ca_sess_hold,
 
     // Plans
     output logic                     ca_agg_plan_req_valid,
@@ -103,10 +104,12 @@ module clm_chan_access
 
   // BlockAckReqs
   logic        [AC_NUM-1:0]            bar_pending;
+  logic        [AC_NUM-1:0]            bar_contend;
   logic                                bar_first;
   bar_req_t                            xbar;
+  logic                                bar_offered;
   logic                                bar_sent;
-  logic                                bar_given_back;
+  logic                                bar_returned;
   logic                                bar_done;
   logic                                merge_valid;
   queue_t                              merge_txq;
@@ -168,7 +171,7 @@ module clm_chan_access
   assign medium_free = !phy_mac_cca_busy && !rsp_ca_nav_busy && !rsp_ca_resp_busy &&
       !dag_ca_rx_busy && !own_tx_busy;
   assign medium_idle = medium_free && idle_counts;
-  assign contend = (agg_ca_plan_valid | bar_pending) & {AC_NUM{reg_all_cfg.tx_enable}};
+  assign contend = (agg_ca_plan_valid | bar_contend) & {AC_NUM{reg_all_cfg.tx_enable}};
 
   clm_ca_backoff u_backoff (
       .clk              (clk),
@@ -300,8 +303,9 @@ module clm_chan_access
       .bar_first             (bar_first),
       .exchange_bar          (xbar),
       .merge_cleared         (merge_cleared),
+      .bar_offered           (bar_offered),
       .bar_sent              (bar_sent),
-      .bar_given_back        (bar_given_back),
+      .bar_returned          (bar_returned),
       .bar_done              (bar_done),
       .merge_valid           (merge_valid),
       .merge_txq             (merge_txq),
@@ -338,15 +342,18 @@ module clm_chan_access
       .rts_wait           (rts_wait),
       .rts_match          (rts_match[xac_q]),
       .rts_duration       (rts_duration[xac_q]),
+      .bar_offered        (bar_offered),
       .bar_sent           (bar_sent),
-      .bar_given_back     (bar_given_back),
+      .bar_returned       (bar_returned),
       .bar_done           (bar_done),
       .merge_valid        (merge_valid),
       .merge_txq          (merge_txq),
       .merge_ssn          (merge_ssn),
       .fence_valid        (tba_ca_fence_valid),
       .fence_txq          (tba_ca_fence),
+      .reg_ca_sess_hold   (reg_ca_sess_hold),
       .bar_pending        (bar_pending),
+      .bar_contend        (bar_contend),
       .merge_cleared      (merge_cleared),
       .bar_first          (bar_first),
       .exchange_bar       (xbar),

@@ -546,8 +546,8 @@ package clm_pkg;
     logic [SN_W-1:0]  ssn;
     logic [63:0]      bitmap;
     logic [STA_W-1:0] station;  // receiver of an RTS or BlockAckReq, looked up for its RA
-    queue_t           txq;      // plan an RTS protects, zero in any other frame
-    logic             held;     // txq was held by a session write while the RTS waited
+    queue_t           txq;      // session of an RTS's plan or of a BlockAckReq, zero in a response
+    logic             held;     // txq was held by a session write while the frame waited
   } ctrl_frame_t;
 
   // Transmit scoreboard events from the framer and receiver

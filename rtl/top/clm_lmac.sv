@@ -569,6 +569,7 @@ module clm_lmac
       .ca_tba_bar_ready       (ca_tba_bar_ready),
       .tba_ca_fence_valid     (tba_ca_fence_valid),
       .tba_ca_fence           (tba_ca_fence),
+      .reg_ca_sess_hold       (reg_agg_sess_hold),
       .ca_agg_plan_req_valid  (ca_agg_plan_req_valid),
       .ca_agg_plan_req        (ca_agg_plan_req),
       .agg_ca_plan_req_ready  (agg_ca_plan_req_ready),

@@ -82,8 +82,9 @@ module clm_tx_agg_lookup
     end
   end
 
-  // Note a session write held against the plan of an RTS while it waits here. The hold can
-  // start and end within the lookup, so the framer would not see it at the take.
+  // Note a session write held against the session of an RTS or BlockAckReq while it waits
+  // here. The hold can start and end within the lookup, so the framer would not see it at the
+  // take.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_held_q <= 1'b0;

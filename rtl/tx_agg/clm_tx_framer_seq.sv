@@ -148,7 +148,6 @@ module clm_tx_framer_seq
   logic                                 record_report;
   logic                                 plan_held;
   logic                                 start_held;
-  logic                                 ctrl_rts;
   ctrl_frame_t                          ctrl_sel;
   logic                                 record_take;
   logic                                 token_push;
@@ -196,7 +195,6 @@ module clm_tx_framer_seq
   assign agg_ca_ctrl_ready = start_ctrl_ca;
   assign frm_pln_start_ready = start_plan;
   assign ctrl_sel = rsp_agg_ctrl_valid ? rsp_agg_ctrl : ca_agg_ctrl;
-  assign ctrl_rts = start_ctrl_ca && (ca_agg_ctrl.kind == CTRL_RTS);
 
   // Withdraw a control frame whose moment passed before the PHY took it. A SIFS start must be
   // taken early enough for its preamble, and a TXOP start needs the medium idle until taken.
@@ -278,11 +276,11 @@ module clm_tx_framer_seq
   assign record_requeue = record_checked && (record_busy || plan_held);
   assign record_report = record_take && !record_requeue;
 
-  // Withdraw a plan start, or the RTS of a plan, of a session whose entry write the register port
-  // has taken, as long as the PHY has not seen its request. The request is masked in the cycle it
-  // would rise, because the hold comes from a flop set by the AXI take of the cycle before. A
-  // shown request goes on. A hold that has ended since the grant still counts, because the write
-  // has been taken. Every other control frame latches no session, so it is never held.
+  // Withdraw a plan start, or an RTS or BlockAckReq from channel access, of a session whose entry
+  // write the register port has taken, as long as the PHY has not seen its request. The request
+  // is masked in the cycle it would rise, because the hold comes from a flop set by the AXI take
+  // of the cycle before. A shown request goes on. A hold that has ended since the grant still
+  // counts, because the write has been taken. A response latches no session, so it is never held.
   assign plan_held = ppdu_held_q || sess_held(reg_frm_sess_hold, ppdu_txq_q);
   assign start_held = txstart_pending_q && !txstart_shown_q && plan_held;
 
@@ -468,7 +466,7 @@ module clm_tx_framer_seq
         psdu_partial_q <= (ctrl_len[1:0] != 2'd0);
         txvector_q <= ctrl_sel.txvector;
         txvector_q.psdu_length <= PSDU_LEN_W'(ctrl_len);
-        ppdu_txq_q <= ctrl_rts ? ca_agg_ctrl.txq : '0;
+        ppdu_txq_q <= start_ctrl_ca ? ca_agg_ctrl.txq : '0;
       end else if (start_plan) begin
         ppdu_ctrl_q <= 1'b0;
         ppdu_vht_q <= (pln_frm_start.txvector.rate.format == FMT_VHT);
@@ -594,7 +592,7 @@ module clm_tx_framer_seq
     end else begin
       txstart_shown_q <= mac_phy_txstart_valid && !phy_mac_txstart_ready;
       if (start_ctrl_rsp || start_ctrl_ca) begin
-        ppdu_held_q <= ctrl_rts &&
+        ppdu_held_q <= start_ctrl_ca &&
             (ca_agg_ctrl.held || sess_held(reg_frm_sess_hold, ca_agg_ctrl.txq));
       end else if (start_plan) begin
         ppdu_held_q <= pln_frm_start.held;
