@@ -92,6 +92,7 @@ module tb_clm_chan_access;
   queue_t                     stale_txq;
   logic                       fence_valid = 1'b0;
   queue_t                     fence = '0;
+  sess_hold_t                 sess_hold = '0;
   cnt_ac_event_t              cnt_ac;
 
   clm_chan_access #(
@@ -124,6 +125,7 @@ module tb_clm_chan_access;
       .ca_tba_bar_ready       (bar_ready),
       .tba_ca_fence_valid     (fence_valid),
       .tba_ca_fence           (fence),
+      .reg_ca_sess_hold       (sess_hold),
       .ca_agg_plan_req_valid  (plan_req_valid),
       .ca_agg_plan_req        (plan_req),
       .agg_ca_plan_req_ready  (plan_req_ready),
@@ -344,6 +346,8 @@ module tb_clm_chan_access;
   longint unsigned req_cycles         [     $];
   bit              cts_respond = 1'b1;
   bit              withdraw_next_ctrl = 1'b0;
+  bit              hold_next_ctrl = 1'b0;
+  int unsigned     ctrl_handovers = 0;
   bit              fence_next_ctrl = 1'b0;
   int unsigned     fence_ctrl_queue = 0;
   int unsigned     unstart_ppdus = 0;
@@ -582,12 +586,35 @@ module tb_clm_chan_access;
       fence_valid <= 1'b0;
     end
 
-    // Withdraw the frame as the framer does when the medium turns busy first
+    // Give the frame back before its request rises, as the framer does under a session write
+    if (hold_next_ctrl) begin
+      hold_next_ctrl = 1'b0;
+      ctrl_withdrawn++;
+      wait_cycles(2);
+      txend_valid <= 1'b1;
+      txend.ctrl <= 1'b1;
+      txend.ctrl_kind <= frame.kind;
+      txend.aborted <= 1'b0;
+      txend.withdrawn <= 1'b1;
+      tick();
+      txend_valid <= 1'b0;
+      tick();
+      return;
+    end
+
+    // Withdraw the frame as the framer does when the medium turns busy before the PHY takes its
+    // request
     if (withdraw_next_ctrl) begin
       withdraw_next_ctrl = 1'b0;
       ctrl_withdrawn++;
+      phy_txstart_ready <= 1'b0;
+      phy_txstart_valid <= 1'b1;
+      tick();
       cca_busy <= 1'b1;
-      wait_cycles(3);
+      tick();
+      phy_txstart_valid <= 1'b0;
+      phy_txstart_ready <= 1'b1;
+      tick();
       txend_valid <= 1'b1;
       txend.ctrl <= 1'b1;
       txend.ctrl_kind <= frame.kind;
@@ -602,15 +629,20 @@ module tb_clm_chan_access;
       return;
     end
 
+    // Raise the request in the cycle after the hand-over, and the PHY takes it at once
     ctrl_sent++;
+    phy_txstart_valid <= 1'b1;
     tick();
+    phy_txstart_valid <= 1'b0;
     wait_cycles(((frame.kind == CTRL_RTS) ? RTS_US : BAR_US) * CYC_PER_US - 1);
+    phy_txend <= 1'b1;
     txend_valid <= 1'b1;
     txend.ctrl <= 1'b1;
     txend.ctrl_kind <= frame.kind;
     txend.aborted <= 1'b0;
     txend.withdrawn <= 1'b0;
     tick();
+    phy_txend <= 1'b0;
     txend_valid <= 1'b0;
     if (frame.kind == CTRL_RTS && cts_respond) begin
       peer_reply(RXF_CTS, CTS_US, '0, '0);
@@ -659,6 +691,13 @@ module tb_clm_chan_access;
       end
     end
   endtask
+
+  // Count the control frames the framer takes
+  always @(posedge clk) begin
+    if (rst_n && ca_ctrl_valid && ca_ctrl_ready) begin
+      ctrl_handovers++;
+    end
+  end
 
   // Collect scoreboard events
   always @(posedge clk) begin
@@ -792,6 +831,9 @@ module tb_clm_chan_access;
     ctrl_sent = 0;
     ctrl_withdrawn = 0;
     withdraw_next_ctrl = 1'b0;
+    hold_next_ctrl = 1'b0;
+    ctrl_handovers = 0;
+    sess_hold <= '0;
     fence_next_ctrl = 1'b0;
     respond = 1'b1;
     cts_respond = 1'b1;
@@ -1514,6 +1556,165 @@ module tb_clm_chan_access;
           "answer of the BlockAckReq held at the write flagged");
     wait_cycles(300 * CYC_PER_US);
     check(ctrl_sent == 2, $sformatf("%0d BlockAckReqs sent, 2 expected", ctrl_sent));
+  endtask
+
+  // Raise the hold of a session entry write, as the register port does after its take
+  task automatic hold_session(input int unsigned q);
+    sess_hold <= '{valid: 1'b1, all: 1'b0, session: SESS_W'(q - AC_NUM)};
+    tick();
+  endtask
+
+  // Wait for the idle medium and check that no control frame is handed over
+  task automatic check_no_handover(input int unsigned handovers_before, input string what);
+    wait_cycles(300 * CYC_PER_US);
+    check(ctrl_handovers == handovers_before, $sformatf("%0d control frames handed over %s",
+                                              ctrl_handovers - handovers_before, what));
+  endtask
+
+  // A session write that meets a BlockAckReq while it is offered leaves the offer up until the
+  // framer takes it or the medium turns busy, and the request is then dropped. One given back
+  // under the write's hold before the write reaches channel access does not contend again.
+  task automatic test_bar_fence_offer();
+    int unsigned q;
+    int unsigned handovers_before;
+    bit lowered;
+    $display("test bar fence offer: a write meets an offered BlockAckReq, or a held one");
+    cfg = base_cfg();
+    reset_all();
+    q = AC_NUM + 2;
+
+    // Keep the offer up after the write, then give it back without a request
+    ca_ctrl_ready <= 1'b0;
+    offer_bar(q, AC_VO, 1004);
+    medium_quiet(1);
+    while (!ca_ctrl_valid) tick();
+    wait_cycles(5);
+    hold_session(q);
+    pulse_fence(q);
+    lowered = 1'b0;
+    repeat (40) begin
+      lowered |= !ca_ctrl_valid;
+      tick();
+    end
+    check(!lowered, "BlockAckReq offer lowered by the write on an idle medium");
+    hold_next_ctrl = 1'b1;
+    handovers_before = ctrl_handovers;
+    ca_ctrl_ready <= 1'b1;
+    while (ctrl_handovers == handovers_before) tick();
+    sess_hold <= '0;
+    handovers_before = ctrl_handovers;
+    check_no_handover(handovers_before, "after the written session's BlockAckReq was given back");
+    check(ctrl_sent == 0 && ctrl_withdrawn == 1, $sformatf(
+          "%0d BlockAckReqs sent and %0d withdrawn", ctrl_sent, ctrl_withdrawn));
+    check(count_txop[AC_VO] == 0 && count_late == 0, $sformatf(
+          "%0d TXOPs and %0d late starts for a BlockAckReq given back before its request",
+          count_txop[AC_VO], count_late));
+    check(events.size() == 0, $sformatf("%0d events for a BlockAckReq not sent", events.size()));
+
+    // Let the medium turn busy while the written request is offered
+    ca_ctrl_ready <= 1'b0;
+    offer_bar(q, AC_VO, 1008);
+    while (!ca_ctrl_valid) tick();
+    hold_session(q);
+    pulse_fence(q);
+    wait_cycles(10);
+    sess_hold <= '0;
+    medium_quiet(50 * CYC_PER_US);
+    ca_ctrl_ready <= 1'b1;
+    handovers_before = ctrl_handovers;
+    check_no_handover(handovers_before, "after the medium turned busy under the written offer");
+
+    // Give a request back under the hold, before the write reaches channel access
+    hold_next_ctrl = 1'b1;
+    handovers_before = ctrl_handovers;
+    offer_bar(q, AC_VO, 1012);
+    while (ctrl_handovers == handovers_before) tick();
+    hold_session(q);
+    while (ctrl_withdrawn < 2) tick();
+    handovers_before = ctrl_handovers;
+    check_no_handover(handovers_before, "while the session write is held");
+    pulse_fence(q);
+    sess_hold <= '0;
+    check_no_handover(handovers_before, "after the write of the session given back under hold");
+    check(ctrl_sent == 0, $sformatf("%0d BlockAckReqs of an earlier setup sent", ctrl_sent));
+
+    // A hold that ends with no write, as for a refused command, lets the request contend again
+    hold_next_ctrl = 1'b1;
+    handovers_before = ctrl_handovers;
+    offer_bar(q, AC_VO, 16);
+    while (ctrl_handovers == handovers_before) tick();
+    hold_session(q);
+    while (ctrl_withdrawn < 3) tick();
+    wait_cycles(100);
+    sess_hold <= '0;
+    while (ctrl_sent < 1) tick();
+    wait_phy_idle();
+    check(ctrl_sent == 1 && last_ctrl.kind == CTRL_BAR && last_ctrl.ssn == 12'd16,
+          "BlockAckReq sent after a hold with no write");
+    check(count_txop[AC_VO] == 1, $sformatf("%0d TXOPs counted for one BlockAckReq sent",
+                                            count_txop[AC_VO]));
+    check(events.size() == 1 && !event_stales[0], "answer after a hold with no write kept");
+  endtask
+
+  // A control frame withdrawn before its request rises counts no TXOP and no late start. One
+  // withdrawn after its request rose counts both. A response counts a late start only when its
+  // request rose.
+  task automatic test_ctrl_counts();
+    $display("test ctrl counts: TXOP and late start of withdrawn control frames");
+    cfg = base_cfg();
+    cfg.rts_threshold = 16'd4000;
+    reset_all();
+
+    // Withdraw an ACK after its request rose, and one before
+    phy_txstart_ready <= 1'b0;
+    phy_txstart_valid <= 1'b1;
+    tick();
+    tick();
+    phy_txstart_valid <= 1'b0;
+    phy_txstart_ready <= 1'b1;
+    tick();
+    for (int unsigned k = 0; k < 2; k++) begin
+      txend_valid <= 1'b1;
+      txend <= '0;
+      txend.ctrl <= 1'b1;
+      txend.ctrl_kind <= CTRL_ACK;
+      txend.withdrawn <= 1'b1;
+      tick();
+      txend_valid <= 1'b0;
+      wait_cycles(5);
+    end
+    check(count_late == 1, $sformatf("%0d late starts for two withdrawn ACKs, one requested",
+                                     count_late));
+
+    // Give the first RTS back before its request rises
+    counts_clear();
+    plan_length[1] = 6000;
+    hold_next_ctrl = 1'b1;
+    add_work(1, AC_BE, 1);
+    wait_cycles(200);
+    medium_quiet(1);
+    wait_starts(1, 2_000_000);
+    wait_phy_idle();
+    check(ctrl_withdrawn == 1 && ctrl_sent == 1, $sformatf(
+          "%0d RTS given back and %0d sent", ctrl_withdrawn, ctrl_sent));
+    check(count_txop[AC_BE] == 1, $sformatf(
+          "%0d TXOPs counted for an RTS given back and one sent", count_txop[AC_BE]));
+    check(count_late == 0, $sformatf("%0d late starts for an RTS given back before its request",
+                                     count_late));
+
+    // Withdraw the next RTS after its request rose
+    counts_clear();
+    withdraw_next_ctrl = 1'b1;
+    add_work(1, AC_BE, 1);
+    wait_starts(2, 2_000_000);
+    wait_phy_idle();
+    check(ctrl_withdrawn == 2 && ctrl_sent == 2, $sformatf(
+          "%0d RTS withdrawn and %0d sent", ctrl_withdrawn, ctrl_sent));
+    check(count_txop[AC_BE] == 2, $sformatf(
+          "%0d TXOPs counted for an RTS withdrawn after its request and one sent",
+          count_txop[AC_BE]));
+    check(count_late == 1, $sformatf("%0d late starts for an RTS withdrawn after its request",
+                                     count_late));
   endtask
 
   task automatic test_bar_ssn();
@@ -2369,6 +2570,8 @@ module tb_clm_chan_access;
     test_ack_bar();
     test_bar_fence();
     test_bar_fence_held();
+    test_bar_fence_offer();
+    test_ctrl_counts();
     test_bar_ssn();
     test_drr();
     test_drr_leave();

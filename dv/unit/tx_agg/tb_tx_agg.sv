@@ -1643,6 +1643,7 @@ module tb_tx_agg;
     // Send the session's plan, so its staged MPDUs do not hold blocks in the cases after it
     if (ready) hazard_send(AC_BE, 1'b0);
     session_holds();
+    bar_holds();
     $display("tb: planner hazard cases done at cycle %0d, %0d failed", cycle, hazard_errors);
   endtask
 
@@ -1855,6 +1856,95 @@ module tb_tx_agg;
     hazard_wait(AC_VI, ready);
     hazard_check(ready, "held session's non-HT plan made again");
     if (ready) hazard_send(AC_VI, 1'b0);
+  endtask
+
+  // Watch the BlockAckReqs the framer ends
+  int unsigned bar_ends_sent;
+  int unsigned bar_ends_withdrawn;
+
+  always @(posedge clk) begin
+    if (rst_n && agg_ca_txend_valid && agg_ca_txend.ctrl &&
+        (agg_ca_txend.ctrl_kind == CTRL_BAR)) begin
+      if (agg_ca_txend.withdrawn) begin
+        bar_ends_withdrawn <= bar_ends_withdrawn + 1;
+      end else begin
+        bar_ends_sent <= bar_ends_sent + 1;
+      end
+    end
+  end
+
+  // Hand over a BlockAckReq of the held session and wait for the framer to take it. With early
+  // set the hold is up while the station lookup runs and ends at the hand-over.
+  task automatic bar_handover(input bit early);
+    ca_agg_ctrl = '0;
+    ca_agg_ctrl.kind = CTRL_BAR;
+    ca_agg_ctrl.station = STA_W'(hold_station);
+    ca_agg_ctrl.txvector.rate.format = FMT_NON_HT;
+    ca_agg_ctrl.txvector.psdu_length = PSDU_LEN_W'(BAR_LEN);
+    ca_agg_ctrl.tid = TID_W'(6);
+    ca_agg_ctrl.ssn = SN_W'(4);
+    ca_agg_ctrl.txq.is_session = 1'b1;
+    ca_agg_ctrl.txq.session = SESS_W'(hold_session);
+    ca_agg_ctrl_valid = 1'b1;
+    if (early) begin
+      reg_agg_sess_hold.valid = 1'b1;
+      reg_agg_sess_hold.session = SESS_W'(hold_session);
+    end
+    do @(posedge clk); while (!agg_ca_ctrl_ready);
+    @(negedge clk);
+    ca_agg_ctrl_valid = 1'b0;
+    reg_agg_sess_hold = '0;
+  endtask
+
+  // A BlockAckReq carries its session, so a write of the session entry taken before its request
+  // rises withdraws it with no request, as for an RTS. A request shown before the hold goes on.
+  task automatic bar_holds();
+    bit ok;
+    string seen;
+    int unsigned requests_before;
+    int unsigned sent_before;
+    int unsigned withdrawn_before;
+    int unsigned waited;
+    hold_setup(12, 9);
+
+    // Hold during the lookup, and from the cycle after the hand-over
+    for (int unsigned early = 0; early < 2; early++) begin
+      @(negedge clk);
+      requests_before = hold_requests;
+      sent_before = bar_ends_sent;
+      withdrawn_before = bar_ends_withdrawn;
+      bar_handover(early[0]);
+      if (!early) hold_pulse(6);
+      repeat (8) @(negedge clk);
+      ok = (hold_requests == requests_before) && (bar_ends_withdrawn == withdrawn_before + 1) &&
+           (bar_ends_sent == sent_before) && !mac_phy_txstart_valid;
+      seen = $sformatf("early %0d requests %0d withdrawn %0d sent %0d", early,
+                       hold_requests - requests_before, bar_ends_withdrawn - withdrawn_before,
+                       bar_ends_sent - sent_before);
+      hazard_check(ok, {"BlockAckReq of a held session withdrawn before its request, ", seen});
+    end
+
+    // Raise the hold once the request is shown
+    @(negedge clk);
+    requests_before = hold_requests;
+    sent_before = bar_ends_sent;
+    withdrawn_before = bar_ends_withdrawn;
+    bar_handover(1'b0);
+    do @(posedge clk); while (!mac_phy_txstart_valid);
+    @(negedge clk);
+    hold_pulse(6);
+    waited = 0;
+    while ((bar_ends_sent == sent_before) && (bar_ends_withdrawn == withdrawn_before) &&
+           (waited < 4000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    ok = (hold_requests == requests_before + 1) && (bar_ends_sent == sent_before + 1) &&
+         (bar_ends_withdrawn == withdrawn_before);
+    seen = $sformatf("requests %0d sent %0d withdrawn %0d", hold_requests - requests_before,
+                     bar_ends_sent - sent_before, bar_ends_withdrawn - withdrawn_before);
+    hazard_check(ok, {"BlockAckReq shown before the hold goes on air, ", seen});
+    ca_agg_ctrl = '0;
   endtask
 
   // Watch the records and drop reports of the queue under the long-chain cases
