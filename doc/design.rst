@@ -298,16 +298,22 @@ flop set in the cycle of the AXI take of the ``TBL_CMD`` write and kept until
 every unit has taken the entry. A command refused when it is applied drops it.
 While it is held, the plan buffers offer no plan of the session and mark each
 one stale, a plan written during the hold included. The framer masks a data
-request of the session in the cycle it would rise and gives the start back, so
-a start that channel access grants in the cycle of the take never reaches the
-PHY. The plan is then discarded and made again.
+request of the session, or that of an RTS or BlockAckReq of it, in the cycle it
+would rise and gives the start back, so a start that channel access grants in
+the cycle of the take never reaches the PHY. The plan is then discarded and
+made again. Channel access keeps a BlockAckReq of a held session out of
+contention, and drops one that the scoreboard's fence meets once the framer
+gives it back or the medium turns busy during its offer. A BlockAckReq offer
+stays up through the fence, because the framer withdraws it under the hold.
 
 A block ack withdraws a due BlockAckReq only when its SSN is at or past the
 session's SSN before the window move, modulo 4,096. Channel access withdraws a
 held one only when the block ack's SSN is at or past the request's own SSN,
 and flags the event with ``ca_tba_event_bar_clear`` when it did, or when the
 block ack answers the request. Without that flag the scoreboard keeps a queued
-request and its flags, because the request is still sent.
+request and its flags, because the request is still sent. An ACK of a single
+MPDU reaches the scoreboard as a one-bit bitmap and leaves every BlockAckReq
+flag as it was, because it carries no SSN.
 
 The planner passes the expiry of each new record in its ``expiry_us`` field
 (``no_expiry`` set for none), as TSF bits 15:0 of the first read of the

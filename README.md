@@ -341,7 +341,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | A session setup is told from the next by a 4-bit count, so an event of an earlier setup that waits while 16 or more later writes of the same entry are taken can act on the newest setup | the count is carried with every queued event; a write waits for completion room and the events drain within microseconds, so 16 writes of one entry inside that time are not expected from a host |
 | A session ring whose entry is written 16 or more times while the block holds descriptors of the ring that are not yet completed, with no completion of the ring written in between, can take the newest setup's completions for those of the setup its window holds | the ring restarts its window only at a completion whose 4-bit setup count differs from its window's; the specification asks for fewer than 16 such writes, and no test makes them |
 | What becomes of a TXOP whose CTS has come back for a plan of a session written after its RTS request rose is not stated in the specification | `tx_session_write_rts` checks only that no PPDU of the earlier setup starts and that the next round completes; in its runs nothing is sent after such a CTS |
-| A BlockAckReq that the PHY has already taken when its session entry is written is still sent, and its answer or timeout is ignored, and only the `clm_chan_access` unit test reaches one that the framer gives back after such a write (design review RC-2) | a start handed to the transmitter is not withdrawn, as for data PPDUs; `tx_session_reset_bar` keeps the medium busy, so its request never reaches the framer |
+| A BlockAckReq whose request has risen by the cycle in which the register port takes a write of its session entry still goes on air with the earlier setup's SSN, so a new setup that starts at or before that SSN has its first SNs refused by the peer as old, and they complete with `TXS_RETRY_LIMIT` | a risen request is not withdrawn, as for data starts, and the PHY may take it in any later cycle; the window is that one cycle, and `tx_session_write_bar` sets the session up again behind a stale SSN only at takes 1 and 2 cycles before the request, where it is withdrawn |
 | A BlockAckReq still queued in the scoreboard when a block ack at or past its SSN arrives is sent once more | only a BlockAckReq held in channel access is withdrawn in that case; the peer answers it and nothing is charged |
 | The scoreboard's on-air marks, which keep the lifetime sweep off the MPDUs of a started PPDU, are argued correct and not asserted | they rely on one PPDU at a time, on the sweep and the plan store reading the same registered TSF, and on no plan starting in the cycle after an expiry was seen |
 | A late MPDU of a non-HT PPDU that was not started is dropped at its lifetime only at the next plan of its queue or the session's next answer | the sweep leaves a late MPDU to the answer of its PPDU, and a PPDU that did not start gets none; the planner drops it at the next plan if it has expired |
@@ -363,7 +363,8 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps; in the whole block (`make synth`) the scoreboard has +776 ps |
 | Layout exists only for `clm_resp`, `clm_airtime`, `clm_regs` and `clm_chan_access` (`make pnr`) | the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction); the `clm_chan_access` layout was run on the tree before the session write hold |
 | Coverage is not in CI | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
-| An RTS withdrawn because the register port has taken a write of its session entry is counted in `CNT_TXOP_WON` of its category and in `CNT_LATE_START` (found by reading) | channel access counts a TXOP won when it hands the RTS to the framer, and counts every withdrawn control frame as late; no frame goes on air and nothing is charged, so only these two counters are off by one for each such write |
+| The `clm_tx_ba` bench model takes the SSN of a BlockAckReq sent again after `BAR_TIMEOUT` from its window start when the bench sees the request, and clears a finished BlockAckReq wait only at the session's next event | a window move while that request is queued, or a block ack that arrives as the wait ends, is modelled loosely; the RTL clears the wait at its sweep |
+| The top-level PHY model answers a non-HT QoS data MPDU with an ACK also when it is sent with No Ack | no test sends one; 802.11 sends no ACK for it |
 | `rx_slot_refused` fails: it expects a completion of the present setup that waits for a full receive completion ring to hold back the drain of later session MPDUs, which the interface specification does not state; the block drains them, so a BlockAckReq past them leaves no slot held and SNs 175 and 176 are stored and acknowledged where the test expects them refused | only completions of an earlier setup hold back the drain; in the test the buffer ring index reaches 22 while the ring is full (17 expected by the test), and the retries of 175 and 176 then find no buffer (`CNT_NO_BUFFER` 2); `rx_slot_refused_stall` reaches the refusal by stalling host memory and passes; nothing is lost or duplicated |
 | CI runs worked example 1, `loop_smoke` and `tx_life_carry_long` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
 | `clm_tx_plan.sv` has 756 lines of logic, `clm_tx_plan_store.sv` 652, `clm_tx_framer_seq.sv` 621, `clm_tx_agg.sv` 614 and `clm_regs.sv` 609 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session write hold and the on-air marks added to them; the scoreboard top (592), the builder (589) and the DMA top are under the guide; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split |
