@@ -196,8 +196,10 @@ module clm_ca_exchange
   assign bar_sent = state_q inside {ST_BAR_TX, ST_WAIT_BAR};
 
   // Count the medium idle from the win until the framer raises its start, so that an exchange
-  // that sends nothing keeps the slot grid of the idle medium
-  assign idle_counts = state_q inside {ST_CONTEND, ST_WIN, ST_DATA_TX, ST_NEXT, ST_END};
+  // that sends nothing keeps the slot grid of the idle medium. This covers an RTS or BlockAckReq
+  // given back before its request rises. Only the waits for a response stop the count, because
+  // AIFS after an unanswered frame runs from the end of its timeout.
+  assign idle_counts = !(state_q inside {ST_WAIT_CTS, ST_WAIT_RESP, ST_WAIT_BAR});
 
   // Match received control frames. A block ack must come from the exchange's peer and name its
   // TID, because another station's block ack would otherwise merge into this session. The peer
