@@ -679,3 +679,52 @@ changes was reviewed in the same way from the documents alone, without the RTL.
        the session word it reads ahead of the write.
      - none yet (no test writes a session entry with a new station while it
        holds MPDUs, listed in the README's known issues)
+
+Session hold of BlockAckReqs and ACKs of non-HT session MPDUs
+--------------------------------------------------------------
+
+The plans that take the session write hold to BlockAckReqs, let a non-HT
+session MPDU solicit an ACK and count control-frame TXOPs at their request
+were reviewed from the requirements, the plans and the RTL by a reviewer who
+had no part in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix, or the reason for none
+     - covering test or run
+   * - RD-1
+     - After an unanswered BlockAckReq, the session sends an MPDU alone and
+       the peer answers it with an ACK. The scoreboard clears every
+       BlockAckReq flag on a bitmap event, also on the one-bit bitmap of an
+       ACK, so the BlockAckReq is never sent again and the peer keeps later
+       MPDUs behind the gap until its own hole timeout.
+     - serious
+     - An ACK leaves every BlockAckReq flag as it was, because it carries no
+       SSN.
+     - ``clm_tx_ba`` unit test, ACK inside the BlockAckReq wait at long
+       limits 8 and 1
+   * - RD-2
+     - A ``TBL_CMD`` write refused because the window is busy still raises
+       the session hold for one or two cycles, and no fence follows. A
+       BlockAckReq dropped on the hold alone leaves the scoreboard's request
+       queued for ever, and the session's plans stay held.
+     - serious
+     - Channel access only keeps a BlockAckReq of a held session out of
+       contention. Only the scoreboard's fence drops one.
+     - ``clm_chan_access`` unit test, BlockAckReq fence during its offer (a
+       hold with no write)
+   * - RD-3
+     - The fence meets a BlockAckReq offer in the cycle the medium turns
+       busy. The offer falls before the BlockAckReq is marked, so it would
+       contend again still pending and go on air with the earlier setup's
+       SSN.
+     - serious
+     - A BlockAckReq that returns to contention is dropped when it is marked
+       or when the fence meets it in that cycle.
+     - none for that cycle; the ``clm_chan_access`` unit test turns the
+       medium busy ten cycles after the fence
