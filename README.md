@@ -363,6 +363,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps; in the whole block (`make synth`) the scoreboard has +776 ps |
 | Layout exists only for `clm_resp`, `clm_airtime`, `clm_regs` and `clm_chan_access` (`make pnr`) | the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction); the `clm_chan_access` layout was run on the tree before the session write hold |
 | Coverage is not in CI | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
+| No test makes the scoreboard's fence meet a BlockAckReq offer in the cycle the medium turns busy (design review RD-3) | the drop in that cycle uses the fence itself, found by review and read, not simulated; the `clm_chan_access` bench turns the medium busy ten cycles after the fence |
 | The `clm_tx_ba` bench model takes the SSN of a BlockAckReq sent again after `BAR_TIMEOUT` from its window start when the bench sees the request, and clears a finished BlockAckReq wait only at the session's next event | a window move while that request is queued, or a block ack that arrives as the wait ends, is modelled loosely; the RTL clears the wait at its sweep |
 | The top-level PHY model answers a non-HT QoS data MPDU with an ACK also when it is sent with No Ack | no test sends one; 802.11 sends no ACK for it |
 | `rx_slot_refused` fails: it expects a completion of the present setup that waits for a full receive completion ring to hold back the drain of later session MPDUs, which the interface specification does not state; the block drains them, so a BlockAckReq past them leaves no slot held and SNs 175 and 176 are stored and acknowledged where the test expects them refused | only completions of an earlier setup hold back the drain; in the test the buffer ring index reaches 22 while the ring is full (17 expected by the test), and the retries of 175 and 176 then find no buffer (`CNT_NO_BUFFER` 2); `rx_slot_refused_stall` reaches the refusal by stalling host memory and passes; nothing is lost or duplicated |
