@@ -71,7 +71,7 @@ test, every top-level test in the small build, and in the large build the
 large-only tests and the tests named in `dv/top/ci_large.list`, which exercise
 what only the large build has (four streams, 160 MHz, 11,454-octet MPDUs, its
 table and staging sizes). `make test-full` runs every top-level test in each
-build that `dv/top/tests.list` names (115 large-build runs more than CI) and
+build that `dv/top/tests.list` names (125 large-build runs more than CI) and
 the jobs that `dv/full_only.list` keeps out of CI, worked example 1,
 `loop_smoke` and `tx_life_carry_long`, whose medium is held busy for 36 ms.
 They are kept out of CI because the large build simulates at about half the
@@ -101,11 +101,15 @@ build at `-O0`, except `clm_chan_access`, which names `-O2` in
 used where it is installed.
 
 A `.ci/run` of this tree on a clean clone with an empty HOME and an empty
-ccache passed on 8 cores of this machine in 19.9 minutes (`make test` 12.9
-minutes with 5,954 CPU seconds in its jobs and 215 passed, 0 failed and 1 known
-failure, formal with 8 proofs passed, mutants 29 killed, 2 proved equivalent,
-1 waived), using 132 CPU minutes in all. This tree's run was not repeated on two cores. From its CPU minutes a
-two-core run is expected near 70 minutes.
+ccache passed on 8 cores of this machine in 58.7 minutes while a synthesis and
+a layout ran beside it (`make test` 43.2 minutes with 218 passed, 0 failed and
+1 known failure, formal with 8 proofs passed, mutants 29 killed, 2 proved
+equivalent, 1 waived). Its 350 CPU minutes are inflated by that load: the
+unit bench of `clm_chan_access` took 1,595 CPU seconds for 72 million cycles,
+where an unloaded run of the earlier tree took about 490 for 68.5 million. The
+last unloaded run, of the earlier tree, used 132 CPU minutes, and the three
+top-level tests added since cost about 500 CPU seconds in the small build, so
+a two-core run is expected near 75 minutes. No two-core run was made.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
@@ -264,7 +268,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | line and branch coverage of the CI suite, both builds | 90% of lines and branches, every cover point hit | 99.2% of lines and 98.4% of branches, 49 of 50 cover points, over 178 of the 204 CI jobs (`c_rx_refused` is hit by `rx_slot_refused_stall`, run alone with `COVERAGE=1` in the small build and not part of that measurement), 26 top-level tests of 27 to 84 plain CPU-s each not run; those 178 jobs took 9,611 CPU-s instrumented against 5,341 plain | `make test COVERAGE=1`, `make coverage` |
 | synthesis, large build | 320 MHz on ASAP7 | 1,006,028 cells, 125,844 flops, 1,202 macros, 559,474 µm²; at the slow corner after a coarse placement and buffering, worst setup slack +593.7 ps with no failing endpoint, on a path from the `mem_mac_b_valid` input to the DMA's receive-buffer state, and +597.2 ps inside the reorder engine; the scoreboard has +776 ps and the aggregator, with the builder's `clm_fifo_ram` queue, +689 ps; run on the tree before the builder and scoreboard splits and the session write hold | `make synth` |
 | synthesis of the transmit scoreboard alone (`clm_tx_ba`), large build | 320 MHz on ASAP7 | 164,219 cells, 207,545 µm²; at the slow corner after a coarse placement and buffering, worst slack -3.0 ps at one endpoint, the `tba_ca_fence` output, on a path from the `agg_tba_new_sn` input through the issue stage, against the port budgets; +576.7 ps inside the unit (the setup fence's counts) and +1,026.4 ps on the paths through the bitmap merge (`u_merge`) | the stock flow's `synth` target with `UNIT=clm_tx_ba` and `BUILD=large` on `syn/config.mk`, then `syn/timing.tcl` on its netlist with `DESIGN_NAME=clm_tx_ba` |
-| synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on this tree before the RTS withdrawal of a held session plan | `make gates` |
+| synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on an earlier tree, before the RTS withdrawal of a held session plan and the changes since, and not run again | `make gates` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 | layout of `clm_airtime`, small build | the same | 13,787 instances, 12,885 nets routed, 0 DRC violations, worst setup slack +970.6 ps and hold slack +36.6 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_airtime` |
 | layout of `clm_regs`, small build | the same | 36,885 instances, 35,858 nets routed, 0 DRC violations, 32.9% utilization, worst setup slack +974.7 ps and hold slack +36.9 ps over the WC and BC corners; run on the tree before this change's session fence, key and planner changes, which leave the register unit's own RTL as it was | `make pnr PNR_UNITS=clm_regs` |
@@ -367,5 +371,5 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The `clm_tx_ba` bench model takes the SSN of a BlockAckReq sent again after `BAR_TIMEOUT` from its window start when the bench sees the request, and clears a finished BlockAckReq wait only at the session's next event | a window move while that request is queued, or a block ack that arrives as the wait ends, is modelled loosely; the RTL clears the wait at its sweep |
 | The top-level PHY model answers a non-HT QoS data MPDU with an ACK also when it is sent with No Ack | no test sends one; 802.11 sends no ACK for it |
 | `rx_slot_refused` fails: it expects a completion of the present setup that waits for a full receive completion ring to hold back the drain of later session MPDUs, which the interface specification does not state; the block drains them, so a BlockAckReq past them leaves no slot held and SNs 175 and 176 are stored and acknowledged where the test expects them refused | only completions of an earlier setup hold back the drain; in the test the buffer ring index reaches 22 while the ring is full (17 expected by the test), and the retries of 175 and 176 then find no buffer (`CNT_NO_BUFFER` 2); `rx_slot_refused_stall` reaches the refusal by stalling host memory and passes; nothing is lost or duplicated |
-| CI runs worked example 1, `loop_smoke` and `tx_life_carry_long` only in `make test-full`, and 115 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
+| CI runs worked example 1, `loop_smoke` and `tx_life_carry_long` only in `make test-full`, and 125 large-build runs of tests that CI runs in the small build | to keep CI inside its time on two cores; the large build simulates at about half the speed of the small one, and `loop_soak` keeps the two-block path in CI with protection and the error mix (`dv/full_only.list`, `dv/top/ci_large.list`) |
 | `clm_tx_plan.sv` has 756 lines of logic, `clm_tx_plan_store.sv` 652, `clm_tx_framer_seq.sv` 621, `clm_tx_agg.sv` 614 and `clm_regs.sv` 609 (lines that are neither blank nor comments), over the specification's guide of about 600 | the category-ring window, the ring restart, the per-ring answer wait, the non-HT start give-back, the session write hold and the on-air marks added to them; the scoreboard top (592), the builder (589) and the DMA top are under the guide; the top `clm_lmac.sv` and the package `clm_pkg.sv` hold instances, wiring and types and no logic to split |
