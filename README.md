@@ -266,7 +266,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | SymbiYosys proofs of the six required properties, window 8 and two sessions | proved, bounded proofs stating their depth | 8 proofs pass: five unbounded (k-induction or PDR) on the reorder step, the delimiter scan, channel access and the response generator, two bounded on the whole reorder engine at 10 and 15 cycles; the response starts within 122 cycles, a bound shown exact because 121 fails, with no assumption on when the air-time unit or the reorder engine answers | `make formal` |
 | planted one-line faults | 30 rows, killed or proved equivalent, at most two waived | 32 rows (30 drawn over the first units, 2 for the crypto unit): 29 killed, M27 and M32 proved equivalent, M20 waived, the three settled without simulation | `make mutants` |
 | line and branch coverage of the CI suite, both builds | 90% of lines and branches, every cover point hit | 99.2% of lines and 98.4% of branches, 49 of 50 cover points, over 178 of the 204 CI jobs (`c_rx_refused` is hit by `rx_slot_refused_stall`, run alone with `COVERAGE=1` in the small build and not part of that measurement), 26 top-level tests of 27 to 84 plain CPU-s each not run; those 178 jobs took 9,611 CPU-s instrumented against 5,341 plain | `make test COVERAGE=1`, `make coverage` |
-| synthesis, large build | 320 MHz on ASAP7 | 1,006,028 cells, 125,844 flops, 1,202 macros, 559,474 µm²; at the slow corner after a coarse placement and buffering, worst setup slack +593.7 ps with no failing endpoint, on a path from the `mem_mac_b_valid` input to the DMA's receive-buffer state, and +597.2 ps inside the reorder engine; the scoreboard has +776 ps and the aggregator, with the builder's `clm_fifo_ram` queue, +689 ps; run on the tree before the builder and scoreboard splits and the session write hold | `make synth` |
+| synthesis, large build | 320 MHz on ASAP7 | 1,000,756 cells, 125,991 flops, 1,202 macros, 558,950 µm²; at the slow corner after a coarse placement and buffering, worst setup slack +481.5 ps with no failing endpoint, inside the reorder engine (from `compute_forward_q` to `write_step_q`); the scoreboard has +933 ps, the aggregator +786 ps and the DMA +576 ps; run on the tree before the BlockAckReq hold, the non-HT ACK and the scoreboard's ACK rule, because the synthesis of this tree did not finish before it landed | `make synth` |
 | synthesis of the transmit scoreboard alone (`clm_tx_ba`), large build | 320 MHz on ASAP7 | 164,219 cells, 207,545 µm²; at the slow corner after a coarse placement and buffering, worst slack -3.0 ps at one endpoint, the `tba_ca_fence` output, on a path from the `agg_tba_new_sn` input through the issue stage, against the port budgets; +576.7 ps inside the unit (the setup fence's counts) and +1,026.4 ps on the paths through the bitmap merge (`u_merge`) | the stock flow's `synth` target with `UNIT=clm_tx_ba` and `BUILD=large` on `syn/config.mk`, then `syn/timing.tcl` on its netlist with `DESIGN_NAME=clm_tx_ba` |
 | synthesized small-build netlist from unknown state in Icarus with the ASAP7 cell models | every control output known after reset, then a register smoke test | passed: register port open at cycle 2,084, no unknown control output sample through cycle 2,584, `reg_smoke` passed; run on an earlier tree, before the RTS withdrawal of a held session plan and the changes since, and not run again | `make gates` |
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
@@ -280,19 +280,19 @@ the synthesis row above:
 
 | unit | cells | flops | macros | area (um2) | worst slack (ps) |
 |---|---|---|---|---|---|
-| u_tx_ba | 162,896 | 14,577 | 686 | 207,650 | 776 |
-| u_rx_reorder | 70,515 | 6,850 | 332 | 128,470 | 597 |
-| u_stage | 104,118 | 16,708 | 24 | 94,271 | above 948 |
-| u_crypto | 259,808 | 20,337 | 51 | 45,260 | 841 |
-| u_tx_agg | 136,985 | 20,356 | 34 | 25,782 | 689 |
-| u_rx_deagg | 98,064 | 19,916 | 32 | 23,817 | above 948 |
-| u_dma | 81,829 | 13,008 | 36 | 19,793 | 594 |
-| u_chan_access | 39,397 | 5,719 | 3 | 6,110 | 820 |
-| u_regs | 33,760 | 5,355 | 4 | 5,662 | above 948 |
-| u_airtime | 14,308 | 2,137 | 0 | 2,018 | above 948 |
-| top | 2,813 | 604 | 0 | 423 | above 948 |
-| u_resp | 1,535 | 277 | 0 | 219 | above 948 |
-| total | 1,006,028 | 125,844 | 1202 | 559,474 | 594 |
+| u_tx_ba | 163,528 | 14,690 | 686 | 207,708 | 933 |
+| u_rx_reorder | 69,679 | 6,850 | 332 | 128,379 | 481 |
+| u_stage | 104,288 | 16,708 | 24 | 94,259 | above 984 |
+| u_crypto | 259,722 | 20,337 | 51 | 45,237 | 726 |
+| u_tx_agg | 136,659 | 20,361 | 34 | 25,764 | 786 |
+| u_rx_deagg | 92,300 | 19,916 | 32 | 23,291 | above 984 |
+| u_dma | 82,166 | 13,008 | 36 | 19,827 | 576 |
+| u_chan_access | 39,592 | 5,728 | 3 | 6,111 | above 984 |
+| u_regs | 33,705 | 5,375 | 4 | 5,671 | 962 |
+| u_airtime | 14,738 | 2,137 | 0 | 2,059 | above 984 |
+| top | 2,813 | 604 | 0 | 423 | above 984 |
+| u_resp | 1,566 | 277 | 0 | 223 | above 984 |
+| total | 1,000,756 | 125,991 | 1202 | 558,950 | 481 |
 
 ## Known issues
 
@@ -364,7 +364,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | No test writes a session entry with a new station while the session holds MPDUs (design review RC-8) | the register map counts the drops of such a write for the station before the write, as read from the scoreboard RTL, and no test checks the per-station counts of that case |
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
 | The full design is timed at 320 MHz only after a coarse placement and buffering (`make synth`) | the placed flow is run on units only (`make pnr`), so wire delays after detailed placement and the clock-tree skew of the full design are not in the figure |
-| The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps; in the whole block (`make synth`) the scoreboard has +776 ps |
+| The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps; in the whole block (`make synth`) the scoreboard has +933 ps |
 | Layout exists only for `clm_resp`, `clm_airtime`, `clm_regs` and `clm_chan_access` (`make pnr`) | the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction); the `clm_chan_access` layout was run on the tree before the session write hold |
 | Coverage is not in CI | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
 | No test makes the scoreboard's fence meet a BlockAckReq offer in the cycle the medium turns busy (design review RD-3) | the drop in that cycle uses the fence itself, found by review and read, not simulated; the `clm_chan_access` bench turns the medium busy ten cycles after the fence |
