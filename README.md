@@ -272,7 +272,7 @@ with Yices and Bitwuzla, Python 3 with scapy and cryptography, and tshark.
 | layout of `clm_resp`, small build | every net routed, no router DRC violation, no negative setup or hold slack at 320 MHz at the slow and fast corners | 2,211 instances, 2,656 nets routed, 0 DRC violations, worst setup slack +1,608.7 ps and hold slack +36.8 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_resp` |
 | layout of `clm_airtime`, small build | the same | 13,787 instances, 12,885 nets routed, 0 DRC violations, worst setup slack +970.6 ps and hold slack +36.6 ps over the WC and BC corners | `make pnr PNR_UNITS=clm_airtime` |
 | layout of `clm_regs`, small build | the same | 36,885 instances, 35,858 nets routed, 0 DRC violations, 32.9% utilization, worst setup slack +974.7 ps and hold slack +36.9 ps over the WC and BC corners; run on the tree before this change's session fence, key and planner changes, which leave the register unit's own RTL as it was | `make pnr PNR_UNITS=clm_regs` |
-| layout of `clm_chan_access`, small build | the same | 24,285 instances, 24,458 nets routed, 0 DRC violations, 33.4% utilization, worst setup slack +256.4 ps and hold slack +34.9 ps over the WC and BC corners (WC setup +256.4, hold +44.0; BC setup +800.3, hold +34.9); run on the tree before the session write hold, which changes how channel access follows a data start to its request | `make pnr PNR_UNITS=clm_chan_access` |
+| layout of `clm_chan_access`, small build | the same | 24,285 instances, 24,458 nets routed, 0 DRC violations, 33.4% utilization, worst setup slack +256.4 ps and hold slack +34.9 ps over the WC and BC corners (WC setup +256.4, hold +44.0; BC setup +800.3, hold +34.9); run on the tree before the session write hold, which changes how channel access follows a data start to its request; a layout of this tree was started and was still in detailed routing (376 violations left after the second repair pass) when this tree landed | `make pnr PNR_UNITS=clm_chan_access` |
 
 Figures per unit from `make synth` (large build, slow corner, timed after a coarse
 initial placement and buffering, not after the placed flow), on the same tree as
@@ -365,7 +365,7 @@ weakness, with its reason. The tests named here are in `dv/known_failures.txt`.
 | The AES S-box is a constant table of about 570 cells, and 160 of them are about a third of the crypto unit's area | a tower-field S-box would be smaller but deeper; the crypto unit's layout was not attempted |
 | The full design is timed at 320 MHz only after a coarse placement and buffering (`make synth`) | the placed flow is run on units only (`make pnr`), so wire delays after detailed placement and the clock-tree skew of the full design are not in the figure |
 | The scoreboard synthesized alone misses its port budgets by 3.0 ps on a path from the `agg_tba_new_sn` input to the `tba_ca_fence` output | the path runs through the issue stage without a register, and a unit synthesis charges 0.3 of the period at each port; a synthesis of the same scoreboard with the merge's result select written as one AND-OR met it with +282.5 ps; in the whole block (`make synth`) the scoreboard has +933 ps |
-| Layout exists only for `clm_resp`, `clm_airtime`, `clm_regs` and `clm_chan_access` (`make pnr`) | the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction); the `clm_chan_access` layout was run on the tree before the session write hold |
+| Layout exists only for `clm_resp`, `clm_airtime`, `clm_regs` and `clm_chan_access` (`make pnr`) | the units over 40,000 cells (the crypto unit, the transmit scoreboard, staging, the aggregator, the deaggregator, the DMA and the reorder engine) have no reduced-size or sub-unit layout, although each splits into sub-units (for example the crypto unit into its key cache and one engine per direction); the `clm_chan_access` layout was run on the tree before the session write hold, and its layout on this tree, with the BlockAckReq hold, the counter and the slot-grid changes and a new input port, did not finish before the tree landed |
 | Coverage is not in CI | over 178 of the 204 CI jobs (`make test COVERAGE=1`, then `make coverage`) the RTL has 99.2% of its lines and 98.4% of its branches covered, every unit at least 97.6% and 95.6%, and 49 of the 50 cover points hit; the instrumented run needs about twice the CPU of the plain one (12,500 CPU-s estimated against 6,452, the top-level runs 2.6 times slower), so it would take CI past 120 minutes on two cores; Verilator 5.052 never counts an arm that is a `return` in a function, so 19 reachable lines and branches read as missed; the misses per unit are listed in the test plan |
 | No test makes the scoreboard's fence meet a BlockAckReq offer in the cycle the medium turns busy (design review RD-3) | the drop in that cycle uses the fence itself, found by review and read, not simulated; the `clm_chan_access` bench turns the medium busy ten cycles after the fence |
 | The `clm_tx_ba` bench model takes the SSN of a BlockAckReq sent again after `BAR_TIMEOUT` from its window start when the bench sees the request, and clears a finished BlockAckReq wait only at the session's next event | a window move while that request is queued, or a block ack that arrives as the wait ends, is modelled loosely; the RTL clears the wait at its sweep |
